@@ -1,0 +1,40 @@
+# ============================================================================
+# Makefile : lint, elaboration and tests of Bingol-FRC
+# ============================================================================
+
+SHELL      := /bin/bash
+BUILD_ROOT ?= $(CURDIR)/build
+BUILDS     := tv gaming
+TOP        := frc_top
+export BUILD_ROOT
+
+.PHONY: all lint elab test clean
+
+all: lint elab test
+
+# ----------------------------------------------------------------------------
+# Lint: Verilator -Wall and slang on each build
+# ----------------------------------------------------------------------------
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	verilator --lint-only -Wall --top-module $(TOP) -F rtl/frc_$*.f
+	slang --quiet --top $(TOP) -F rtl/frc_$*.f
+
+# ----------------------------------------------------------------------------
+# Elaboration: no latch, loop, undriven or multiply driven net
+# ----------------------------------------------------------------------------
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	mkdir -p $(BUILD_ROOT)/elab
+	TMPDIR=/tmp yosys -q -l $(BUILD_ROOT)/elab/$*.log -p "read_slang -DSYNTHESIS --top $(TOP) -F rtl/frc_$*.f; tcl syn/elab_check.tcl"
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+test:
+	dv/run_tests.sh dv/tests.list
+
+clean:
+	rm -rf $(BUILD_ROOT)

@@ -1,0 +1,466 @@
+// ============================================================================
+// frc_top.sv : Bingol-FRC frame-rate converter top level
+// ============================================================================
+
+module frc_top
+  import frc_pkg::*;
+  import frc_mem_pkg::*;
+  import frc_reg_pkg::*;
+(
+    // clocks and resets
+    input logic clk_in_i,
+    input logic rst_in_ni,
+    input logic clk_core_i,
+    input logic rst_core_ni,
+    input logic clk_out_i,
+    input logic rst_out_ni,
+
+    // AXI4-Stream video in, clk_in
+    input  logic                 s_axis_tvalid_i,
+    output logic                 s_axis_tready_o,
+    input  logic [GroupBits-1:0] s_axis_tdata_i,
+    input  logic [          0:0] s_axis_tuser_i,
+    input  logic                 s_axis_tlast_i,
+
+    // raster out, clk_out
+    output logic                 vid_de_o,
+    output logic                 vid_hsync_o,
+    output logic                 vid_vsync_o,
+    output logic [GroupBits-1:0] vid_data_o,
+
+    // AXI4 master, clk_core
+    output logic [  AxiIdBits-1:0] m_axi_awid_o,
+    output logic [AxiAddrBits-1:0] m_axi_awaddr_o,
+    output logic [ AxiLenBits-1:0] m_axi_awlen_o,
+    output logic [            2:0] m_axi_awsize_o,
+    output logic [            1:0] m_axi_awburst_o,
+    output logic                   m_axi_awlock_o,
+    output logic [            3:0] m_axi_awcache_o,
+    output logic [            2:0] m_axi_awprot_o,
+    output logic [            3:0] m_axi_awqos_o,
+    output logic                   m_axi_awvalid_o,
+    input  logic                   m_axi_awready_i,
+    output logic [AxiDataBits-1:0] m_axi_wdata_o,
+    output logic [AxiStrbBits-1:0] m_axi_wstrb_o,
+    output logic                   m_axi_wlast_o,
+    output logic                   m_axi_wvalid_o,
+    input  logic                   m_axi_wready_i,
+    input  logic [  AxiIdBits-1:0] m_axi_bid_i,
+    input  logic [            1:0] m_axi_bresp_i,
+    input  logic                   m_axi_bvalid_i,
+    output logic                   m_axi_bready_o,
+    output logic [  AxiIdBits-1:0] m_axi_arid_o,
+    output logic [AxiAddrBits-1:0] m_axi_araddr_o,
+    output logic [ AxiLenBits-1:0] m_axi_arlen_o,
+    output logic [            2:0] m_axi_arsize_o,
+    output logic [            1:0] m_axi_arburst_o,
+    output logic                   m_axi_arlock_o,
+    output logic [            3:0] m_axi_arcache_o,
+    output logic [            2:0] m_axi_arprot_o,
+    output logic [            3:0] m_axi_arqos_o,
+    output logic                   m_axi_arvalid_o,
+    input  logic                   m_axi_arready_i,
+    input  logic [  AxiIdBits-1:0] m_axi_rid_i,
+    input  logic [AxiDataBits-1:0] m_axi_rdata_i,
+    input  logic [            1:0] m_axi_rresp_i,
+    input  logic                   m_axi_rlast_i,
+    input  logic                   m_axi_rvalid_i,
+    output logic                   m_axi_rready_o,
+
+    // APB4 slave, clk_core
+    input  logic                   psel_i,
+    input  logic                   penable_i,
+    input  logic                   pwrite_i,
+    input  logic [RegAddrBits-1:0] paddr_i,
+    input  logic [           31:0] pwdata_i,
+    input  logic [            3:0] pstrb_i,
+    input  logic [            2:0] pprot_i,
+    output logic [           31:0] prdata_o,
+    output logic                   pready_o,
+    output logic                   pslverr_o,
+
+    output logic irq_o
+);
+
+  // ==========================================================================
+  // Reset synchronizers
+  // ==========================================================================
+  logic rst_in_n;
+  logic rst_core_n;
+  logic rst_out_n;
+
+  frc_reset_sync u_rst_in (
+      .clk_i (clk_in_i),
+      .rst_ni(rst_in_ni),
+      .rst_no(rst_in_n)
+  );
+
+  frc_reset_sync u_rst_core (
+      .clk_i (clk_core_i),
+      .rst_ni(rst_core_ni),
+      .rst_no(rst_core_n)
+  );
+
+  frc_reset_sync u_rst_out (
+      .clk_i (clk_out_i),
+      .rst_ni(rst_out_ni),
+      .rst_no(rst_out_n)
+  );
+
+  // ==========================================================================
+  // Unit interconnect
+  // ==========================================================================
+  frc_cfg_t cfg;
+  frc_status_t status;
+  frc_events_t ev_capture;
+  frc_events_t ev_sequencer;
+  frc_events_t ev_output;
+  frc_events_t ev_cache;
+  frc_events_t ev_interp;
+  frc_events_t ev_memport;
+  frc_events_t events;
+
+  // frame timing
+  frc_time_t now;
+  logic frame_apply;
+  logic frame_start;
+  frc_time_t frame_stamp;
+  frc_time_t frame_length;
+
+  // buffer ownership
+  logic free_valid;
+  frc_buf_t free_buf;
+  logic free_take;
+  logic src_valid;
+  logic src_ready;
+  logic src_discard;
+  frc_source_t src;
+  logic retire;
+  logic inval_valid;
+  logic inval_ready;
+  frc_buf_t inval_buf;
+  logic [MaxBuffers-1:0] buf_bank;
+
+  // descriptors
+  frc_desc_t desc;
+
+  // The scheduled frame and the ready handshakes of the coarse estimator's
+  // clients have no reader until the estimator is built.
+  /* verilator lint_off UNUSEDSIGNAL */
+  frc_desc_t next_desc;
+  logic next_desc_valid;
+  logic motion_ready;
+  logic [NumRdClients-1:0] rd_req_ready;
+  logic [NumRdClients-1:0] rd_rsp_valid;
+  logic [NumWrClients-1:0] wr_req_ready;
+  logic [NumWrClients-1:0] wr_data_ready;
+  logic [NumWrClients-1:0] wr_rsp_valid;
+  logic cvec_req_valid;
+  frc_tile_row_t cvec_req_row;
+  frc_block_col_t cvec_req_col;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // cache windows, port 0 is A and port 1 is B
+  localparam int unsigned NumWinPorts = 2;
+  logic [NumWinPorts-1:0] win_req_valid;
+  logic [NumWinPorts-1:0] win_req_ready;
+  frc_win_req_t [NumWinPorts-1:0] win_req;
+  logic [NumWinPorts-1:0] win_rsp_valid;
+  frc_win_rsp_t [NumWinPorts-1:0] win_rsp;
+
+  // prefetch guidance
+  logic [TileRowBits-1:0] consume_row;
+  logic cvec_rsp_valid;
+  frc_cvec_t cvec_rsp;
+
+  // motion into the interpolator
+  logic motion_valid;
+  frc_group_motion_t motion;
+
+  // output words to clk_out
+  logic out_valid;
+  logic out_ready;
+  logic out_low;
+  frc_out_word_t out_word;
+
+  // memory clients
+  logic [NumRdClients-1:0] rd_req_valid;
+  frc_mem_req_t [NumRdClients-1:0] rd_req;
+  frc_rd_rsp_t rd_rsp;
+  logic [NumWrClients-1:0] wr_req_valid;
+  frc_mem_req_t [NumWrClients-1:0] wr_req;
+  logic [NumWrClients-1:0] wr_data_valid;
+  frc_wr_data_t [NumWrClients-1:0] wr_data;
+  frc_wr_rsp_t wr_rsp;
+
+  // ==========================================================================
+  // Capture
+  // ==========================================================================
+  frc_capture u_capture (
+      .clk_in_i       (clk_in_i),
+      .rst_in_ni      (rst_in_n),
+      .clk_i          (clk_core_i),
+      .rst_ni         (rst_core_n),
+      .cfg_i          (cfg),
+      .now_i          (now),
+      .s_tvalid_i     (s_axis_tvalid_i),
+      .s_tready_o     (s_axis_tready_o),
+      .s_tdata_i      (frc_group_t'(s_axis_tdata_i)),
+      .s_tuser_i      (s_axis_tuser_i[0]),
+      .s_tlast_i      (s_axis_tlast_i),
+      .free_valid_i   (free_valid),
+      .free_buf_i     (free_buf),
+      .free_take_o    (free_take),
+      .src_valid_o    (src_valid),
+      .src_ready_i    (src_ready),
+      .src_discard_o  (src_discard),
+      .src_o          (src),
+      .wr_req_valid_o (wr_req_valid[FRC_WR_CAPTURE]),
+      .wr_req_ready_i (wr_req_ready[FRC_WR_CAPTURE]),
+      .wr_req_o       (wr_req[FRC_WR_CAPTURE]),
+      .wr_data_valid_o(wr_data_valid[FRC_WR_CAPTURE]),
+      .wr_data_ready_i(wr_data_ready[FRC_WR_CAPTURE]),
+      .wr_data_o      (wr_data[FRC_WR_CAPTURE]),
+      .wr_rsp_valid_i (wr_rsp_valid[FRC_WR_CAPTURE]),
+      .wr_rsp_i       (wr_rsp),
+      .events_o       (ev_capture)
+  );
+
+  // ==========================================================================
+  // Sequencer
+  // ==========================================================================
+  frc_sequencer u_sequencer (
+      .clk_i            (clk_core_i),
+      .rst_ni           (rst_core_n),
+      .cfg_i            (cfg),
+      .frame_start_i    (frame_start),
+      .frame_stamp_i    (frame_stamp),
+      .frame_length_i   (frame_length),
+      .free_valid_o     (free_valid),
+      .free_buf_o       (free_buf),
+      .free_take_i      (free_take),
+      .src_valid_i      (src_valid),
+      .src_ready_o      (src_ready),
+      .src_discard_i    (src_discard),
+      .src_i            (src),
+      .field_ready_i    (1'b1),
+      .desc_o           (desc),
+      .next_desc_o      (next_desc),
+      .next_desc_valid_o(next_desc_valid),
+      .retire_i         (retire),
+      .inval_valid_o    (inval_valid),
+      .inval_buf_o      (inval_buf),
+      .inval_ready_i    (inval_ready),
+      .buf_bank_o       (buf_bank),
+      .events_o         (ev_sequencer)
+  );
+
+  // ==========================================================================
+  // Output timing
+  // ==========================================================================
+  frc_output u_output (
+      .clk_i         (clk_core_i),
+      .rst_ni        (rst_core_n),
+      .clk_out_i     (clk_out_i),
+      .rst_out_ni    (rst_out_n),
+      .cfg_i         (cfg),
+      .now_o         (now),
+      .frame_apply_o (frame_apply),
+      .frame_start_o (frame_start),
+      .frame_stamp_o (frame_stamp),
+      .frame_length_o(frame_length),
+      .word_valid_i  (out_valid),
+      .word_ready_o  (out_ready),
+      .word_i        (out_word),
+      .word_low_o    (out_low),
+      .vid_de_o      (vid_de_o),
+      .vid_hsync_o   (vid_hsync_o),
+      .vid_vsync_o   (vid_vsync_o),
+      .vid_data_o    (vid_data_o),
+      .events_o      (ev_output)
+  );
+
+  // ==========================================================================
+  // Reference cache
+  // ==========================================================================
+  frc_cache #(
+      .NumPorts(NumWinPorts)
+  ) u_cache (
+      .clk_i           (clk_core_i),
+      .rst_ni          (rst_core_n),
+      .cfg_i           (cfg),
+      .frame_start_i   (frame_start),
+      .desc_i          (desc),
+      .buf_bank_i      (buf_bank),
+      .win_req_valid_i (win_req_valid),
+      .win_req_ready_o (win_req_ready),
+      .win_req_i       (win_req),
+      .win_rsp_valid_o (win_rsp_valid),
+      .win_rsp_o       (win_rsp),
+      .consume_row_i   (consume_row),
+      .cvec_req_valid_o(cvec_req_valid),
+      .cvec_req_row_o  (cvec_req_row),
+      .cvec_req_col_o  (cvec_req_col),
+      .cvec_rsp_valid_i(cvec_rsp_valid),
+      .cvec_rsp_i      (cvec_rsp),
+      .inval_valid_i   (inval_valid),
+      .inval_buf_i     (inval_buf),
+      .inval_ready_o   (inval_ready),
+      .rd_req_valid_o  (rd_req_valid[FRC_RD_CACHE]),
+      .rd_req_ready_i  (rd_req_ready[FRC_RD_CACHE]),
+      .rd_req_o        (rd_req[FRC_RD_CACHE]),
+      .rd_rsp_valid_i  (rd_rsp_valid[FRC_RD_CACHE]),
+      .rd_rsp_i        (rd_rsp),
+      .events_o        (ev_cache)
+  );
+
+  // Coarse vectors are zero until the coarse estimator drives this port.
+  assign cvec_rsp_valid = cvec_req_valid;
+  assign cvec_rsp       = '0;
+
+  // ==========================================================================
+  // Interpolator
+  // ==========================================================================
+  frc_interp u_interp (
+      .clk_i          (clk_core_i),
+      .rst_ni         (rst_core_n),
+      .cfg_i          (cfg),
+      .frame_start_i  (frame_start),
+      .desc_i         (desc),
+      .motion_valid_i (motion_valid),
+      .motion_ready_o (motion_ready),
+      .motion_i       (motion),
+      .win_req_valid_o(win_req_valid),
+      .win_req_ready_i(win_req_ready),
+      .win_req_o      (win_req),
+      .win_rsp_valid_i(win_rsp_valid),
+      .win_rsp_i      (win_rsp),
+      .consume_row_o  (consume_row),
+      .rd_req_valid_o (rd_req_valid[FRC_RD_RESCUE]),
+      .rd_req_ready_i (rd_req_ready[FRC_RD_RESCUE]),
+      .rd_req_o       (rd_req[FRC_RD_RESCUE]),
+      .rd_rsp_valid_i (rd_rsp_valid[FRC_RD_RESCUE]),
+      .rd_rsp_i       (rd_rsp),
+      .out_valid_o    (out_valid),
+      .out_ready_i    (out_ready),
+      .out_low_i      (out_low),
+      .out_o          (out_word),
+      .retire_o       (retire),
+      .events_o       (ev_interp)
+  );
+
+  // Vectors are zero and fetch is bidirectional until the estimators drive
+  // this port.
+  assign motion_valid = 1'b1;
+  assign motion       = '0;
+
+  // ==========================================================================
+  // Memory port
+  // ==========================================================================
+  frc_axi_ax_t axi_aw;
+  frc_axi_w_t  axi_w;
+  frc_axi_b_t  axi_b;
+  frc_axi_ax_t axi_ar;
+  frc_axi_r_t  axi_r;
+
+  // The coarse estimator's read and write clients are idle until it exists.
+  assign rd_req_valid[FRC_RD_COARSE]  = 1'b0;
+  assign rd_req[FRC_RD_COARSE]        = '0;
+  assign wr_req_valid[FRC_WR_COARSE]  = 1'b0;
+  assign wr_req[FRC_WR_COARSE]        = '0;
+  assign wr_data_valid[FRC_WR_COARSE] = 1'b0;
+  assign wr_data[FRC_WR_COARSE]       = '0;
+
+  frc_memport u_memport (
+      .clk_i          (clk_core_i),
+      .rst_ni         (rst_core_n),
+      .cfg_i          (cfg),
+      .rd_req_valid_i (rd_req_valid),
+      .rd_req_ready_o (rd_req_ready),
+      .rd_req_i       (rd_req),
+      .rd_rsp_valid_o (rd_rsp_valid),
+      .rd_rsp_o       (rd_rsp),
+      .wr_req_valid_i (wr_req_valid),
+      .wr_req_ready_o (wr_req_ready),
+      .wr_req_i       (wr_req),
+      .wr_data_valid_i(wr_data_valid),
+      .wr_data_ready_o(wr_data_ready),
+      .wr_data_i      (wr_data),
+      .wr_rsp_valid_o (wr_rsp_valid),
+      .wr_rsp_o       (wr_rsp),
+      .aw_valid_o     (m_axi_awvalid_o),
+      .aw_ready_i     (m_axi_awready_i),
+      .aw_o           (axi_aw),
+      .w_valid_o      (m_axi_wvalid_o),
+      .w_ready_i      (m_axi_wready_i),
+      .w_o            (axi_w),
+      .b_valid_i      (m_axi_bvalid_i),
+      .b_ready_o      (m_axi_bready_o),
+      .b_i            (axi_b),
+      .ar_valid_o     (m_axi_arvalid_o),
+      .ar_ready_i     (m_axi_arready_i),
+      .ar_o           (axi_ar),
+      .r_valid_i      (m_axi_rvalid_i),
+      .r_ready_o      (m_axi_rready_o),
+      .r_i            (axi_r),
+      .idle_o         (status.mem_idle),
+      .events_o       (ev_memport)
+  );
+
+  assign m_axi_awid_o = axi_aw.id;
+  assign m_axi_awaddr_o = axi_aw.addr;
+  assign m_axi_awlen_o = axi_aw.len;
+  assign m_axi_awsize_o = axi_aw.size;
+  assign m_axi_awburst_o = axi_aw.burst;
+  assign m_axi_awlock_o = axi_aw.lock;
+  assign m_axi_awcache_o = axi_aw.cache;
+  assign m_axi_awprot_o = axi_aw.prot;
+  assign m_axi_awqos_o = axi_aw.qos;
+  assign m_axi_wdata_o = axi_w.data;
+  assign m_axi_wstrb_o = axi_w.strb;
+  assign m_axi_wlast_o = axi_w.last;
+  assign axi_b.id = m_axi_bid_i;
+  assign axi_b.resp = frc_resp_e'(m_axi_bresp_i);
+  assign m_axi_arid_o = axi_ar.id;
+  assign m_axi_araddr_o = axi_ar.addr;
+  assign m_axi_arlen_o = axi_ar.len;
+  assign m_axi_arsize_o = axi_ar.size;
+  assign m_axi_arburst_o = axi_ar.burst;
+  assign m_axi_arlock_o = axi_ar.lock;
+  assign m_axi_arcache_o = axi_ar.cache;
+  assign m_axi_arprot_o = axi_ar.prot;
+  assign m_axi_arqos_o = axi_ar.qos;
+  assign axi_r.id = m_axi_rid_i;
+  assign axi_r.data = m_axi_rdata_i;
+  assign axi_r.resp = frc_resp_e'(m_axi_rresp_i);
+  assign axi_r.last = m_axi_rlast_i;
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+  // Each event index is driven by exactly one unit, so an OR merges them.
+  assign events = ev_capture | ev_sequencer | ev_output | ev_cache | ev_interp | ev_memport;
+  assign status.running = cfg.enable;
+
+  frc_regs u_regs (
+      .clk_i        (clk_core_i),
+      .rst_ni       (rst_core_n),
+      .psel_i       (psel_i),
+      .penable_i    (penable_i),
+      .pwrite_i     (pwrite_i),
+      .paddr_i      (paddr_i),
+      .pwdata_i     (pwdata_i),
+      .pstrb_i      (pstrb_i),
+      .pprot_i      (pprot_i),
+      .prdata_o     (prdata_o),
+      .pready_o     (pready_o),
+      .pslverr_o    (pslverr_o),
+      .frame_apply_i(frame_apply),
+      .desc_i       (desc),
+      .status_i     (status),
+      .events_i     (events),
+      .cfg_o        (cfg),
+      .irq_o        (irq_o)
+  );
+
+endmodule
