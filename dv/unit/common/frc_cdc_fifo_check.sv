@@ -1,0 +1,151 @@
+// ============================================================================
+// frc_cdc_fifo_check.sv : async FIFO driver and scoreboard
+// ============================================================================
+
+`include "frc_tb_check.svh"
+`include "frc_tb_rand.svh"
+
+module frc_cdc_fifo_check #(
+    parameter int unsigned Width = 16,
+    parameter int unsigned Depth = 8,
+    parameter int unsigned Seed  = 1
+) (
+    input logic src_clk_i,
+    input logic src_rst_ni,
+    input logic dst_clk_i,
+    input logic dst_rst_ni,
+    input logic traffic_i
+);
+
+  int passes = 0;
+  int fails = 0;
+  int unsigned rng_state = Seed;
+  `TB_RAND_FUNCTIONS
+
+  // Flops start from random values and an async reset that is low from time
+  // zero only takes hold at the first clock edge, so reset-time checks wait
+  // for one edge.
+  bit                     src_settled = 1'b0;
+  bit                     dst_settled = 1'b0;
+
+  logic                   wr_valid = 1'b0;
+  logic                   wr_ready;
+  logic [      Width-1:0] wr_data = '0;
+  logic [$clog2(Depth):0] wr_count;
+  logic                   rd_valid;
+  logic                   rd_ready = 1'b0;
+  logic [      Width-1:0] rd_data;
+
+  frc_async_fifo #(
+      .Width(Width),
+      .Depth(Depth)
+  ) u_dut (
+      .wr_clk_i  (src_clk_i),
+      .wr_rst_ni (src_rst_ni),
+      .wr_valid_i(wr_valid),
+      .wr_ready_o(wr_ready),
+      .wr_data_i (wr_data),
+      .wr_count_o(wr_count),
+      .rd_clk_i  (dst_clk_i),
+      .rd_rst_ni (dst_rst_ni),
+      .rd_valid_o(rd_valid),
+      .rd_ready_i(rd_ready),
+      .rd_data_o (rd_data)
+  );
+
+  // ==========================================================================
+  // Scoreboard
+  // ==========================================================================
+  logic [Width-1:0] expected                  [$];
+  int               transfers = 0;
+  int               full_seen = 0;
+  int               flushes = 0;
+  int               after_reset_transfers = 0;
+  bit               first_after_reset = 1'b0;
+
+  // Either reset empties both halves at once.
+  always @(negedge src_rst_ni or negedge dst_rst_ni) begin
+    expected.delete();
+    flushes++;
+  end
+
+  // ==========================================================================
+  // Write side
+  // ==========================================================================
+  int since_release = 0;
+  bit ready_seen = 1'b0;
+
+  always @(posedge src_clk_i) begin
+    src_settled <= 1'b1;
+    if (!src_rst_ni || !dst_rst_ni) begin
+      if (src_settled) begin
+        `TB_CHECK(!wr_ready, "wr_ready_o high while a side is in reset")
+      end
+      since_release = 0;
+      ready_seen = 1'b0;
+      first_after_reset = 1'b1;
+      // A write waits across the reset, so the first cycle after it offers one.
+      wr_valid <= 1'b1;
+    end else begin
+      since_release++;
+      if (wr_ready) begin
+        ready_seen = 1'b1;
+      end
+      if (since_release == 8) begin
+        `TB_CHECK(ready_seen, "wr_ready_o still low eight cycles after reset")
+      end
+      // The write-side level lags pops but never misses an entry.
+      `TB_CHECK(32'(wr_count) >= expected.size() && 32'(wr_count) <= Depth, $sformatf(
+                "wr_count_o %0d with %0d stored", wr_count, expected.size()))
+      if (since_release > 3) begin
+        `TB_CHECK(wr_ready == (32'(wr_count) < Depth), "wr_ready_o differs from wr_count_o")
+      end
+      if (wr_valid && wr_ready) begin
+        expected.push_back(wr_data);
+        transfers++;
+        if (first_after_reset) begin
+          after_reset_transfers++;
+          first_after_reset = 1'b0;
+        end
+      end
+      if (wr_valid && !wr_ready) begin
+        full_seen++;
+      end
+      if (!wr_valid || wr_ready) begin
+        wr_valid <= traffic_i && chance(70);
+        wr_data  <= Width'(rnd());
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Read side
+  // ==========================================================================
+  always @(posedge dst_clk_i) begin
+    dst_settled <= 1'b1;
+    if (!src_rst_ni || !dst_rst_ni) begin
+      if (dst_settled) begin
+        `TB_CHECK(!rd_valid, "rd_valid_o high while a side is in reset")
+      end
+    end else if (rd_valid && rd_ready) begin
+      if (expected.size() == 0) begin
+        `TB_CHECK(1'b0, "entry read that was never written after the last reset")
+      end else begin
+        `TB_CHECK(rd_data == expected[0], $sformatf("data %h, expected %h", rd_data, expected[0]))
+        void'(expected.pop_front());
+      end
+    end
+    rd_ready <= chance(traffic_i ? 60 : 100);
+  end
+
+  // ==========================================================================
+  // End of test
+  // ==========================================================================
+  task automatic finish();
+    `TB_CHECK(expected.size() == 0, $sformatf("%0d entries never delivered", expected.size()))
+    `TB_CHECK(transfers > 1000, $sformatf("only %0d transfers", transfers))
+    `TB_CHECK(full_seen > 0, "FIFO never filled")
+    `TB_CHECK(after_reset_transfers > 4, "too few transfers right after a reset")
+  endtask
+
+endmodule

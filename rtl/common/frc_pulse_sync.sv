@@ -1,0 +1,113 @@
+// ============================================================================
+// frc_pulse_sync.sv : toggle pulse synchronizer with return acknowledge
+// ============================================================================
+
+`include "frc_assert.svh"
+
+module frc_pulse_sync (
+    input  logic src_clk_i,
+    input  logic src_rst_ni,
+    input  logic src_pulse_i,
+    output logic src_busy_o,
+
+    input  logic dst_clk_i,
+    input  logic dst_rst_ni,
+    output logic dst_pulse_o
+);
+
+  // ==========================================================================
+  // Joint reset
+  // ==========================================================================
+  // Either reset flushes both halves at once, and each half leaves the flush
+  // on its own clock, so a one-sided reset leaves no toggle edge behind.
+  logic both_rst_n;
+  logic src_rst_sync_n;
+  logic dst_rst_sync_n;
+
+  // The joint reset is ANDed in again so each half is in reset at once even
+  // when its synchronizer starts out released, as from a random initial state
+  // in simulation. Both nets are also sampled by the assertions.
+  /* verilator lint_off SYNCASYNCNET */
+  logic src_rst_n;
+  logic dst_rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+
+  assign both_rst_n = src_rst_ni & dst_rst_ni;
+
+  frc_reset_sync u_src_rst (
+      .clk_i (src_clk_i),
+      .rst_ni(both_rst_n),
+      .rst_no(src_rst_sync_n)
+  );
+
+  frc_reset_sync u_dst_rst (
+      .clk_i (dst_clk_i),
+      .rst_ni(both_rst_n),
+      .rst_no(dst_rst_sync_n)
+  );
+
+  assign src_rst_n = src_rst_sync_n & both_rst_n;
+  assign dst_rst_n = dst_rst_sync_n & both_rst_n;
+
+  // ==========================================================================
+  // Source
+  // ==========================================================================
+  logic src_live_q;
+  logic src_toggle_q;
+  logic src_ack;
+  logic dst_toggle_q;
+
+  always_ff @(posedge src_clk_i or negedge src_rst_n) begin
+    if (!src_rst_n) begin
+      src_live_q   <= 1'b0;
+      src_toggle_q <= 1'b0;
+    end else begin
+      src_live_q <= 1'b1;
+      if (src_pulse_i && !src_busy_o) begin
+        src_toggle_q <= !src_toggle_q;
+      end
+    end
+  end
+
+  frc_sync_2ff u_ack_sync (
+      .clk_i (src_clk_i),
+      .rst_ni(src_rst_n),
+      .d_i   (dst_toggle_q),
+      .q_o   (src_ack)
+  );
+
+  assign src_busy_o = !src_live_q || (src_toggle_q != src_ack);
+
+  // ==========================================================================
+  // Destination
+  // ==========================================================================
+  logic dst_req;
+
+  frc_sync_2ff u_req_sync (
+      .clk_i (dst_clk_i),
+      .rst_ni(dst_rst_n),
+      .d_i   (src_toggle_q),
+      .q_o   (dst_req)
+  );
+
+  always_ff @(posedge dst_clk_i or negedge dst_rst_n) begin
+    if (!dst_rst_n) begin
+      dst_toggle_q <= 1'b0;
+    end else begin
+      dst_toggle_q <= dst_req;
+    end
+  end
+
+  assign dst_pulse_o = dst_req ^ dst_toggle_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  // A pulse while the crossing is flushed is dropped by design. Once live, the
+  // sender must wait for busy to fall.
+  `FRC_ASSERT_CLK(PulseWhileBusy, src_pulse_i |-> !src_busy_o, src_clk_i, src_live_q)
+  `FRC_ASSERT_CLK(DstPulseSingle, dst_pulse_o |=> !dst_pulse_o, dst_clk_i, dst_rst_n)
+  `FRC_COVER_CLK(PulseSent, src_pulse_i && !src_busy_o, src_clk_i, src_rst_n)
+  `FRC_COVER_CLK(PulseSeen, dst_pulse_o, dst_clk_i, dst_rst_n)
+
+endmodule

@@ -1,0 +1,171 @@
+// ============================================================================
+// frc_ram_1r1w.sv : one-read one-write RAM wrapper
+// ============================================================================
+
+`include "frc_assert.svh"
+
+module frc_ram_1r1w #(
+    parameter  int unsigned Width    = 32,
+    parameter  int unsigned Depth    = 256,
+    localparam int unsigned AddrBits = Depth > 1 ? $clog2(Depth) : 1
+) (
+    input  logic                clk_i,
+    input  logic                wr_en_i,
+    input  logic [AddrBits-1:0] wr_addr_i,
+    input  logic [   Width-1:0] wr_data_i,
+    input  logic                rd_en_i,
+    input  logic [AddrBits-1:0] rd_addr_i,
+    output logic [   Width-1:0] rd_data_o
+);
+
+  // ==========================================================================
+  // Macro choice
+  // ==========================================================================
+  localparam int unsigned NumKinds = 3;
+  localparam int unsigned KindWidth[NumKinds] = '{64, 64, 46};
+  localparam int unsigned KindDepth[NumKinds] = '{128, 64, 32};
+
+  function automatic int unsigned pick_kind();
+    int unsigned best;
+    int unsigned best_bits;
+    int unsigned bits;
+    best      = 0;
+    best_bits = 0;
+    for (int unsigned kind = 0; kind < NumKinds; kind++) begin
+      bits = ((Width + KindWidth[kind] - 1) / KindWidth[kind]) * KindWidth[kind] *
+          ((Depth + KindDepth[kind] - 1) / KindDepth[kind]) * KindDepth[kind];
+      if (kind == 0 || bits < best_bits) begin
+        best      = kind;
+        best_bits = bits;
+      end
+    end
+    return best;
+  endfunction
+
+`ifdef FRC_ASAP7_MACROS
+  localparam bit UseMacros = Width * Depth > 4096;
+`else
+  localparam bit UseMacros = 1'b0;
+`endif
+
+  if (!UseMacros) begin : gen_model
+
+    // ========================================================================
+    // Behavioural array
+    // ========================================================================
+    logic [Width-1:0] mem_q     [Depth];
+    logic [Width-1:0] rd_data_q;
+
+    always_ff @(posedge clk_i) begin
+      if (wr_en_i) begin
+        mem_q[wr_addr_i] <= wr_data_i;
+      end
+      if (rd_en_i) begin
+        rd_data_q <= mem_q[rd_addr_i];
+      end
+    end
+
+    assign rd_data_o = rd_data_q;
+
+  end else begin : gen_macros
+
+    // ========================================================================
+    // ASAP7 register-file tiling
+    // ========================================================================
+    // The one-port fakeram7 macros cannot read and write in one cycle, so
+    // this wrapper tiles the 1R1W fakeregfile macros with a full write mask.
+    localparam int unsigned Kind = pick_kind();
+    localparam int unsigned MacroWidth = KindWidth[Kind];
+    localparam int unsigned MacroDepth = KindDepth[Kind];
+    localparam int unsigned MacroAddrBits = $clog2(MacroDepth);
+    localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
+    localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
+    localparam int unsigned RowBits = Rows > 1 ? $clog2(Rows) : 1;
+    localparam int unsigned WideBits = Cols * MacroWidth;
+
+    logic [MacroAddrBits-1:0] wr_macro_addr;
+    logic [MacroAddrBits-1:0] rd_macro_addr;
+    logic [      RowBits-1:0] wr_row;
+    logic [      RowBits-1:0] rd_row;
+    logic [      RowBits-1:0] rd_row_q;
+    logic [     WideBits-1:0] wr_data_wide;
+    logic [     WideBits-1:0] rd_data_wide  [Rows];
+
+    assign wr_macro_addr = MacroAddrBits'(wr_addr_i);
+    assign rd_macro_addr = MacroAddrBits'(rd_addr_i);
+    assign wr_row        = RowBits'(wr_addr_i >> MacroAddrBits);
+    assign rd_row        = RowBits'(rd_addr_i >> MacroAddrBits);
+    assign wr_data_wide  = WideBits'(wr_data_i);
+
+    always_ff @(posedge clk_i) begin
+      if (rd_en_i) begin
+        rd_row_q <= rd_row;
+      end
+    end
+
+    assign rd_data_o = Width'(rd_data_wide[rd_row_q]);
+
+    for (genvar r = 0; r < Rows; r++) begin : gen_row
+      logic wr_enable;
+      logic rd_enable;
+
+      assign wr_enable = wr_en_i && (Rows == 1 || wr_row == RowBits'(r));
+      assign rd_enable = rd_en_i && (Rows == 1 || rd_row == RowBits'(r));
+
+      for (genvar c = 0; c < Cols; c++) begin : gen_col
+        logic [MacroWidth-1:0] wdata;
+        logic [MacroWidth-1:0] rdata;
+
+        assign wdata = wr_data_wide[c*MacroWidth+:MacroWidth];
+        assign rd_data_wide[r][c*MacroWidth+:MacroWidth] = rdata;
+
+        if (Kind == 0) begin : gen_128x64
+          fakeregfile_128x64 u_macro (
+              .wclk     (clk_i),
+              .wen_in   (wr_enable),
+              .waddr_in (wr_macro_addr),
+              .wdata_in (wdata),
+              .wmask_in ('1),
+              .rclk     (clk_i),
+              .ren_in   (rd_enable),
+              .raddr_in (rd_macro_addr),
+              .rdata_out(rdata)
+          );
+        end else if (Kind == 1) begin : gen_64x64
+          fakeregfile_64x64 u_macro (
+              .wclk     (clk_i),
+              .wen_in   (wr_enable),
+              .waddr_in (wr_macro_addr),
+              .wdata_in (wdata),
+              .wmask_in ('1),
+              .rclk     (clk_i),
+              .ren_in   (rd_enable),
+              .raddr_in (rd_macro_addr),
+              .rdata_out(rdata)
+          );
+        end else begin : gen_32x46
+          fakeregfile_32x46 u_macro (
+              .wclk     (clk_i),
+              .wen_in   (wr_enable),
+              .waddr_in (wr_macro_addr),
+              .wdata_in (wdata),
+              .wmask_in ('1),
+              .rclk     (clk_i),
+              .ren_in   (rd_enable),
+              .raddr_in (rd_macro_addr),
+              .rdata_out(rdata)
+          );
+        end
+      end
+    end
+
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  `FRC_ASSERT_CLK(WrAddrInRange, wr_en_i |-> 32'(wr_addr_i) < Depth, clk_i, 1'b1)
+  `FRC_ASSERT_CLK(RdAddrInRange, rd_en_i |-> 32'(rd_addr_i) < Depth, clk_i, 1'b1)
+  `FRC_ASSERT_KNOWN_CLK(EnableKnown, {wr_en_i, rd_en_i}, clk_i, 1'b1)
+
+endmodule

@@ -1,0 +1,132 @@
+// ============================================================================
+// frc_reqack_sync.sv : four-phase request/acknowledge data bundle
+// ============================================================================
+
+`include "frc_assert.svh"
+
+module frc_reqack_sync #(
+    parameter int unsigned Width = 1
+) (
+    input  logic             src_clk_i,
+    input  logic             src_rst_ni,
+    input  logic             src_valid_i,
+    output logic             src_ready_o,
+    input  logic [Width-1:0] src_data_i,
+
+    input  logic             dst_clk_i,
+    input  logic             dst_rst_ni,
+    output logic             dst_valid_o,
+    output logic [Width-1:0] dst_data_o
+);
+
+  // ==========================================================================
+  // Joint reset
+  // ==========================================================================
+  logic both_rst_n;
+  logic src_rst_sync_n;
+  logic dst_rst_sync_n;
+
+  // The joint reset is ANDed in again so each half is in reset at once even
+  // when its synchronizer starts out released, as from a random initial state
+  // in simulation. Both nets are also sampled by the assertions.
+  /* verilator lint_off SYNCASYNCNET */
+  logic src_rst_n;
+  logic dst_rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+
+  assign both_rst_n = src_rst_ni & dst_rst_ni;
+
+  frc_reset_sync u_src_rst (
+      .clk_i (src_clk_i),
+      .rst_ni(both_rst_n),
+      .rst_no(src_rst_sync_n)
+  );
+
+  frc_reset_sync u_dst_rst (
+      .clk_i (dst_clk_i),
+      .rst_ni(both_rst_n),
+      .rst_no(dst_rst_sync_n)
+  );
+
+  assign src_rst_n = src_rst_sync_n & both_rst_n;
+  assign dst_rst_n = dst_rst_sync_n & both_rst_n;
+
+  // ==========================================================================
+  // Source
+  // ==========================================================================
+  logic             src_live_q;
+  logic             src_req_q;
+  logic [Width-1:0] src_data_q;
+  logic             src_ack;
+  logic             dst_ack_q;
+  logic             src_take;
+
+  assign src_ready_o = src_live_q && !src_req_q && !src_ack;
+  assign src_take    = src_valid_i && src_ready_o;
+
+  always_ff @(posedge src_clk_i or negedge src_rst_n) begin
+    if (!src_rst_n) begin
+      src_live_q <= 1'b0;
+      src_req_q  <= 1'b0;
+      src_data_q <= '0;
+    end else begin
+      src_live_q <= 1'b1;
+      if (src_take) begin
+        src_req_q  <= 1'b1;
+        src_data_q <= src_data_i;
+      end else if (src_ack) begin
+        src_req_q <= 1'b0;
+      end
+    end
+  end
+
+  frc_sync_2ff u_ack_sync (
+      .clk_i (src_clk_i),
+      .rst_ni(src_rst_n),
+      .d_i   (dst_ack_q),
+      .q_o   (src_ack)
+  );
+
+  // ==========================================================================
+  // Destination
+  // ==========================================================================
+  // src_data_q is held from before the request rises until the acknowledge
+  // returns, so it is captured here without its own synchronizer.
+  logic             dst_req;
+  logic             dst_valid_q;
+  logic [Width-1:0] dst_data_q;
+
+  frc_sync_2ff u_req_sync (
+      .clk_i (dst_clk_i),
+      .rst_ni(dst_rst_n),
+      .d_i   (src_req_q),
+      .q_o   (dst_req)
+  );
+
+  always_ff @(posedge dst_clk_i or negedge dst_rst_n) begin
+    if (!dst_rst_n) begin
+      dst_ack_q   <= 1'b0;
+      dst_valid_q <= 1'b0;
+      dst_data_q  <= '0;
+    end else begin
+      dst_ack_q   <= dst_req;
+      dst_valid_q <= dst_req && !dst_ack_q;
+      if (dst_req && !dst_ack_q) begin
+        dst_data_q <= src_data_q;
+      end
+    end
+  end
+
+  assign dst_valid_o = dst_valid_q;
+  assign dst_data_o  = dst_data_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  `FRC_ASSERT_STABLE_CLK(SrcStable, src_valid_i, src_ready_o, src_data_i, src_clk_i, src_live_q)
+  `FRC_ASSERT_CLK(ReqHeld, src_req_q && !src_ack |=> src_req_q, src_clk_i, src_rst_n)
+  `FRC_ASSERT_CLK(DataHeld, src_req_q |=> $stable(src_data_q), src_clk_i, src_rst_n)
+  `FRC_ASSERT_CLK(DstValidSingle, dst_valid_o |=> !dst_valid_o, dst_clk_i, dst_rst_n)
+  `FRC_COVER_CLK(Transfer, src_take, src_clk_i, src_rst_n)
+
+endmodule
