@@ -1,0 +1,1184 @@
+// ============================================================================
+// frc_cache_tb.sv : reference cache unit testbench
+// ============================================================================
+
+module frc_cache_tb;
+
+  import frc_pkg::*;
+  import frc_mem_pkg::*;
+  import frc_reg_pkg::*;
+  import frc_cache_tb_pkg::*;
+
+  localparam int NumPorts = 2;
+  localparam int TileBeat = 20;
+  localparam int ErrorBeat = 7;
+
+  // ==========================================================================
+  // Clock, reset and results
+  // ==========================================================================
+  logic        clk;
+  logic        rst_n;
+  longint      cycle;
+  int          passed;
+  int          failed;
+  layout_t     layout;
+  int unsigned gen    [16];
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL [cycle %0d] %s", cycle, what);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Device under test
+  // ==========================================================================
+  frc_cfg_t                         cfg;
+  logic                             frame_start;
+  frc_desc_t                        desc;
+  logic           [ MaxBuffers-1:0] buf_bank;
+  logic           [   NumPorts-1:0] win_req_valid;
+  logic           [   NumPorts-1:0] win_req_ready;
+  frc_win_req_t   [   NumPorts-1:0] win_req;
+  logic           [   NumPorts-1:0] win_rsp_valid;
+  frc_win_rsp_t   [   NumPorts-1:0] win_rsp;
+  logic           [TileRowBits-1:0] consume_row;
+  logic                             cvec_req_valid;
+  frc_tile_row_t                    cvec_req_row;
+  frc_block_col_t                   cvec_req_col;
+  logic                             cvec_rsp_valid;
+  frc_cvec_t                        cvec_rsp;
+  logic                             inval_valid;
+  frc_buf_t                         inval_buf;
+  logic                             inval_ready;
+  logic                             rd_req_valid;
+  logic                             rd_req_ready;
+  frc_mem_req_t                     rd_req;
+  logic                             rd_rsp_valid;
+  frc_rd_rsp_t                      rd_rsp;
+  frc_events_t                      events;
+
+  frc_cache #(
+      .NumPorts(NumPorts)
+  ) dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .cfg_i           (cfg),
+      .frame_start_i   (frame_start),
+      .desc_i          (desc),
+      .buf_bank_i      (buf_bank),
+      .win_req_valid_i (win_req_valid),
+      .win_req_ready_o (win_req_ready),
+      .win_req_i       (win_req),
+      .win_rsp_valid_o (win_rsp_valid),
+      .win_rsp_o       (win_rsp),
+      .consume_row_i   (consume_row),
+      .cvec_req_valid_o(cvec_req_valid),
+      .cvec_req_row_o  (cvec_req_row),
+      .cvec_req_col_o  (cvec_req_col),
+      .cvec_rsp_valid_i(cvec_rsp_valid),
+      .cvec_rsp_i      (cvec_rsp),
+      .inval_valid_i   (inval_valid),
+      .inval_buf_i     (inval_buf),
+      .inval_ready_o   (inval_ready),
+      .rd_req_valid_o  (rd_req_valid),
+      .rd_req_ready_i  (rd_req_ready),
+      .rd_req_o        (rd_req),
+      .rd_rsp_valid_i  (rd_rsp_valid),
+      .rd_rsp_i        (rd_rsp),
+      .events_o        (events)
+  );
+
+  // ==========================================================================
+  // Event counters
+  // ==========================================================================
+  longint ev[NumEvents];
+
+  always @(posedge clk) begin
+    for (int i = 0; i < NumEvents; i++) begin
+      if (!rst_n) begin
+        ev[i] = 0;
+      end else begin
+        ev[i] += longint'(events[i]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Memory model
+  // ==========================================================================
+  // Reads wait a latency, then their beats come back one per cycle, with
+  // the burst of each beat drawn at random among those due, so beats of
+  // different tags interleave. The memory resets with the core.
+  typedef struct {
+    frc_tag_t        tag;
+    longint unsigned addr;
+    int              beat;
+    longint          due;
+    int unsigned     gen;
+  } burst_t;
+
+  burst_t bursts           [ $];
+  int     mem_latency;
+  int     mem_jitter;
+  int     mem_limit;
+  int     mem_ready_pct;
+  bit     mem_newest_first;
+  bit     err_tiles        [longint unsigned];
+  bit     slow_tiles       [longint unsigned];
+  int     slow_latency;
+  longint mem_accepts;
+  longint mem_errors;
+  longint refetch_model;
+  longint tile_fills       [longint unsigned];
+  longint tile_done        [longint unsigned];
+  bit     frame_filled     [longint unsigned];
+  int     issue_order      [ $];
+  int     done_order       [ $];
+  bit     tag_out          [32];
+  int     eligible         [ $];
+  int     peak_bursts;
+
+  function automatic int outstanding_of(int buf_idx);
+    int count;
+    count = 0;
+    foreach (bursts[i]) begin
+      if (buffer_of(layout, bursts[i].addr) == buf_idx) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic void mem_accept(frc_mem_req_t req);
+    burst_t burst;
+    int     buf_idx;
+    check(!tag_out[req.tag], $sformatf("read tag %0d issued while outstanding", req.tag));
+    check(req.len == 8'(TileBeat - 1), "read of one tile");
+    check((req.addr & 40'hFFF) + 640 <= 4096, "read within a page");
+    buf_idx          = buffer_of(layout, req.addr);
+    tag_out[req.tag] = 1'b1;
+    burst.tag        = req.tag;
+    burst.addr       = req.addr;
+    burst.beat       = 0;
+    burst.gen        = gen[buf_idx];
+    if (slow_tiles.exists(req.addr)) begin
+      burst.due = cycle + slow_latency;
+    end else begin
+      burst.due = cycle + mem_latency + (mem_jitter > 0 ? $urandom_range(mem_jitter) : 0);
+    end
+    bursts.push_back(burst);
+    mem_accepts++;
+    tile_fills[req.addr] = tile_fills.exists(req.addr) ? tile_fills[req.addr] + 1 : 1;
+    if (frame_filled.exists(req.addr)) begin
+      refetch_model++;
+    end else begin
+      frame_filled[req.addr] = 1'b1;
+    end
+    issue_order.push_back(int'(req.tag));
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bursts.delete();
+      frame_filled.delete();
+      foreach (tag_out[i]) tag_out[i] = 1'b0;
+      mem_accepts   = 0;
+      mem_errors    = 0;
+      peak_bursts   = 0;
+      refetch_model = 0;
+      rd_rsp_valid <= 1'b0;
+      rd_req_ready <= 1'b0;
+    end else begin
+      int pick;
+
+      // a frame begins with its frame start cycle
+      if (frame_start) begin
+        frame_filled.delete();
+      end
+
+      if (rd_req_valid && rd_req_ready) begin
+        mem_accept(rd_req);
+      end
+
+      eligible.delete();
+      foreach (bursts[i]) begin
+        if (bursts[i].due <= cycle) begin
+          eligible.push_back(i);
+        end
+      end
+      if (eligible.size() == 0) begin
+        rd_rsp_valid <= 1'b0;
+      end else begin
+        frc_rd_rsp_t beat;
+        pick = mem_newest_first ? eligible[$] : eligible[$urandom_range(eligible.size()-1)];
+        for (int word = 0; word < 8; word++) begin
+          beat.data[32*word+:32] = mem_word(
+              bursts[pick].addr + longint'(32 * bursts[pick].beat + 4 * word), bursts[pick].gen);
+        end
+        beat.tag  = bursts[pick].tag;
+        beat.last = bursts[pick].beat == TileBeat - 1;
+        beat.resp = FRC_RESP_OKAY;
+        if (err_tiles.exists(bursts[pick].addr) && bursts[pick].beat == ErrorBeat) begin
+          beat.resp = FRC_RESP_SLVERR;
+          mem_errors++;
+        end
+        rd_rsp       <= beat;
+        rd_rsp_valid <= 1'b1;
+        bursts[pick].beat++;
+        if (bursts[pick].beat == TileBeat) begin
+          tag_out[bursts[pick].tag]    = 1'b0;
+          tile_done[bursts[pick].addr] = cycle;
+          done_order.push_back(int'(bursts[pick].tag));
+          bursts.delete(pick);
+        end
+      end
+
+      if (bursts.size() > peak_bursts) begin
+        peak_bursts = bursts.size();
+      end
+      rd_req_ready <= bursts.size() < mem_limit && $urandom_range(99) < mem_ready_pct;
+    end
+  end
+
+  // ==========================================================================
+  // Coarse vectors
+  // ==========================================================================
+  // Answers come in order after a random latency. Rows at or above the hold
+  // row wait until the scenario lets them go.
+  typedef struct {
+    int     row;
+    int     col;
+    longint due;
+  } cvec_job_t;
+
+  typedef enum {
+    CvecZero,
+    CvecRandom,
+    CvecDirected,
+    CvecUniform
+  } cvec_mode_e;
+
+  cvec_job_t  cvec_jobs        [$];
+  cvec_mode_e cvec_mode;
+  int         cvec_max_latency;
+  int         cvec_hold_row;
+  longint     cvec_last_due;
+  int         uniform_x;
+  int         uniform_y;
+  int         directed_row;
+  int         directed_col     [$];
+  int         directed_dy      [$];
+
+  function automatic frc_cvec_t cvec_value(int row, int col);
+    frc_cvec_t   value;
+    int unsigned hash;
+    value = '0;
+    value.reliable = 1'b1;
+    if (cvec_mode == CvecRandom) begin
+      hash           = mix(32'(row * 1000 + col) ^ 32'h5bd1_e995);
+      value.x        = 8'(int'(hash[7:0]) - 128);
+      value.y        = 7'(int'(hash[14:8]) - 64);
+      value.reliable = hash[20];
+    end else if (cvec_mode == CvecUniform) begin
+      value.x = 8'(uniform_x);
+      value.y = 7'(uniform_y);
+    end else if (cvec_mode == CvecDirected && row == directed_row) begin
+      foreach (directed_col[i]) begin
+        if (directed_col[i] == col) begin
+          value.y = 7'(directed_dy[i]);
+        end
+      end
+    end
+    return value;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cvec_jobs.delete();
+      cvec_last_due = 0;
+      cvec_rsp_valid <= 1'b0;
+    end else begin
+      if (cvec_req_valid) begin
+        cvec_job_t job;
+        job.row = int'(cvec_req_row);
+        job.col = int'(cvec_req_col);
+        job.due = cycle + (cvec_max_latency > 0 ? $urandom_range(cvec_max_latency) : 0);
+        if (job.due < cvec_last_due) begin
+          job.due = cvec_last_due;
+        end
+        cvec_last_due = job.due;
+        cvec_jobs.push_back(job);
+      end
+      if (cvec_jobs.size() > 0 && cvec_jobs[0].due <= cycle
+          && (cvec_hold_row < 0 || cvec_jobs[0].row < cvec_hold_row)) begin
+        cvec_rsp_valid <= 1'b1;
+        cvec_rsp       <= cvec_value(cvec_jobs[0].row, cvec_jobs[0].col);
+        void'(cvec_jobs.pop_front());
+      end else begin
+        cvec_rsp_valid <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Window ports and checker
+  // ==========================================================================
+  // Expected windows come straight from the memory image through the
+  // specification's tile formula.
+  typedef struct {
+    frc_win_req_t req;
+    int unsigned  gen;
+    longint       cycle;
+  } expect_t;
+
+  bit           present_in_reset;
+  frc_win_req_t port_queue       [NumPorts] [$];
+  int           port_line        [NumPorts] [$];
+  expect_t      port_expect      [NumPorts] [$];
+  int           port_valid_pct;
+  int           port_credit;
+  bit           track_row;
+  longint       port_accepts     [NumPorts];
+  longint       port_first       [NumPorts];
+  longint       port_last        [NumPorts];
+  longint       port_rsp_max     [NumPorts];
+  longint       port_rsp_last    [NumPorts];
+
+  function automatic bit window_err(frc_win_req_t req);
+    bit err;
+    err = 1'b0;
+    for (int ty = int'(req.y) / 8; ty <= (int'(req.y) + 1) / 8; ty++) begin
+      for (int tx = int'(req.x) / 32; tx <= (int'(req.x) + 7) / 32; tx++) begin
+        err |= err_tiles.exists(tile_addr(layout, int'(req.buf_idx), tx, ty));
+      end
+    end
+    return err;
+  endfunction
+
+  function automatic void check_response(int port);
+    expect_t expected;
+    bit      want_err;
+    bit      ok;
+    if (port_expect[port].size() == 0) begin
+      check(1'b0, $sformatf("port %0d response without a request", port));
+      return;
+    end
+    expected = port_expect[port].pop_front();
+    want_err = window_err(expected.req);
+    ok       = win_rsp[port].err == want_err;
+    if (!want_err) begin
+      for (int row = 0; row < WinHeight; row++) begin
+        for (int col = 0; col < WinWidth; col++) begin
+          ok &= win_rsp[port].pix[row][col] == frc_pix_t'(pixel(
+              layout,
+              int'(expected.req.buf_idx),
+              int'(expected.req.x) + col,
+              int'(expected.req.y) + row,
+              expected.gen
+          ));
+        end
+      end
+    end
+    if (!ok && failed < 4) begin
+      for (int row = 0; row < WinHeight; row++) begin
+        for (int col = 0; col < WinWidth; col++) begin
+          $display("  pixel (%0d, %0d) got %05h want %05h", col, row, win_rsp[port].pix[row][col],
+                   pixel(layout, int'(expected.req.buf_idx), int'(expected.req.x) + col,
+                         int'(expected.req.y) + row, expected.gen));
+        end
+      end
+    end
+    check(ok, $sformatf(
+          "port %0d window buffer %0d x %0d y %0d err %0d",
+          port,
+          expected.req.buf_idx,
+          expected.req.x,
+          expected.req.y,
+          win_rsp[port].err
+          ));
+    if (cycle - expected.cycle > port_rsp_max[port]) begin
+      port_rsp_max[port] = cycle - expected.cycle;
+    end
+    port_rsp_last[port] = cycle;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (!present_in_reset) begin
+        win_req_valid <= '0;
+      end
+      for (int port = 0; port < NumPorts; port++) begin
+        port_expect[port].delete();
+      end
+      if (win_req_ready != '0) begin
+        check(1'b0, "window port ready in reset");
+      end
+    end else begin
+      for (int port = 0; port < NumPorts; port++) begin
+        if (win_rsp_valid[port]) begin
+          check_response(port);
+        end
+
+        if (win_req_valid[port] && win_req_ready[port]) begin
+          expect_t entry;
+          entry.req   = win_req[port];
+          entry.gen   = gen[win_req[port].buf_idx];
+          entry.cycle = cycle;
+          port_expect[port].push_back(entry);
+          void'(port_queue[port].pop_front());
+          if (track_row && port == 0) begin
+            consume_row <= TileRowBits'(port_line[port].pop_front() >> 3);
+          end
+          if (port_accepts[port] == 0) begin
+            port_first[port] = cycle;
+          end
+          port_accepts[port]++;
+          port_last[port] = cycle;
+        end
+
+        if (win_req_valid[port] && !win_req_ready[port]) begin
+          // held until accepted
+        end else if (port_queue[port].size() > 0 && port_expect[port].size() < port_credit
+                     && $urandom_range(
+                99
+            ) < port_valid_pct) begin
+          win_req_valid[port] <= 1'b1;
+          win_req[port]       <= port_queue[port][0];
+        end else begin
+          win_req_valid[port] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Invalidation must wait for every read of its buffer.
+  always @(posedge clk) begin
+    if (rst_n && inval_valid && inval_ready) begin
+      check(outstanding_of(int'(inval_buf)) == 0, $sformatf(
+            "invalidation of buffer %0d done with reads outstanding", inval_buf));
+    end
+  end
+
+  // ==========================================================================
+  // Scenario helpers
+  // ==========================================================================
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic apply_reset();
+    @(posedge clk);
+    rst_n <= 1'b0;
+    wait_cycles(4);
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  function automatic void set_layout(int width, int height);
+    layout.width     = width;
+    layout.height    = height;
+    layout.fb_base   = 'h100;
+    layout.fb_stride = buffer_pages(layout) + 3;
+    cfg              = '0;
+    cfg.enable       = 1'b1;
+    cfg.width        = frc_coord_t'(width);
+    cfg.height       = frc_coord_t'(height);
+    cfg.num_buffers  = 5'd4;
+    cfg.fb_base      = 28'(layout.fb_base);
+    cfg.fb_stride    = 20'(layout.fb_stride);
+    cfg.limit_cache  = 6'd20;
+  endfunction
+
+  function automatic void set_memory(int latency, int jitter, int limit, int ready_pct,
+                                     bit newest_first);
+    mem_latency      = latency;
+    mem_jitter       = jitter;
+    mem_limit        = limit;
+    mem_ready_pct    = ready_pct;
+    mem_newest_first = newest_first;
+  endfunction
+
+  task automatic start_frame(bit has_a, bit has_b, int k, int buf_a, int buf_b);
+    @(posedge clk);
+    frame_start <= 1'b1;
+    @(posedge clk);
+    frame_start <= 1'b0;
+    desc        <= '0;
+    desc.has_a  <= has_a;
+    desc.has_b  <= has_b;
+    desc.copy   <= k == 0;
+    desc.k      <= frc_phase_t'(k);
+    desc.buf_a  <= frc_buf_t'(buf_a);
+    desc.buf_b  <= frc_buf_t'(buf_b);
+    consume_row <= '0;
+  endtask
+
+  function automatic void push_window(int port, int buf_idx, int x, int y);
+    frc_win_req_t req;
+    req.buf_idx = frc_buf_t'(buf_idx);
+    req.x       = frc_coord_t'(x);
+    req.y       = frc_coord_t'(y);
+    port_queue[port].push_back(req);
+  endfunction
+
+  function automatic bit ports_idle();
+    for (int port = 0; port < NumPorts; port++) begin
+      if (port_queue[port].size() != 0 || port_expect[port].size() != 0) begin
+        return 1'b0;
+      end
+      if (win_req_valid[port]) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic wait_ports(int limit);
+    int waited;
+    waited = 0;
+    while (!ports_idle() && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(ports_idle(), "window traffic drained");
+  endtask
+
+  // Waits until no read has been outstanding or requested for a while.
+  task automatic wait_memory(int quiet, int limit);
+    int still;
+    int waited;
+    still  = 0;
+    waited = 0;
+    while (still < quiet && waited < limit) begin
+      @(posedge clk);
+      waited++;
+      still = (bursts.size() == 0 && !rd_req_valid) ? still + 1 : 0;
+    end
+    check(still >= quiet, "memory traffic settled");
+  endtask
+
+  task automatic invalidate(int buf_idx, int limit, output longint taken);
+    longint start;
+    start = cycle;
+    @(posedge clk);
+    inval_valid <= 1'b1;
+    inval_buf   <= frc_buf_t'(buf_idx);
+    @(posedge clk);
+    while (!(inval_valid && inval_ready) && cycle - start < limit) begin
+      @(posedge clk);
+    end
+    check(inval_ready, $sformatf("invalidation of buffer %0d acknowledged", buf_idx));
+    inval_valid <= 1'b0;
+    taken = cycle - start;
+  endtask
+
+  // The windows the interpolator asks for a four-pixel group at phase 1/2
+  // under a uniform even vector (dx, dy), kept inside the picture
+  function automatic int clamp_to(int value, int high);
+    return value < 0 ? 0 : (value > high ? high : value);
+  endfunction
+
+  function automatic void push_raster(int buf_a, int buf_b, bit use_b, int dx = 0, int dy = 0);
+    for (int y = 0; y < layout.height; y++) begin
+      for (int group = 0; group < layout.width / 4; group++) begin
+        push_window(0, buf_a, clamp_to(group * 4 - dx / 2, layout.width - 8), clamp_to(
+                    y - dy / 2, layout.height - 2));
+        port_line[0].push_back(y);
+        if (use_b) begin
+          push_window(1, buf_b, clamp_to(group * 4 + dx / 2, layout.width - 8), clamp_to(
+                      y + dy / 2, layout.height - 2));
+        end
+      end
+    end
+  endfunction
+
+  function automatic longint fills_of(int buf_idx, int tx, int ty);
+    longint unsigned addr;
+    addr = tile_addr(layout, buf_idx, tx, ty);
+    return tile_fills.exists(addr) ? tile_fills[addr] : 0;
+  endfunction
+
+  function automatic void clear_ports();
+    for (int port = 0; port < NumPorts; port++) begin
+      port_queue[port].delete();
+      port_line[port].delete();
+      port_accepts[port]  = 0;
+      port_rsp_max[port]  = 0;
+      port_rsp_last[port] = 0;
+    end
+  endfunction
+
+  function automatic void check_counters(longint accepts);
+    check(ev[FRC_EV_CACHE_HIT] + ev[FRC_EV_CACHE_MISS] == accepts, $sformatf(
+          "hits %0d and misses %0d add up to %0d windows",
+          ev[FRC_EV_CACHE_HIT],
+          ev[FRC_EV_CACHE_MISS],
+          accepts
+          ));
+    check(ev[FRC_EV_CACHE_FILL] == mem_accepts, $sformatf(
+          "fills %0d match reads seen %0d", ev[FRC_EV_CACHE_FILL], mem_accepts));
+    check(ev[FRC_EV_CACHE_REFETCH] == refetch_model, $sformatf(
+          "refetches %0d match the model %0d", ev[FRC_EV_CACHE_REFETCH], refetch_model));
+    check(ev[FRC_EV_CACHE_RRESP_ERR] == mem_errors, $sformatf(
+          "fill errors %0d match errors sent %0d", ev[FRC_EV_CACHE_RRESP_ERR], mem_errors));
+    check(ev[FRC_EV_CACHE_PREFETCH] <= ev[FRC_EV_CACHE_FILL], "prefetches are fills");
+  endfunction
+
+  // ==========================================================================
+  // Random traffic
+  // ==========================================================================
+  // Windows cluster around the row being consumed, with a share anywhere in
+  // the picture. The pair changes between frames, dropped buffers are
+  // invalidated while prefetches may still be in flight, and come back with
+  // new contents.
+  bit traffic_stop;
+
+  task automatic random_rows(int buf_a, int buf_b, int per_row);
+    int rows;
+    rows = layout.height / 8;
+    for (int row = 0; row < rows && !traffic_stop; row++) begin
+      @(posedge clk);
+      consume_row <= TileRowBits'(row);
+      for (int n = 0; n < per_row && !traffic_stop; n++) begin
+        for (int port = 0; port < NumPorts; port++) begin
+          int buf_idx;
+          int x;
+          int y;
+          buf_idx = port == 0 ? buf_a : ($urandom_range(9) == 0 ? buf_a : buf_b);
+          if ($urandom_range(4) == 0) begin
+            y = $urandom_range(layout.height - 2);
+          end else begin
+            y = row * 8 + $urandom_range(32) - 12;
+            y = y < 0 ? 0 : (y > layout.height - 2 ? layout.height - 2 : y);
+          end
+          x = 2 * $urandom_range((layout.width - 8) / 2);
+          push_window(port, buf_idx, x, y);
+        end
+      end
+      while ((port_queue[0].size() > 8 || port_queue[1].size() > 8) && !traffic_stop) begin
+        @(posedge clk);
+      end
+    end
+  endtask
+
+  task automatic test_random();
+    int     pairs   [6][2] = '{'{0, 1}, '{0, 1}, '{2, 3}, '{2, 3}, '{0, 1}, '{2, 1}};
+    longint taken;
+    longint accepts;
+
+    set_layout(1536, 256);
+    set_memory(250, 100, 20, 80, 1'b0);
+    err_tiles[tile_addr(layout, 1, 5, 7)]   = 1'b1;
+    err_tiles[tile_addr(layout, 2, 40, 20)] = 1'b1;
+    cvec_mode                               = CvecRandom;
+    cvec_max_latency                        = 6;
+    port_valid_pct                          = 70;
+    port_credit                             = 16;
+    apply_reset();
+
+    for (int phase = 0; phase < 6; phase++) begin
+      int buf_a;
+      int buf_b;
+      buf_a = pairs[phase][0];
+      buf_b = pairs[phase][1];
+      wait_ports(200000);
+      start_frame(1'b1, 1'b1, 1 + $urandom_range(14), buf_a, buf_b);
+      if (phase > 0) begin
+        for (int side = 0; side < 2; side++) begin
+          int old;
+          old = pairs[phase-1][side];
+          if (old != buf_a && old != buf_b) begin
+            invalidate(old, 20000, taken);
+            gen[old]++;
+          end
+        end
+      end
+      random_rows(buf_a, buf_b, 40);
+    end
+    wait_ports(200000);
+    wait_memory(400, 50000);
+
+    accepts = port_accepts[0] + port_accepts[1];
+    check_counters(accepts);
+    check(ev[FRC_EV_CACHE_PREFETCH] > 0, "prefetches issued");
+    check(ev[FRC_EV_CACHE_STALL] > 0, "stalls counted");
+    check(ev[FRC_EV_CACHE_RRESP_ERR] > 0, "read errors seen");
+    $display("random: %0d windows, %0d hits, %0d misses, %0d fills (%0d prefetch), %0d refetch",
+             accepts, ev[FRC_EV_CACHE_HIT], ev[FRC_EV_CACHE_MISS], ev[FRC_EV_CACHE_FILL],
+             ev[FRC_EV_CACHE_PREFETCH], ev[FRC_EV_CACHE_REFETCH]);
+  endtask
+
+  // ==========================================================================
+  // Out-of-order fills
+  // ==========================================================================
+  task automatic test_ooo();
+    int inversions;
+
+    set_layout(512, 64);
+    set_memory(250, 0, 32, 100, 1'b1);
+    cvec_mode      = CvecZero;
+    port_valid_pct = 100;
+    port_credit    = 64;
+    apply_reset();
+
+    // distinct tiles, then windows across four tiles each
+    for (int i = 0; i < 24; i++) begin
+      int tile;
+      tile = (i * 37) % 128;
+      push_window(0, 0, (tile % 16) * 32 + 4, (tile / 16) * 8 + 2);
+      push_window(1, 1, (tile % 16) * 32 + 4, (tile / 16) * 8 + 2);
+    end
+    for (int i = 0; i < 6; i++) begin
+      push_window(0, 0, (2 * i + 1) * 32 - 4, (i + 1) * 8 - 1);
+      push_window(1, 1, (2 * i + 2) * 32 - 6, (i + 1) * 8 - 1);
+    end
+    wait_ports(20000);
+    wait_memory(100, 20000);
+
+    inversions = 0;
+    for (int i = 0; i + 1 < done_order.size(); i++) begin
+      int first;
+      int second;
+      first  = -1;
+      second = -1;
+      foreach (issue_order[j]) begin
+        if (issue_order[j] == done_order[i] && first < 0) first = j;
+        if (issue_order[j] == done_order[i+1] && second < 0) second = j;
+      end
+      if (second < first) inversions++;
+    end
+    check(mem_accepts >= 48, $sformatf("every tile filled (%0d reads)", mem_accepts));
+    check(inversions > 0, $sformatf("fills completed out of order (%0d inversions)", inversions));
+    check_counters(port_accepts[0] + port_accepts[1]);
+  endtask
+
+  // ==========================================================================
+  // Demand miss against ways reserved for a later row
+  // ==========================================================================
+  // At 3840 pixels the tiles (2 + 8m, 4 + 2m) of one buffer share a set.
+  // Coarse vectors of block row 3 point blocks in tile columns 10, 18 and 26
+  // down by 2, 4 and 6 tile rows, so the prefetch for row 3 reserves all four
+  // ways with tiles (2, 4), (10, 6), (18, 8) and (26, 10). Tile (34, 12) is
+  // the demand miss of row 2. The tile row 0 line of the set, (114, 0), is
+  // consumed by then.
+  localparam int ReservedCols[4] = '{2, 10, 18, 26};
+  localparam int ReservedRows[4] = '{4, 6, 8, 10};
+  localparam int CurrentCols[4] = '{34, 42, 50, 58};
+  localparam int CurrentRows[4] = '{12, 14, 16, 18};
+
+  task automatic dr02_setup(bit hold_row3);
+    set_layout(3840, 256);
+    set_memory(250, 0, 20, 100, 1'b0);
+    cvec_mode        = CvecDirected;
+    cvec_max_latency = 2;
+    cvec_hold_row    = hold_row3 ? 3 : -1;
+    directed_row     = 3;
+    directed_col     = {4 * 10 + 1, 4 * 18 + 1, 4 * 26 + 1};
+    directed_dy      = {-16, -32, -48};
+    port_valid_pct   = 100;
+    port_credit      = 16;
+    apply_reset();
+    start_frame(1'b1, 1'b1, 8, 0, 1);
+    for (int row = 0; row <= 2; row++) begin
+      @(posedge clk);
+      consume_row <= TileRowBits'(row);
+      if (!(hold_row3 && row == 2)) begin
+        wait_memory(300, 100000);
+      end
+    end
+  endtask
+
+  task automatic test_dr02_valid();
+    longint earlier[4];
+    longint refetched;
+
+    dr02_setup(1'b0);
+    for (int m = 0; m < 4; m++) begin
+      check(fills_of(0, ReservedCols[m], ReservedRows[m]) == 1, $sformatf(
+            "tile (%0d, %0d) reserved by the prefetch", ReservedCols[m], ReservedRows[m]));
+      earlier[m] = fills_of(0, ReservedCols[m], ReservedRows[m]);
+    end
+
+    // the demand miss takes a reserved way at once
+    push_window(0, 0, 34 * 32, 12 * 8);
+    wait_ports(5000);
+    check(fills_of(0, 34, 12) == 1, "demand tile filled once");
+    check(port_rsp_max[0] < 400, $sformatf(
+          "demand served without waiting on a reservation (%0d)", port_rsp_max[0]));
+
+    // exactly one reservation was given up
+    @(posedge clk);
+    consume_row <= 3;
+    for (int m = 0; m < 4; m++) begin
+      push_window(0, 0, ReservedCols[m] * 32, ReservedRows[m] * 8);
+    end
+    wait_ports(5000);
+    wait_memory(300, 100000);
+    refetched = 0;
+    for (int m = 0; m < 4; m++) begin
+      refetched += fills_of(0, ReservedCols[m], ReservedRows[m]) - earlier[m];
+    end
+    check(refetched == 1, $sformatf("one reserved way taken (%0d refetched)", refetched));
+    check_counters(port_accepts[0] + port_accepts[1]);
+  endtask
+
+  task automatic test_dr02_pending();
+    longint first_done;
+
+    // the four reservations stay pending far longer than the demand fill
+    set_layout(3840, 256);
+    for (int m = 0; m < 4; m++) begin
+      slow_tiles[tile_addr(layout, 0, ReservedCols[m], ReservedRows[m])] = 1'b1;
+    end
+    slow_latency = 3000;
+    dr02_setup(1'b0);
+    check(fills_of(0, ReservedCols[0], ReservedRows[0]) == 1, "reservations in memory");
+
+    push_window(0, 0, 34 * 32, 12 * 8);
+    wait_ports(20000);
+    first_done = -1;
+    for (int m = 0; m < 4; m++) begin
+      longint unsigned addr;
+      addr = tile_addr(layout, 0, ReservedCols[m], ReservedRows[m]);
+      if (tile_done.exists(addr) && (first_done < 0 || tile_done[addr] < first_done)) begin
+        first_done = tile_done[addr];
+      end
+    end
+    check(first_done >= 0 && port_rsp_last[0] > first_done,
+          "demand waited for a pending reservation to land");
+    check(fills_of(0, 34, 12) == 1, "demand tile filled once");
+    check(ev[FRC_EV_CACHE_STALL] > 0, "stall cycles counted");
+    wait_memory(300, 100000);
+    check_counters(port_accepts[0] + port_accepts[1]);
+  endtask
+
+  task automatic test_dr02_current();
+    // four current-row lines fill the set before the prefetch of row 3
+    dr02_setup(1'b1);
+    for (int m = 0; m < 4; m++) begin
+      push_window(0, 0, CurrentCols[m] * 32, CurrentRows[m] * 8);
+    end
+    wait_ports(20000);
+    for (int m = 0; m < 4; m++) begin
+      check(fills_of(0, CurrentCols[m], CurrentRows[m]) == 1, "current-row tile filled");
+    end
+
+    cvec_hold_row = -1;
+    wait_memory(300, 100000);
+    check(fills_of(0, 4, 4) == 1, "prefetch of row 3 ran");
+    check(fills_of(0, 2, 4) == 0, "prefetch did not take a current-row way");
+
+    for (int m = 0; m < 4; m++) begin
+      push_window(0, 0, CurrentCols[m] * 32, CurrentRows[m] * 8);
+    end
+    wait_ports(20000);
+    for (int m = 0; m < 4; m++) begin
+      check(fills_of(0, CurrentCols[m], CurrentRows[m]) == 1, "current-row tile still held");
+    end
+    check_counters(port_accepts[0] + port_accepts[1]);
+  endtask
+
+  // ==========================================================================
+  // Invalidation with fills in flight
+  // ==========================================================================
+  task automatic test_inval();
+    longint taken;
+    longint fills_before;
+
+    set_layout(256, 64);
+    set_memory(400, 0, 20, 100, 1'b0);
+    cvec_mode      = CvecZero;
+    port_valid_pct = 100;
+    port_credit    = 32;
+    apply_reset();
+
+    // buffer 0 lines that must survive
+    for (int i = 0; i < 16; i++) begin
+      push_window(0, 0, (i % 8) * 32, (i / 8) * 8);
+    end
+    wait_ports(20000);
+
+    // prefetches of buffer 2 are in flight when the frame moves on
+    start_frame(1'b1, 1'b0, 0, 2, 3);
+    while (outstanding_of(2) < 4) @(posedge clk);
+    start_frame(1'b0, 1'b0, 0, 0, 0);
+    check(outstanding_of(2) > 0, "fills of buffer 2 in flight at invalidation");
+    invalidate(2, 20000, taken);
+    check(outstanding_of(2) == 0, "no fill of buffer 2 left");
+    gen[2]++;
+
+    // buffer 2 now holds a new frame, buffer 0 keeps its lines
+    fills_before = mem_accepts;
+    for (int i = 0; i < 16; i++) begin
+      push_window(0, 0, (i % 8) * 32, (i / 8) * 8);
+    end
+    wait_ports(20000);
+    check(mem_accepts == fills_before, "buffer 0 lines kept");
+    for (int i = 0; i < 16; i++) begin
+      push_window(1, 2, (i % 8) * 32 + 8, (i / 8) * 8 + 3);
+    end
+    wait_ports(20000);
+    check(mem_accepts > fills_before, "buffer 2 read again");
+
+    // with nothing pending the sweep alone sets the time
+    invalidate(3, 1000, taken);
+    $display("inval: idle invalidation acknowledged %0d cycles after the request", taken);
+    check(taken < 200, $sformatf("idle invalidation takes %0d cycles", taken));
+    wait_memory(100, 20000);
+    check_counters(port_accepts[0] + port_accepts[1]);
+  endtask
+
+  // ==========================================================================
+  // Consecutive frames of one pair
+  // ==========================================================================
+  task automatic test_frames();
+    longint fills;
+    longint misses;
+    longint hits;
+    longint accepts;
+
+    set_layout(256, 64);
+    set_memory(250, 20, 20, 100, 1'b0);
+    cvec_mode        = CvecZero;
+    cvec_max_latency = 3;
+    port_valid_pct   = 100;
+    port_credit      = 64;
+    apply_reset();
+    track_row = 1'b1;
+
+    for (int frame = 0; frame < 2; frame++) begin
+      start_frame(1'b1, 1'b1, 8, 0, 1);
+      wait_cycles(3000);
+      fills   = ev[FRC_EV_CACHE_FILL];
+      misses  = ev[FRC_EV_CACHE_MISS];
+      hits    = ev[FRC_EV_CACHE_HIT];
+      accepts = port_accepts[0] + port_accepts[1];
+      port_rsp_max[0] = 0;
+      port_rsp_max[1] = 0;
+      push_raster(0, 1, 1'b1);
+      wait_ports(100000);
+      wait_memory(100, 20000);
+      if (frame == 1) begin
+        $display("frames: second frame, longest response %0d and %0d cycles after acceptance",
+                 port_rsp_max[0], port_rsp_max[1]);
+        // the whole pair fits, so the second frame neither misses nor fills
+        check(ev[FRC_EV_CACHE_FILL] == fills, "no fill in the second frame");
+        check(ev[FRC_EV_CACHE_MISS] == misses, "no miss in the second frame");
+        check(ev[FRC_EV_CACHE_HIT] - hits == port_accepts[0] + port_accepts[1] - accepts,
+              "every window of the second frame hits");
+      end
+    end
+    track_row = 1'b0;
+    check(ev[FRC_EV_CACHE_REFETCH] == 0, "no refetch");
+    check_counters(port_accepts[0] + port_accepts[1]);
+  endtask
+
+  // ==========================================================================
+  // Read response error
+  // ==========================================================================
+  task automatic test_rresp();
+    set_layout(256, 64);
+    set_memory(250, 50, 20, 100, 1'b0);
+    err_tiles[tile_addr(layout, 0, 3, 2)] = 1'b1;
+    cvec_mode                             = CvecZero;
+    port_valid_pct                        = 90;
+    port_credit                           = 32;
+    apply_reset();
+
+    for (int y = 0; y <= layout.height - 2; y += 3) begin
+      for (int x = 0; x <= layout.width - 8; x += 6) begin
+        push_window(0, 0, x, y);
+        push_window(1, 1, x, y);
+      end
+    end
+    wait_ports(200000);
+    wait_memory(100, 20000);
+    check(ev[FRC_EV_CACHE_RRESP_ERR] == 1, "one fill with an error");
+    check_counters(port_accepts[0] + port_accepts[1]);
+  endtask
+
+  // ==========================================================================
+  // Sustained windows per cycle
+  // ==========================================================================
+  // A zero-vector raster, or a pan whose coarse vector (in quarter-resolution
+  // pixels) is half the full-resolution one
+  task automatic run_raster(int width, int height, int dx, int dy, int blanking);
+    real    rate     [NumPorts];
+    real    hit_rate;
+    longint hits;
+    longint misses;
+    longint stalls;
+
+    set_layout(width, height);
+    set_memory(250, 0, 20, 100, 1'b0);
+    cvec_mode        = CvecUniform;
+    uniform_x        = dx / 2;
+    uniform_y        = dy / 2;
+    cvec_max_latency = 2;
+    port_valid_pct   = 100;
+    port_credit      = 64;
+    apply_reset();
+
+    start_frame(1'b1, 1'b1, 8, 0, 1);
+    // vertical blanking, in which rows 0 and 1 are prefetched
+    wait_cycles(blanking);
+    hits      = ev[FRC_EV_CACHE_HIT];
+    misses    = ev[FRC_EV_CACHE_MISS];
+    stalls    = ev[FRC_EV_CACHE_STALL];
+    track_row = 1'b1;
+    push_raster(0, 1, 1'b1, dx, dy);
+    wait_ports(1000000);
+    track_row = 1'b0;
+    wait_memory(100, 20000);
+
+    hits     = ev[FRC_EV_CACHE_HIT] - hits;
+    misses   = ev[FRC_EV_CACHE_MISS] - misses;
+    stalls   = ev[FRC_EV_CACHE_STALL] - stalls;
+    hit_rate = real'(hits) / real'(hits + misses);
+    for (int port = 0; port < NumPorts; port++) begin
+      rate[port] = real'(port_accepts[port]) / real'(port_last[port] - port_first[port] + 1);
+      check(rate[port] >= 0.8, $sformatf(
+            "port %0d sustains %0.3f windows per cycle", port, rate[port]));
+    end
+    $display(
+        "perf: %0d x %0d, vector (%0d, %0d): %0.3f and %0.3f windows per cycle, hit rate %0.4f",
+        layout.width, layout.height, dx, dy, rate[0], rate[1], hit_rate);
+    $display("perf: %0d stall cycles, %0d fills, %0d refetches, peak %0d reads in flight", stalls,
+             ev[FRC_EV_CACHE_FILL], ev[FRC_EV_CACHE_REFETCH], peak_bursts);
+    check_counters(port_accepts[0] + port_accepts[1]);
+  endtask
+
+  // ==========================================================================
+  // Reset in mid-traffic
+  // ==========================================================================
+  task automatic test_reset();
+    set_layout(512, 128);
+    set_memory(120, 40, 20, 90, 1'b0);
+    cvec_mode        = CvecRandom;
+    cvec_max_latency = 4;
+    port_valid_pct   = 80;
+    port_credit      = 16;
+    apply_reset();
+
+    start_frame(1'b1, 1'b1, 5, 0, 1);
+    traffic_stop = 1'b0;
+    fork
+      random_rows(0, 1, 30);
+    join_none
+    wait_cycles(3000);
+    check(bursts.size() > 0 && port_expect[0].size() > 0, "traffic in flight at reset");
+
+    // reset with reads and windows outstanding, and a request presented in
+    // the first cycle after it
+    traffic_stop = 1'b1;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    wait_cycles(1);
+    clear_ports();
+    wait_cycles(3);
+    present_in_reset = 1'b1;
+    push_window(0, 0, 64, 16);
+    rst_n            <= 1'b1;
+    win_req_valid[0] <= 1'b1;
+    win_req[0]       <= port_queue[0][0];
+    @(posedge clk);
+    present_in_reset = 1'b0;
+    check(win_req_valid[0], "request presented in the first cycle after reset");
+    wait_ports(20000);
+    check(port_accepts[0] == 1, "request after reset answered");
+    traffic_stop = 1'b0;
+
+    start_frame(1'b1, 1'b1, 11, 0, 1);
+    random_rows(0, 1, 20);
+    wait_ports(200000);
+    wait_memory(300, 50000);
+    check_counters(port_accepts[0] + port_accepts[1]);
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+  initial begin
+    string test;
+    int    seed;
+
+    if (!$value$plusargs("TEST=%s", test)) begin
+      test = "random";
+    end
+    if (!$value$plusargs("SEED=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+
+    rst_n            = 1'b0;
+    frame_start      = 1'b0;
+    desc             = '0;
+    buf_bank         = MaxBuffers'(16'hAAAA);
+    win_req_valid    = '0;
+    win_req          = '0;
+    consume_row      = '0;
+    inval_valid      = 1'b0;
+    inval_buf        = '0;
+    cvec_hold_row    = -1;
+    cvec_max_latency = 0;
+    track_row        = 1'b0;
+    present_in_reset = 1'b0;
+    traffic_stop     = 1'b0;
+    slow_latency     = 0;
+    passed           = 0;
+    failed           = 0;
+    foreach (gen[i]) gen[i] = i;
+    clear_ports();
+    set_layout(256, 64);
+    set_memory(250, 0, 20, 100, 1'b0);
+
+    case (test)
+      "random":       test_random();
+      "ooo":          test_ooo();
+      "dr02_valid":   test_dr02_valid();
+      "dr02_pending": test_dr02_pending();
+      "dr02_current": test_dr02_current();
+      "inval":        test_inval();
+      "frames":       test_frames();
+      "rresp":        test_rresp();
+      "perf":         run_raster(1920, 64, 0, 0, 9000);
+      "perf4k":       run_raster(3840, 64, 0, 0, 16000);
+      "pan":          run_raster(1920, 128, 128, 64, 16000);
+      "pan4k":        run_raster(3840, 128, 128, 64, 30000);
+      "reset":        test_reset();
+      default:        check(1'b0, $sformatf("unknown test %s", test));
+    endcase
+
+    wait_cycles(10);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "test %s failed", test);
+    end
+    $finish;
+  end
+
+  // watchdog
+  initial begin
+    longint limit;
+    if (!$value$plusargs("MAX_CYCLES=%d", limit)) begin
+      limit = 3_000_000;
+    end
+    wait (cycle >= limit);
+    $display("FAIL watchdog at %0d cycles", cycle);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "watchdog");
+  end
+
+endmodule

@@ -1,0 +1,63 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh : build and run the reference cache unit tests
+# ============================================================================
+# Usage: dv/unit/cache/run.sh [test ...]   (default: every test)
+set -u
+
+here="$(cd "$(dirname "$0")" && pwd)"
+root="$(cd "$here/../../.." && pwd)"
+build="${BUILD_ROOT:-$root/build}/unit_cache"
+tests=("$@")
+if [ ${#tests[@]} -eq 0 ]; then
+  tests=(ooo rresp frames inval dr02_valid dr02_pending dr02_current reset random perf perf4k pan pan4k)
+fi
+
+mkdir -p "$build"
+verilator --binary --timing --assert -O2 -j 0 \
+  -Wno-fatal -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
+  -I"$root/rtl/common" \
+  --top-module frc_cache_tb -Mdir "$build/obj" -o frc_cache_tb \
+  "$root/rtl/pkg/frc_pkg.sv" \
+  "$root/rtl/pkg/frc_mem_pkg.sv" \
+  "$root/rtl/pkg/frc_reg_pkg.sv" \
+  "$root/rtl/cache/frc_cache_pkg.sv" \
+  "$root/rtl/common/frc_fifo.sv" \
+  "$root/rtl/common/frc_ram_1p.sv" \
+  "$root/rtl/common/frc_ram_1r1w.sv" \
+  "$root/rtl/cache/frc_cache_port.sv" \
+  "$root/rtl/cache/frc_cache_tags.sv" \
+  "$root/rtl/cache/frc_cache_alloc.sv" \
+  "$root/rtl/cache/frc_cache_fill.sv" \
+  "$root/rtl/cache/frc_cache_banks.sv" \
+  "$root/rtl/cache/frc_cache_prefetch.sv" \
+  "$root/rtl/cache/frc_cache_refetch.sv" \
+  "$root/rtl/cache/frc_cache.sv" \
+  "$here/frc_cache_tb_pkg.sv" \
+  "$here/frc_cache_tb.sv" > "$build/build.log" 2>&1
+if [ $? -ne 0 ]; then
+  cat "$build/build.log"
+  echo "0 passed, ${#tests[@]} failed"
+  exit 1
+fi
+
+pass=0
+fail=0
+for test in "${tests[@]}"; do
+  log="$build/$test.log"
+  "$build/obj/frc_cache_tb" +TEST="$test" +SEED=7 +verilator+seed+7 > "$log" 2>&1
+  status=$?
+  summary="$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -n 1)"
+  if [ $status -eq 0 ] && [ -n "$summary" ] && [[ "$summary" == *" 0 failed" ]]; then
+    pass=$((pass + 1))
+    echo "PASS $test ($summary)"
+  else
+    fail=$((fail + 1))
+    echo "FAIL $test (exit $status, ${summary:-no summary})"
+    grep -E 'FAIL|Error|Assertion|%Warning' "$log" | head -n 10
+  fi
+  grep -E "^(perf|random|frames|inval):" "$log" || true
+done
+
+echo "$pass passed, $fail failed"
+[ $fail -eq 0 ]

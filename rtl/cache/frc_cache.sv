@@ -1,0 +1,421 @@
+// ============================================================================
+// frc_cache.sv : reference tile cache with fills and prefetch
+// ============================================================================
+
+`include "frc_assert.svh"
+
+module frc_cache
+  import frc_pkg::*;
+  import frc_mem_pkg::*;
+  import frc_reg_pkg::*;
+  import frc_cache_pkg::*;
+#(
+    parameter int unsigned NumPorts = 2
+) (
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The configuration and the descriptor are shared by every unit. The cache
+    // reads the picture, the frame buffer layout, the pair and the phase.
+    input frc_cfg_t                   cfg_i,
+    input logic                       frame_start_i,
+    input frc_desc_t                  desc_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic      [MaxBuffers-1:0] buf_bank_i,
+
+    // window ports, 0 for A and 1 for B
+    input  logic         [NumPorts-1:0] win_req_valid_i,
+    output logic         [NumPorts-1:0] win_req_ready_o,
+    input  frc_win_req_t [NumPorts-1:0] win_req_i,
+    output logic         [NumPorts-1:0] win_rsp_valid_o,
+    output frc_win_rsp_t [NumPorts-1:0] win_rsp_o,
+
+    // prefetch guidance
+    input  logic           [TileRowBits-1:0] consume_row_i,
+    output logic                             cvec_req_valid_o,
+    output frc_tile_row_t                    cvec_req_row_o,
+    output frc_block_col_t                   cvec_req_col_o,
+    input  logic                             cvec_rsp_valid_i,
+    input  frc_cvec_t                        cvec_rsp_i,
+
+    // invalidation
+    input  logic     inval_valid_i,
+    input  frc_buf_t inval_buf_i,
+    output logic     inval_ready_o,
+
+    // memory reads
+    output logic         rd_req_valid_o,
+    input  logic         rd_req_ready_i,
+    output frc_mem_req_t rd_req_o,
+    input  logic         rd_rsp_valid_i,
+    input  frc_rd_rsp_t  rd_rsp_i,
+
+    output frc_events_t events_o
+);
+
+  localparam int unsigned PortBits = NumPorts > 1 ? $clog2(NumPorts) : 1;
+
+  // Three ports at most, so the per-cycle event increments fit two bits
+  if (NumPorts < 1 || NumPorts > 3) begin : gen_bad_ports
+    $error("frc_cache supports one to three window ports");
+  end
+
+  typedef logic [PortBits-1:0] port_t;
+
+  // ==========================================================================
+  // Frame and consumed row
+  // ==========================================================================
+  // After a frame start the row is taken as 0 until the interpolator reports
+  // row 0, because until then it may still show the last row of the frame
+  // before.
+  frc_cache_frame_t frame_q;
+  frc_tile_row_t    cur_row_q;
+  logic             row_synced_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_q      <= '0;
+      cur_row_q    <= '0;
+      row_synced_q <= 1'b0;
+    end else if (frame_start_i) begin
+      frame_q      <= frame_q + 1'b1;
+      cur_row_q    <= '0;
+      row_synced_q <= 1'b0;
+    end else if (!row_synced_q) begin
+      row_synced_q <= consume_row_i == '0;
+    end else begin
+      cur_row_q <= consume_row_i;
+    end
+  end
+
+  // ==========================================================================
+  // Window ports
+  // ==========================================================================
+  logic              [    NumPorts-1:0]                   lookup_valid;
+  logic              [    NumPorts-1:0]                   lookup_side;
+  frc_cache_set_t    [    NumPorts-1:0][    NumQuads-1:0] lookup_set;
+  logic              [    NumPorts-1:0]                   lookup_gnt;
+  frc_tile_t         [ NumTagBanks-1:0][        Ways-1:0] line_tile;
+  logic              [ NumTagBanks-1:0][        Ways-1:0] line_valid;
+  logic              [ NumTagBanks-1:0][        Ways-1:0] line_pending;
+  logic              [ NumTagBanks-1:0][        Ways-1:0] line_bad;
+
+  logic              [    NumPorts-1:0]                   demand_valid;
+  logic              [    NumPorts-1:0]                   demand_ready;
+  frc_cache_lookup_t [    NumPorts-1:0]                   demand;
+
+  logic              [    NumPorts-1:0]                   data_want;
+  logic              [    NumPorts-1:0][NumDataBanks-1:0] data_mask;
+  logic              [    NumPorts-1:0]                   data_gnt;
+  logic              [    NumPorts-1:0][    NumSlots-1:0] read_en;
+  frc_cache_dbank_t  [    NumPorts-1:0][    NumSlots-1:0] read_bank;
+  frc_cache_entry_t  [    NumPorts-1:0][    NumSlots-1:0] read_entry;
+  logic              [NumDataBanks-1:0]                   read_busy;
+  frc_cache_row_t    [NumDataBanks-1:0]                   read_data;
+
+  logic              [    NumPorts-1:0]                   port_hit;
+  logic              [    NumPorts-1:0]                   port_miss;
+  logic              [    NumPorts-1:0]                   port_stall;
+
+  for (genvar port = 0; port < NumPorts; port++) begin : gen_port
+    frc_cache_port u_port (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .width_i       (cfg_i.width),
+        .height_i      (cfg_i.height),
+        .buf_bank_i    (buf_bank_i),
+        .req_valid_i   (win_req_valid_i[port]),
+        .req_ready_o   (win_req_ready_o[port]),
+        .req_i         (win_req_i[port]),
+        .rsp_valid_o   (win_rsp_valid_o[port]),
+        .rsp_o         (win_rsp_o[port]),
+        .lookup_valid_o(lookup_valid[port]),
+        .lookup_side_o (lookup_side[port]),
+        .lookup_set_o  (lookup_set[port]),
+        .lookup_gnt_i  (lookup_gnt[port]),
+        .line_tile_i   (line_tile),
+        .line_valid_i  (line_valid),
+        .line_pending_i(line_pending),
+        .line_bad_i    (line_bad),
+        .alloc_valid_o (demand_valid[port]),
+        .alloc_ready_i (demand_ready[port]),
+        .alloc_o       (demand[port]),
+        .data_want_o   (data_want[port]),
+        .data_mask_o   (data_mask[port]),
+        .data_gnt_i    (data_gnt[port]),
+        .read_en_o     (read_en[port]),
+        .read_bank_o   (read_bank[port]),
+        .read_entry_o  (read_entry[port]),
+        .bank_data_i   (read_data),
+        .hit_o         (port_hit[port]),
+        .miss_o        (port_miss[port]),
+        .stall_o       (port_stall[port])
+    );
+  end
+
+  // ==========================================================================
+  // Data bank grant
+  // ==========================================================================
+  // A window moves to its bank read only if no port ahead of it in turn
+  // wants one of its banks and no fill row has been forced onto one of them.
+  logic             fill_force;
+  frc_cache_dbank_t fill_force_bank;
+  port_t            data_rr_q;
+
+  always_comb begin
+    logic [NumDataBanks-1:0] taken;
+
+    taken = '0;
+    if (fill_force) begin
+      taken[fill_force_bank] = 1'b1;
+    end
+    data_gnt = '0;
+    for (int step = 0; step < NumPorts; step++) begin
+      int unsigned port;
+      port = int'(data_rr_q) + step;
+      if (port >= NumPorts) begin
+        port = port - NumPorts;
+      end
+      data_gnt[port] = data_want[port] && (data_mask[port] & taken) == '0;
+      if (data_want[port]) begin
+        taken = taken | data_mask[port];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_rr_q <= '0;
+    end else if ((data_want & ~data_gnt) != '0) begin
+      data_rr_q <= (int'(data_rr_q) == NumPorts - 1) ? '0 : data_rr_q + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Tags and allocation
+  // ==========================================================================
+  logic                               alloc_read;
+  frc_cache_tbank_t                   alloc_bank;
+  frc_cache_set_t                     alloc_set;
+  frc_cache_tag_t    [      Ways-1:0] alloc_tag;
+  logic              [      Ways-1:0] alloc_valid;
+  logic              [      Ways-1:0] alloc_pending;
+  logic                               tag_write;
+  frc_cache_tbank_t                   tag_write_bank;
+  frc_cache_set_t                     tag_write_set;
+  frc_cache_tag_t    [      Ways-1:0] tag_write_tag;
+  logic                               claim;
+  frc_cache_way_t                     claim_way;
+  logic                               alloc_block;
+  logic                               alloc_idle;
+
+  logic                               pf_valid;
+  logic                               pf_ready;
+  frc_cache_lookup_t                  pf;
+  frc_tile_row_t                      pf_row;
+
+  logic              [     TagBits:0] free_count;
+  frc_tag_t                           free_tag;
+  logic                               fill_valid;
+  frc_cache_fill_t                    fill;
+  logic              [MaxBuffers-1:0] fill_busy;
+  logic                               done;
+  frc_cache_loc_t                     done_loc;
+  logic                               done_bad;
+
+  frc_cache_tags #(
+      .NumPorts(NumPorts)
+  ) u_tags (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .lookup_valid_i (lookup_valid),
+      .lookup_side_i  (lookup_side),
+      .lookup_set_i   (lookup_set),
+      .lookup_gnt_o   (lookup_gnt),
+      .line_tile_o    (line_tile),
+      .line_valid_o   (line_valid),
+      .line_pending_o (line_pending),
+      .line_bad_o     (line_bad),
+      .alloc_read_i   (alloc_read),
+      .alloc_bank_i   (alloc_bank),
+      .alloc_set_i    (alloc_set),
+      .alloc_tag_o    (alloc_tag),
+      .alloc_valid_o  (alloc_valid),
+      .alloc_pending_o(alloc_pending),
+      .write_i        (tag_write),
+      .write_bank_i   (tag_write_bank),
+      .write_set_i    (tag_write_set),
+      .write_tag_i    (tag_write_tag),
+      .claim_i        (claim),
+      .claim_way_i    (claim_way),
+      .done_i         (done),
+      .done_loc_i     (done_loc),
+      .done_bad_i     (done_bad),
+      .inval_valid_i  (inval_valid_i),
+      .inval_buf_i    (inval_buf_i),
+      .inval_ready_o  (inval_ready_o),
+      .fill_busy_i    (fill_busy),
+      .alloc_block_o  (alloc_block),
+      .alloc_idle_i   (alloc_idle)
+  );
+
+  frc_cache_alloc #(
+      .NumPorts(NumPorts)
+  ) u_alloc (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cur_row_i       (cur_row_q),
+      .cur_frame_i     (frame_q),
+      .block_i         (alloc_block),
+      .idle_o          (alloc_idle),
+      .demand_valid_i  (demand_valid),
+      .demand_ready_o  (demand_ready),
+      .demand_i        (demand),
+      .prefetch_valid_i(pf_valid),
+      .prefetch_ready_o(pf_ready),
+      .prefetch_i      (pf),
+      .prefetch_row_i  (pf_row),
+      .read_o          (alloc_read),
+      .read_bank_o     (alloc_bank),
+      .read_set_o      (alloc_set),
+      .tag_i           (alloc_tag),
+      .valid_i         (alloc_valid),
+      .pending_i       (alloc_pending),
+      .write_o         (tag_write),
+      .write_bank_o    (tag_write_bank),
+      .write_set_o     (tag_write_set),
+      .write_tag_o     (tag_write_tag),
+      .claim_o         (claim),
+      .claim_way_o     (claim_way),
+      .free_count_i    (free_count),
+      .free_tag_i      (free_tag),
+      .fill_valid_o    (fill_valid),
+      .fill_o          (fill)
+  );
+
+  // ==========================================================================
+  // Fills and data
+  // ==========================================================================
+  logic             row_write;
+  frc_cache_dbank_t row_bank;
+  frc_cache_entry_t row_entry;
+  frc_cache_row_t   row_data;
+  logic             issue;
+  logic             issue_prefetch;
+  logic             issue_side;
+  frc_tile_row_t    issue_row;
+  frc_tile_col_t    issue_col;
+
+  frc_cache_fill u_fill (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .width_i         (cfg_i.width),
+      .fb_base_i       (cfg_i.fb_base),
+      .fb_stride_i     (cfg_i.fb_stride),
+      .free_count_o    (free_count),
+      .free_tag_o      (free_tag),
+      .alloc_valid_i   (fill_valid),
+      .alloc_i         (fill),
+      .buf_busy_o      (fill_busy),
+      .rd_req_valid_o  (rd_req_valid_o),
+      .rd_req_ready_i  (rd_req_ready_i),
+      .rd_req_o        (rd_req_o),
+      .rd_rsp_valid_i  (rd_rsp_valid_i),
+      .rd_rsp_i        (rd_rsp_i),
+      .read_busy_i     (read_busy),
+      .write_o         (row_write),
+      .write_bank_o    (row_bank),
+      .write_entry_o   (row_entry),
+      .write_data_o    (row_data),
+      .force_o         (fill_force),
+      .force_bank_o    (fill_force_bank),
+      .done_o          (done),
+      .done_loc_o      (done_loc),
+      .done_bad_o      (done_bad),
+      .issue_o         (issue),
+      .issue_prefetch_o(issue_prefetch),
+      .issue_side_o    (issue_side),
+      .issue_row_o     (issue_row),
+      .issue_col_o     (issue_col)
+  );
+
+  frc_cache_banks #(
+      .NumPorts(NumPorts)
+  ) u_banks (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .read_en_i    (read_en),
+      .read_bank_i  (read_bank),
+      .read_entry_i (read_entry),
+      .read_busy_o  (read_busy),
+      .read_data_o  (read_data),
+      .write_i      (row_write),
+      .write_bank_i (row_bank),
+      .write_entry_i(row_entry),
+      .write_data_i (row_data)
+  );
+
+  // ==========================================================================
+  // Prefetch
+  // ==========================================================================
+  frc_cache_prefetch u_prefetch (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .width_i         (cfg_i.width),
+      .height_i        (cfg_i.height),
+      .frame_start_i   (frame_start_i),
+      .has_a_i         (desc_i.has_a),
+      .has_b_i         (desc_i.has_b),
+      .copy_i          (desc_i.copy),
+      .k_i             (desc_i.k),
+      .buf_a_i         (desc_i.buf_a),
+      .buf_b_i         (desc_i.buf_b),
+      .buf_bank_i      (buf_bank_i),
+      .cur_row_i       (cur_row_q),
+      .cvec_req_valid_o(cvec_req_valid_o),
+      .cvec_req_row_o  (cvec_req_row_o),
+      .cvec_req_col_o  (cvec_req_col_o),
+      .cvec_rsp_valid_i(cvec_rsp_valid_i),
+      .cvec_rsp_i      (cvec_rsp_i),
+      .pf_valid_o      (pf_valid),
+      .pf_ready_i      (pf_ready),
+      .pf_o            (pf),
+      .pf_row_o        (pf_row)
+  );
+
+  // ==========================================================================
+  // Events
+  // ==========================================================================
+  logic refetch;
+
+  frc_cache_refetch u_refetch (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .frame_start_i(frame_start_i),
+      .issue_i      (issue),
+      .side_i       (issue_side),
+      .row_i        (issue_row),
+      .col_i        (issue_col),
+      .refetch_o    (refetch)
+  );
+
+  always_comb begin
+    events_o = '0;
+    for (int port = 0; port < NumPorts; port++) begin
+      events_o[FRC_EV_CACHE_HIT] += EventIncBits'(port_hit[port]);
+      events_o[FRC_EV_CACHE_MISS] += EventIncBits'(port_miss[port]);
+      events_o[FRC_EV_CACHE_STALL] += EventIncBits'(port_stall[port]);
+    end
+    events_o[FRC_EV_CACHE_FILL]      = EventIncBits'(issue);
+    events_o[FRC_EV_CACHE_PREFETCH]  = EventIncBits'(issue && issue_prefetch);
+    events_o[FRC_EV_CACHE_RRESP_ERR] = EventIncBits'(done && done_bad);
+    events_o[FRC_EV_CACHE_REFETCH]   = EventIncBits'(refetch);
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  `FRC_ASSERT_STABLE(InvalStable, inval_valid_i, inval_ready_o, inval_buf_i)
+  `FRC_COVER(DataConflict, (data_want & ~data_gnt) != '0)
+
+endmodule

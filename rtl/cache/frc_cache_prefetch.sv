@@ -1,0 +1,516 @@
+// ============================================================================
+// frc_cache_prefetch.sv : coarse-vector prefetch one block row ahead
+// ============================================================================
+
+`include "frc_assert.svh"
+
+module frc_cache_prefetch
+  import frc_pkg::*;
+  import frc_cache_pkg::*;
+(
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input frc_coord_t                     width_i,
+    input frc_coord_t                     height_i,
+    input logic                           frame_start_i,
+    input logic                           has_a_i,
+    input logic                           has_b_i,
+    input logic                           copy_i,
+    input frc_phase_t                     k_i,
+    input frc_buf_t                       buf_a_i,
+    input frc_buf_t                       buf_b_i,
+    input logic          [MaxBuffers-1:0] buf_bank_i,
+    input frc_tile_row_t                  cur_row_i,
+
+    // coarse vectors
+    output logic           cvec_req_valid_o,
+    output frc_tile_row_t  cvec_req_row_o,
+    output frc_block_col_t cvec_req_col_o,
+    input  logic           cvec_rsp_valid_i,
+    input  frc_cvec_t      cvec_rsp_i,
+
+    // tiles to the allocator
+    output logic              pf_valid_o,
+    input  logic              pf_ready_i,
+    output frc_cache_lookup_t pf_o,
+    output frc_tile_row_t     pf_row_o
+);
+
+  localparam int unsigned Credits = 8;
+  localparam int unsigned RecentDepth = 8;
+  localparam int unsigned NumRects = 3;
+  localparam int unsigned PosBits = 14;
+  localparam int unsigned BufSelBits = $clog2(MaxBuffers);
+
+  // Horizontal reach of a block's windows around its displaced position,
+  // covering the bilinear neighbour, chroma rounding and the 8-pixel window.
+  localparam int signed ReachLeft = 2;
+  localparam int signed ReachRight = 12;
+  localparam int signed ReachDown = 8;
+
+  typedef logic signed [PosBits-1:0] pos_t;
+  typedef logic [1:0] epoch_t;
+
+  typedef struct packed {
+    frc_tile_row_t  row;
+    frc_block_col_t col;
+    epoch_t         epoch;
+  } block_t;
+
+  typedef struct packed {
+    logic          valid;
+    logic          source;
+    frc_tile_col_t col_lo;
+    frc_tile_col_t col_hi;
+    frc_tile_row_t row_lo;
+    frc_tile_row_t row_hi;
+  } rect_t;
+
+  typedef struct packed {
+    logic          valid;
+    frc_tile_col_t col;
+    frc_tile_row_t row;
+  } recent_t;
+
+  typedef struct packed {
+    frc_cache_lookup_t lookup;
+    frc_tile_row_t     use_row;
+    epoch_t            epoch;
+  } out_t;
+
+  // Displacement of a block in whole pixels, floor((1 + w * 2 * v) / 16),
+  // with w = -k for A and 16 - k for B and v the coarse component.
+  function automatic pos_t displace(logic signed [5:0] weight, logic signed [7:0] component);
+    logic signed [PosBits-1:0] product;
+    product = PosBits'(weight) * PosBits'(component);
+    return (pos_t'(1) + (product <<< 1)) >>> 4;
+  endfunction
+
+  function automatic pos_t clamp(pos_t value, frc_coord_t size);
+    if (value < 0) begin
+      return '0;
+    end else if (value >= pos_t'({1'b0, size})) begin
+      return pos_t'({1'b0, size}) - pos_t'(1);
+    end
+    return value;
+  endfunction
+
+  function automatic rect_t make_rect(logic valid, logic source, pos_t left, pos_t top,
+                                      frc_coord_t width, frc_coord_t height);
+    rect_t rect;
+    pos_t  x_lo;
+    pos_t  x_hi;
+    pos_t  y_lo;
+    pos_t  y_hi;
+
+    x_lo        = clamp(left - pos_t'(ReachLeft), width);
+    x_hi        = clamp(left + pos_t'(ReachRight), width);
+    y_lo        = clamp(top, height);
+    y_hi        = clamp(top + pos_t'(ReachDown), height);
+    rect.valid  = valid;
+    rect.source = source;
+    rect.col_lo = frc_tile_col_t'(x_lo >>> OffsetBits);
+    rect.col_hi = frc_tile_col_t'(x_hi >>> OffsetBits);
+    rect.row_lo = frc_tile_row_t'(y_lo >>> TileSubRowBits);
+    rect.row_hi = frc_tile_row_t'(y_hi >>> TileSubRowBits);
+    return rect;
+  endfunction
+
+  // ==========================================================================
+  // Frame
+  // ==========================================================================
+  // The descriptor is valid from the cycle after the frame start.
+  logic       start_q;
+  logic       enabled_q;
+  logic       use_a_q;
+  logic       use_b_q;
+  frc_phase_t k_q;
+  frc_buf_t   buf_a_q;
+  frc_buf_t   buf_b_q;
+  epoch_t     epoch_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q   <= 1'b0;
+      enabled_q <= 1'b0;
+      use_a_q   <= 1'b0;
+      use_b_q   <= 1'b0;
+      k_q       <= '0;
+      buf_a_q   <= '0;
+      buf_b_q   <= '0;
+      epoch_q   <= '0;
+    end else begin
+      start_q <= frame_start_i;
+      if (frame_start_i) begin
+        enabled_q <= 1'b0;
+        epoch_q   <= epoch_q + 1'b1;
+      end else if (start_q) begin
+        enabled_q <= 1'b1;
+        use_a_q   <= has_a_i;
+        use_b_q   <= has_a_i && has_b_i && !copy_i && k_i != '0;
+        k_q       <= k_i;
+        buf_a_q   <= buf_a_i;
+        buf_b_q   <= buf_b_i;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Row walk
+  // ==========================================================================
+  // Rows 0 and 1 are walked at the frame start, then row r + 1 while the
+  // interpolator works on row r.
+  logic           walking_q;
+  frc_tile_row_t  walk_row_q;
+  frc_block_col_t walk_col_q;
+  frc_tile_row_t  rows;
+  frc_block_col_t last_col;
+  logic           side_ready;
+  logic           walk_start;
+  logic           walk_issue;
+
+  assign rows = frc_tile_row_t'(height_i >> TileSubRowBits);
+  assign last_col = frc_block_col_t'((width_i >> 3) - 1'b1);
+  assign walk_start = enabled_q && use_a_q && !walking_q && walk_row_q < rows
+                      && 32'(walk_row_q) <= 32'(cur_row_i) + 1;
+  assign walk_issue = walking_q && side_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walking_q  <= 1'b0;
+      walk_row_q <= '0;
+      walk_col_q <= '0;
+    end else if (frame_start_i) begin
+      walking_q  <= 1'b0;
+      walk_row_q <= '0;
+      walk_col_q <= '0;
+    end else if (walk_issue) begin
+      if (walk_col_q == last_col) begin
+        walking_q  <= 1'b0;
+        walk_row_q <= walk_row_q + 1'b1;
+        walk_col_q <= '0;
+      end else begin
+        walk_col_q <= walk_col_q + 1'b1;
+      end
+    end else if (walk_start) begin
+      walking_q <= 1'b1;
+    end
+  end
+
+  assign cvec_req_valid_o = walk_issue;
+  assign cvec_req_row_o   = walk_row_q;
+  assign cvec_req_col_o   = walk_col_q;
+
+  // ==========================================================================
+  // Vector responses
+  // ==========================================================================
+  // A request is sent only with room for its answer, and answers that
+  // belong to an earlier frame are dropped.
+  logic      side_valid;
+  block_t    side_head;
+  logic      vector_valid;
+  frc_cvec_t vector_head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the assertions read it, the request credit bounds the queue.
+  logic      vector_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      pair_valid;
+  logic      pair_pop;
+  logic      pair_stale;
+  logic      f1_ready;
+  block_t    block_new;
+
+  assign block_new = '{row: walk_row_q, col: walk_col_q, epoch: epoch_q};
+
+  frc_fifo #(
+      .Width($bits(block_t)),
+      .Depth(Credits)
+  ) u_blocks (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (walk_issue),
+      .in_ready_o (side_ready),
+      .in_data_i  (block_new),
+      .out_valid_o(side_valid),
+      .out_ready_i(pair_pop),
+      .out_data_o (side_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Ready alone limits the requests in flight.
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  frc_fifo #(
+      .Width($bits(frc_cvec_t)),
+      .Depth(Credits)
+  ) u_vectors (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (cvec_rsp_valid_i),
+      .in_ready_o (vector_ready),
+      .in_data_i  (cvec_rsp_i),
+      .out_valid_o(vector_valid),
+      .out_ready_i(pair_pop),
+      .out_data_o (vector_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Never fuller than the block queue.
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign pair_valid = side_valid && vector_valid;
+  assign pair_stale = side_head.epoch != epoch_q;
+  assign pair_pop   = pair_valid && (pair_stale || (f1_ready && !frame_start_i));
+
+  // ==========================================================================
+  // Displacement
+  // ==========================================================================
+  logic           f1_valid_q;
+  frc_tile_row_t  f1_row_q;
+  frc_block_col_t f1_col_q;
+  frc_cvec_t      f1_vector_q;
+  logic           f2_valid_q;
+  logic           f2_ready;
+  frc_tile_row_t  f2_row_q;
+  frc_block_col_t f2_col_q;
+  logic           f2_reliable_q;
+  pos_t           f2_ax_q;
+  pos_t           f2_ay_q;
+  pos_t           f2_bx_q;
+  pos_t           f2_by_q;
+
+  assign f1_ready = !f1_valid_q || f2_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f1_valid_q <= 1'b0;
+    end else if (frame_start_i) begin
+      f1_valid_q <= 1'b0;
+    end else if (f1_ready) begin
+      f1_valid_q <= pair_valid && !pair_stale;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (f1_ready && pair_valid) begin
+      f1_row_q    <= side_head.row;
+      f1_col_q    <= side_head.col;
+      f1_vector_q <= vector_head;
+    end
+  end
+
+  logic signed [5:0] weight_a;
+  logic signed [5:0] weight_b;
+  logic signed [7:0] vector_y;
+
+  assign weight_a = -$signed({2'b00, k_q});
+  assign weight_b = 6'sd16 - $signed({2'b00, k_q});
+  assign vector_y = 8'(f1_vector_q.y);
+
+  // ==========================================================================
+  // Footprints
+  // ==========================================================================
+  logic                         f3_ready;
+  logic                         f3_valid_q;
+  rect_t         [NumRects-1:0] f3_rect_q;
+  frc_tile_row_t                f3_row_q;
+
+  assign f2_ready = !f2_valid_q || f3_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f2_valid_q <= 1'b0;
+    end else if (frame_start_i) begin
+      f2_valid_q <= 1'b0;
+    end else if (f2_ready) begin
+      f2_valid_q <= f1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (f2_ready && f1_valid_q) begin
+      f2_row_q      <= f1_row_q;
+      f2_col_q      <= f1_col_q;
+      f2_reliable_q <= f1_vector_q.reliable;
+      f2_ax_q       <= displace(weight_a, f1_vector_q.x);
+      f2_ay_q       <= displace(weight_a, vector_y);
+      f2_bx_q       <= displace(weight_b, f1_vector_q.x);
+      f2_by_q       <= displace(weight_b, vector_y);
+    end
+  end
+
+  rect_t [NumRects-1:0] rects;
+  pos_t                 block_x;
+  pos_t                 block_y;
+  logic                 near_b;
+
+  assign block_x = pos_t'({f2_col_q, 3'b000});
+  assign block_y = pos_t'({f2_row_q, 3'b000});
+  assign near_b = k_q > frc_phase_t'(8);
+
+  // A for its own footprint, B for its own, and the co-sited tiles of the
+  // nearer frame for a block whose vector is not reliable
+  assign rects[0] = make_rect(
+      use_a_q, 1'b0, block_x + f2_ax_q, block_y + f2_ay_q, width_i, height_i
+  );
+  assign rects[1] = make_rect(
+      use_b_q, 1'b1, block_x + f2_bx_q, block_y + f2_by_q, width_i, height_i
+  );
+  assign rects[2] = make_rect(
+      use_b_q && !f2_reliable_q, near_b, block_x, block_y, width_i, height_i
+  );
+
+  // ==========================================================================
+  // Tile enumeration
+  // ==========================================================================
+  // Each footprint covers at most two tile columns and two tile rows. Tiles
+  // sent recently for the same frame are skipped here, the allocator skips
+  // the rest.
+  logic          [1:0]                  rect_q;
+  recent_t       [1:0][RecentDepth-1:0] recent_q;
+  rect_t                                rect;
+  frc_tile_col_t [3:0]                  cand_col;
+  frc_tile_row_t [3:0]                  cand_row;
+  logic          [3:0]                  cand;
+  logic          [3:0]                  fresh;
+  logic          [1:0]                  pick;
+  logic                                 out_ready;
+  logic                                 emit;
+  logic                                 rect_done;
+  logic                                 last_rect;
+  logic          [1:0]                  next_rect;
+
+  assign rect = f3_rect_q[rect_q];
+
+  always_comb begin
+    for (int corner = 0; corner < 4; corner++) begin
+      cand_col[corner] = corner[0] ? rect.col_hi : rect.col_lo;
+      cand_row[corner] = corner[1] ? rect.row_hi : rect.row_lo;
+    end
+    cand[0] = rect.valid;
+    cand[1] = rect.valid && rect.col_hi != rect.col_lo;
+    cand[2] = rect.valid && rect.row_hi != rect.row_lo;
+    cand[3] = cand[1] && cand[2];
+
+    for (int corner = 0; corner < 4; corner++) begin
+      logic seen;
+      seen = 1'b0;
+      for (int slot = 0; slot < RecentDepth; slot++) begin
+        seen |= recent_q[rect.source][slot].valid
+                && recent_q[rect.source][slot].col == cand_col[corner]
+                && recent_q[rect.source][slot].row == cand_row[corner];
+      end
+      fresh[corner] = cand[corner] && !seen;
+    end
+
+    pick = '0;
+    for (int corner = 3; corner >= 0; corner--) begin
+      if (fresh[corner]) begin
+        pick = 2'(corner);
+      end
+    end
+  end
+
+  always_comb begin
+    next_rect = rect_q;
+    last_rect = 1'b1;
+    for (int index = NumRects - 1; index >= 0; index--) begin
+      if (index > int'(rect_q) && f3_rect_q[index].valid) begin
+        next_rect = 2'(index);
+        last_rect = 1'b0;
+      end
+    end
+  end
+
+  assign emit      = f3_valid_q && fresh != '0 && out_ready;
+  assign rect_done = f3_valid_q && fresh == '0;
+  assign f3_ready  = !f3_valid_q || (rect_done && last_rect);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f3_valid_q <= 1'b0;
+      rect_q     <= '0;
+      recent_q   <= '0;
+    end else if (frame_start_i) begin
+      f3_valid_q <= 1'b0;
+      rect_q     <= '0;
+      recent_q   <= '0;
+    end else begin
+      if (f3_ready) begin
+        f3_valid_q <= f2_valid_q;
+        rect_q     <= '0;
+      end else if (rect_done) begin
+        rect_q <= next_rect;
+      end
+      if (emit) begin
+        recent_q[rect.source] <= {
+          recent_q[rect.source][RecentDepth-2:0],
+          recent_t'{valid: 1'b1, col: cand_col[pick], row: cand_row[pick]}
+        };
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (f3_ready && f2_valid_q) begin
+      f3_rect_q <= rects;
+      f3_row_q  <= f2_row_q;
+    end
+  end
+
+  // ==========================================================================
+  // Output
+  // ==========================================================================
+  out_t     out_new;
+  out_t     out_head;
+  logic     out_valid;
+  logic     out_stale;
+  frc_buf_t out_buf;
+
+  assign out_buf = rect.source ? buf_b_q : buf_a_q;
+  assign out_new.lookup.tile = '{buf_idx: out_buf, row: cand_row[pick], col: cand_col[pick]};
+  assign out_new.lookup.side = buf_bank_i[BufSelBits'(out_buf)];
+  assign out_new.lookup.set = frc_cache_set(
+      cand_col[pick], cand_row[pick], frc_cache_pairs(width_i)
+  );
+  assign out_new.use_row = f3_row_q;
+  assign out_new.epoch = epoch_q;
+
+  frc_fifo #(
+      .Width($bits(out_t)),
+      .Depth(2)
+  ) u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (emit),
+      .in_ready_o (out_ready),
+      .in_data_i  (out_new),
+      .out_valid_o(out_valid),
+      .out_ready_i(pf_ready_i || out_stale),
+      .out_data_o (out_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Ready alone is needed.
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // A tile queued before a frame start is dropped, so no prefetch for a
+  // buffer of the frame before can land after that buffer is invalidated.
+  assign out_stale  = out_valid && (out_head.epoch != epoch_q || frame_start_i);
+  assign pf_valid_o = out_valid && !out_stale;
+  assign pf_o       = out_head.lookup;
+  assign pf_row_o   = out_head.use_row;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  `FRC_ASSERT(VectorRoom, cvec_rsp_valid_i |-> vector_ready)
+  `FRC_ASSERT(NoAnswerUnasked, vector_valid |-> side_valid)
+  `FRC_ASSERT(RectSpan,
+              f3_valid_q |-> rect.col_hi - rect.col_lo <= 1 && rect.row_hi - rect.row_lo <= 1)
+  `FRC_ASSERT(WalkInPicture,
+              cvec_req_valid_o |-> cvec_req_row_o < rows && cvec_req_col_o <= last_col)
+  `FRC_COVER(UnreliableBlock, f3_valid_q && f3_rect_q[2].valid)
+  `FRC_COVER(StaleAnswer, pair_pop && pair_stale)
+
+endmodule

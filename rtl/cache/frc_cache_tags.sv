@@ -1,0 +1,392 @@
+// ============================================================================
+// frc_cache_tags.sv : tag banks, line state and invalidation sweep
+// ============================================================================
+
+`include "frc_assert.svh"
+
+module frc_cache_tags
+  import frc_pkg::*;
+  import frc_cache_pkg::*;
+#(
+    parameter int unsigned NumPorts = 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // window port lookups
+    input  logic           [   NumPorts-1:0]               lookup_valid_i,
+    input  logic           [   NumPorts-1:0]               lookup_side_i,
+    input  frc_cache_set_t [   NumPorts-1:0][NumQuads-1:0] lookup_set_i,
+    output logic           [   NumPorts-1:0]               lookup_gnt_o,
+    output frc_tile_t      [NumTagBanks-1:0][    Ways-1:0] line_tile_o,
+    output logic           [NumTagBanks-1:0][    Ways-1:0] line_valid_o,
+    output logic           [NumTagBanks-1:0][    Ways-1:0] line_pending_o,
+    output logic           [NumTagBanks-1:0][    Ways-1:0] line_bad_o,
+
+    // allocator read
+    input  logic                        alloc_read_i,
+    input  frc_cache_tbank_t            alloc_bank_i,
+    input  frc_cache_set_t              alloc_set_i,
+    output frc_cache_tag_t   [Ways-1:0] alloc_tag_o,
+    output logic             [Ways-1:0] alloc_valid_o,
+    output logic             [Ways-1:0] alloc_pending_o,
+
+    // allocator write
+    input logic                        write_i,
+    input frc_cache_tbank_t            write_bank_i,
+    input frc_cache_set_t              write_set_i,
+    input frc_cache_tag_t   [Ways-1:0] write_tag_i,
+    input logic                        claim_i,
+    input frc_cache_way_t              claim_way_i,
+
+    // fills landed
+    input logic           done_i,
+    input frc_cache_loc_t done_loc_i,
+    input logic           done_bad_i,
+
+    // invalidation
+    input  logic                      inval_valid_i,
+    input  frc_buf_t                  inval_buf_i,
+    output logic                      inval_ready_o,
+    input  logic     [MaxBuffers-1:0] fill_busy_i,
+    output logic                      alloc_block_o,
+    input  logic                      alloc_idle_i
+);
+
+  localparam int unsigned PortBits = NumPorts > 1 ? $clog2(NumPorts) : 1;
+  localparam int unsigned BufSelBits = $clog2(MaxBuffers);
+
+  typedef logic [PortBits-1:0] port_t;
+  typedef frc_tile_t [Ways-1:0] tile_row_t;
+  typedef frc_cache_tag_t [Ways-1:0] tag_row_t;
+
+  typedef enum logic [2:0] {
+    InvIdle,
+    InvWait,
+    InvBlock,
+    InvSweep,
+    InvLast,
+    InvDone
+  } inv_state_e;
+
+  // ==========================================================================
+  // Line state
+  // ==========================================================================
+  logic             [Ways-1:0] valid_q    [NumTagBanks][NumSets];
+  logic             [Ways-1:0] pending_q  [NumTagBanks][NumSets];
+  logic             [Ways-1:0] bad_q      [NumTagBanks][NumSets];
+
+  // ==========================================================================
+  // Last write, forwarded to reads of the same cycle
+  // ==========================================================================
+  // The RAMs return the old row when a set is read in the cycle it is
+  // written. Every write is a whole set, so the registered copy replaces the
+  // RAM output outright.
+  logic                        wr_valid_q;
+  frc_cache_tbank_t            wr_bank_q;
+  frc_cache_set_t              wr_set_q;
+  tag_row_t                    wr_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_valid_q <= 1'b0;
+    end else begin
+      wr_valid_q <= write_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (write_i) begin
+      wr_bank_q <= write_bank_i;
+      wr_set_q  <= write_set_i;
+      wr_tag_q  <= write_tag_i;
+    end
+  end
+
+  // ==========================================================================
+  // Lookup arbitration
+  // ==========================================================================
+  // Each side serves one port a cycle. Two ports meet on a side only when
+  // their buffers carry the same bank bit, which the sequencer avoids for A
+  // and B.
+  logic  [1:0] side_gnt;
+  port_t [1:0] side_port;
+  port_t [1:0] rr_q;
+
+  always_comb begin
+    lookup_gnt_o = '0;
+    side_gnt     = '0;
+    side_port    = '0;
+    for (int side = 0; side < 2; side++) begin
+      for (int step = 0; step < NumPorts; step++) begin
+        int unsigned port;
+        port = int'(rr_q[side]) + step;
+        if (port >= NumPorts) begin
+          port = port - NumPorts;
+        end
+        if (!side_gnt[side] && lookup_valid_i[port] && lookup_side_i[port] == side[0]) begin
+          side_gnt[side]     = 1'b1;
+          side_port[side]    = port_t'(port);
+          lookup_gnt_o[port] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rr_q <= '0;
+    end else begin
+      for (int side = 0; side < 2; side++) begin
+        if (side_gnt[side]) begin
+          rr_q[side] <= (int'(side_port[side]) == NumPorts - 1) ? '0 : side_port[side] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Tag RAMs
+  // ==========================================================================
+  // The lookup copy holds tiles only and serves the window ports. The
+  // allocation copy adds the reserving row and frame and serves the
+  // allocator and the sweep. Both take every write.
+  inv_state_e     inv_state_q;
+  frc_cache_set_t sweep_set_q;
+  logic           sweep_read;
+
+  assign sweep_read = inv_state_q == InvSweep;
+
+  tile_row_t        [NumTagBanks-1:0] lookup_rdata;
+  tag_row_t         [NumTagBanks-1:0] alloc_rdata;
+  frc_cache_set_t   [NumTagBanks-1:0] lookup_set_q;
+  frc_cache_tbank_t                   alloc_bank_q;
+  frc_cache_set_t                     alloc_set_q;
+
+  for (genvar bank = 0; bank < NumTagBanks; bank++) begin : gen_bank
+    localparam int unsigned Side = bank / NumQuads;
+    localparam int unsigned Quad = bank % NumQuads;
+
+    logic           lookup_read;
+    frc_cache_set_t lookup_addr;
+    logic           alloc_read;
+    frc_cache_set_t alloc_addr;
+    logic           write;
+    tile_row_t      write_tiles;
+
+    assign lookup_read = side_gnt[Side];
+    assign lookup_addr = lookup_set_i[side_port[Side]][Quad];
+    assign alloc_read  = sweep_read || (alloc_read_i && alloc_bank_i == frc_cache_tbank_t'(bank));
+    assign alloc_addr  = sweep_read ? sweep_set_q : alloc_set_i;
+    assign write       = write_i && write_bank_i == frc_cache_tbank_t'(bank);
+
+    always_comb begin
+      for (int w = 0; w < Ways; w++) begin
+        write_tiles[w] = write_tag_i[w].tile;
+      end
+    end
+
+    frc_ram_1r1w #(
+        .Width($bits(tile_row_t)),
+        .Depth(NumSets)
+    ) u_lookup_ram (
+        .clk_i    (clk_i),
+        .wr_en_i  (write),
+        .wr_addr_i(write_set_i),
+        .wr_data_i(write_tiles),
+        .rd_en_i  (lookup_read),
+        .rd_addr_i(lookup_addr),
+        .rd_data_o(lookup_rdata[bank])
+    );
+
+    frc_ram_1r1w #(
+        .Width($bits(tag_row_t)),
+        .Depth(NumSets)
+    ) u_alloc_ram (
+        .clk_i    (clk_i),
+        .wr_en_i  (write),
+        .wr_addr_i(write_set_i),
+        .wr_data_i(write_tag_i),
+        .rd_en_i  (alloc_read),
+        .rd_addr_i(alloc_addr),
+        .rd_data_o(alloc_rdata[bank])
+    );
+
+    always_ff @(posedge clk_i) begin
+      if (lookup_read) begin
+        lookup_set_q[bank] <= lookup_addr;
+      end
+    end
+
+    // lookup result with the current line state
+    logic forward;
+
+    assign forward = wr_valid_q && wr_bank_q == frc_cache_tbank_t'(bank)
+                     && wr_set_q == lookup_set_q[bank];
+
+    always_comb begin
+      for (int w = 0; w < Ways; w++) begin
+        line_tile_o[bank][w] = forward ? wr_tag_q[w].tile : lookup_rdata[bank][w];
+      end
+    end
+
+    assign line_valid_o[bank]   = valid_q[bank][lookup_set_q[bank]];
+    assign line_pending_o[bank] = pending_q[bank][lookup_set_q[bank]];
+    assign line_bad_o[bank]     = bad_q[bank][lookup_set_q[bank]];
+  end
+
+  // ==========================================================================
+  // Allocator read result
+  // ==========================================================================
+  always_ff @(posedge clk_i) begin
+    if (alloc_read_i) begin
+      alloc_bank_q <= alloc_bank_i;
+      alloc_set_q  <= alloc_set_i;
+    end
+  end
+
+  logic alloc_forward;
+
+  assign alloc_forward   = wr_valid_q && wr_bank_q == alloc_bank_q && wr_set_q == alloc_set_q;
+  assign alloc_tag_o     = alloc_forward ? wr_tag_q : alloc_rdata[alloc_bank_q];
+  assign alloc_valid_o   = valid_q[alloc_bank_q][alloc_set_q];
+  assign alloc_pending_o = pending_q[alloc_bank_q][alloc_set_q];
+
+  // ==========================================================================
+  // Invalidation sweep
+  // ==========================================================================
+  // Every set of every bank is read once through the allocation copy while
+  // the allocator is held, and each line of the buffer loses its valid bit.
+  // Fills of the buffer land first, so no pending line is touched.
+  frc_buf_t       inval_buf_q;
+  logic           compare_q;
+  frc_cache_set_t compare_set_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inv_state_q <= InvIdle;
+      sweep_set_q <= '0;
+      compare_q   <= 1'b0;
+    end else begin
+      compare_q <= sweep_read;
+      unique case (inv_state_q)
+        InvIdle: begin
+          if (inval_valid_i) begin
+            inv_state_q <= InvWait;
+          end
+        end
+        InvWait: begin
+          if (!fill_busy_i[BufSelBits'(inval_buf_q)]) begin
+            inv_state_q <= InvBlock;
+          end
+        end
+        InvBlock: begin
+          if (alloc_idle_i) begin
+            inv_state_q <= InvSweep;
+            sweep_set_q <= '0;
+          end
+        end
+        InvSweep: begin
+          sweep_set_q <= sweep_set_q + 1'b1;
+          if (sweep_set_q == frc_cache_set_t'(NumSets - 1)) begin
+            inv_state_q <= InvLast;
+          end
+        end
+        InvLast: begin
+          inv_state_q <= InvDone;
+        end
+        InvDone: begin
+          inv_state_q <= InvIdle;
+        end
+        default: begin
+          inv_state_q <= InvIdle;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (inv_state_q == InvIdle && inval_valid_i) begin
+      inval_buf_q <= inval_buf_i;
+    end
+    if (sweep_read) begin
+      compare_set_q <= sweep_set_q;
+    end
+  end
+
+  assign alloc_block_o = inv_state_q inside {InvBlock, InvSweep, InvLast};
+  assign inval_ready_o = inv_state_q == InvDone;
+
+  logic [NumTagBanks-1:0][Ways-1:0] sweep_hit;
+
+  always_comb begin
+    for (int bank = 0; bank < NumTagBanks; bank++) begin
+      for (int w = 0; w < Ways; w++) begin
+        sweep_hit[bank][w] = compare_q && alloc_rdata[bank][w].tile.buf_idx == inval_buf_q;
+      end
+    end
+  end
+
+  logic sweep_pending;
+
+  always_comb begin
+    sweep_pending = 1'b0;
+    for (int bank = 0; bank < NumTagBanks; bank++) begin
+      sweep_pending |= |(sweep_hit[bank] & pending_q[bank][compare_set_q]);
+    end
+  end
+
+  // ==========================================================================
+  // Line state update
+  // ==========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int bank = 0; bank < NumTagBanks; bank++) begin
+        for (int set = 0; set < NumSets; set++) begin
+          valid_q[bank][set]   <= '0;
+          pending_q[bank][set] <= '0;
+          bad_q[bank][set]     <= '0;
+        end
+      end
+    end else begin
+      if (claim_i) begin
+        valid_q[write_bank_i][write_set_i][claim_way_i]   <= 1'b0;
+        pending_q[write_bank_i][write_set_i][claim_way_i] <= 1'b1;
+        bad_q[write_bank_i][write_set_i][claim_way_i]     <= 1'b0;
+      end
+      if (done_i) begin
+        valid_q[done_loc_i.bank][done_loc_i.set][done_loc_i.way]   <= 1'b1;
+        pending_q[done_loc_i.bank][done_loc_i.set][done_loc_i.way] <= 1'b0;
+        bad_q[done_loc_i.bank][done_loc_i.set][done_loc_i.way]     <= done_bad_i;
+      end
+      for (int bank = 0; bank < NumTagBanks; bank++) begin
+        for (int w = 0; w < Ways; w++) begin
+          if (sweep_hit[bank][w]) begin
+            valid_q[bank][compare_set_q][w] <= 1'b0;
+            bad_q[bank][compare_set_q][w]   <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  `FRC_ASSERT(ClaimNotPending, claim_i |-> !pending_q[write_bank_i][write_set_i][claim_way_i])
+  `FRC_ASSERT(ClaimWithWrite, claim_i |-> write_i)
+  `FRC_ASSERT(DoneWasPending, done_i |-> pending_q[done_loc_i.bank][done_loc_i.set][done_loc_i.way])
+  `FRC_ASSERT(DoneNotClaimed,
+              done_i && claim_i |-> done_loc_i != {write_bank_i, write_set_i, claim_way_i})
+  `FRC_ASSERT(SweepLeavesPending, compare_q |-> !sweep_pending)
+  `FRC_ASSERT(NoAllocDuringSweep,
+              alloc_block_o && inv_state_q != InvBlock |-> !alloc_read_i && !write_i)
+  `FRC_ASSERT(
+      NoClaimOfInvalBuffer,
+      claim_i && inv_state_q != InvIdle |-> write_tag_i[claim_way_i].tile.buf_idx != inval_buf_q)
+  `FRC_ASSERT(InvalReadyNoFill, inval_ready_o |-> !fill_busy_i[BufSelBits'(inval_buf_q)])
+  `FRC_ASSERT(InvalHeld, inv_state_q != InvIdle |-> inval_valid_i && inval_buf_i == inval_buf_q)
+  `FRC_COVER(SweepDone, inval_ready_o)
+  `FRC_COVER(LookupConflict, lookup_valid_i != '0 && (lookup_valid_i & ~lookup_gnt_o) != '0)
+
+endmodule
