@@ -1,0 +1,926 @@
+// ============================================================================
+// tb_frc_output.sv : output timing test with a raster checker
+// ============================================================================
+
+module tb_frc_output;
+  import frc_pkg::*;
+  import frc_reg_pkg::*;
+
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  int unsigned shown_failures = 0;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      shown_failures++;
+      if (shown_failures <= 40) $display("FAIL %0t: %s", $time, what);
+    end
+  endfunction
+
+  // Checks that run every cycle count once at the end, with their failures
+  int unsigned cycle_failures = 0;
+  int unsigned cycle_checks = 0;
+
+  function automatic void cycle_check(bit ok, string what);
+    cycle_checks++;
+    if (!ok) begin
+      cycle_failures++;
+      shown_failures++;
+      if (shown_failures <= 40) $display("FAIL %0t: %s", $time, what);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Clocks and resets
+  // ==========================================================================
+  localparam real CorePeriod = 2.5;
+  localparam real OutPeriod = 3.368;
+
+  logic clk = 1'b0;
+  logic clk_out = 1'b0;
+  logic rst_n = 1'b0;
+  logic rst_out_n = 1'b0;
+
+  always #1.25 clk = !clk;
+
+  initial begin
+    #0.7;
+    forever #1.684 clk_out = !clk_out;
+  end
+
+  // ==========================================================================
+  // Design under test
+  // ==========================================================================
+  frc_cfg_t                      cfg;
+  frc_time_t                     now;
+  logic                          frame_apply;
+  logic                          frame_start;
+  frc_time_t                     frame_stamp;
+  frc_time_t                     frame_length;
+  logic                          word_valid;
+  logic                          word_ready;
+  frc_out_word_t                 word;
+  logic                          word_low;
+  logic                          vid_de;
+  logic                          vid_hsync;
+  logic                          vid_vsync;
+  logic          [GroupBits-1:0] vid_data;
+  frc_events_t                   events;
+
+  frc_output dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .clk_out_i     (clk_out),
+      .rst_out_ni    (rst_out_n),
+      .cfg_i         (cfg),
+      .now_o         (now),
+      .frame_apply_o (frame_apply),
+      .frame_start_o (frame_start),
+      .frame_stamp_o (frame_stamp),
+      .frame_length_o(frame_length),
+      .word_valid_i  (word_valid),
+      .word_ready_o  (word_ready),
+      .word_i        (word),
+      .word_low_o    (word_low),
+      .vid_de_o      (vid_de),
+      .vid_hsync_o   (vid_hsync),
+      .vid_vsync_o   (vid_vsync),
+      .vid_data_o    (vid_data),
+      .events_o      (events)
+  );
+
+  // ==========================================================================
+  // Configuration registers
+  // ==========================================================================
+  // Shadow and active copies as the register block keeps them: the active
+  // copy follows at once while disabled and at frame_apply otherwise.
+  frc_cfg_t shadow;
+  frc_cfg_t reset_cfg;
+  realtime  cfg_changed_at = 0;
+
+  function automatic frc_cfg_t make_cfg(
+      bit enable, int width, int height, int h_total, int h_sync_start, int h_sync_end, int v_total,
+      int v_sync_start, int v_sync_end, bit hsync_high, bit vsync_high);
+    frc_cfg_t value = '0;
+    value.enable              = enable;
+    value.width               = CoordBits'(width);
+    value.height              = CoordBits'(height);
+    value.raster.enable       = enable;
+    value.raster.hsync_high   = hsync_high;
+    value.raster.vsync_high   = vsync_high;
+    value.raster.h_total      = HTimeBits'(h_total);
+    value.raster.h_active     = HTimeBits'(width);
+    value.raster.h_sync_start = HTimeBits'(h_sync_start);
+    value.raster.h_sync_end   = HTimeBits'(h_sync_end);
+    value.raster.v_total      = VTimeBits'(v_total);
+    value.raster.v_active     = VTimeBits'(height);
+    value.raster.v_sync_start = VTimeBits'(v_sync_start);
+    value.raster.v_sync_end   = VTimeBits'(v_sync_end);
+    return value;
+  endfunction
+
+  initial begin
+    reset_cfg   = make_cfg(0, 3840, 2160, 4400, 4016, 4104, 2250, 8, 18, 1, 1);
+    shadow      = reset_cfg;
+    cfg         = reset_cfg;
+    raster_next = '{hsync_high: 1'b1, vsync_high: 1'b1, default: '0};
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cfg <= reset_cfg;
+      shadow = reset_cfg;
+    end else if (!cfg.enable || frame_apply) begin
+      if (cfg != shadow) cfg_changed_at = $realtime;
+      cfg <= shadow;
+    end
+  end
+
+  // Small raster: 64x16 active in 96x22, so 24 clk_out cycles a line
+  localparam int Width = 64;
+  localparam int Height = 16;
+  localparam int HTotal = 96;
+  localparam int Groups = HTotal / 4;
+  localparam int WordsPerFrame = Width / 4 * Height;
+
+  // ==========================================================================
+  // Raster configuration as sent
+  // ==========================================================================
+  // The core sends the active raster whenever it differs from the last one
+  // sent while enabled, and once with enable low. A reset of either domain
+  // forgets the last one sent.
+  frc_raster_t sent;
+  frc_raster_t raster_next;  // last configuration the raster will take
+  realtime     sent_at = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || !rst_out_n) begin
+      sent = '0;
+    end else if (cfg.raster != sent && (cfg.raster.enable || sent.enable)) begin
+      sent        = cfg.raster;
+      raster_next = cfg.raster;
+      sent_at     = $realtime;
+    end
+  end
+
+  // ==========================================================================
+  // Word source
+  // ==========================================================================
+  // Produces one frame of words for every frame start, in order, and starts
+  // a frame only after its frame start. Modes disturb chosen frames.
+  typedef struct {
+    frc_out_word_t word;
+    realtime       pushed_at;
+  } pushed_t;
+
+  pushed_t     pushed             [$];
+  pushed_t     grace              [$];
+  realtime     grace_until = 0;
+  int          src_pending = 0;
+  int          src_frame = 0;
+  int          src_index = 0;
+  bit          src_busy = 1'b0;
+  int          src_wait = 0;
+  int unsigned pushes = 0;
+
+  // disturbances, each for the frame number given
+  int          late_frame = -1;
+  int          late_cycles = 0;
+  int          stall_frame = -1;
+  int          stall_index = 0;
+  int          stall_cycles = 0;
+  int          nofirst_frame = -1;
+  int          inject_frame = -1;
+  int          inject_index = 0;
+  int          stray_frame = -1;
+  int          stray_words = 0;
+  int          strays_left = 0;
+  bit          probe_armed = 1'b0;
+  int          probe_frame = -1;
+
+  function automatic frc_group_t pixels(int frame_no, int index);
+    logic [95:0] bits;
+    int unsigned seed = frame_no * 7919 + index * 104729 + 17;
+    for (int part = 0; part < 3; part++) begin
+      seed = seed * 1103515245 + 12345;
+      seed ^= seed >> 13;
+      bits[32*part+:32] = seed * 2654435761;
+    end
+    return frc_group_t'(bits[GroupBits-1:0]);
+  endfunction
+
+  function automatic frc_out_word_t make_word(int frame_no, int index);
+    frc_out_word_t value;
+    value.pix   = pixels(frame_no, index);
+    value.first = (index == 0) && (frame_no != nofirst_frame);
+    if (frame_no == inject_frame && index == inject_index) value.first = 1'b1;
+    return value;
+  endfunction
+
+  task automatic offer_next();
+    if (strays_left > 0) begin
+      word_valid <= 1'b1;
+      word       <= '{first: 1'b0, pix: pixels(-1, strays_left)};
+      return;
+    end
+    if (src_busy && src_index < WordsPerFrame) begin
+      if (src_frame == stall_frame && src_index == stall_index && src_wait == 0) begin
+        src_wait    = stall_cycles;
+        stall_frame = -1;
+      end
+      if (src_wait > 0) begin
+        src_wait--;
+        word_valid <= 1'b0;
+        return;
+      end
+      word_valid <= 1'b1;
+      word       <= make_word(src_frame, src_index);
+      return;
+    end
+    src_busy = 1'b0;
+    word_valid <= 1'b0;
+    if (src_pending > 0) begin
+      if (src_wait == 0 && src_frame + 1 == late_frame) begin
+        src_wait   = late_cycles;
+        late_frame = -1;
+      end
+      if (src_wait > 0) begin
+        src_wait--;
+        return;
+      end
+      src_pending--;
+      src_frame++;
+      src_index = 0;
+      src_busy  = 1'b1;
+      if (src_frame == stray_frame) strays_left = stray_words;
+      if (strays_left > 0) begin
+        word_valid <= 1'b1;
+        word       <= '{first: 1'b0, pix: pixels(-1, strays_left)};
+      end else begin
+        word_valid <= 1'b1;
+        word       <= make_word(src_frame, 0);
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      src_pending = 0;
+      src_busy    = 1'b0;
+      src_wait    = 0;
+      strays_left = 0;
+      if (probe_armed) begin
+        // a frame offered from inside the reset
+        src_frame = probe_frame;
+        src_index = 0;
+        src_busy  = 1'b1;
+        word_valid <= 1'b1;
+        word       <= make_word(probe_frame, 0);
+      end else begin
+        word_valid <= 1'b0;
+      end
+    end else begin
+      if (word_valid && word_ready) begin
+        pushed.push_back('{word: word, pushed_at: $realtime});
+        pushes++;
+        if (strays_left > 0) strays_left--;
+        else src_index++;
+      end
+      if (frame_start) src_pending++;
+      if (!word_valid || word_ready) offer_next();
+    end
+  end
+
+  // ==========================================================================
+  // Raster checker
+  // ==========================================================================
+  localparam frc_pix_t BlackPix = '{c: 10'd512, y: 10'd64};
+
+  typedef struct {
+    realtime              at;
+    logic                 de;
+    logic                 hsync;
+    logic                 vsync;
+    logic [GroupBits-1:0] data;
+  } sample_t;
+
+  typedef struct {
+    realtime at;
+    int      v_total;
+    int      lines;         // line starts counted while enabled
+    bit      window_known;  // a 64-line window had completed before
+    bit      must_apply;
+    bit      must_skip;     // first frame start after the raster starts
+    bit      matched;
+    int      serial;
+  } start_t;
+
+  bit          synced = 1'b0;
+  bit          raster_starting = 1'b0;
+  sample_t     history                [$];
+  logic        stopped_hsync = 1'b0;
+  logic        stopped_vsync = 1'b0;
+  realtime     stopped_at = 0;
+  frc_raster_t cur;
+  int          pos_h;
+  int          pos_v;
+  bit          frame_black;
+  bit          seeking;
+  start_t      starts                 [$];
+  int          start_serial = 0;
+  int          frames_seen = 0;
+  int          frames_shown = 0;
+  int          frames_black = 0;
+  bit          frame_all_shown;
+  int          lines_enabled = 0;
+  bit          window_known = 1'b0;
+  realtime     disturbed_at = 0;
+  int unsigned pops = 0;
+  int unsigned beats_shown = 0;
+  realtime     pop_times              [$];
+
+  // Word states at an active beat
+  typedef enum {
+    HEAD_NONE,    // nothing waits, so the FIFO is empty
+    HEAD_RECENT,  // pushed too recently to be sure it is visible
+    HEAD_FIRST,
+    HEAD_NEXT
+  } head_e;
+
+  function automatic head_e head_state(realtime at);
+    if (pushed.size() == 0) return HEAD_NONE;
+    if (pushed[0].pushed_at + 5 * OutPeriod > at) return HEAD_RECENT;
+    return pushed[0].word.first ? HEAD_FIRST : HEAD_NEXT;
+  endfunction
+
+  function automatic bit expected_de(frc_raster_t c, int h, int v);
+    return (v >= int'(c.v_total) - int'(c.v_active)) && (4 * h < int'(c.h_active));
+  endfunction
+
+  function automatic void check_position(sample_t s, frc_raster_t c, int h, int v);
+    bit de = expected_de(c, h, v);
+    bit hs = (4 * h >= int'(c.h_sync_start)) && (4 * h < int'(c.h_sync_end));
+    bit vs = (v >= int'(c.v_sync_start)) && (v < int'(c.v_sync_end));
+    cycle_check(s.de == de, $sformatf("DE %0d at h=%0d v=%0d", s.de, 4 * h, v));
+    cycle_check(s.hsync == (hs ~^ c.hsync_high), $sformatf(
+                "HSYNC %0d at h=%0d v=%0d", s.hsync, 4 * h, v));
+    cycle_check(s.vsync == (vs ~^ c.vsync_high), $sformatf(
+                "VSYNC %0d at h=%0d v=%0d", s.vsync, 4 * h, v));
+    if (!de) cycle_check(s.data == '0, $sformatf("data zero outside DE at h=%0d v=%0d", 4 * h, v));
+  endfunction
+
+  // Data of one active beat against the alignment rule
+  function automatic void check_beat(sample_t s, bit first_beat);
+    head_e state;
+    bit    black = (s.data == {GroupPixels{BlackPix}});
+    bit    shown;
+
+    if (frame_black) begin
+      cycle_check(black, $sformatf("black after a miss, v=%0d h=%0d", pos_v, 4 * pos_h));
+      frame_all_shown = 1'b0;
+      return;
+    end
+
+    // words a seeking raster has dropped in the meantime
+    if (seeking) begin
+      while (pushed.size() != 0 && !pushed[0].word.first && pushed[0].pushed_at + 5 * OutPeriod <= s.at)
+      void'(pushed.pop_front());
+      if (pushed.size() != 0 && pushed[0].word.first) seeking = 1'b0;
+    end
+
+    // a word popped just before a flush
+    if (grace.size() != 0 && s.at <= grace_until && !black && s.data == grace[0].word.pix) begin
+      void'(grace.pop_front());
+      return;
+    end
+
+    state = head_state(s.at);
+    shown = (pushed.size() != 0) && !black && (s.data == pushed[0].word.pix);
+    if (first_beat) begin
+      case (state)
+        HEAD_FIRST: cycle_check(shown, "first word shown at the first beat");
+        HEAD_NEXT: cycle_check(black, "black when the head is not a first word");
+        HEAD_NONE: cycle_check(black, "black when no word is there at the first beat");
+        HEAD_RECENT: cycle_check(shown && pushed[0].word.first || black, "recent head");
+        default: ;
+      endcase
+    end else begin
+      case (state)
+        HEAD_NEXT: cycle_check(shown, $sformatf("word shown, v=%0d h=%0d", pos_v, 4 * pos_h));
+        HEAD_FIRST: cycle_check(black, "black when a first word comes in the frame");
+        HEAD_NONE: cycle_check(black, "black when the FIFO runs empty");
+        HEAD_RECENT: cycle_check(shown && !pushed[0].word.first || black, "recent head");
+        default: ;
+      endcase
+    end
+    if (shown) begin
+      beats_shown++;
+      void'(pushed.pop_front());
+    end else begin
+      cycle_check(black, $sformatf("data is a queued word or black, v=%0d h=%0d", pos_v, 4 * pos_h
+                  ));
+      frame_black     = 1'b1;
+      seeking         = 1'b1;
+      frame_all_shown = 1'b0;
+    end
+  endfunction
+
+  function automatic void frame_begins(sample_t s);
+    start_t start;
+    frames_seen++;
+    start.at = s.at;
+    start.v_total = int'(cur.v_total);
+    start.lines = lines_enabled;
+    start.window_known = window_known;
+    start.must_apply   = cfg.enable && (s.at - disturbed_at > 150.0) &&
+        (s.at - cfg_changed_at > 150.0) && (s.at - sent_at > 150.0);
+    start.must_skip = raster_starting;
+    raster_starting = 1'b0;
+    start.matched = 1'b0;
+    start.serial = start_serial++;
+    starts.push_back(start);
+    frame_black     = 1'b0;
+    frame_all_shown = 1'b1;
+  endfunction
+
+  function automatic void frame_ends();
+    if (frame_all_shown) frames_shown++;
+    else frames_black++;
+  endfunction
+
+  // Walks the sample of one running cycle and moves the position on
+  function automatic void step_running(sample_t s);
+    if (pos_h == 0) begin
+      if (cfg.enable) lines_enabled++;
+      if (lines_enabled >= 67) window_known = 1'b1;
+      if (pos_v == 0) frame_begins(s);
+    end
+    check_position(s, cur, pos_h, pos_v);
+    if (s.de) begin
+      check_beat(s, (pos_h == 0) && (pos_v == int'(cur.v_total) - int'(cur.v_active)));
+    end
+    pos_h++;
+    if (pos_h == int'(cur.h_total) / 4) begin
+      pos_h = 0;
+      pos_v++;
+      if (pos_v == int'(cur.v_total)) begin
+        pos_v = 0;
+        frame_ends();
+        cur = raster_next;
+        if (!cur.enable) begin
+          synced        = 1'b0;
+          stopped_hsync = !cur.hsync_high;
+          stopped_vsync = !cur.vsync_high;
+          stopped_at    = s.at;
+          history.delete();
+        end
+      end
+    end
+  endfunction
+
+  // While stopped, samples wait until the first DE shows where the start was
+  function automatic void step_stopped(sample_t s);
+    int first_active;
+    int start;
+    history.push_back(s);
+    if (!s.de) begin
+      if (history.size() > 4000) begin
+        cycle_check(!raster_next.enable, "raster starts once enabled");
+        void'(history.pop_front());
+      end
+      return;
+    end
+    cycle_check(raster_next.enable, "DE only after an enabled configuration");
+    cur          = raster_next;
+    first_active = (int'(cur.v_total) - int'(cur.v_active)) * int'(cur.h_total) / 4;
+    start        = history.size() - 1 - first_active;
+    check(start >= 0, "blanking before the first DE is complete");
+    if (start < 0) start = 0;
+    for (int i = 0; i < start; i++) begin
+      cycle_check(
+          !history[i].de && history[i].hsync == stopped_hsync &&
+                  history[i].vsync == stopped_vsync && history[i].data == '0,
+          "outputs inactive while stopped");
+    end
+    check(history[start].at - stopped_at < 16 * OutPeriod, $sformatf(
+          "raster starts %0.1f ns after it was allowed to", history[start].at - stopped_at));
+    raster_starting = 1'b1;
+    $display("%0t: raster starts %0.1f ns after it was allowed to", $time,
+             history[start].at - stopped_at);
+    synced      = 1'b1;
+    pos_h       = 0;
+    pos_v       = 0;
+    frame_black = 1'b0;
+    seeking     = 1'b0;
+    for (int i = start; i < history.size(); i++) step_running(history[i]);
+    history.delete();
+  endfunction
+
+  always @(posedge clk_out) begin
+    sample_t s;
+    s.at    = $realtime;
+    s.de    = vid_de;
+    s.hsync = vid_hsync;
+    s.vsync = vid_vsync;
+    s.data  = vid_data;
+    if (dut.u_word_fifo.rd_valid_o && dut.u_word_fifo.rd_ready_i) begin
+      pops++;
+      pop_times.push_back($realtime);
+      if (pop_times.size() > 16) void'(pop_times.pop_front());
+    end
+    if (!rst_out_n) begin
+      cycle_check(!vid_de && !vid_hsync && !vid_vsync && vid_data == '0,
+                  "outputs low in output reset");
+    end else if (synced) begin
+      step_running(s);
+    end else begin
+      if (raster_next.enable && stopped_at < sent_at) stopped_at = sent_at;
+      step_stopped(s);
+    end
+  end
+
+  // Reset of either domain: what the crossings held is gone
+  function automatic void flush_words();
+    grace.delete();
+    for (int i = 0; i < 2 && i < pushed.size(); i++) grace.push_back(pushed[i]);
+    grace_until = $realtime + 3 * OutPeriod;
+    pushed.delete();
+  endfunction
+
+  always @(negedge rst_n) begin
+    flush_words();
+    disturbed_at  = $realtime;
+    lines_enabled = 0;
+    window_known  = 1'b0;
+    starts.delete();
+  end
+
+  always @(negedge rst_out_n) begin
+    flush_words();
+    disturbed_at           = $realtime;
+    lines_enabled          = 0;
+    synced                 = 1'b0;
+    stopped_hsync          = 1'b0;
+    stopped_vsync          = 1'b0;
+    stopped_at             = $realtime;
+    raster_next            = '0;
+    raster_next.hsync_high = 1'b1;
+    raster_next.vsync_high = 1'b1;
+    history.delete();
+  end
+
+  always @(posedge rst_out_n) begin
+    stopped_at = $realtime;
+  end
+
+  always @(negedge cfg.enable) begin
+    lines_enabled = 0;
+  end
+
+  // ==========================================================================
+  // Core side checks
+  // ==========================================================================
+  frc_time_t   now_expected;
+  bit          now_known = 1'b0;
+  frc_time_t   apply_now;
+  bit          apply_seen = 1'b0;
+  int          apply_serial;
+  bit          last_known = 1'b0;
+  int          last_serial;
+  frc_time_t   last_stamp;
+  int          last_v_total;
+  int unsigned applies = 0;
+  int unsigned lengths_checked = 0;
+  int unsigned periods_checked = 0;
+  int unsigned pushes_before;
+  int unsigned lengths_nonzero = 0;
+  int unsigned skips_checked = 0;
+  int unsigned lows_seen = 0;
+  int unsigned highs_seen = 0;
+
+  function automatic int frame_cycles_low(int v_total);
+    return $floor(v_total * Groups * OutPeriod / CorePeriod);
+  endfunction
+
+  function automatic bit length_ok(frc_time_t length, int v_total, bit zero_ok, bit known_ok);
+    longint window_low = longint'($floor(64.0 * Groups * OutPeriod / CorePeriod));
+    bit ok = 1'b0;
+    if (zero_ok && length == 0) ok = 1'b1;
+    if (known_ok) begin
+      for (longint p = window_low; p <= window_low + 1; p++) begin
+        if (length == frc_time_t'((longint'(v_total) * p) >> 6)) ok = 1'b1;
+      end
+    end
+    return ok;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      now_known  = 1'b0;
+      apply_seen = 1'b0;
+      last_known = 1'b0;
+      cycle_check(!frame_apply && !frame_start, "no frame start in core reset");
+    end else begin
+      // timebase
+      if (now_known) cycle_check(now == now_expected, "timebase counts every cycle");
+      else cycle_check(now == 0, "timebase is zero in the first cycle after reset");
+      now_expected = now + 1;
+      now_known    = 1'b1;
+
+      // events
+      cycle_check(events == frc_events_t'(frame_apply) << (EventIncBits * FRC_EV_OUT_FRAME),
+                  "events carry OUT_FRAME on frame_apply only");
+
+      // frame start follows frame apply
+      cycle_check(frame_start == apply_seen, "frame_start one cycle after frame_apply");
+      if (frame_start) begin
+        automatic start_t match;
+        automatic bit     found = 1'b0;
+        cycle_check(frame_stamp == apply_now, "frame_stamp is the timebase at frame_apply");
+        foreach (starts[i]) begin
+          if (starts[i].serial == apply_serial) begin
+            match = starts[i];
+            found = 1'b1;
+          end
+        end
+        if (found) begin
+          automatic bit known = match.window_known || match.lines >= 67;
+          automatic bit zero_ok = !match.window_known && match.lines <= 66;
+          check(length_ok(frame_length, match.v_total, zero_ok, known), $sformatf(
+                "E(n) = %0d for V = %0d after %0d lines", frame_length, match.v_total, match.lines
+                ));
+          lengths_checked++;
+          if (frame_length != 0) lengths_nonzero++;
+          if (last_known && match.serial == last_serial + 1) begin
+            automatic longint delta = longint'(frame_stamp - last_stamp);
+            automatic int     low = frame_cycles_low(last_v_total);
+            check(delta >= low && delta <= low + 1, $sformatf(
+                  "frame period %0d cycles, expected %0d or %0d", delta, low, low + 1));
+            periods_checked++;
+          end
+          last_known   = 1'b1;
+          last_serial  = match.serial;
+          last_stamp   = frame_stamp;
+          last_v_total = match.v_total;
+        end
+      end
+      apply_seen = frame_apply;
+
+      // every frame_apply matches one raster frame start
+      if (frame_apply) begin
+        automatic bit found = 1'b0;
+        applies++;
+        apply_now = now;
+        cycle_check(cfg.enable, "frame_apply only while enabled");
+        foreach (starts[i]) begin
+          if (!found && !starts[i].matched && $realtime - starts[i].at < 45.0) begin
+            starts[i].matched = 1'b1;
+            apply_serial      = starts[i].serial;
+            found             = 1'b1;
+          end
+        end
+        check(found, "frame_apply belongs to a raster frame start");
+      end
+      while (starts.size() != 0 && $realtime - starts[0].at >= 45.0) begin
+        check(starts[0].matched || !starts[0].must_apply, $sformatf(
+              "raster frame start at %0.1f reached the core", starts[0].at));
+        if (starts[0].must_skip) begin
+          check(!starts[0].matched, "first frame start after the raster starts is ignored");
+          skips_checked++;
+        end
+        void'(starts.pop_front());
+      end
+
+      // word level as seen from the write side
+      begin
+        automatic int occupancy = int'(pushes_before) - int'(pops);
+        automatic int recent = 0;
+        foreach (pop_times[i]) if ($realtime - pop_times[i] < 12.0) recent++;
+        if (rst_out_n && $realtime - disturbed_at > 30.0) begin
+          if (word_low)
+            cycle_check(occupancy < 16, $sformatf("word_low with %0d words", occupancy));
+          if (occupancy + recent < 16)
+            cycle_check(word_low, $sformatf("word_low missing with %0d words", occupancy));
+          if (word_low) lows_seen++;
+          else highs_seen++;
+        end
+      end
+    end
+    pushes_before = pushes;
+    if (!rst_n || !rst_out_n) cycle_check(!word_ready, "no word taken while a domain is in reset");
+  end
+
+  always @(negedge rst_n) begin
+    pushes = 0;
+    pops   = 0;
+    pop_times.delete();
+  end
+
+  always @(negedge rst_out_n) begin
+    pushes = 0;
+    pops   = 0;
+    pop_times.delete();
+  end
+
+  // ==========================================================================
+  // Stimulus tasks
+  // ==========================================================================
+  task automatic core_cycles(int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic wait_frames(int count);
+    int target = frames_seen + count;
+    while (frames_seen < target) @(negedge clk);
+  endtask
+
+  // Wait for the raster to reach a line of the current frame
+  task automatic wait_line(int line);
+    while (!(synced && pos_v == line)) @(negedge clk);
+  endtask
+
+  task automatic set_shadow(frc_cfg_t value);
+    @(negedge clk);
+    shadow = value;
+  endtask
+
+  function automatic frc_cfg_t small_cfg(bit enable, int v_total, bit hsync_high, bit vsync_high);
+    return make_cfg(enable, Width, Height, HTotal, 72, 84, v_total, 2, 4, hsync_high, vsync_high);
+  endfunction
+
+  task automatic expect_frames_shown(int count, string what);
+    int shown_before = frames_shown;
+    wait_frames(count);
+    check(frames_shown - shown_before >= count - 2, $sformatf(
+          "%s: %0d of %0d frames shown whole", what, frames_shown - shown_before, count));
+  endtask
+
+  task automatic expect_black_frame(string what);
+    int black_before = frames_black;
+    wait_frames(3);
+    check(frames_black > black_before, $sformatf("%s: a frame was blacked", what));
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+  initial begin
+    word_valid = 1'b0;
+    word       = '0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk_out);
+    rst_out_n = 1'b1;
+    core_cycles(20);
+
+    $display("%0t: nothing is sent while disabled, so the raster stays stopped", $time);
+    core_cycles(2000);
+    check(!synced && history.size() > 1000, "raster stays stopped until enabled");
+
+    $display("%0t: start with both syncs high and show frames", $time);
+    set_shadow(small_cfg(1, 22, 1, 1));
+    expect_frames_shown(8, "enabled raster");
+
+    $display("%0t: vertical total and polarity change at a frame boundary", $time);
+    wait_line(3);
+    set_shadow(small_cfg(1, 26, 0, 0));
+    expect_frames_shown(5, "vertical total 26, syncs low");
+    wait_line(3);
+    set_shadow(small_cfg(1, 22, 1, 0));
+    expect_frames_shown(4, "vertical total 22, HSYNC high, VSYNC low");
+
+    $display("%0t: first word late: that frame is black and the raster realigns", $time);
+    wait_line(1);
+    late_frame  = src_frame + 2;
+    late_cycles = 400;
+    expect_black_frame("first word after the first active beat");
+    expect_frames_shown(4, "after a late first word");
+
+    $display("%0t: frame without a first word", $time);
+    wait_line(1);
+    nofirst_frame = src_frame + 2;
+    expect_black_frame("frame without a first word");
+    expect_frames_shown(4, "after a frame without a first word");
+
+    $display("%0t: words stop in mid-frame", $time);
+    wait_line(1);
+    stall_frame  = src_frame + 2;
+    stall_index  = 100;
+    stall_cycles = 300;
+    expect_black_frame("words stop in mid-frame");
+    expect_frames_shown(4, "after a stall");
+
+    $display("%0t: stray words ahead of a first word", $time);
+    wait_line(1);
+    stray_frame = src_frame + 2;
+    stray_words = 5;
+    expect_black_frame("stray words before a first word");
+    expect_frames_shown(4, "after stray words");
+
+    $display("%0t: a first word in mid-frame", $time);
+    wait_line(1);
+    inject_frame = src_frame + 2;
+    inject_index = 60;
+    expect_black_frame("first word in mid-frame");
+    expect_frames_shown(4, "after a first word in mid-frame");
+
+    $display("%0t: disable stops the raster at a frame end, enable starts it again", $time);
+    wait_line(3);
+    set_shadow(small_cfg(0, 22, 1, 0));
+    core_cycles(4000);
+    check(!synced, "raster stopped after ENABLE was cleared");
+    set_shadow(small_cfg(1, 22, 1, 0));
+    expect_frames_shown(6, "enabled again");
+
+    $display("%0t: core reset alone in mid-frame, with a frame offered from inside it", $time);
+    wait_line(10);
+    probe_armed = 1'b1;
+    probe_frame = 1000;
+    rst_n       = 1'b0;
+    core_cycles(20);
+    check(word_valid && !word_ready, "word held off during core reset");
+    rst_n = 1'b1;
+    begin
+      automatic int waited = 0;
+      while (!word_ready && waited < 20) begin
+        @(negedge clk);
+        waited++;
+      end
+      check(word_ready && waited <= 4, $sformatf(
+            "word offered through the reset taken %0d cycles after it", waited));
+    end
+    probe_armed = 1'b0;
+    wait_frames(1);
+    check(synced, "raster keeps its timing through a core reset");
+    begin
+      automatic int shown_before = frames_shown;
+      wait_frames(3);
+      check(frames_shown > shown_before,
+            "frame pushed from the first cycle after a core reset shown");
+    end
+
+    $display("%0t: disabled after the reset: the raster keeps the old timing", $time);
+    wait_frames(2);
+    check(synced && cur.v_total == 22, "old timing kept while the core is disabled");
+    wait_line(2);
+    set_shadow(small_cfg(1, 24, 1, 1));
+    wait_frames(2);
+    check(cur.v_total == 24, "new timing taken at a frame start after enable");
+    expect_frames_shown(6, "after core reset");
+
+    $display("%0t: output reset alone in mid-frame", $time);
+    wait_line(12);
+    @(negedge clk_out);
+    rst_out_n = 1'b0;
+    repeat (12) @(negedge clk_out);
+    check(!word_ready, "no word taken during output reset");
+    rst_out_n = 1'b1;
+    begin
+      automatic int waited = 0;
+      while (!synced && waited < 2000) begin
+        @(negedge clk);
+        waited++;
+      end
+      check(synced, "raster restarts after the output reset");
+    end
+    wait_frames(3);
+    expect_frames_shown(6, "after output reset");
+
+    $display("%0t: output reset held long, then released with words waiting", $time);
+    wait_line(5);
+    @(negedge clk_out);
+    rst_out_n = 1'b0;
+    core_cycles(500);
+    rst_out_n = 1'b1;
+    wait_frames(4);
+    expect_frames_shown(4, "after a long output reset");
+
+    wait_frames(2);
+    check(lengths_checked >= 40, $sformatf("%0d frame lengths checked", lengths_checked));
+    check(periods_checked >= 30, $sformatf("%0d frame periods checked", periods_checked));
+    check(skips_checked == 4, $sformatf("%0d raster starts checked", skips_checked));
+    check(lengths_nonzero >= 30, $sformatf("%0d nonzero frame lengths", lengths_nonzero));
+    check(lows_seen > 1000 && highs_seen > 1000, $sformatf(
+          "word level seen low %0d and high %0d cycles", lows_seen, highs_seen));
+    check(beats_shown > 10000, $sformatf("%0d active beats showed words", beats_shown));
+    check(cycle_failures == 0, $sformatf(
+          "%0d of %0d cycle checks failed", cycle_failures, cycle_checks));
+    $display("%0d frames, %0d shown whole, %0d with black, %0d frame starts applied", frames_seen,
+             frames_shown, frames_black, applies);
+    $display("%0d cycle checks", cycle_checks);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "output test failed");
+    $finish;
+  end
+
+  initial begin
+    #5ms;
+    $display("FAIL: timeout");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "timeout");
+  end
+
+endmodule

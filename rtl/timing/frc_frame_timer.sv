@@ -1,0 +1,221 @@
+// ============================================================================
+// frc_frame_timer.sv : core timebase, frame starts and line period
+// ============================================================================
+
+`include "frc_assert.svh"
+
+module frc_frame_timer
+  import frc_pkg::*;
+  import frc_reg_pkg::*;
+(
+    input logic clk_i,
+    // Assertions sample the reset in their disable condition.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic link_rst_ni,
+
+    input logic        enable_i,
+    input frc_raster_t raster_i,
+
+    // raster configuration to clk_out
+    output logic        raster_valid_o,
+    input  logic        raster_ready_i,
+    output frc_raster_t raster_o,
+
+    // frame and line starts from clk_out
+    input logic frame_pulse_i,
+    input logic line_pulse_i,
+
+    output frc_time_t   now_o,
+    output logic        frame_apply_o,
+    output logic        frame_start_o,
+    output frc_time_t   frame_stamp_o,
+    output frc_time_t   frame_length_o,
+    output frc_events_t events_o
+);
+
+  localparam int unsigned PeriodBits = 24;
+  localparam int unsigned WindowLines = 64;
+  localparam int unsigned WindowBits = $clog2(WindowLines);
+  localparam int unsigned HalfBits = PeriodBits / 2;
+  localparam int unsigned PartBits = VTimeBits + HalfBits;
+  localparam int unsigned ProductBits = VTimeBits + PeriodBits;
+
+  typedef logic [PeriodBits-1:0] period_t;
+  typedef logic [WindowBits-1:0] window_t;
+  typedef logic [PartBits-1:0] part_t;
+  typedef logic [ProductBits-1:0] product_t;
+
+  // ==========================================================================
+  // Timebase
+  // ==========================================================================
+  frc_time_t now_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q <= '0;
+    end else begin
+      now_q <= now_q + 1'b1;
+    end
+  end
+
+  assign now_o = now_q;
+
+  // ==========================================================================
+  // Raster configuration
+  // ==========================================================================
+  // The sent copy is cleared by a reset of either domain, so a configuration
+  // lost in a flushed crossing is sent again once the crossing is back.
+  frc_raster_t sent_q;
+  logic        send_q;
+  logic        send_needed;
+  logic        in_flight;
+
+  assign send_needed = (raster_i != sent_q) && (raster_i.enable || sent_q.enable);
+
+  always_ff @(posedge clk_i or negedge link_rst_ni) begin
+    if (!link_rst_ni) begin
+      sent_q <= '0;
+      send_q <= 1'b0;
+    end else if (send_q) begin
+      if (raster_ready_i) begin
+        send_q <= 1'b0;
+      end
+    end else if (send_needed) begin
+      sent_q <= raster_i;
+      send_q <= 1'b1;
+    end
+  end
+
+  assign raster_valid_o = send_q;
+  assign raster_o       = sent_q;
+
+  // A frame start that arrives while a configuration is on its way may
+  // belong to the timing before it, so it is dropped. The vertical total
+  // of the frame is then always that of the last configuration sent.
+  assign in_flight      = send_q || !raster_ready_i;
+
+  // ==========================================================================
+  // Line period
+  // ==========================================================================
+  // Windows of 64 lines run back to back, starting at the first line start
+  // after enable. Clearing enable abandons the window in progress.
+  logic    window_open_q;
+  window_t window_lines_q;
+  period_t window_cycles_q;
+  period_t window_cycles_next;
+  logic    window_done;
+  period_t period_q;
+
+  assign window_cycles_next = (window_cycles_q == '1) ? window_cycles_q : window_cycles_q + 1'b1;
+  assign window_done        = enable_i && line_pulse_i && window_open_q && (window_lines_q == '1);
+
+  always_ff @(posedge clk_i or negedge link_rst_ni) begin
+    if (!link_rst_ni) begin
+      window_open_q   <= 1'b0;
+      window_lines_q  <= '0;
+      window_cycles_q <= '0;
+    end else begin
+      window_cycles_q <= window_cycles_next;
+      if (!enable_i) begin
+        window_open_q <= 1'b0;
+      end else if (line_pulse_i) begin
+        window_lines_q <= window_lines_q + 1'b1;
+        if (!window_open_q || window_done) begin
+          window_open_q   <= 1'b1;
+          window_lines_q  <= '0;
+          window_cycles_q <= period_t'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      period_q <= '0;
+    end else if (window_done) begin
+      period_q <= window_cycles_q;
+    end
+  end
+
+  // ==========================================================================
+  // Frame start
+  // ==========================================================================
+  // S(n) is taken in the cycle it arrives and applied three cycles later,
+  // which leaves two stages for E(n) = (V(n) * P64) >> 6.
+  logic                      accept;
+  logic                      arrive_q;
+  logic                      multiply_q;
+  logic                      apply_q;
+  logic                      start_q;
+  logic      [VTimeBits-1:0] lines_q;
+  period_t                   period_taken_q;
+  part_t                     part_low_q;
+  part_t                     part_high_q;
+  product_t                  product_q;
+  frc_time_t                 stamp_q;
+  frc_time_t                 length_q;
+
+  assign accept = frame_pulse_i && enable_i && !in_flight;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrive_q       <= 1'b0;
+      multiply_q     <= 1'b0;
+      apply_q        <= 1'b0;
+      start_q        <= 1'b0;
+      lines_q        <= '0;
+      period_taken_q <= '0;
+      part_low_q     <= '0;
+      part_high_q    <= '0;
+      product_q      <= '0;
+      stamp_q        <= '0;
+      length_q       <= '0;
+    end else begin
+      arrive_q   <= accept;
+      multiply_q <= arrive_q;
+      apply_q    <= multiply_q;
+      start_q    <= apply_q;
+      if (accept) begin
+        lines_q        <= sent_q.v_total;
+        period_taken_q <= period_q;
+      end
+      if (arrive_q) begin
+        part_low_q  <= part_t'(lines_q) * part_t'(period_taken_q[HalfBits-1:0]);
+        part_high_q <= part_t'(lines_q) * part_t'(period_taken_q[PeriodBits-1:HalfBits]);
+      end
+      if (multiply_q) begin
+        product_q <= {part_high_q, HalfBits'(0)} + product_t'(part_low_q);
+      end
+      if (apply_q) begin
+        stamp_q  <= now_q;
+        length_q <= TimeBits'(product_q >> WindowBits);
+      end
+    end
+  end
+
+  assign frame_apply_o  = apply_q;
+  assign frame_start_o  = start_q;
+  assign frame_stamp_o  = stamp_q;
+  assign frame_length_o = length_q;
+
+  always_comb begin
+    events_o                   = '0;
+    events_o[FRC_EV_OUT_FRAME] = EventIncBits'(apply_q);
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  `FRC_ASSERT(ApplyWhileEnabled, frame_apply_o |-> enable_i)
+  `FRC_ASSERT(StartFollowsApply, frame_start_o == $past(frame_apply_o))
+  `FRC_ASSERT(FramesApart, accept |-> !(arrive_q || multiply_q || apply_q))
+  `FRC_ASSERT(StampHeld, !frame_apply_o |=> $stable(frame_stamp_o) && $stable(frame_length_o))
+  `FRC_ASSERT_CLK(SendHeld, raster_valid_o && !raster_ready_i |=> raster_valid_o && $stable
+                            (raster_o), clk_i, link_rst_ni)
+  `FRC_COVER(FrameDroppedInFlight, frame_pulse_i && enable_i && in_flight)
+  `FRC_COVER(WindowDone, window_done)
+  `FRC_COVER(WindowSaturated, window_open_q && (window_cycles_q == '1))
+
+endmodule

@@ -1,0 +1,187 @@
+// ============================================================================
+// frc_output.sv : output timing, frame clock and pixel word crossing
+// ============================================================================
+
+`include "frc_assert.svh"
+
+module frc_output
+  import frc_pkg::*;
+  import frc_reg_pkg::*;
+(
+    input logic clk_i,
+    // Assertions sample the reset in their disable condition.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic clk_out_i,
+    input logic rst_out_ni,
+
+    // Only the enable and the raster fields are used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input frc_cfg_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // frame timing
+    output frc_time_t now_o,
+    output logic      frame_apply_o,
+    output logic      frame_start_o,
+    output frc_time_t frame_stamp_o,
+    output frc_time_t frame_length_o,
+
+    // pixel words from the interpolator
+    input  logic          word_valid_i,
+    output logic          word_ready_o,
+    input  frc_out_word_t word_i,
+    output logic          word_low_o,
+
+    // video out, clk_out
+    output logic                 vid_de_o,
+    output logic                 vid_hsync_o,
+    output logic                 vid_vsync_o,
+    output logic [GroupBits-1:0] vid_data_o,
+
+    output frc_events_t events_o
+);
+
+  localparam int unsigned WordDepth = 32;
+  localparam int unsigned WordLowMark = 16;
+  localparam int unsigned WordCountBits = $clog2(WordDepth) + 1;
+
+  // ==========================================================================
+  // Link reset
+  // ==========================================================================
+  // Either reset flushes the crossings, so the core side of the raster link
+  // restarts with them.
+  logic link_rst_n;
+
+  frc_reset_sync u_link_rst (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni && rst_out_ni),
+      .rst_no(link_rst_n)
+  );
+
+  // ==========================================================================
+  // Crossings
+  // ==========================================================================
+  logic        frame_pulse;
+  logic        frame_busy;
+  logic        frame_arrive;
+  logic        line_pulse;
+  logic        line_busy;
+  logic        line_arrive;
+  logic        raster_valid;
+  logic        raster_ready;
+  frc_raster_t raster_send;
+  logic        raster_arrive;
+  frc_raster_t raster_recv;
+
+  frc_pulse_sync u_frame_sync (
+      .src_clk_i  (clk_out_i),
+      .src_rst_ni (rst_out_ni),
+      .src_pulse_i(frame_pulse),
+      .src_busy_o (frame_busy),
+      .dst_clk_i  (clk_i),
+      .dst_rst_ni (rst_ni),
+      .dst_pulse_o(frame_arrive)
+  );
+
+  frc_pulse_sync u_line_sync (
+      .src_clk_i  (clk_out_i),
+      .src_rst_ni (rst_out_ni),
+      .src_pulse_i(line_pulse),
+      .src_busy_o (line_busy),
+      .dst_clk_i  (clk_i),
+      .dst_rst_ni (rst_ni),
+      .dst_pulse_o(line_arrive)
+  );
+
+  frc_reqack_sync #(
+      .Width($bits(frc_raster_t))
+  ) u_raster_sync (
+      .src_clk_i  (clk_i),
+      .src_rst_ni (rst_ni),
+      .src_valid_i(raster_valid),
+      .src_ready_o(raster_ready),
+      .src_data_i (raster_send),
+      .dst_clk_i  (clk_out_i),
+      .dst_rst_ni (rst_out_ni),
+      .dst_valid_o(raster_arrive),
+      .dst_data_o (raster_recv)
+  );
+
+  logic                              word_out_valid;
+  logic                              word_out_ready;
+  frc_out_word_t                     word_out;
+  logic          [WordCountBits-1:0] word_count;
+
+  frc_async_fifo #(
+      .Width($bits(frc_out_word_t)),
+      .Depth(WordDepth)
+  ) u_word_fifo (
+      .wr_clk_i  (clk_i),
+      .wr_rst_ni (rst_ni),
+      .wr_valid_i(word_valid_i),
+      .wr_ready_o(word_ready_o),
+      .wr_data_i (word_i),
+      .wr_count_o(word_count),
+      .rd_clk_i  (clk_out_i),
+      .rd_rst_ni (rst_out_ni),
+      .rd_valid_o(word_out_valid),
+      .rd_ready_i(word_out_ready),
+      .rd_data_o (word_out)
+  );
+
+  assign word_low_o = word_count < WordCountBits'(WordLowMark);
+
+  // ==========================================================================
+  // Core side
+  // ==========================================================================
+  frc_frame_timer u_frame_timer (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .link_rst_ni   (link_rst_n),
+      .enable_i      (cfg_i.enable),
+      .raster_i      (cfg_i.raster),
+      .raster_valid_o(raster_valid),
+      .raster_ready_i(raster_ready),
+      .raster_o      (raster_send),
+      .frame_pulse_i (frame_arrive),
+      .line_pulse_i  (line_arrive),
+      .now_o         (now_o),
+      .frame_apply_o (frame_apply_o),
+      .frame_start_o (frame_start_o),
+      .frame_stamp_o (frame_stamp_o),
+      .frame_length_o(frame_length_o),
+      .events_o      (events_o)
+  );
+
+  // ==========================================================================
+  // Output side
+  // ==========================================================================
+  frc_raster u_raster (
+      .clk_i        (clk_out_i),
+      .rst_ni       (rst_out_ni),
+      .cfg_valid_i  (raster_arrive),
+      .cfg_i        (raster_recv),
+      .frame_pulse_o(frame_pulse),
+      .frame_busy_i (frame_busy),
+      .line_pulse_o (line_pulse),
+      .line_busy_i  (line_busy),
+      .word_valid_i (word_out_valid),
+      .word_ready_o (word_out_ready),
+      .word_i       (word_out),
+      .vid_de_o     (vid_de_o),
+      .vid_hsync_o  (vid_hsync_o),
+      .vid_vsync_o  (vid_vsync_o),
+      .vid_data_o   (vid_data_o)
+  );
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  `FRC_ASSERT_STABLE(WordStable, word_valid_i, word_ready_o, word_i)
+  `FRC_ASSERT(RasterFollowsEnable, cfg_i.raster.enable == cfg_i.enable)
+  `FRC_COVER(WordLow, word_valid_i && word_low_o)
+  `FRC_COVER(WordFull, word_valid_i && !word_ready_o)
+
+endmodule
