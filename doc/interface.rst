@@ -46,11 +46,11 @@ their protocols. ``rst_core_ni`` is also the ARESETn of the AXI4 interface.
 =====================  ====  =====  ========  ==========================================
 Port                   Dir   Width  Clock     Description
 =====================  ====  =====  ========  ==========================================
-clk_in_i               in    1               Input pixel clock
+clk_in_i               in    1      clk_in    Input pixel clock
 rst_in_ni              in    1      async     Input domain reset, active low
-clk_core_i             in    1               Core and memory clock
+clk_core_i             in    1      clk_core  Core and memory clock
 rst_core_ni            in    1      async     Core domain reset and AXI ARESETn
-clk_out_i              in    1               Output pixel clock
+clk_out_i              in    1      clk_out   Output pixel clock
 rst_out_ni             in    1      async     Output domain reset, active low
 s_axis_tvalid_i        in    1      clk_in    Stream beat valid
 s_axis_tready_o        out   1      clk_in    Stream beat accepted
@@ -113,8 +113,54 @@ Sync signals are driven at the level given by ``SYNC_POL`` while asserted and
 at the opposite level otherwise. The output frame start S(n) is the clk_out
 cycle in which ``h = 0`` and ``v = 0``, which is the end of the last active
 line of the frame before. All raster registers, including the vertical total,
-take effect at a frame start. The raster stops (DE, syncs and data inactive)
-while ``CTRL.ENABLE`` is low and starts at ``h = 0``, ``v = 0`` when it is set.
+take effect at a frame start.
+
+The raster is configured by ``H_TOTAL``, ``H_SYNC``, ``V_TOTAL``, ``V_SYNC``,
+``SYNC_POL``, ``PIC_SIZE`` and ``CTRL.ENABLE``. The core sends the active
+values of these registers to the output domain whenever they change while the
+active ``CTRL.ENABLE`` is set, and once more when it is cleared. The raster
+keeps the last configuration it has received and takes it at every frame
+start. Values that become active at S(n) are therefore used by the raster from
+S(n+1) on.
+
+A stopped raster starts within 16 cycles of ``clk_out_i`` after
+``CTRL.ENABLE`` becomes active, at ``h = 0``, ``v = 0``. When the
+configuration taken at a frame start has ``CTRL.ENABLE`` clear, the raster
+stops in that cycle and creates no frame start. So a cleared ``CTRL.ENABLE``
+that becomes active at S(n) lets frame n run to its end. While the raster is
+stopped, DE and the data are low and each sync is at its inactive level.
+
+DE, HSYNC, VSYNC and the data leave registers in the same ``clk_out_i``
+cycle, so their relative timing is exact. The programmed raster must meet the
+rules in the following table.
+
+=====================================================  ==============================
+Rule                                                   Reason
+=====================================================  ==============================
+``H_TOTAL`` is a multiple of 4 and at least 64         Line starts must cross to the
+                                                       core one at a time
+``WIDTH < H_TOTAL`` and ``HEIGHT < V_TOTAL``           Every frame has blanking
+``H_SYNC_START <= H_SYNC_END <= H_TOTAL``              Sync inside the line
+``V_SYNC_START <= V_SYNC_END <= V_TOTAL``              Sync inside the frame
+=====================================================  ==============================
+
+Output words
+~~~~~~~~~~~~
+
+The interpolator delivers one four-pixel word for every group of every active
+line, and the first word of each output frame is marked as first. The words
+reach ``clk_out_i`` through a FIFO of 32 words. A raster frame shows words
+only while they line up with it. At the first active beat (``h = 0``,
+``v = V_TOTAL - HEIGHT``) the word at the head of the FIFO must be a first
+word, and at every later active beat it must be a word that is not marked
+first. When the FIFO is empty at an active beat, or the head breaks this
+rule, that beat and the rest of the frame are black. The raster then drops
+words, one per ``clk_out_i`` cycle, until a first word is at the head. That
+word is kept for the first active beat of a later frame.
+
+Note that a first word that reaches the FIFO after the first active beat of
+its frame is shown one frame late, and the frames after it stay one frame
+late for as long as the interpolator delivers them that way.
 
 Frame Memory Layout
 ===================
@@ -177,9 +223,7 @@ Capture takes a frame only while ``CTRL.ENABLE`` is set. At a start of frame it
 takes a free buffer. It numbers every start of frame it sees while enabled,
 starting at 0 after a core reset, and that number is the source frame number.
 The frame start is stamped with the core timebase, a free-running 48-bit
-counter of core cycles reset by the core reset. The stamp is taken in the core
-cycle in which the start of frame arrives through its synchronizer, so its
-offset from the input edge is constant to within one core cycle.
+counter of core cycles reset by the core reset.
 
 A frame is complete at the end of its last line. Its tiles are written when
 each band of eight lines is complete and its quarter-resolution lines as each
@@ -205,26 +249,200 @@ Capture FIFO or band buffer full         ``IN_DROP_OVERFLOW``     DROP
 Write response SLVERR or DECERR          ``IN_DROP_WRESP``        WRESP_ERR
 =======================================  =======================  ===========
 
+Stream checks
+-------------
+
+The input domain checks the stream beat by beat. The enable and the picture
+size reach the input domain through a request/acknowledge crossing that is
+refreshed continuously, and each start of frame samples the values that have
+arrived. A change therefore applies from the first start of frame after it
+has crossed, which takes a few clk_in and core cycles. The low six bits of
+``WIDTH`` and the low three bits of ``HEIGHT`` are ignored.
+
+A frame is taken when the enable is set at its start of frame. A frame that
+is not taken is neither numbered nor counted, and its beats are ignored. A
+frame that is taken is numbered and keeps being captured if the enable is
+cleared before its end.
+
+Within a taken frame, ``TLAST`` must be set on beat ``WIDTH / 4 - 1`` of every
+line and on no other beat. The first beat that breaks this rule ends the
+frame with a format error. That beat and every later beat up to the next start
+of frame are ignored and not counted. A start of frame that arrives before
+the last beat of the frame ends the open frame with a format error and starts
+the new frame at that beat, which is checked as its first beat. A start of
+frame with ``TLAST`` set is a format error of the new frame.
+
+Beats that follow the last beat of a taken frame and precede the next start
+of frame each count one ``IN_EXTRA_LINES``. This applies whether or not the
+core later discards that frame. No beat is counted after a format error, after
+a capture FIFO overflow or before the first start of frame after a reset.
+
+Capture FIFO
+------------
+
+Checked beats cross to the core in a 16-entry asynchronous FIFO, which the
+core reads in every cycle. The FIFO can fill only if the core clock runs
+slower than clk_in. A beat of a taken frame that finds it full ends the frame
+with an overflow (``IN_DROP_OVERFLOW``), and the rest of the frame is ignored.
+A start of frame that finds it full is lost together with its frame, which is
+neither numbered nor counted.
+
+Frame start in the core
+-----------------------
+
+The stamp is the value of the core timebase in the cycle in which the
+start-of-frame entry is read from the capture FIFO. The entry is written one
+clk_in cycle after the beat is accepted and becomes readable through a
+two-flop pointer synchronizer. Without metastability, the core cycle that the
+stamp names therefore begins more than one clk_in period plus one core cycle,
+and at most one clk_in period plus two core cycles, after the clk_in edge at
+which the start of frame is accepted.
+
+The core numbers every start of frame that it reads, starting at 0 after a
+core reset and wrapping at 2^16. One core cycle after the entry is read,
+capture takes the offered buffer (``free_take`` for one cycle). If no buffer is
+offered, the frame is discarded, ``IN_DROP_NOBUF`` is counted in that cycle and
+no buffer is taken. Capture tracks at most four taken frames from the take to
+the hand-off. A start of frame that finds four frames in flight is discarded
+without a take and counted as ``IN_DROP_OVERFLOW``.
+
+Frame memory writes
+-------------------
+
+Lines of a taken frame collect in a band buffer of two bands. When the eighth
+line of band ``ty`` has arrived, its tiles are written in order of increasing
+``tx``, each as one 20-beat burst at ``tile(i, tx, ty)``. The tiles of a band
+are written after those of the band before. A band that starts while both
+halves of the band buffer still hold bands whose tiles have not all been sent
+is an overflow.
+
+The quarter-resolution samples are formed as the lines arrive. When line
+``2y + 1`` has arrived, quarter line ``y`` is written as one burst of
+``WIDTH / 64`` beats. The quarter line buffer holds two quarter lines, and a
+quarter line that starts while both are still waiting to be sent is an
+overflow.
+
+The write client issues every burst with full strobes and a tag from 0 to 15,
+and each tag has one burst outstanding. The request and the data of a burst
+may be presented in either order, and data follows the order of the
+requests. At a burst boundary a waiting quarter line is granted before a tile.
+The order of tile and quarter-line bursts is otherwise free. A listed frame
+has every tile and every quarter line written exactly once. A discarded frame
+may have written any subset of them.
+
+The band buffer sets the throughput that the memory port must sustain. The
+tiles of one band must all have been accepted before the band after next
+begins, which at 4 pixels per clk_in cycle without gaps is eight lines of
+input time. A quarter line must have been accepted within three lines of
+input time after its odd line ends.
+
+Hand-off
+--------
+
+Frames are handed to the sequencer in the order of their starts of frame,
+each after the write response of its last burst. A frame without error is
+listed (``src_discard = 0``) and ``IN_FRAME`` is counted in the cycle of the
+handshake. A discarded frame is handed off with ``src_discard = 1`` after every
+response of a burst that it had requested, so the sequencer can return its
+buffer to FREE.
+
+The frame difference is ``2^32 - 1`` when any of the following holds. Otherwise
+it is the sum defined in the Frame difference section, taken against the frame
+handed off just before.
+
+* The frame is the first frame taken after a core reset.
+* The start of frame before it, among those read while enabled, belongs to a
+  frame that was discarded or not taken.
+* The frame before it has another number of tile columns or tile rows.
+
+Discards
+--------
+
+A discarded frame is counted once, under the first error that capture finds,
+in the core cycle in which it finds it. An entry of the capture FIFO is
+processed one core cycle after it is read. From then on no new burst of the
+frame is started, and bursts already requested are completed. The decision
+points are given in the following table.
+
+=======================================  ======================================
+Error                                    Counted when
+=======================================  ======================================
+Format error in a line                   The discard entry is processed
+Start of frame before the last line      The new start of frame is processed
+Input reset                              The core sees the input domain leave
+                                         its live state, two to three core
+                                         cycles after the reset asserts
+No free buffer, four frames in flight    The start of frame is processed
+Capture FIFO full                        The discard entry or the next start
+                                         of frame is processed
+Band or quarter line buffer full         The first beat of the band or quarter
+                                         line that does not fit is processed
+Write response SLVERR or DECERR          The response arrives
+=======================================  ======================================
+
+A write response error on a frame that is already discarded is not counted
+again. ``IN_DROP_WRESP`` therefore counts frames, not responses.
+
+Capture resets
+--------------
+
+``TREADY`` is low while either domain is in reset. After both resets have
+ended, it rises when the picture setup has crossed to the input domain again,
+which takes a few cycles of each clock. The first beat accepted must be a
+start of frame to be captured. Beats before it are ignored and not counted.
+
+An input reset empties the capture FIFO. The core learns of it through a
+two-flop synchronizer of a level that the input domain holds high while out of
+reset, and discards the open frame as a format error. A core reset clears
+every frame in flight and creates no hand-off or event. The input domain then
+waits for a start of frame.
+
 Frame Schedule and Phase
 ========================
+
 
 Output frame start
 ------------------
 
-Output frames are numbered from 0 at the first frame start after
-``CTRL.ENABLE`` is set. Each frame start S(n) is stamped in the core timebase
-when it arrives through its synchronizer. At S(n) the registers copy their
-shadow values to the active set, frame n becomes the frame being shown, and
-the sequencer schedules frame n+1. Frame 0 has no source and is black.
+Every frame start S(n) reaches the core through a synchronizer. Three core
+cycles after it arrives, the registers copy their shadow values to the active
+set and S(n) is stamped with the core timebase. The stamp is therefore offset
+from the ``clk_out_i`` edge of S(n) by a constant to within one core cycle.
+The timebase counts core cycles from zero, which it holds in the first core
+cycle after the core reset.
+
+The core ignores a frame start that arrives while the active ``CTRL.ENABLE``
+is low or while a raster configuration is on its way to the output domain.
+A configuration is on its way from the cycle it is sent until its handshake
+has completed, about ten core cycles. A stopped raster starts from such a
+configuration, so the first frame start after the raster starts is always
+ignored. Output frames are numbered from 0 at the first frame start that the
+core does not ignore after ``CTRL.ENABLE`` is set, which is the second frame
+start of a raster that was stopped. At every such frame start frame n becomes
+the frame being shown and the sequencer schedules frame n+1. Frame 0 has no
+source and is black.
 
 Expected frame length
 ---------------------
 
-The core measures the output line period ``P64`` as the number of core cycles
-spanned by 64 consecutive output lines, measured in back-to-back windows that
-run freely from the core reset and are not aligned to frames. The
-expected length of frame n is ``E(n) = (V(n) * P64) >> 6``, with V(n) the
-vertical total of frame n. Before the first window completes ``P64`` is zero.
+A line start is a ``clk_out_i`` cycle with ``h = 0`` while the raster runs, and
+each line start reaches the core through its own synchronizer. The core
+measures ``P64``, the number of core cycles from the arrival of one line start
+to the arrival of the 64th line start after it. The next window begins with
+the arrival that ends the one before, so the windows run back to back and are
+not aligned to frame starts. Windows are measured only while the active
+``CTRL.ENABLE`` is set. Clearing it, or a reset of the output domain, abandons
+the window in progress, and the next line start that arrives begins a new
+one. ``P64`` holds the last completed window, saturating at ``2^24 - 1``. It
+is zero after a core reset until the first window completes, and it is kept
+while ``CTRL.ENABLE`` is clear.
+
+The expected length of frame n is ``E(n) = (V(n) * P64) >> 6``. ``P64`` is
+the value held in the core cycle in which S(n) arrives, so a window that ends
+in that cycle is not included. ``V(n)`` is the vertical total with which the
+raster shows frame n. Because a frame start is ignored while a configuration
+is on its way, this is always the vertical total of the last configuration
+sent before S(n) arrives.
 
 Pair and phase
 --------------
@@ -388,14 +606,437 @@ response error on a cache fill marks the line bad, and the interpolator leaves
 groups that need it to the rescue path. A rescue read with an error leaves its
 groups empty. Both errors count and raise ``RRESP_ERR``.
 
+Reference Cache
+===============
+
+The reference cache holds tiles of the source frames A and B for the
+interpolator. It has two window ports, port 0 for A and port 1 for B, each
+taking one window of 2 rows by 8 pixels per cycle and answering in request
+order. A missing tile is read from memory as one 20-beat burst and written
+into the line recorded for its fill. A prefetcher reads the coarse vectors of
+the next block row and requests the tiles of A and B that they reach, so that
+the windows of a block row normally hit.
+
+Organization
+------------
+
+The cache holds 2048 tiles of 32x8 pixels with luma and chroma, as 4 ways of
+512 sets. Every buffer carries a bank bit (its side), and a tile of a buffer
+is placed only in the half of the cache of that side. Within a half, the tile
+column parity and the tile row parity select one of four tag banks, and the
+set within a tag bank is
+
+.. code-block:: text
+
+   set(tx, ty) = (floor(tx / 2) + floor(ty / 2) * (WIDTH / 64)) mod 64
+
+Tile rows are stored by row within the tile, so the data of a half is spread
+over 16 banks. The bank map is given in the following table.
+
+=============  ====================================  ===================================
+Storage        Bank selected by                      Entry within the bank
+=============  ====================================  ===================================
+Tags           side, tx mod 2, ty mod 2              set, all four ways in one row
+Tile rows      side, tx mod 2, row within the tile   ty mod 2, set, way
+=============  ====================================  ===================================
+
+A window touches at most two tile columns of opposite parity and two rows of
+consecutive index, so its tiles sit in four different tag banks and its rows
+in four different data banks. A and B always have opposite bank bits, so
+their windows never compete for a bank whatever the vectors. A window reads
+at most 4 of the 16 data banks of its side, and the bank grant takes up to
+three ports in turn, which leaves room for a third client such as the
+refinement window fill. A tile row write of a fill waits for a free bank for
+at most 16 cycles, then takes the bank and holds the window that needs it for
+two cycles.
+
+Window ports
+------------
+
+A window request is accepted when ``win_req_ready`` is high. Ready is low
+during reset and in the first cycle after it. A request whose tiles are all
+valid is answered 6 cycles after the cycle in which it is accepted, and a
+port takes a new request every cycle while its requests hit. Responses of a
+port leave in the order of its requests. The two ports are independent, so
+no order holds between them.
+
+A request that touches a tile that is absent or still being filled stays in
+its port until every tile it touches is valid. Only that port stalls. Its
+absent tiles are handed to the allocator, and the request compares its tags
+again every second cycle. The ``err`` flag of a response is set when any tile
+the window touches had a read response error on its fill.
+
+Fills
+-----
+
+One read of 20 beats is issued per fill, at the address of the tile given in
+section "Frame Memory Layout", with a tag of 0 to 31 that is not in use by
+another fill. A tag is used again only after the last row of its fill has
+been written, so at most 32 fills are outstanding. Fills for window requests
+are issued ahead of waiting prefetch fills. ``MEM_LIMIT`` bounds the reads
+in flight at the memory port.
+
+Read data may return in any order across tags. Each beat is placed by its
+tag, and a fill is written into its line once all 20 beats have arrived. The
+line becomes valid in the cycle after its last row is written. A tile that is
+requested while its fill is outstanding is not read again. Every fill writes
+exactly the line recorded when it was allocated.
+
+Allocation and replacement
+--------------------------
+
+An allocator takes one request per cycle, a window port's miss before a
+prefetch and the two ports in turn. Each line records the block row and the
+frame for which it was last requested (its reservation). The current row is
+``consume_row`` of the interpolator, taken as 0 from a frame start until
+``consume_row`` reads 0. Frames are told apart modulo 4.
+
+A line that is being filled is never chosen. The other lines of a set are
+ranked in the following order, and the victim is taken from the first class
+that is not empty.
+
+===========  ===========================================================  ==========  ==========
+Class        Line                                                         Miss        Prefetch
+===========  ===========================================================  ==========  ==========
+Empty        Not valid                                                    taken       taken
+Consumed     Reserved for a row below the current row, or in another      taken       taken
+             frame
+Later        Reserved for a row after the current row                     taken       never
+Current      Reserved for the current row                                 taken       never
+===========  ===========================================================  ==========  ==========
+
+Within a class the search starts at a way that advances with every
+allocation. A miss whose set has every way being filled waits until one of
+them lands. A prefetch that finds no empty or consumed way is dropped, and so
+is a prefetch when 4 or fewer fill tags are free, so prefetches never hold up
+a miss. A request for a tile that is present or being filled raises the
+reservation of that line to the requested row and does not allocate.
+
+Prefetch
+--------
+
+The prefetcher samples A, B, k and copy from the descriptor in the cycle
+after ``frame_start``. At a frame start it walks block rows 0 and 1, and then
+block row r once ``consume_row`` has reached r - 1. For each block of a row
+it asks for the coarse vector ``(cx, cy)`` (quarter resolution) and forms the
+displacement of each frame in whole pixels. Coarse vectors may come back with
+any latency, in request order, and at most 8 requests are outstanding.
+
+.. code-block:: text
+
+   dA = floor((1 - 2 * k * c) / 16)          for c = cx and c = cy
+   dB = floor((1 + 2 * (16 - k) * c) / 16)
+
+The footprint of block (r, b) in a frame with displacement d spans columns
+``8b + dx - 2`` to ``8b + dx + 12`` and lines ``8r + dy`` to ``8r + dy + 8``,
+each clamped into the picture, which covers the bilinear neighbour and the
+8-pixel windows. Its tiles (at most 2x2) are requested for row r. A is
+requested when the frame has A. B is requested when the frame has B, is not a
+copy and k is not 0. For a block whose vector is not reliable, the co-sited
+tiles (d = 0) of the nearer frame (A for k up to 8, B above) are requested as
+well. A tile requested among the last 8 of its frame is skipped. Prefetches
+queued at a frame start are dropped.
+
+Working set
+-----------
+
+While block row r is consumed and row r + 1 prefetched, a frame needs 17
+consecutive source lines (two block rows and the bilinear row), widened by
+the spread S of the vertical displacement within a block row. With C =
+WIDTH / 32 tile columns, the tiles held for frame f and the whole working set
+are
+
+.. code-block:: text
+
+   T(f) = floor((23 + S(f)) / 8) + 1      tile rows of frame f
+   W    = C * (T(A) + T(B))               tiles
+
+where S(A) = k / 16 and S(B) = (16 - k) / 16 times the spread of the vertical
+vector component over the block row, rounded up to whole lines. Each half holds 8 tile rows of a
+3840-pixel picture and each set takes one tile per tile row of its row parity
+class, so the working set fits while T(A) and T(B) are each at most 8. A
+uniform pan of any vector has S = 0 and T = 3, so at 3840x2160 W is 720 of
+2048 tiles.
+
+Requests meeting on one line or set
+-----------------------------------
+
+The outcome where requests meet is given in the following table.
+
+=======================================================  ============================================
+Case                                                     Outcome
+=======================================================  ============================================
+Two ports, or a port and the prefetcher, miss the same   One fill. Every request waits for it.
+tile
+Requests to a line being filled                          Wait until the line is valid
+Two allocations in one set in consecutive cycles         Taken in turn, the second sees the first
+A window hits a line chosen as victim in the same cycle  The window reads the old tile, which stays
+                                                         intact until the new fill writes it
+Fill lands in the cycle a window compares its tags       The window sees the line pending and
+                                                         compares again
+Invalidation while fills of other buffers land           Independent
+=======================================================  ============================================
+
+Fill read errors
+----------------
+
+A fill with a SLVERR or DECERR response on any beat is written like any other
+and its line is marked bad. Windows touching a bad line are answered with
+``err`` set. The line stays bad until it is replaced or invalidated, and a
+later fill of the tile is judged on its own responses.
+
+Invalidation
+------------
+
+The sequencer asks for the invalidation of a buffer with ``inval_valid`` and
+``inval_buf``, held until ``inval_ready``. The cache first waits until no
+fill of that buffer is outstanding. It then holds the allocator and reads
+every set of every tag bank once, clearing each line of the buffer.
+``inval_ready`` is high for one cycle when the sweep is complete, 68 cycles
+after the first cycle of the request when no fill of the buffer is
+outstanding. Window hits go on during the sweep, and misses wait for it. Lines
+of other buffers are untouched. A buffer is invalidated only on its way to
+FREE, never when a frame drops its reference, so consecutive frames of one
+pair keep their lines.
+
+Cache counters
+--------------
+
+The cache drives the counters in the following table. The window counters
+may step by one per port in a cycle, the others by one.
+
+==================  ========================================================================
+Counter             Steps on
+==================  ========================================================================
+CACHE_HIT           A window request whose first tag compare finds all its tiles valid
+CACHE_MISS          A window request whose first tag compare finds a tile absent or being
+                    filled
+CACHE_STALL         Each cycle a window request that failed a compare holds its port,
+                    including the cycle of the first failed compare
+CACHE_FILL          A fill read accepted by the memory port
+CACHE_PREFETCH      A fill read accepted by the memory port that the prefetcher asked for
+CACHE_RRESP_ERR     A fill whose last row is written, when any of its beats had an error
+CACHE_REFETCH       A fill read accepted for a tile (side, tile row, tile column) that was
+                    already read in the same frame. A frame begins with the cycle of its
+                    ``frame_start``.
+==================  ========================================================================
+
+Cache reset
+-----------
+
+A core reset makes every line invalid and drops every fill, prefetch and
+invalidation in progress. Read data of fills issued before the reset must
+not arrive after it, which the AXI reset of the memory ensures.
+
+Memory Port
+===========
+
+The memory port is the block's only AXI4 master. It serves three read clients
+(the reference cache, the interpolator's rescue reader and the coarse
+estimator) and two write clients (capture and the coarse estimator) on one
+interface with 256-bit data, 40-bit addresses and 6-bit IDs. Read and write
+requests are arbitrated separately, so the read and write channels run
+independently of each other. The port runs on ``clk_core_i`` and is reset by
+the core reset, which is also ARESETn.
+
+Bursts
+------
+
+Every burst is a full-width INCR burst of ``len + 1`` beats that does not
+cross a 4 KiB page. The address channel attributes are listed in the following
+table.
+
+==========  ================================================================
+Signal      Value
+==========  ================================================================
+AxSIZE      5 (32 bytes)
+AxBURST     INCR (``2'b01``)
+AxLEN       the client's ``len``
+AxCACHE     ``4'b0011``
+AxPROT      ``3'b000``
+AxLOCK      0
+AxQOS       the client's programmed QoS from ``MEM_QOS`` when it was granted
+==========  ================================================================
+
+The ID of a burst names its client and carries the client's tag, as the
+following table shows. Responses are returned to the client named by the ID.
+
+================  =======  ======================  =======
+Client            Channel  ID                      Tags
+================  =======  ======================  =======
+Cache             AR       ``{0, tag[4:0]}``       0 to 31
+Rescue reader     AR       ``{1, 1, tag[3:0]}``    0 to 15
+Coarse estimator  AR       ``{1, 0, tag[3:0]}``    0 to 15
+Capture           AW       ``{00, tag[3:0]}``      0 to 15
+Coarse estimator  AW       ``{01, tag[3:0]}``      0 to 15
+================  =======  ======================  =======
+
+A client may use a tag again while an earlier burst with the same tag is
+outstanding, and AXI then returns their responses in order. The coarse write
+client is the exception, as described under read-after-write ordering below.
+
+Client rules
+------------
+
+The port relies on the following rules at its client side. Each is checked by
+an assertion.
+
+* A request or a write data beat that is not yet accepted holds its valid and
+  its value.
+* The address is a multiple of 32 and the burst stays within its 4 KiB page.
+* A tag is below 16, except a read tag of the cache.
+* The last write data beat of a burst is marked ``last`` and is beat ``len``.
+* A write burst is at most as long as its client's data buffer (128 beats for
+  capture, 64 beats for the coarse estimator).
+
+Reads
+-----
+
+A read request is accepted (``rd_req_ready_o`` high) in the cycle in which the
+port grants it, and its AR appears on the bus in the next cycle. At most one
+read is granted per cycle, and AR is held until ARREADY. A read counts as
+outstanding from its grant until its last R beat arrives. The following limits
+apply.
+
+* No more than 32 reads are outstanding in total.
+* No client has more reads outstanding than its limit in ``MEM_LIMIT``. A limit
+  of 0 stops the client.
+* A client at its limit, or any client while 32 reads are outstanding, waits
+  with ``rd_req_ready_o`` low.
+
+A new limit takes effect at once. A client above a lowered limit waits until
+its outstanding reads have fallen below it.
+
+Each R beat is passed to its client in the cycle after it arrives, with its
+tag, data, response and ``last``. Beats of different IDs may interleave, and
+they reach the clients in the order in which they arrived. The clients always
+accept read data, and RREADY is high except in reset and in the first cycle
+after it. A SLVERR or DECERR response is passed on with the beat and does not
+change the port's behaviour.
+
+Writes
+------
+
+A write client hands over its burst address on ``wr_req`` and its data beats on
+``wr_data``, in either order. The port queues up to four requests per client
+and buffers data up to the client's buffer size. The AW of a burst is issued
+only when the request and every data beat of that burst are in the port. W
+beats follow AW order exactly, and the first W beat of a burst is presented no
+earlier than the cycle after its AW handshake. At most 32 write bursts are
+between their AW and their B response. Each B response is passed to the client
+named by BID in the cycle after it arrives, and BREADY is high except in reset
+and in the first cycle after it.
+
+Arbitration
+-----------
+
+Among the read clients that may be granted in a cycle, the client with the
+highest programmed QoS wins. Clients with equal QoS are served round robin in
+the order cache, rescue, coarse, starting after the client granted last. After
+a reset the search starts at the cache. The write clients are arbitrated the
+same way among those whose burst is complete, in the order capture, coarse.
+The write request queue and the W order are first come, first served.
+
+Read-after-write ordering
+-------------------------
+
+AXI does not order a read against a write. The port orders them for the
+coarse estimator only, which reads vector field rows that it has just written.
+A coarse read waits while a coarse write to the same 4 KiB page, accepted in
+an earlier cycle, has not had its B response. A new coarse read request is
+first considered one cycle after it appears, so it is never granted in its
+first cycle. A coarse write request waits while an earlier coarse write with
+the same tag has not had its B response.
+
+Where requests meet on one address or resource, the outcome is as given in the
+following table.
+
+===================================================  =============================================
+Case                                                 Outcome
+===================================================  =============================================
+Read requests of several clients in one cycle        One grant, by QoS and then round robin
+Complete write bursts of both clients in one cycle   One AW, by QoS and then round robin
+Coarse write, then coarse read of the same page      The read waits for the write's B response
+Coarse write and coarse read of the same page        The read is not ordered after the write
+accepted in the same cycle
+Coarse read, then coarse write of the same page      Not ordered. The client waits for its read
+                                                     data before it writes.
+Reads of the cache or rescue reader and any write    Not ordered
+Writes of capture and the coarse estimator to one    Not ordered beyond AW order. The memory
+address                                              decides which lands last.
+R beats of different IDs                             Passed on in arrival order
+===================================================  =============================================
+
+Stop and idle
+-------------
+
+While ``CTRL.STOP`` is set, no read or write is granted. An AR or AW already
+presented stays until its handshake, the W beats of every issued AW are sent,
+and R and B responses are still accepted and delivered. Read requests wait,
+while write requests and write data are still taken into the port's queues as
+long as there is space.
+
+``STATUS.IDLE`` is high when no read is outstanding, no write request or data
+beat is queued, no AW or W is presented, no write awaits its B response and no
+response is being delivered to a client. It has this meaning whether
+``CTRL.STOP`` is set or not. Note that a write burst queued in the port while
+``CTRL.STOP`` is set keeps IDLE low until STOP is cleared, so the write clients
+must stop producing bursts before software waits for IDLE.
+
+Memory port counters
+--------------------
+
+The port drives the beat counters listed in the following table, one count per
+beat, and no other event.
+
+=======================  ================================================
+Counter                  Counts
+=======================  ================================================
+``RD_BEATS_CACHE``       R beats passed to the cache
+``RD_BEATS_RESCUE``      R beats passed to the rescue reader
+``RD_BEATS_COARSE``      R beats passed to the coarse estimator
+``WR_BEATS_CAPTURE``     W beats of capture accepted on the bus
+``WR_BEATS_COARSE``      W beats of the coarse estimator accepted on the bus
+=======================  ================================================
+
+Memory port reset
+-----------------
+
+The core reset clears every queue, count and transaction of the port, and the
+interconnect and memory reset their side of the interface with it, so no
+transaction survives. In reset and in the first cycle after it, every ready
+output of the port (``rd_req_ready``, ``wr_req_ready``, ``wr_data_ready``,
+RREADY, BREADY) is low and no valid output is asserted. A request offered
+across the end of the reset is accepted from the second cycle after it.
+
 Registers
 =========
+
+
 
 The register block is an APB4 slave on the core clock with no wait states.
 Every register is 32 bits wide at a word address. PSTRB selects the bytes
 written and PPROT is ignored. An access to an address that is not listed below
 completes with PSLVERR and has no effect, as does a write to a read-only
 register. While the core domain is in reset PREADY is low.
+
+Access
+------
+
+Every transfer completes in its first access cycle. ``PREADY`` is low while
+the core domain is in reset and rises at the third rising edge of
+``clk_core_i`` after ``rst_core_ni`` is released, so a transfer that waits
+through the reset then completes normally. Read data are the contents of the
+register in the cycle before the transfer completes, which is the setup
+phase of a transfer without wait states. A write takes effect at the end of
+the cycle in which its transfer completes.
+
+Only the word addresses of the register map are decoded, so an address with
+``PADDR[1:0]`` not zero is unmapped, and so are ``0x10C`` and every counter
+address above ``0x270``. Bits that the map does not list read as zero and
+ignore writes. ``STAT_CLEAR`` reads as zero without an error. ``PSTRB``
+applies to every writable register, ``IRQ_RAW`` and ``STAT_CLEAR`` included,
+so ``STAT_CLEAR`` acts only when byte 0 is strobed.
 
 Shadowing
 ---------
@@ -405,6 +1046,20 @@ At every output frame start the shadow copy is copied to the active copy,
 unless ``CTRL.HOLD`` is set, which lets software update a group of registers
 together. While the active ``CTRL.ENABLE`` is low the active copy follows the
 shadow copy at once. A read returns the shadow copy.
+
+The copy at a frame start takes every shadowed field unless ``CTRL.HOLD`` is
+set. A write that completes in the cycle of the copy is part of it, and a
+value of ``CTRL.HOLD`` written in that cycle decides whether the copy is
+made. While the active ``CTRL.ENABLE`` is low the active copy is loaded from
+the shadow copy at the end of every cycle, whatever ``CTRL.HOLD`` holds.
+Setting ``CTRL.ENABLE`` therefore takes effect at once, and clearing it takes
+effect at the next frame start. Note that no frame start occurs while
+``clk_out_i`` is stopped, so an active ``CTRL.ENABLE`` is then cleared only by
+a core reset.
+
+The gaming build reads ``0x46524311`` from ``ID`` and ``0x05A00A00`` from
+``PIC_SIZE`` after reset. All other reset values are those of the
+television build, including the raster registers.
 
 Register map
 ------------
@@ -462,24 +1117,34 @@ Interrupts and counters
 -----------------------
 
 The interrupt bits are listed in the following table. A bit of ``IRQ_RAW``
-is set by its event and cleared by writing 1 to it. ``irq_o`` is high while
-any bit of ``IRQ_STATUS`` is set.
+is set in a cycle with its event and cleared by writing 1 to it. ``irq_o`` is
+high while any bit of ``IRQ_STATUS`` is set.
 
 ===  ================  ==================================================
-Bit  Name              Raised by
+Bit  Name              Raised in a cycle with
 ===  ================  ==================================================
-0    IN_FRAME          A source frame listed
-1    OUT_FRAME         An output frame start
-2    FORMAT_ERR        A frame discarded for a stream format error
-3    DROP              A frame discarded for no buffer or overflow
-4    WRESP_ERR         A write response error
-5    RRESP_ERR         A read response error on a fill or rescue read
-6    UNDERFLOW         A co-sited group drained
-7    HARD_UNDERFLOW    A black group drained
-8    SOURCE_LATE       A copy for lack of B
-9    ESTIMATOR_LATE    A frame whose vector field was late
-10   IDLE              ``STATUS.IDLE`` rising while ``CTRL.STOP`` is set
+0    IN_FRAME          an ``IN_FRAME`` event
+1    OUT_FRAME         an ``OUT_FRAME`` event
+2    FORMAT_ERR        an ``IN_DROP_FORMAT`` event
+3    DROP              an ``IN_DROP_NOBUF`` or ``IN_DROP_OVERFLOW`` event
+4    WRESP_ERR         an ``IN_DROP_WRESP`` event
+5    RRESP_ERR         a ``CACHE_RRESP_ERR`` or ``RESCUE_RRESP_ERR`` event
+6    UNDERFLOW         an ``UNDERFLOW`` event
+7    HARD_UNDERFLOW    a ``HARD_UNDERFLOW`` event
+8    SOURCE_LATE       a ``SOURCE_LATE`` event
+9    ESTIMATOR_LATE    an ``ESTIMATOR_LATE`` event
+10   IDLE              ``STATUS.IDLE`` and ``CTRL.STOP`` both set, when
+                       they were not both set in the cycle before
 ===  ================  ==================================================
+
+Setting ``CTRL.STOP`` while the block is idle therefore raises ``IDLE`` as
+well. A bit that is raised in the cycle of a write that clears it stays set.
+``irq_o`` leaves a register and changes in the same cycle as
+``IRQ_STATUS``.
+
+A counter adds the events of every core cycle. Writing 1 to bit 0 of
+``STAT_CLEAR`` restarts every counter from the events of the same cycle, so
+no event is lost.
 
 The counters are listed in the following table. Each counts events of the
 core clock and wraps.
@@ -518,8 +1183,97 @@ Index  Name                  Counts
 28     IN_EXTRA_LINES        Beats ignored after the end of a frame
 =====  ====================  =====================================================
 
+Register header
+---------------
+
+The C header ``sw/frc_regs.h`` describes the map for software with the
+macros in the following table. Every value in it is checked against the RTL
+by a unit test.
+
+=======================================  ==========================================
+Macro                                    Value
+=======================================  ==========================================
+``FRC_REG_<register>``                   Byte offset of the register
+``FRC_REG_STAT(i)``                      Byte offset of counter i
+``FRC_<register>_<field>_MASK``          Field bits in their register position
+``FRC_<register>_<field>_SHIFT``         Lowest bit of the field
+``FRC_<register>_RESET``                 Reset value in the television build
+``FRC_IRQ_<name>``                       Bit number of the interrupt
+``FRC_EV_<name>``                        Index of the counter
+``FRC_STEP_<name>``                      Code of ``SEQ_CTRL.STEP``
+=======================================  ==========================================
+
+Clock Domain Crossings
+======================
+
+Every signal that crosses between clock domains goes through one of the
+crossings listed in the following table. The pulse synchronizer, the
+request/acknowledge bundle and the asynchronous FIFO take the resets of both
+of their domains. The level synchronizer is reset with its destination domain
+only and is used for levels that are static while they matter, such as
+configuration.
+
+=====================  ==========================================================
+Crossing               Transfer
+=====================  ==========================================================
+Level synchronizer     Two flops in the destination domain. A level is seen two
+                       destination edges after it settles.
+Pulse synchronizer     A source pulse toggles a level that is synchronized to the
+                       destination, where it becomes a one-cycle pulse. The
+                       toggle is acknowledged back, and ``busy`` is high in the
+                       source until the acknowledge arrives. A pulse given while
+                       busy is an error.
+Request/acknowledge    A four-phase handshake carries one data word. The source
+                       accepts a word only when the previous transfer is fully
+                       acknowledged. The destination shows a one-cycle valid and
+                       holds the word until the next transfer.
+Asynchronous FIFO      Gray-coded pointers through two-flop synchronizers, depth
+                       a power of two. The write side also reports a level that
+                       may exceed the true fill by the pops still in flight but
+                       never falls below it.
+=====================  ==========================================================
+
+Reset synchronizers
+-------------------
+
+Each domain's reset input is asserted asynchronously and released on the
+second rising edge of the domain's clock after the input rises.
+
+Reset of one domain
+-------------------
+
+A reset of either domain of a pulse synchronizer, request/acknowledge bundle
+or asynchronous FIFO flushes both halves of the crossing at once, without
+waiting for a clock. Each half then stays idle until both resets have been
+released and the release has passed through that half's own two-flop
+synchronizer, and it takes transfers again one cycle later. The effect of a
+reset on each crossing is given in the following table. Except for the level
+synchronizer, it does not depend on which of the two domains is reset.
+
+=====================  ==========================================================
+Crossing               Effect of a reset
+=====================  ==========================================================
+Level synchronizer     A destination reset returns both flops to their reset
+                       value. A source reset reaches the destination only as a
+                       change of the level, two edges later.
+Pulse synchronizer     A pulse in flight is lost and no pulse is produced by the
+                       reset. ``busy`` is high while the crossing is flushed, and
+                       a pulse given then is dropped without error.
+Request/acknowledge    A word in flight is lost and no transfer is produced by the
+                       reset. The source is not ready while flushed and the
+                       destination word returns to zero.
+Asynchronous FIFO      Every entry is lost and both pointers return to zero. The
+                       write side is not ready and the read side has no valid
+                       entry while flushed, so the reset creates no entry.
+=====================  ==========================================================
+
+A word offered to a crossing in the first cycle after a reset ends waits
+until the crossing is live again and is then transferred normally.
+
 Resets
 ======
+
+
 
 Each domain has its own asynchronous active-low reset, released through a
 synchronizer. Every crossing between domains flushes both of its halves while
@@ -535,12 +1289,21 @@ rst_in_ni      TREADY is low. The frame being captured is discarded as a
                after the reset ends.
 rst_core_ni    Every register, buffer, count and frame in flight is cleared.
                TREADY is low and PREADY is low. The AXI4 interface resets with
-               it, so no transaction survives. The raster keeps its timing and
-               sends black. After the reset the block is disabled until
-               software sets ``CTRL.ENABLE`` again.
-rst_out_ni     The raster stops and creates no frame start. After the reset it
-               starts again at ``h = 0``, ``v = 0``, and the core begins its
-               next output frame at that frame start.
+               it, so no transaction survives. The raster keeps its timing
+               and its configuration and sends black. After the reset the
+               block is disabled, and the raster keeps the configuration it
+               had until software sets ``CTRL.ENABLE`` again. The new
+               configuration then takes effect at the next frame start of the
+               raster.
+rst_out_ni     The raster stops at once and creates no frame start. DE, HSYNC,
+               VSYNC and the data are low, whatever the programmed polarity,
+               until the raster starts again. The word FIFO and the crossings
+               of the output domain are flushed, so words in flight are lost.
+               After the reset the core sends the active raster configuration
+               again if ``CTRL.ENABLE`` is set, and the raster starts from it at
+               ``h = 0``, ``v = 0``. The first frame start after this start is
+               ignored, and the core begins its next output frame at the
+               second.
 =============  ==============================================================
 
 For a core reset that must leave the interconnect running, software sets
