@@ -13,6 +13,18 @@ root=${BUILD_ROOT:-$top/build}/mutants
 jobs=${JOBS:-$(nproc)}
 mkdir -p "$root"
 
+# The mutated module is linted on its own, with every other module found by
+# name, so an unrelated file list or top level cannot hide or fake an error.
+lint() {
+  local rtl=$1 file=$2 module
+  module=$(grep -m1 -oP '^\s*module\s+\K\w+' "$rtl/$file")
+  verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -I"$rtl/common" \
+    $(for dir in "$rtl"/*/; do echo "-y $dir"; done) \
+    "$rtl"/pkg/frc_pkg.sv "$rtl"/pkg/frc_mem_pkg.sv "$rtl"/pkg/frc_reg_pkg.sv \
+    $(ls "$rtl"/*/*_pkg.sv | grep -v '/pkg/frc_') \
+    --top-module "$module" "$rtl/$file"
+}
+
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local work=$root/$id
@@ -22,47 +34,67 @@ run_one() {
 import sys
 path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split("\n")
-if lines[number - 1].strip() != old:
+if number > len(lines) or lines[number - 1].strip() != old:
     sys.exit("line no longer matches the table")
 indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
 lines[number - 1] = indent + new
 open(path, "w").write("\n".join(lines))
 PY
   then echo "$id GONE"; return; fi
-  if ! verilator --lint-only -Wno-fatal -Wno-lint -Wno-style --top-module frc_top \
-       -F "$work/rtl/frc_tv.f" >"$work/build.log" 2>&1; then
+  if ! lint "$work/rtl" "${file#rtl/}" >"$work/build.log" 2>&1; then
     echo "$id NOBUILD"; return
   fi
   local cmd
   cmd=$(awk -v t="$test" '$1 == t { $1 = ""; print }' "$top/dv/tests.list")
   [[ -n "$cmd" ]] || { echo "$id NOTEST $test"; return; }
-  ( cd "$top" && RTL_ROOT=$work/rtl BUILD_ROOT=$work/build timeout "${MUTANT_TIMEOUT:-900}" \
+  ( cd "$top" && RTL_ROOT=$work/rtl BUILD_ROOT=$work/build timeout -k 30 "${MUTANT_TIMEOUT:-900}" \
       bash -c "$cmd" ) >"$work/test.log" 2>&1
   local rc=$?
-  if [[ $rc -eq 124 ]]; then echo "$id TIMEOUT"
+  # A kill counts only when the same test passes on the unchanged design.
+  while [[ ! -f $root/base_$test.rc ]]; do sleep 5; done
+  if [[ $(cat "$root/base_$test.rc") -ne 0 ]]; then echo "$id BASEFAIL"; return; fi
+  # A test build stopped by a new warning is a build error too.
+  if grep -q 'Exiting due to' "$work/test.log"; then echo "$id NOBUILD"
+  elif [[ $rc -eq 124 || $rc -eq 137 ]]; then echo "$id TIMEOUT"
   elif [[ $rc -ne 0 ]]; then echo "$id KILLED"
   else echo "$id SURVIVED"; fi
+}
+
+base_one() {
+  local test=$1 cmd
+  cmd=$(awk -v t="$test" '$1 == t { $1 = ""; print }' "$top/dv/tests.list")
+  ( cd "$top" && BUILD_ROOT=$root/base_$test bash -c "${cmd:-false}" ) >"$root/base_$test.log" 2>&1
+  echo $? >"$root/base_$test.rc"
 }
 
 ids=("$@")
 results=$root/results.txt
 : >"$results"
+start=$SECONDS
+rows=$(awk -F'\t' '$1 ~ /^M/' "$table" | while IFS=$'\t' read -r id rest; do
+  if (( ${#ids[@]} == 0 )) || printf '%s\n' "${ids[@]}" | grep -qx "$id"; then
+    printf '%s\t%s\n' "$id" "$rest"
+  fi
+done)
+rm -f "$root"/base_*.rc
+for test in $(cut -f8 <<<"$rows" | sort -u); do
+  base_one "$test" &
+done
 while IFS=$'\t' read -r id unit kind file line old new test; do
-  [[ "$id" == id ]] && continue
-  if (( ${#ids[@]} )) && ! printf '%s\n' "${ids[@]}" | grep -qx "$id"; then continue; fi
+  [[ -n "$id" ]] || continue
   while (( $(jobs -rp | wc -l) >= jobs )); do wait -n; done
   run_one "$id" "$file" "$line" "$old" "$new" "$test" >>"$results" &
-done <"$table"
+done <<<"$rows"
 wait
 
 sort "$results"
 killed=$(grep -c ' KILLED' "$results")
-other=$(grep -vc ' KILLED' "$results")
 waived=$(grep -v '^#' "$top/dv/mutants/waivers.txt" 2>/dev/null | awk 'NF {print $1}')
 unwaived=0
 while read -r id status _; do
   [[ $status == KILLED ]] && continue
   grep -qx "$id" <<<"$waived" || unwaived=$((unwaived + 1))
 done <"$results"
+echo "run time: $((SECONDS - start)) s"
 echo "mutants: $killed passed, $unwaived failed"
 [[ $unwaived -eq 0 ]]
