@@ -1,0 +1,26 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh : phase divider unit test
+# ============================================================================
+set -uo pipefail
+cd "$(dirname "$0")/../../../.."
+
+name=seq_divider
+out="${BUILD_ROOT:-build}/${name}"
+mkdir -p "${out}"
+
+verilator --binary --timing --assert --timescale 1ns/1ps -O2 -j 0 \
+  -I"${RTL_ROOT:-rtl}/common" --top-module frc_seq_divider_tb \
+  -Mdir "${out}/obj" -o sim \
+  "${RTL_ROOT:-rtl}/pkg/frc_pkg.sv" "${RTL_ROOT:-rtl}/seq/frc_seq_pkg.sv" "${RTL_ROOT:-rtl}/seq/frc_seq_divider.sv" \
+  dv/unit/seq/divider/frc_seq_divider_tb.sv >"${out}/build.log" 2>&1
+if [ $? -ne 0 ]; then
+  cat "${out}/build.log"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+"${out}/obj/sim" >"${out}/sim.log" 2>&1
+status=$?
+cat "${out}/sim.log"
+dv/unit/seq/result.sh "${out}/sim.log" "${status}"

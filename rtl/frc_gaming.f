@@ -1,0 +1,56 @@
++incdir+common
++define+FRC_GAMING
+pkg/frc_pkg.sv
+pkg/frc_mem_pkg.sv
+pkg/frc_reg_pkg.sv
+cache/frc_cache_pkg.sv
+capture/frc_cap_pkg.sv
+interp/frc_interp_pkg.sv
+seq/frc_seq_pkg.sv
+common/frc_async_fifo.sv
+common/frc_fifo.sv
+common/frc_pulse_sync.sv
+common/frc_ram_1p.sv
+common/frc_ram_1r1w.sv
+common/frc_reqack_sync.sv
+common/frc_reset_sync.sv
+common/frc_sync_2ff.sv
+cache/frc_cache.sv
+cache/frc_cache_alloc.sv
+cache/frc_cache_banks.sv
+cache/frc_cache_fill.sv
+cache/frc_cache_port.sv
+cache/frc_cache_prefetch.sv
+cache/frc_cache_refetch.sv
+cache/frc_cache_tags.sv
+capture/frc_cap_band.sv
+capture/frc_cap_frame.sv
+capture/frc_cap_quarter.sv
+capture/frc_cap_signature.sv
+capture/frc_cap_stream.sv
+capture/frc_cap_tiles.sv
+capture/frc_cap_writer.sv
+capture/frc_capture.sv
+interp/frc_drain.sv
+interp/frc_interp.sv
+interp/frc_interp_blend.sv
+interp/frc_interp_fetch.sv
+interp/frc_interp_gather.sv
+interp/frc_interp_geom.sv
+interp/frc_outbuf.sv
+interp/frc_rescue.sv
+memport/frc_memport.sv
+memport/frc_memport_arb.sv
+memport/frc_memport_rd.sv
+memport/frc_memport_wr.sv
+regs/frc_regs.sv
+regs/frc_regs_stat.sv
+seq/frc_seq_bufmgr.sv
+seq/frc_seq_divider.sv
+seq/frc_seq_list.sv
+seq/frc_seq_sched.sv
+seq/frc_sequencer.sv
+timing/frc_frame_timer.sv
+timing/frc_output.sv
+timing/frc_raster.sv
+top/frc_top.sv
