@@ -479,9 +479,10 @@ The cases below are applied in this order.
 3. ``q = Q``. The frame becomes a copy of B, so A moves to B, B to the frame
    after it (if listed) and ``k = 0``. No ``SOURCE_LATE`` is counted when
    nothing follows B.
-4. The frame has B and the frame difference of B is above ``CUT_THRESH``,
-   whatever k is. The frame is a copy of the nearer frame, A when ``k < 8``
-   and otherwise B as in case 3. ``SCENE_CUT`` is counted.
+4. The frame has B, its k is above zero after cases 1 to 3, and the frame
+   difference of B is above ``CUT_THRESH``. The frame is a copy of the nearer
+   frame, A when ``k < 8`` and otherwise B as in case 3. ``SCENE_CUT`` is
+   counted.
 5. The displayed instant never goes back. If A is older than A of the frame
    before, or A is the same frame and k is smaller, the frame repeats the
    pair and k of the frame before. Frame numbers are compared modulo 2^16.
@@ -532,6 +533,211 @@ build holds 16.
 Each buffer carries a bank bit for the cache. The bit is set when the buffer
 is first scheduled, to the opposite of its partner in the pair, and is held
 until the buffer returns to FREE.
+
+Sequencer
+=========
+
+The sequencer keeps the list of source frames and the table of frame buffers,
+and at every output frame start it schedules the frame that follows. It runs
+on the core clock. A schedule is formed in a short pipeline that computes T,
+compares T with every listed frame in parallel, picks A and B, forms the
+numerator and denominator, divides them in a restoring divider that yields one
+quotient bit every two cycles, and applies the special cases. Every 48-bit sum
+and difference is formed in two halves of 24 bits on consecutive cycles. The
+result is the descriptor of the next frame, and the references on its buffers
+are taken in the same cycle as the descriptor becomes valid.
+
+Unit interface
+--------------
+
+The sequencer's signals towards the other units are listed in the following
+table. Every signal is on the core clock.
+
+======================  ====  ==================================================
+Signal                  Dir   Description
+======================  ====  ==================================================
+frame_start_i           in    Frame start pulse with its stamp S and length E
+free_valid_o            out   A FREE buffer is offered to capture
+free_buf_o              out   Lowest FREE buffer below ``NUM_BUF``
+free_take_i             in    Capture takes the offered buffer (one cycle)
+src_valid_i             in    A captured frame is handed over
+src_ready_o             out   The handover is accepted
+src_i                   in    Buffer, frame number, stamp and difference
+src_discard_i           in    The frame is discarded and its buffer is freed
+field_ready_i           in    The vector field of the frame about to start is
+                              complete
+desc_o                  out   Descriptor of the frame being shown
+next_desc_o             out   Descriptor of the frame scheduled next
+next_desc_valid_o       out   next_desc_o holds a complete schedule
+retire_i                in    The oldest started frame is retired (one cycle)
+inval_valid_o           out   Request to invalidate every line of a buffer
+inval_ready_i           in    The cache has invalidated that buffer (one cycle)
+buf_bank_o              out   Bank bit of every buffer
+events_o                out   SOURCE_LATE, ESTIMATOR_LATE and SCENE_CUT
+======================  ====  ==================================================
+
+Schedule timing
+---------------
+
+The schedule of frame n+1 starts with the frame start of frame n. The source
+list is sampled in the cycle after ``frame_start_i``, so a frame whose handover
+completes in or before the cycle of the frame start is considered, and a frame
+handed over later waits for the next frame start. The following table gives
+the cycles, counted from the cycle in which ``frame_start_i`` is high.
+
+==========  ===================================================================
+Cycle       Event
+==========  ===================================================================
+1           ``desc_o`` shows frame n, the events of frame n are counted
+1           ``next_desc_valid_o`` is low
+12          ``next_desc_valid_o`` rises when no division is needed
+25          ``next_desc_valid_o`` rises after a division with step 1/16
+==========  ===================================================================
+
+A division takes two cycles per quotient bit and needs ``STEP + 2`` bits, so
+coarser steps finish earlier. The schedule is complete at most 25 cycles after
+the frame start. ``next_desc_o`` then holds until the next frame start, and
+``desc_o`` holds from the cycle after one frame start to the cycle of the
+next. A frame start that arrives before the schedule is complete drops it, no
+references are taken for it, and the new frame is black.
+
+Frame starts are ignored while ``CTRL.ENABLE`` is low.
+
+Pair and phase rules
+--------------------
+
+The rules of the section "Special cases" are applied with the following
+definitions:
+
+* B is the listed frame that follows A, for every frame that has A, copies
+  included. The exceptions are a copy of B made by the estimator-late rule
+  and its repeat by case 5, which have no B. A frame without B has no B
+  buffer, no B reference and a zero denominator.
+* "The frame before" in cases 1 and 5 is the last frame shown that had A,
+  after any change made by the estimator-late rule at its frame start. A black
+  frame does not replace it.
+* Case 1 takes the last A only while that frame is still listed.
+* Case 4 applies only to a frame whose k is above zero after cases 1 to 3. A
+  frame that is already a copy is not changed by a scene cut and does not
+  count ``SCENE_CUT``.
+* Case 5 takes A, B and k of the frame before and keeps T, S(n) and E(n) of
+  the new frame. It clears the source-late and scene-cut flags, because the
+  repeated pair is not a copy for either reason.
+
+The exact quotient is ``q = (m + 1) >> 1`` with ``m = floor(2Q (T - t_A) /
+(t_B - t_A))``, which equals the formula of the section "Pair and phase" and
+rounds a tie up. The numerator is below the denominator, so m has ``STEP + 2``
+bits.
+
+Descriptor fields
+-----------------
+
+The numerator and denominator always describe the final A and B of the
+descriptor. After case 3, case 4 or case 5 the numerator ``T - t_A`` can be
+negative, taken as a signed 48-bit number. The fields of the three kinds of
+frame are given in the following table.
+
+=====================  =========================================================
+Frame                  Fields
+=====================  =========================================================
+Interpolated or copy   Every field as in the section "Descriptor". Without B
+                       the B buffer, frame number, t_B and denominator are 0.
+Black by case 1        Output frame number, S(n), E(n) and T, all others 0
+Black, not scheduled   Output frame number only, all others 0
+in time
+=====================  =========================================================
+
+Frame 0 after an enable carries only its number, because nothing was
+scheduled for it.
+
+Estimator-late rule
+-------------------
+
+The rule is applied to a frame scheduled with k above zero when
+``field_ready_i`` is low in the cycle of its frame start. A field is kept when
+the last frame scheduled with k above zero had ``field_ready_i`` high at its
+frame start. Such a frame that starts with ``field_ready_i`` low leaves no field
+kept, because its late field may still be written over the older one. Frames
+scheduled as copies do not change the kept field. The outcomes are given in the
+following table, tried in order.
+
+============================================  =================================
+Condition                                     Frame shown
+============================================  =================================
+A field is kept and its frame had the same    Interpolated with its own k and
+A and B                                       the estimator-late flag
+No frame with this A has been shown with k    Copy of A (k = 0), B kept, with
+above zero                                    the estimator-late flag
+Otherwise                                     Copy of B with the estimator-late
+                                              flag. A becomes B, there is no B,
+                                              the numerator is ``T - t_B``.
+============================================  =================================
+
+``ESTIMATOR_LATE`` is counted for each of the three outcomes. The displayed
+instant (frame number of A, then k) does not decrease. The rule changes the
+descriptor only. The frame keeps the references taken when it was scheduled,
+and the source list is not trimmed again.
+
+Events
+------
+
+``SOURCE_LATE``, ``ESTIMATOR_LATE`` and ``SCENE_CUT`` are counted once for each
+frame whose descriptor carries the flag, in the cycle after its frame start.
+A schedule that is dropped counts nothing.
+
+Buffer table
+------------
+
+Each buffer is in one of four states. The state UNLISTED is the wait between
+leaving the list and returning to FREE. The transitions are given in the
+following table.
+
+==========  ===========  ======================================================
+From        To           When
+==========  ===========  ======================================================
+FREE        WRITING      Capture takes the buffer
+WRITING     FREE         Capture hands the frame over with discard set
+WRITING     LISTED       Capture hands the frame over without discard, enabled
+WRITING     UNLISTED     Capture hands the frame over without discard, disabled
+LISTED      UNLISTED     A schedule trims the list, or the block is disabled
+UNLISTED    FREE         The cache acknowledges the invalidation
+==========  ===========  ======================================================
+
+The offer on ``free_valid_o`` and ``free_buf_o`` is the lowest FREE buffer
+below ``NUM_BUF``, and it changes in the cycle after a take. Buffers at or above
+``NUM_BUF`` finish their current use and are no longer offered.
+``src_ready_o`` is high from the first cycle after reset, because the list has
+room for every buffer.
+
+A schedule takes one reference on A and one on B, which count from the cycle
+in which ``next_desc_valid_o`` rises, and trims the list to its final A. Every
+listed frame older than A becomes UNLISTED one cycle later. A black schedule
+trims nothing. At the frame start the references pass to a queue of started frames,
+and each ``retire_i`` drops those of the oldest one. Black frames enter the
+queue without references. The queue holds 4 frames, and a frame start with 4
+frames not yet retired is an error. Every buffer can therefore hold at most 5
+references.
+
+An UNLISTED buffer whose count is zero is invalidated. Requests go out one at a
+time, lowest buffer first, and ``inval_valid_o`` and ``inval_buf_o`` hold until
+the one-cycle ``inval_ready_i``, after which the buffer is FREE. Every buffer
+that leaves the list is invalidated, whether it was scheduled or not. A
+discarded buffer returns to FREE at once, because no reader can have seen it.
+
+A buffer that is first scheduled without B takes bank 0. In a pair where
+one buffer already has a bank the other takes the opposite one, and a pair of
+two new buffers takes bank 0 for A and 1 for B. The bank holds until the
+buffer returns to FREE.
+
+Disable
+-------
+
+While ``CTRL.ENABLE`` is low the scheduled frame is cancelled and its
+references are dropped, every listed frame is unlisted, the last shown frame
+and the kept field are forgotten, and output frame numbers restart at 0.
+Frames already started keep their references until they are retired. Every
+buffer therefore returns to FREE once the started frames are retired and the
+cache has acknowledged the invalidations.
 
 Interpolation
 =============
