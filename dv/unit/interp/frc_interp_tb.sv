@@ -1,0 +1,1349 @@
+// ============================================================================
+// frc_interp_tb.sv : interpolator unit testbench
+// ============================================================================
+
+`include "frc_assert.svh"
+
+module frc_interp_tb;
+
+  import frc_pkg::*;
+  import frc_mem_pkg::*;
+  import frc_reg_pkg::*;
+  import frc_interp_tb_pkg::*;
+
+  localparam int NumBuffers = 4;
+  localparam int MaxFrames = 16;
+  localparam int LowWords = 16;
+  localparam longint FbBase = 64'h100;
+  localparam longint FbStride = 64'h40;
+
+  // ==========================================================================
+  // Clock and reset
+  // ==========================================================================
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cycle = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // ==========================================================================
+  // Device under test
+  // ==========================================================================
+  frc_cfg_t                            cfg;
+  logic                                frame_start = 1'b0;
+  frc_desc_t                           desc;
+  logic                                motion_valid = 1'b0;
+  logic                                motion_ready;
+  frc_group_motion_t                   motion;
+  logic              [            1:0] win_req_valid;
+  logic              [            1:0] win_req_ready = '0;
+  frc_win_req_t      [            1:0] win_req;
+  logic              [            1:0] win_rsp_valid = '0;
+  frc_win_rsp_t      [            1:0] win_rsp;
+  logic              [TileRowBits-1:0] consume_row;
+  logic                                rd_req_valid;
+  logic                                rd_req_ready = 1'b0;
+  frc_mem_req_t                        rd_req;
+  logic                                rd_rsp_valid = 1'b0;
+  frc_rd_rsp_t                         rd_rsp;
+  logic                                out_valid;
+  logic                                out_ready = 1'b0;
+  logic                                out_low = 1'b0;
+  frc_out_word_t                       out_word;
+  logic                                retire;
+  frc_events_t                         events;
+
+  frc_interp dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .cfg_i          (cfg),
+      .frame_start_i  (frame_start),
+      .desc_i         (desc),
+      .motion_valid_i (motion_valid),
+      .motion_ready_o (motion_ready),
+      .motion_i       (motion),
+      .win_req_valid_o(win_req_valid),
+      .win_req_ready_i(win_req_ready),
+      .win_req_o      (win_req),
+      .win_rsp_valid_i(win_rsp_valid),
+      .win_rsp_i      (win_rsp),
+      .consume_row_o  (consume_row),
+      .rd_req_valid_o (rd_req_valid),
+      .rd_req_ready_i (rd_req_ready),
+      .rd_req_o       (rd_req),
+      .rd_rsp_valid_i (rd_rsp_valid),
+      .rd_rsp_i       (rd_rsp),
+      .out_valid_o    (out_valid),
+      .out_ready_i    (out_ready),
+      .out_low_i      (out_low),
+      .out_o          (out_word),
+      .retire_o       (retire),
+      .events_o       (events)
+  );
+
+  // ==========================================================================
+  // Results
+  // ==========================================================================
+  int passed = 0;
+  int failed = 0;
+  int reported = 0;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (reported < 40) begin
+        $display("FAIL @%0d: %s", cycle, what);
+        reported++;
+      end
+    end
+  endfunction
+
+  function automatic void note(string what);
+    if (reported < 40) begin
+      $display("FAIL @%0d: %s", cycle, what);
+      reported++;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Test knobs
+  // ==========================================================================
+  string         test_name;
+  int            seed;
+  frc_rand       rng;
+
+  int            width = 128;
+  int            height = 32;
+  int            mark = 2;
+
+  // output side: strict sinks never raise urgency, the raster mode models
+  // the output FIFO and the panel's line timing
+  bit            raster_mode = 1'b0;
+  int            ready_pct = 80;
+  int            blank_lines = 8;
+  int            line_period = 100;
+  int            fifo_depth = 32;
+
+  // cache model
+  int            cache_lat_min = 3;
+  int            cache_lat_max = 12;
+  int            cache_ready_pct = 90;
+  longint        burst_start = -1;
+  longint        burst_end = -1;
+  bit            bad_tile               [NumBuffers] [int];
+
+  // memory model
+  int            mem_lat_min = 20;
+  int            mem_lat_max = 60;
+  int            mem_ready_pct = 80;
+  int            mem_err_pct = 0;
+  bit            mem_err_partial = 1'b0;
+  int            mem_max_reads = 16;
+  longint        mem_stall_start = -1;
+  longint        mem_stall_end = -1;
+
+  int            motion_pct = 85;
+  int            burst_tenths = 0;
+
+  // ==========================================================================
+  // Pictures and frames
+  // ==========================================================================
+  frc_picture    pictures               [NumBuffers];
+  frc_frame_spec frames                 [ MaxFrames];
+  int            num_frames = 0;
+  byte unsigned  memory                 [longint];
+
+  function automatic void build_memory();
+    int rows;
+    int cols;
+    logic [639:0] row_bits;
+    longint base;
+    memory.delete();
+    cols = width / 32;
+    rows = height / 8;
+    for (int buffer = 0; buffer < NumBuffers; buffer++) begin
+      for (int ty = 0; ty < rows; ty++) begin
+        for (int tx = 0; tx < cols; tx++) begin
+          base = tile_address(FbBase, FbStride, buffer, width, tx, ty);
+          for (int row = 0; row < 8; row++) begin
+            for (int pixel = 0; pixel < 32; pixel++) begin
+              row_bits[20*pixel+:20] = pictures[buffer].at(32 * tx + pixel, 8 * ty + row);
+            end
+            for (int b = 0; b < 80; b++) begin
+              memory[base+80*row+b] = row_bits[8*b+:8];
+            end
+          end
+        end
+      end
+    end
+  endfunction
+
+  function automatic void random_pictures();
+    for (int buffer = 0; buffer < NumBuffers; buffer++) begin
+      pictures[buffer] = new(width, height);
+      foreach (pictures[buffer].pix[i]) begin
+        pictures[buffer].pix[i].y = frc_sample_t'(rng.range(0, 1023));
+        pictures[buffer].pix[i].c = frc_sample_t'(rng.range(0, 1023));
+      end
+    end
+  endfunction
+
+  // B is A moved by (wx, wy), with edges repeated
+  function automatic void shifted_picture(int from, int to, int wx, int wy);
+    for (int y = 0; y < height; y++) begin
+      for (int x = 0; x < width; x++) begin
+        pictures[to].pix[y*width+x] =
+            pictures[from].at(clampi(x - wx, 0, width - 1), clampi(y - wy, 0, height - 1));
+      end
+    end
+  endfunction
+
+  function automatic frc_frame_spec add_frame(bit has_a, bit has_b, bit copy, int k, int buf_a,
+                                              int buf_b);
+    frc_frame_spec spec;
+    spec               = new(width, height);
+    spec.has_a         = has_a;
+    spec.has_b         = has_b;
+    spec.copy          = copy;
+    spec.k             = k;
+    spec.buf_a         = buf_a;
+    spec.buf_b         = buf_b;
+    frames[num_frames] = spec;
+    num_frames++;
+    return spec;
+  endfunction
+
+  function automatic void uniform_field(frc_frame_spec spec, int wx, int wy, int fetch, int fade);
+    foreach (spec.field[i]) begin
+      spec.field[i] = '{wx: wx, wy: wy, fetch: fetch, fade: fade};
+    end
+  endfunction
+
+  function automatic void random_field(frc_frame_spec spec, int range_x, int range_y, bit modes);
+    foreach (spec.field[i]) begin
+      spec.field[i].wx    = rng.range(-range_x, range_x);
+      spec.field[i].wy    = rng.range(-range_y, range_y);
+      spec.field[i].fetch = modes ? rng.range(0, 2) : 0;
+      spec.field[i].fade  = (modes && rng.chance(30)) ? rng.range(0, 16) : 0;
+    end
+  endfunction
+
+  // Vectors that change every few pixels, so groups split only sometimes
+  function automatic void blocky_field(frc_frame_spec spec, int range_x, int range_y);
+    int wx;
+    int wy;
+    for (int y = 0; y < height; y++) begin
+      for (int x = 0; x < width; x++) begin
+        if (x % 3 == 0 || x == 0) begin
+          wx = rng.range(-range_x, range_x);
+          wy = rng.chance(80) ? 0 : rng.range(-range_y, range_y);
+        end
+        spec.field[y*width+x] = '{wx: wx, wy: wy, fetch: 0, fade: 0};
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Frame starts and descriptors
+  // ==========================================================================
+  int     started = 0;
+  longint start_cycle       [MaxFrames];
+  int     current_spec = -1;
+
+  task automatic start_frame(int index);
+    frc_frame_spec spec;
+    spec = frames[index];
+    @(posedge clk);
+    frame_start <= 1'b1;
+    if (debug) $display("%0d: start %0d", cycle, started);
+    start_cycle[started] = cycle;
+    started++;
+    @(posedge clk);
+    frame_start <= 1'b0;
+    current_spec = index;
+    desc       <= '0;
+    desc.has_a <= spec.has_a;
+    desc.has_b <= spec.has_b;
+    desc.copy  <= spec.copy;
+    desc.k     <= frc_phase_t'(spec.k);
+    desc.buf_a <= frc_buf_t'(spec.buf_a);
+    desc.buf_b <= frc_buf_t'(spec.buf_b);
+    desc.seq   <= 32'(index);
+  endtask
+
+  // ==========================================================================
+  // Motion source, raster order from every frame start
+  // ==========================================================================
+  int motion_group = 0;
+
+  function automatic frc_group_motion_t motion_of(int group_index);
+    frc_group_motion_t result;
+    frc_frame_spec     spec;
+    motion_t           m;
+    int                x;
+    int                y;
+    result = '0;
+    if (current_spec < 0) return result;
+    spec = frames[current_spec];
+    y = group_index / (width / 4);
+    x = 4 * (group_index % (width / 4));
+    if (y >= height) return result;
+    for (int pixel = 0; pixel < 4; pixel++) begin
+      m = spec.field[y*width+x+pixel];
+      result[pixel].vec.x = VecXBits'(m.wx);
+      result[pixel].vec.y = VecYBits'(m.wy);
+      result[pixel].fetch = frc_fetch_e'(m.fetch);
+      result[pixel].fade = FadeBits'(m.fade);
+    end
+    return result;
+  endfunction
+
+  always @(posedge clk) begin
+    if (frame_start) begin
+      motion_group = 0;
+      motion_valid <= 1'b0;
+    end else begin
+      if (motion_valid && motion_ready) begin
+        motion_group++;
+      end
+      motion_valid <= rng.chance(motion_pct);
+    end
+  end
+
+  assign motion = motion_of(motion_group);
+
+  // ==========================================================================
+  // Cache model, in order per port
+  // ==========================================================================
+  typedef struct {
+    frc_win_req_t req;
+    longint       due;
+  } cache_req_t;
+
+  cache_req_t cache_queue   [2]           [$];
+  int         cache_requests[2] = '{0, 0};
+
+  function automatic bit window_bad(frc_win_req_t req);
+    for (int ty = int'(req.y) / 8; ty <= (int'(req.y) + 1) / 8; ty++) begin
+      for (int tx = int'(req.x) / 32; tx <= (int'(req.x) + 7) / 32; tx++) begin
+        if (bad_tile[req.buf_idx].exists(ty * 256 + tx)) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit in_window(longint from, longint upto);
+    return (from >= 0) && (cycle >= from) && (cycle < upto);
+  endfunction
+
+  always @(posedge clk) begin
+    for (int port = 0; port < 2; port++) begin
+      cache_req_t entry;
+      longint     earliest;
+      if (win_req_valid[port] && win_req_ready[port]) begin
+        check(
+            !win_req[port].x[0] && int'(win_req[port].x) <= width - 8 &&
+              int'(win_req[port].y) <= height - 2,
+            "window inside the picture");
+        earliest = cycle + rng.range(cache_lat_min, cache_lat_max);
+        if (cache_queue[port].size() > 0 && cache_queue[port][$].due >= earliest) begin
+          earliest = cache_queue[port][$].due + 1;
+        end
+        entry.req = win_req[port];
+        entry.due = earliest;
+        cache_queue[port].push_back(entry);
+        cache_requests[port]++;
+      end
+      win_req_ready[port] <= rng.chance(cache_ready_pct) && !in_window(burst_start, burst_end);
+      win_rsp_valid[port] <= 1'b0;
+      if (cache_queue[port].size() > 0 && cache_queue[port][0].due <= cycle && !in_window(
+              burst_start, burst_end
+          )) begin
+        entry = cache_queue[port].pop_front();
+        win_rsp_valid[port] <= 1'b1;
+        win_rsp[port].err   <= window_bad(entry.req);
+        for (int row = 0; row < 2; row++) begin
+          for (int col = 0; col < 8; col++) begin
+            win_rsp[port].pix[row][col] <=
+                pictures[entry.req.buf_idx].at(int'(entry.req.x) + col, int'(entry.req.y) + row);
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Memory model for rescue reads, beats interleaved across tags
+  // ==========================================================================
+  typedef struct {
+    int     tag;
+    longint addr;
+    int     len;
+    int     beat;
+    longint due;
+    bit     err;
+    int     err_beat;
+  } mem_read_t;
+
+  mem_read_t mem_reads         [ $];
+  int        rescue_reads = 0;
+  int        rescue_errors = 0;
+  int        rescue_beats = 0;
+  bit        tag_busy          [16];
+
+  always @(posedge clk) begin
+    mem_read_t read;
+    int        pick;
+    int        ready_count;
+    if (rd_req_valid && rd_req_ready) begin
+      check(rd_req.tag < 16 && !tag_busy[rd_req.tag], "rescue tag free");
+      check(
+          rd_req.addr[4:0] == 0 && int'(rd_req.len) < 20 &&
+            int'(rd_req.addr[11:0]) + 32 * (int'(rd_req.len) + 1) <= 4096,
+          "rescue burst shape");
+      tag_busy[rd_req.tag] = 1'b1;
+      read.tag = int'(rd_req.tag);
+      read.addr = longint'(rd_req.addr);
+      read.len = int'(rd_req.len);
+      read.beat = 0;
+      read.due = cycle + rng.range(mem_lat_min, mem_lat_max);
+      read.err = rng.chance(mem_err_pct);
+      read.err_beat = (read.err && mem_err_partial) ? rng.range(0, read.len) : 0;
+      mem_reads.push_back(read);
+      rescue_reads++;
+      if (read.err) rescue_errors++;
+    end
+    rd_req_ready <= rng.chance(mem_ready_pct) && (mem_reads.size() + 1 < mem_max_reads);
+    rd_rsp_valid <= 1'b0;
+    ready_count = 0;
+    foreach (mem_reads[i]) begin
+      if (mem_reads[i].due <= cycle) ready_count++;
+    end
+    if (ready_count > 0 && !in_window(mem_stall_start, mem_stall_end) && rng.chance(90)) begin
+      pick = rng.range(0, ready_count - 1);
+      foreach (mem_reads[i]) begin
+        if (mem_reads[i].due <= cycle) begin
+          if (pick == 0) begin
+            rd_rsp_valid <= 1'b1;
+            rd_rsp.tag <= frc_tag_t'(mem_reads[i].tag);
+            rd_rsp.resp   <= (mem_reads[i].err && mem_reads[i].beat >= mem_reads[i].err_beat) ?
+                FRC_RESP_SLVERR : FRC_RESP_OKAY;
+            rd_rsp.last <= mem_reads[i].beat == mem_reads[i].len;
+            for (int b = 0; b < 32; b++) begin
+              longint a;
+              a = mem_reads[i].addr + 32 * mem_reads[i].beat + b;
+              rd_rsp.data[8*b+:8] <= memory.exists(a) ? memory[a] : 8'h00;
+            end
+            rescue_beats++;
+            if (mem_reads[i].beat == mem_reads[i].len) begin
+              tag_busy[mem_reads[i].tag] = 1'b0;
+              mem_reads.delete(i);
+            end else begin
+              mem_reads[i].beat++;
+            end
+            break;
+          end
+          pick--;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Output side
+  // ==========================================================================
+  // In raster mode the FIFO level seen by the writer lags the reads by three
+  // cycles, as through a pointer synchronizer.
+  longint raster_origin = -1;
+  int     fifo_level = 0;
+  int     pops_seen            [$];
+  int     seen_level = 0;
+  int     raster_underruns = 0;
+  int     line_pops = 0;
+  int     pop_phase = 0;
+  int     group_count;
+
+  function automatic bit raster_active(longint t);
+    longint offset;
+    longint line;
+    if (raster_origin < 0 || t < raster_origin) return 1'b0;
+    offset = (t - raster_origin) % (longint'(blank_lines + height) * line_period);
+    line   = offset / line_period;
+    return line >= blank_lines;
+  endfunction
+
+  always @(posedge clk) begin
+    bit accepted;
+    bit pop;
+    accepted = out_valid && out_ready;
+    pop      = 1'b0;
+    if (raster_mode) begin
+      if (raster_active(cycle)) begin
+        if ((cycle - raster_origin) % line_period == 0) begin
+          line_pops = 0;
+        end
+        pop_phase += 297;
+        if (pop_phase >= 400 && line_pops < group_count) begin
+          pop_phase -= 400;
+          line_pops++;
+          pop = 1'b1;
+        end
+      end
+      if (pop) begin
+        if (fifo_level == 0) begin
+          raster_underruns++;
+          pop = 1'b0;
+        end
+      end
+      fifo_level = fifo_level + int'(accepted) - int'(pop);
+      pops_seen.push_back(int'(pop));
+      if (pops_seen.size() > 3) begin
+        seen_level = seen_level - pops_seen.pop_front();
+      end
+      seen_level = seen_level + int'(accepted);
+      out_ready <= seen_level + 1 < fifo_depth;
+      out_low   <= seen_level < LowWords;
+    end else begin
+      out_ready <= rng.chance(ready_pct);
+      out_low   <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Word checker
+  // ==========================================================================
+  typedef struct {
+    int     words;
+    int     mismatches;
+    int     interp;
+    int     cosited;
+    int     black;
+    int     ambiguous;
+    longint last_word;
+  } frame_result_t;
+
+  frame_result_t results             [MaxFrames];
+  int            out_frame = -1;
+  int            out_pos = 0;
+  bit            expect_first = 1'b1;
+  int            identified = -1;
+  bit            debug = 1'b0;
+  int            debug_level;
+
+  function automatic frc_group_t expected_group(int index, int line, int group);
+    frc_group_t result;
+    frc_frame_spec spec;
+    spec = frames[index];
+    for (int pixel = 0; pixel < 4; pixel++) begin
+      result[pixel] = reference_pixel(spec, pictures[spec.buf_a], pictures[spec.buf_b],
+                                      4 * group + pixel, line);
+    end
+    return result;
+  endfunction
+
+  function automatic frc_group_t cosited_group(int index, int line, int group);
+    frc_group_t result;
+    for (int pixel = 0; pixel < 4; pixel++) begin
+      result[pixel] = pictures[frames[index].buf_a].at(4 * group + pixel, line);
+    end
+    return result;
+  endfunction
+
+  function automatic frc_group_t black_group();
+    frc_group_t result;
+    for (int pixel = 0; pixel < 4; pixel++) begin
+      result[pixel] = frc_pix_t'(Black);
+    end
+    return result;
+  endfunction
+
+  // A group whose taps read a bad tile may drain co-sited.
+  function automatic bit group_touches_bad(int index, int line, int group);
+    frc_frame_spec spec;
+    motion_t m;
+    int src[2];
+    int dx;
+    int dy;
+    int x;
+    spec   = frames[index];
+    src[0] = spec.buf_a;
+    src[1] = spec.buf_b;
+    for (int pixel = 0; pixel < 4; pixel++) begin
+      x = 4 * group + pixel;
+      m = spec.field[line*width+x];
+      for (int s = 0; s < 2; s++) begin
+        dx = (s == 0) ? -spec.k * m.wx : (16 - spec.k) * m.wx;
+        dy = (s == 0) ? -spec.k * m.wy : (16 - spec.k) * m.wy;
+        for (int ty = ((16 * line + dy) >>> 4) - 2; ty <= ((16 * line + dy) >>> 4) + 2; ty++) begin
+          for (int tx = ((16 * x + dx) >>> 4) - 3; tx <= ((16 * x + dx) >>> 4) + 4; tx++) begin
+            if (bad_tile[src[s]].exists(
+                    (clampi(ty, 0, height - 1) / 8) * 256 + clampi(tx, 0, width - 1) / 32
+                )) begin
+              return 1'b1;
+            end
+          end
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  bit allow_cosited = 1'b0;
+  bit allow_black = 1'b0;
+  bit allow_cosited_bad_only = 1'b0;
+  bit allow_black_bad_only = 1'b0;
+
+  always @(posedge clk) begin
+    int line;
+    int group;
+    int candidate;
+    frc_group_t got;
+    frc_group_t want;
+    frc_group_t cos;
+    if (out_valid && out_ready) begin
+      got = out_word.pix;
+      if (out_word.first) begin
+        candidate = -1;
+        for (int i = identified + 1; i < started; i++) begin
+          if (start_cycle[i] < cycle) candidate = i;
+        end
+        if (candidate < 0) begin
+          note("first word without a started frame");
+          failed++;
+        end else begin
+          if (debug) $display("%0d: first word of frame %0d", cycle, candidate);
+          identified = candidate;
+          out_frame  = candidate;
+          out_pos    = 0;
+        end
+        expect_first = 1'b0;
+      end else begin
+        if (expect_first) begin
+          note("word after retire that is not a first word");
+          failed++;
+        end
+        out_pos++;
+      end
+      if (out_frame >= 0) begin
+        line  = out_pos / group_count;
+        group = out_pos % group_count;
+        results[out_frame].words++;
+        results[out_frame].last_word = cycle;
+        if (line >= height) begin
+          note("word beyond the last line");
+          failed++;
+        end else if (!frames[out_frame].has_a) begin
+          if (got != black_group()) begin
+            results[out_frame].mismatches++;
+          end
+        end else begin
+          want = expected_group(out_frame, line, group);
+          cos  = cosited_group(out_frame, line, group);
+          if (got == want) begin
+            results[out_frame].interp++;
+            if (want == cos) results[out_frame].ambiguous++;
+          end else if (got == cos && (allow_cosited || (allow_cosited_bad_only && group_touches_bad(
+                  out_frame, line, group
+              )))) begin
+            results[out_frame].cosited++;
+          end else if (got == black_group() && (allow_black ||
+                                                (allow_black_bad_only &&
+                                                 group_touches_bad(
+                  out_frame, line, group
+              )))) begin
+            results[out_frame].black++;
+          end else begin
+            results[out_frame].mismatches++;
+            if (results[out_frame].mismatches <= 3) begin
+              note($sformatf(
+                   "frame %0d line %0d group %0d: got %h want %h co-sited %h",
+                   out_frame,
+                   line,
+                   group,
+                   got,
+                   want,
+                   cos
+                   ));
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Retire checks
+  // ==========================================================================
+  int     retired = 0;
+  longint retire_cycle[MaxFrames];
+
+  always @(posedge clk) begin
+    if (retire) begin
+      check(retired < started, "retire only for a started frame");
+      check(cache_queue[0].size() == 0 && cache_queue[1].size() == 0 && win_req_valid == '0,
+            "no window request outstanding at retire");
+      check(mem_reads.size() == 0 && !rd_req_valid, "no rescue read outstanding at retire");
+      if (retired > identified) begin
+        check(started > retired + 1, "a frame without words retires only when replaced");
+      end else if (retired == identified && results[retired].words != group_count * height) begin
+        check(started > retired + 1, "an incomplete frame retires only when replaced");
+      end
+      if (debug) $display("%0d: retire %0d", cycle, retired);
+      retire_cycle[retired] = cycle;
+      retired++;
+      expect_first = 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Event totals
+  // ==========================================================================
+  longint ev_total[NumEvents];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int i = 0; i < NumEvents; i++) begin
+        ev_total[i] += longint'(events[i]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Scenarios
+  // ==========================================================================
+  int frames_done_timeout = 400000;
+
+  task automatic wait_frame_words(int index, int timeout);
+    longint limit;
+    limit = cycle + timeout;
+    while (results[index].words < group_count * height && cycle < limit) begin
+      @(posedge clk);
+    end
+    check(results[index].words == group_count * height, $sformatf(
+          "frame %0d complete (%0d words)", index, results[index].words));
+  endtask
+
+  // The last frame started has no successor, so it stays unretired: a
+  // finished frame retires only at the next frame start.
+  task automatic wait_retired(int count, int timeout);
+    longint limit;
+    limit = cycle + timeout;
+    while (retired < count - 1 && cycle < limit) begin
+      @(posedge clk);
+    end
+    repeat (200) @(posedge clk);
+    check(retired == count - 1, $sformatf("%0d frames retired (%0d)", count - 1, retired));
+    if (retired != count - 1) begin
+      $display("state %0d fetch %0d gather %0d outbuf %0d rescue %0d drain %0d holes %0d",
+               dut.state_q, dut.fetch_idle, dut.gather_idle, dut.outbuf_idle, dut.rescue_idle,
+               dut.drain_idle, dut.hole_valid);
+      $display("rescue gen %0d addr %0d req %0d busy %h beat %0d row %0d mem %0d",
+               dut.u_rescue.gen_valid_q, dut.u_rescue.addr_valid_q, dut.u_rescue.req_valid_q,
+               dut.u_rescue.busy_q, dut.u_rescue.beat_valid_q, dut.u_rescue.row_o.valid,
+               mem_reads.size());
+    end
+  endtask
+
+  // Frames one after the other, each started once the one before is out
+  task automatic run_sequential();
+    for (int index = 0; index < num_frames; index++) begin
+      start_frame(index);
+      wait_frame_words(index, frames_done_timeout);
+      repeat (rng.range(0, 30)) @(posedge clk);
+    end
+    wait_retired(num_frames, 20000);
+  endtask
+
+  // Frames on the raster's own period
+  task automatic run_raster();
+    longint period;
+    period = longint'(blank_lines + height) * line_period;
+    @(posedge clk);
+    raster_origin = cycle + 2;
+    for (int index = 0; index < num_frames; index++) begin
+      while (cycle + 1 < raster_origin + index * period) @(posedge clk);
+      start_frame(index);
+    end
+    while (cycle < raster_origin + num_frames * period) @(posedge clk);
+    wait_retired(num_frames, 20000);
+  endtask
+
+  function automatic void check_frame(int index, bit all_interp);
+    frame_result_t r;
+    r = results[index];
+    check(r.words == group_count * height, $sformatf("frame %0d words %0d", index, r.words));
+    check(r.mismatches == 0, $sformatf("frame %0d mismatches %0d", index, r.mismatches));
+    if (all_interp && frames[index].has_a) begin
+      check(r.interp == group_count * height, $sformatf(
+            "frame %0d all interpolated (%0d co-sited, %0d black)", index, r.cosited, r.black));
+    end
+  endfunction
+
+  function automatic void check_counts();
+    int cosited;
+    int black;
+    int ambiguous;
+    cosited = 0;
+    black = 0;
+    ambiguous = 0;
+    for (int i = 0; i < num_frames; i++) begin
+      cosited += results[i].cosited;
+      black += results[i].black;
+      ambiguous += results[i].ambiguous;
+    end
+    check(ev_total[FRC_EV_HARD_UNDERFLOW] == black, $sformatf(
+          "HARD_UNDERFLOW %0d equals black groups %0d", ev_total[FRC_EV_HARD_UNDERFLOW], black));
+    check(
+        ev_total[FRC_EV_UNDERFLOW] >= cosited && ev_total[FRC_EV_UNDERFLOW] <= cosited + ambiguous,
+        $sformatf(
+        "UNDERFLOW %0d matches co-sited groups %0d (+%0d ambiguous)",
+        ev_total[FRC_EV_UNDERFLOW],
+        cosited,
+        ambiguous
+        ));
+    check(ev_total[FRC_EV_RESCUE_READ] == rescue_reads, $sformatf(
+          "RESCUE_READ %0d equals reads %0d", ev_total[FRC_EV_RESCUE_READ], rescue_reads));
+    check(ev_total[FRC_EV_RESCUE_RRESP_ERR] == rescue_errors, $sformatf(
+          "RESCUE_RRESP_ERR %0d equals error reads %0d",
+          ev_total[FRC_EV_RESCUE_RRESP_ERR],
+          rescue_errors
+          ));
+    check(retired == started - 1, $sformatf(
+          "every frame but the last retired (%0d of %0d)", retired, started));
+    check(raster_underruns == 0, $sformatf("raster underruns %0d", raster_underruns));
+    if (ev_total[FRC_EV_INTERP_CYCLES] != 0) begin
+      $display("rate: %0.3f pixels per clock over %0d busy cycles",
+               4.0 * ev_total[FRC_EV_INTERP_GROUPS] / ev_total[FRC_EV_INTERP_CYCLES],
+               ev_total[FRC_EV_INTERP_CYCLES]);
+    end
+  endfunction
+
+  function automatic int interp_groups_expected();
+    int total;
+    total = 0;
+    for (int i = 0; i < num_frames; i++) begin
+      if (frames[i].has_a) total += group_count * height;
+    end
+    return total;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  task automatic scenario_zero();
+    frc_frame_spec spec;
+    int ks[4] = '{0, 3, 8, 13};
+    foreach (ks[i]) begin
+      spec = add_frame(1'b1, 1'b1, ks[i] == 0, ks[i], i % NumBuffers, (i + 1) % NumBuffers);
+    end
+    void'(add_frame(1'b0, 1'b0, 1'b0, 0, 0, 0));
+    spec = add_frame(1'b1, 1'b1, 1'b0, 8, 2, 3);
+    run_sequential();
+    for (int i = 0; i < num_frames; i++) check_frame(i, 1'b1);
+    check_counts();
+    check(ev_total[FRC_EV_INTERP_GROUPS] == interp_groups_expected(), "INTERP_GROUPS per group");
+  endtask
+
+  task automatic scenario_uniform();
+    frc_frame_spec spec;
+    int vectors[12][2] = '{
+        '{1, 0},
+        '{0, 1},
+        '{1, 1},
+        '{3, -5},
+        '{-7, 3},
+        '{2, 0},
+        '{4, 2},
+        '{-6, -4},
+        '{8, 4},
+        '{100, 0},
+        '{-120, 40},
+        '{37, -63}
+    };
+    int ks[12] = '{8, 8, 8, 8, 8, 8, 8, 3, 13, 5, 8, 15};
+    foreach (vectors[i]) begin
+      spec = add_frame(1'b1, 1'b1, 1'b0, ks[i], i % 2, 2 + i % 2);
+      uniform_field(spec, vectors[i][0], vectors[i][1], 0, 0);
+    end
+    run_sequential();
+    for (int i = 0; i < num_frames; i++) check_frame(i, 1'b1);
+    check_counts();
+  endtask
+
+  // An even pan at half phase gives back the shifted original exactly in
+  // luma, and in chroma for wx a multiple of four, away from the borders.
+  task automatic scenario_pan();
+    frc_frame_spec spec;
+    int vectors[4][2] = '{'{4, 0}, '{8, 2}, '{-12, -6}, '{2, 4}};
+    int mismatches;
+    int x0;
+    int y0;
+    frc_pix_t want;
+    frc_pix_t got;
+    foreach (vectors[i]) begin
+      shifted_picture(0, 1 + i % 3, vectors[i][0], vectors[i][1]);
+    end
+    build_memory();
+    foreach (vectors[i]) begin
+      spec = add_frame(1'b1, 1'b1, 1'b0, 8, 0, 1 + i % 3);
+      uniform_field(spec, vectors[i][0], vectors[i][1], 0, 0);
+    end
+    // the property is checked on the reference model here, and the words
+    // are compared with that model by the checker
+    foreach (vectors[i]) begin
+      mismatches = 0;
+      for (int y = 16; y < height - 16; y++) begin
+        for (int x = 32; x < width - 32; x++) begin
+          x0   = x - vectors[i][0] / 2;
+          y0   = y - vectors[i][1] / 2;
+          want = pictures[0].at(x0, y0);
+          got  = reference_pixel(frames[i], pictures[0], pictures[1+i%3], x, y);
+          if (got.y != want.y) mismatches++;
+          if (vectors[i][0] % 4 == 0 && got.c != want.c) mismatches++;
+        end
+      end
+      check(mismatches == 0, $sformatf("pan %0d reproduces the shifted original", i));
+    end
+    run_sequential();
+    for (int i = 0; i < num_frames; i++) check_frame(i, 1'b1);
+    check_counts();
+  endtask
+
+  task automatic scenario_perpixel();
+    frc_frame_spec spec;
+    for (int i = 0; i < 6; i++) begin
+      spec = add_frame(1'b1, 1'b1, 1'b0, rng.range(1, 15), i % 2, 2 + i % 2);
+      if (i < 2) begin
+        blocky_field(spec, 20, 6);
+      end else if (i < 4) begin
+        random_field(spec, 128, 64, 1'b1);
+      end else begin
+        random_field(spec, 6, 3, 1'b1);
+      end
+    end
+    run_sequential();
+    for (int i = 0; i < num_frames; i++) check_frame(i, 1'b1);
+    check_counts();
+  endtask
+
+  task automatic scenario_fade();
+    frc_frame_spec spec;
+    int fetches[6] = '{1, 2, 0, 0, 1, 2};
+    int fades[6] = '{0, 0, 16, 7, 3, 12};
+    int ks[6] = '{5, 11, 8, 4, 12, 9};
+    foreach (fetches[i]) begin
+      spec = add_frame(1'b1, 1'b1, 1'b0, ks[i], 0, 1);
+      uniform_field(spec, 5 - 2 * i, i - 3, fetches[i], fades[i]);
+    end
+    run_sequential();
+    for (int i = 0; i < num_frames; i++) check_frame(i, 1'b1);
+    check_counts();
+  endtask
+
+  // Copies read one co-sited window of A per group, black frames nothing.
+  task automatic scenario_copy_black();
+    frc_frame_spec spec;
+    int copies;
+    mark = 0;
+    spec = add_frame(1'b0, 1'b0, 1'b0, 0, 0, 0);
+    spec = add_frame(1'b1, 1'b0, 1'b1, 0, 1, 0);
+    random_field(spec, 50, 20, 1'b1);
+    spec = add_frame(1'b1, 1'b1, 1'b1, 6, 2, 3);
+    random_field(spec, 50, 20, 1'b1);
+    spec = add_frame(1'b0, 1'b0, 1'b0, 0, 0, 0);
+    spec = add_frame(1'b1, 1'b1, 1'b0, 0, 3, 0);
+    run_sequential();
+    for (int i = 0; i < num_frames; i++) check_frame(i, 1'b1);
+    check_counts();
+    copies = 3;
+    check(cache_requests[0] == copies * group_count * height, $sformatf(
+          "one A window per copied group (%0d)", cache_requests[0]));
+    check(cache_requests[1] == 0, "no B window in copies and black frames");
+    check(rescue_reads == 0, "no rescue read with a zero mark");
+  endtask
+
+  task automatic scenario_abort();
+    frc_frame_spec spec;
+    for (int i = 0; i < 6; i++) begin
+      spec = add_frame(1'b1, 1'b1, 1'b0, 3 + 2 * i, i % 2, 2 + i % 2);
+      uniform_field(spec, 3 * i - 7, 2 - i, 0, 0);
+    end
+    // frame 0 completes, frame 1 is cut in the middle, frames 2 and 3 start
+    // back to back so that 2 is retired unstarted, then 4 and 5 complete
+    start_frame(0);
+    wait_frame_words(0, frames_done_timeout);
+    start_frame(1);
+    while (results[1].words < group_count * height / 2) @(posedge clk);
+    start_frame(2);
+    start_frame(3);
+    wait_frame_words(3, frames_done_timeout);
+    start_frame(4);
+    while (results[4].words < 3) @(posedge clk);
+    start_frame(5);
+    wait_frame_words(5, frames_done_timeout);
+    wait_retired(num_frames, 20000);
+    check_frame(0, 1'b1);
+    check(results[1].words > 0 && results[1].words < group_count * height, "frame 1 cut");
+    check(results[1].mismatches == 0, "frame 1 prefix correct");
+    check(results[2].words == 0, "frame 2 skipped");
+    check_frame(3, 1'b1);
+    check(results[4].mismatches == 0 && results[4].words < group_count * height, "frame 4 cut");
+    check_frame(5, 1'b1);
+    check(retire_cycle[2] > start_cycle[3], "skipped frame retires after its successor starts");
+    check(retire_cycle[1] > start_cycle[2], "aborted frame retires after the next start");
+    check_counts();
+  endtask
+
+  // Datapath rate with hits only
+  task automatic scenario_throughput();
+    frc_frame_spec spec;
+    real rate;
+    cache_lat_min   = 6;
+    cache_lat_max   = 6;
+    cache_ready_pct = 100;
+    ready_pct       = 100;
+    motion_pct      = 100;
+    mark            = 0;
+    spec            = add_frame(1'b1, 1'b1, 1'b0, 8, 0, 1);
+    uniform_field(spec, 3, -1, 0, 0);
+    spec = add_frame(1'b1, 1'b1, 1'b0, 5, 1, 2);
+    uniform_field(spec, -17, 4, 0, 0);
+    spec = add_frame(1'b1, 1'b1, 1'b1, 0, 2, 0);
+    run_sequential();
+    for (int i = 0; i < num_frames; i++) check_frame(i, 1'b1);
+    rate = 4.0 * ev_total[FRC_EV_INTERP_GROUPS] / ev_total[FRC_EV_INTERP_CYCLES];
+    $display("throughput: %0d groups in %0d cycles, %0.3f pixels per clock",
+             ev_total[FRC_EV_INTERP_GROUPS], ev_total[FRC_EV_INTERP_CYCLES], rate);
+    check(rate >= 3.6, $sformatf("uniform vectors at %0.3f pixels per clock", rate));
+    check_counts();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Raster-paced scenarios
+  // --------------------------------------------------------------------------
+  task automatic raster_frames(int count);
+    frc_frame_spec spec;
+    for (int i = 0; i < count; i++) begin
+      spec = add_frame(1'b1, 1'b1, 1'b0, 8, i % 2, 2 + i % 2);
+      uniform_field(spec, 6 - i, 1, 0, 0);
+    end
+  endtask
+
+  function automatic longint frame_line_cycle(int frame, int line);
+    return raster_origin + longint'(frame) * (blank_lines + height) * line_period +
+        longint'(blank_lines + line) * line_period;
+  endfunction
+
+  task automatic setup_raster();
+    raster_mode = 1'b1;
+    width       = 256;
+    height      = 48;
+    blank_lines = 8;
+    line_period = 100;
+    group_count = width / 4;
+  endtask
+
+  task automatic scenario_lead(int burst_tenths, int mode);
+    raster_frames(4);
+    fork
+      run_raster();
+      begin
+        while (raster_origin < 0) @(posedge clk);
+        burst_start = frame_line_cycle(1, 12);
+        burst_end   = burst_start + burst_tenths * line_period / 10;
+        // Rescue reads stall long enough for black groups, and resume before
+        // the burst ends, so rows six lines below the drain are rescued
+        // before the late interpolator writes arrive.
+        if (mode == 1) begin
+          mem_stall_start = burst_start;
+          mem_stall_end   = burst_end - 2 * line_period;
+        end
+      end
+    join
+    check_counts();
+  endtask
+
+  // Mixed frames on the raster with random bursts, errors and latencies
+  task automatic scenario_random();
+    frc_frame_spec spec;
+    int kind;
+    allow_cosited = 1'b1;
+    allow_black   = 1'b1;
+    cache_lat_max = rng.range(4, 30);
+    mem_lat_max   = rng.range(25, 150);
+    mem_err_pct   = rng.range(0, 10);
+    mem_err_partial = 1'b1;
+    motion_pct    = rng.range(70, 100);
+    for (int i = 0; i < 8; i++) begin
+      kind = rng.range(0, 9);
+      if (kind == 0) begin
+        void'(add_frame(1'b0, 1'b0, 1'b0, 0, 0, 0));
+      end else if (kind <= 2) begin
+        void'(add_frame(1'b1, 1'b1, 1'b1, 0, rng.range(0, 3), 0));
+      end else begin
+        spec = add_frame(1'b1, 1'b1, 1'b0, rng.range(1, 15), rng.range(0, 1), rng.range(2, 3));
+        if (kind <= 5) begin
+          uniform_field(spec, rng.range(-40, 40), rng.range(-20, 20), rng.range(0, 2), rng.chance(30
+                        ) ? rng.range(0, 16) : 0);
+        end else begin
+          random_field(spec, rng.range(1, 128), rng.range(1, 64), 1'b1);
+        end
+      end
+    end
+    fork
+      run_raster();
+      begin
+        while (raster_origin < 0) @(posedge clk);
+        for (int frame = 1; frame < num_frames; frame++) begin
+          while (cycle < frame_line_cycle(frame, rng.range(0, height - 10))) @(posedge clk);
+          burst_start = cycle;
+          burst_end   = cycle + rng.range(1, 90) * line_period / 10;
+          if (rng.chance(30)) begin
+            mem_stall_start = burst_start;
+            mem_stall_end   = burst_end;
+          end
+        end
+      end
+    join
+    for (int i = 0; i < num_frames; i++) check_frame(i, 1'b0);
+    check_counts();
+  endtask
+
+  // --------------------------------------------------------------------------
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "zero";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    rng = new(seed);
+    if (!$value$plusargs("DEBUG=%d", debug_level)) debug_level = 0;
+    debug = debug_level != 0;
+    if (!$value$plusargs("BURST=%d", burst_tenths)) burst_tenths = 0;
+    void'($value$plusargs("MARK=%d", mark));
+
+    if (test_name == "lead_ok" || test_name == "lead_over" || test_name == "rescue_stall" ||
+        test_name == "rescue_err" || test_name == "rescue_err_partial" ||
+        test_name == "cache_err_raster" || test_name == "random") begin
+      setup_raster();
+    end
+    if (test_name == "perpixel") begin
+      width  = 192;
+      height = 24;
+    end
+    if (test_name == "wide" || test_name == "wide_rescue") begin
+      width  = 3840;
+      height = 16;
+    end
+    if (test_name == "wide_rescue") begin
+      raster_mode   = 1'b1;
+      blank_lines   = 6;
+      line_period   = 1500;
+      mem_lat_min   = 240;
+      mem_lat_max   = 260;
+      mem_max_reads = 8;
+      mark          = 4;
+    end
+    group_count = width / 4;
+    random_pictures();
+
+    if (test_name == "cache_err" || test_name == "cache_err_raster") begin
+      bad_tile[0][1*256+1] = 1'b1;
+      bad_tile[3][2*256+3] = 1'b1;
+    end
+    build_memory();
+
+    cfg             = '0;
+    cfg.enable      = 1'b1;
+    cfg.width       = frc_coord_t'(width);
+    cfg.height      = frc_coord_t'(height);
+    cfg.fb_base     = 28'(FbBase);
+    cfg.fb_stride   = 20'(FbStride);
+    cfg.rescue_mark = 3'(mark);
+    desc            = '0;
+
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+
+    case (test_name)
+      "zero":     scenario_zero();
+      "uniform":  scenario_uniform();
+      "pan":      scenario_pan();
+      "perpixel": scenario_perpixel();
+      "fade":     scenario_fade();
+      "copy_black": begin
+        cfg.rescue_mark = '0;
+        scenario_copy_black();
+      end
+      "abort":    scenario_abort();
+      "throughput": begin
+        cfg.rescue_mark = '0;
+        scenario_throughput();
+      end
+      "cache_err": begin
+        allow_cosited_bad_only = 1'b1;
+        for (int i = 0; i < 4; i++) begin
+          frc_frame_spec spec;
+          spec = add_frame(1'b1, 1'b1, i == 3, 4 + 2 * i, 0, 3);
+          uniform_field(spec, 2 * i - 3, 1 - i, 0, 0);
+        end
+        run_sequential();
+        for (int i = 0; i < num_frames; i++) check_frame(i, 1'b0);
+        check_counts();
+        check(ev_total[FRC_EV_UNDERFLOW] > 0, "bad tiles drain co-sited");
+        check(ev_total[FRC_EV_HARD_UNDERFLOW] == 0, "every hole rescued");
+      end
+      "lead_ok": begin
+        scenario_lead(burst_tenths > 0 ? burst_tenths : 45, 0);
+        for (int i = 0; i < num_frames; i++) check_frame(i, 1'b1);
+        check(ev_total[FRC_EV_UNDERFLOW] == 0 && ev_total[FRC_EV_HARD_UNDERFLOW] == 0,
+              "a miss burst within the lead causes no underflow");
+      end
+      "lead_over": begin
+        allow_cosited = 1'b1;
+        scenario_lead(90, 0);
+        for (int i = 0; i < num_frames; i++) check_frame(i, 1'b0);
+        check(ev_total[FRC_EV_UNDERFLOW] > 0, "a long miss burst drains co-sited groups");
+        check(ev_total[FRC_EV_HARD_UNDERFLOW] == 0, "rescue reads keep up");
+        check(results[2].interp == group_count * height, "next frame fully interpolated");
+      end
+      "rescue_stall": begin
+        allow_cosited = 1'b1;
+        allow_black   = 1'b1;
+        scenario_lead(90, 1);
+        for (int i = 0; i < num_frames; i++) check_frame(i, 1'b0);
+        check(ev_total[FRC_EV_HARD_UNDERFLOW] > 0, "stalled rescue reads drain black");
+        check(ev_total[FRC_EV_LATE_WRITE] > 0, "late interpolator writes are counted");
+        check(results[2].interp == group_count * height, "next frame fully interpolated");
+      end
+      "rescue_err": begin
+        allow_black = 1'b1;
+        mem_err_pct = 100;
+        scenario_lead(90, 0);
+        for (int i = 0; i < num_frames; i++) check_frame(i, 1'b0);
+        check(ev_total[FRC_EV_HARD_UNDERFLOW] > 0, "failed rescue reads drain black");
+        check(rescue_errors > 0, "rescue reads were made");
+      end
+      "black": begin
+        for (int i = 0; i < 3; i++) void'(add_frame(1'b0, 1'b0, 1'b0, 0, 0, 0));
+        run_sequential();
+        for (int i = 0; i < num_frames; i++) check_frame(i, 1'b0);
+        check_counts();
+        check(cache_requests[0] == 0 && cache_requests[1] == 0 && rescue_reads == 0,
+              "black frames read nothing");
+        check(ev_total[FRC_EV_INTERP_CYCLES] == 0 && ev_total[FRC_EV_INTERP_GROUPS] == 0,
+              "black frames are not interpolator work");
+      end
+      "rescue_err_partial": begin
+        allow_cosited   = 1'b1;
+        allow_black     = 1'b1;
+        mem_err_pct     = 50;
+        mem_err_partial = 1'b1;
+        scenario_lead(90, 0);
+        for (int i = 0; i < num_frames; i++) check_frame(i, 1'b0);
+        check(ev_total[FRC_EV_HARD_UNDERFLOW] + ev_total[FRC_EV_UNDERFLOW] > 0, "underflow seen");
+        check(rescue_errors > 0, "some rescue reads failed");
+      end
+      "cache_err_raster": begin
+        allow_cosited_bad_only = 1'b1;
+        allow_black_bad_only   = 1'b1;
+        scenario_lead(20, 0);
+        for (int i = 0; i < num_frames; i++) check_frame(i, 1'b0);
+        check(ev_total[FRC_EV_UNDERFLOW] + ev_total[FRC_EV_HARD_UNDERFLOW] > 0,
+              "bad tiles leave groups to the rescue path");
+      end
+      "random":   scenario_random();
+      "abort_quick", "abort_trickle": begin
+        // No rescue reads, so a flush waits only for the interpolator's own
+        // pipeline, and frames are cut at many points. Trickling windows
+        // leave single groups in flight when a frame is cut.
+        frc_frame_spec spec;
+        cfg.rescue_mark = '0;
+        cache_lat_min   = 2;
+        cache_lat_max   = (test_name == "abort_trickle") ? 40 : 4;
+        cache_ready_pct = (test_name == "abort_trickle") ? 10 : 100;
+        motion_pct      = 100;
+        for (int i = 0; i < 12; i++) begin
+          spec = add_frame(1'b1, 1'b1, i % 3 == 2, 2 + i, i % 2, 2 + i % 2);
+          uniform_field(spec, 3 - i, i % 3, 0, 0);
+        end
+        for (int i = 0; i < 11; i++) begin
+          start_frame(i);
+          while (results[i].words < 40 + 37 * i) @(posedge clk);
+          repeat (i % 4) @(posedge clk);
+        end
+        start_frame(11);
+        wait_frame_words(11, frames_done_timeout);
+        wait_retired(num_frames, 20000);
+        for (int i = 0; i < num_frames; i++) begin
+          check(results[i].mismatches == 0, $sformatf("frame %0d words correct", i));
+        end
+        check_frame(11, 1'b1);
+        check_counts();
+      end
+      "wide": begin
+        frc_frame_spec spec;
+        spec = add_frame(1'b1, 1'b1, 1'b0, 8, 0, 1);
+        uniform_field(spec, -90, 5, 0, 0);
+        spec = add_frame(1'b1, 1'b1, 1'b1, 0, 3, 0);
+        spec = add_frame(1'b1, 1'b1, 1'b0, 13, 2, 3);
+        blocky_field(spec, 128, 10);
+        run_sequential();
+        for (int i = 0; i < num_frames; i++) check_frame(i, 1'b1);
+        check_counts();
+        check(rescue_reads > 0, "rescue reads across the width");
+      end
+      "wide_rescue": begin
+        frc_frame_spec spec;
+        allow_cosited = 1'b1;
+        allow_black = 1'b1;
+        spec = add_frame(1'b1, 1'b1, 1'b0, 8, 0, 1);
+        uniform_field(spec, -90, 5, 0, 0);
+        spec = add_frame(1'b1, 1'b1, 1'b1, 0, 3, 0);
+        fork
+          run_raster();
+          begin
+            while (raster_origin < 0) @(posedge clk);
+            burst_start = frame_line_cycle(0, 2);
+            burst_end   = frame_line_cycle(0, 12);
+          end
+        join
+        for (int i = 0; i < num_frames; i++) check_frame(i, 1'b0);
+        check_counts();
+        // With eight reads of 250 cycles in flight the reader supplies all but
+        // the first columns after it starts.
+        check(results[0].cosited > group_count * 4, "co-sited rows across the width");
+        check(results[0].black * 20 < results[0].cosited, $sformatf(
+              "rescue supplies 95%% of underflowed groups (%0d black)", results[0].black));
+      end
+      default: begin
+        note($sformatf("unknown test %s", test_name));
+        failed++;
+      end
+    endcase
+
+    repeat (20) @(posedge clk);
+    $display("%s seed %0d: events underflow %0d hard %0d late %0d rescue %0d errors %0d",
+             test_name, seed, ev_total[FRC_EV_UNDERFLOW], ev_total[FRC_EV_HARD_UNDERFLOW],
+             ev_total[FRC_EV_LATE_WRITE], ev_total[FRC_EV_RESCUE_READ],
+             ev_total[FRC_EV_RESCUE_RRESP_ERR]);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "test %s failed", test_name);
+    $finish;
+  end
+
+  // ==========================================================================
+  // Watchdog
+  // ==========================================================================
+  initial begin
+    longint limit;
+    if (!$value$plusargs("MAX_CYCLES=%d", limit)) limit = 3000000;
+    while (cycle < limit) @(posedge clk);
+    $display("watchdog: %0d cycles", cycle);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "watchdog");
+  end
+
+endmodule

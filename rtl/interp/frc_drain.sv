@@ -1,0 +1,374 @@
+// ============================================================================
+// frc_drain.sv : raster-order drain of the output line buffer
+// ============================================================================
+
+`include "frc_assert.svh"
+
+module frc_drain
+  import frc_pkg::*;
+  import frc_interp_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // frame
+    input logic           begin_i,
+    input logic           run_i,
+    input logic           black_i,
+    input frc_group_idx_t line_groups_i,
+    input frc_coord_t     height_i,
+
+    // output words
+    output logic          out_valid_o,
+    input  logic          out_ready_i,
+    input  logic          out_low_i,
+    output frc_out_word_t out_o,
+
+    // line buffer
+    input  frc_raster_pos_t                write_pos_i,
+    output logic                           rd_en_o,
+    output frc_buf_addr_t                  rd_addr_o,
+    input  frc_buf_entry_t  [NumBanks-1:0] rd_entry_i,
+    output frc_slot_t                      flag_slot_o,
+    output frc_seg_t                       flag_seg_o,
+    input  logic                           norm_flag_i,
+    input  logic                           hole_flag_i,
+    input  frc_bank_wr_t    [NumBanks-1:0] bank_wr_i,
+    input  frc_flag_set_t                  norm_set_i,
+    input  frc_flag_set_t                  hole_set_i,
+
+    // drain position
+    output frc_raster_pos_t pos_o,
+    output frc_slot_t       slot_o,
+    output logic            commit_o,
+    output logic            line_done_o,
+    output logic            done_o,
+    output logic            idle_o,
+
+    output logic underflow_o,
+    output logic hard_underflow_o
+);
+
+  localparam frc_pix_t BlackPix = '{c: BlackChroma, y: BlackLuma};
+
+  // ==========================================================================
+  // Position
+  // ==========================================================================
+  frc_line_t      line_q;
+  frc_group_idx_t group_q;
+  frc_slot_t      slot_q;
+  logic           done_q;
+  logic           send;
+  logic           last_group;
+  logic           last_line;
+  frc_bank_t      bank;
+  frc_seg_t       seg;
+
+  assign bank       = group_q[BankBits-1:0];
+  assign seg        = frc_seg_t'(group_q >> BankBits);
+  assign last_group = group_q == line_groups_i - frc_group_idx_t'(1);
+  assign last_line  = line_q == height_i - frc_line_t'(1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_q  <= '0;
+      group_q <= '0;
+      slot_q  <= '0;
+      done_q  <= 1'b1;
+    end else if (begin_i) begin
+      line_q  <= '0;
+      group_q <= '0;
+      slot_q  <= '0;
+      done_q  <= 1'b0;
+    end else if (send) begin
+      if (last_group) begin
+        group_q <= '0;
+        line_q  <= line_q + frc_line_t'(1);
+        slot_q  <= frc_slot_add(slot_q, SlotBits'(1));
+        done_q  <= last_line;
+      end else begin
+        group_q <= group_q + frc_group_idx_t'(1);
+      end
+    end
+  end
+
+  assign pos_o       = '{line: line_q, group: group_q};
+  assign slot_o      = slot_q;
+  assign commit_o    = send;
+  assign line_done_o = send && last_group;
+  assign done_o      = done_q;
+
+  // ==========================================================================
+  // Segment registers
+  // ==========================================================================
+  // The current segment and the one after it are held in registers and
+  // follow every bank write, so a send decision never waits on a RAM read.
+  typedef struct packed {
+    frc_buf_addr_t                 addr;
+    frc_buf_entry_t [NumBanks-1:0] entry;
+    logic                          norm;
+    logic                          hole;
+  } segment_t;
+
+  typedef enum logic {
+    SEG_CUR = 1'b0,
+    SEG_NXT = 1'b1
+  } seg_sel_e;
+
+  segment_t                     cur_q;
+  segment_t                     nxt_q;
+  segment_t                     cur_d;
+  segment_t                     nxt_d;
+  logic                         cur_valid_q;
+  logic                         nxt_valid_q;
+  logic                         cur_valid_d;
+  logic                         nxt_valid_d;
+  logic                         load_q;
+  seg_sel_e                     load_sel_q;
+  frc_buf_addr_t                load_addr_q;
+  frc_bank_wr_t  [NumBanks-1:0] wr_q;
+  logic          [NumBanks-1:0] wr_en_q;
+  frc_buf_addr_t                cur_addr;
+  frc_buf_addr_t                nxt_addr;
+  logic                         read_cur;
+  logic                         read_nxt;
+  logic                         switch_seg;
+  logic                         last_seg;
+
+  assign cur_addr = frc_buf_addr(slot_q, seg);
+  assign last_seg = seg == frc_seg_t'((line_groups_i >> BankBits) - frc_group_idx_t'(1));
+  assign nxt_addr = last_seg ? frc_buf_addr(
+      frc_slot_add(slot_q, SlotBits'(1)), '0
+  ) : frc_buf_addr(
+      slot_q, seg + frc_seg_t'(1)
+  );
+
+  assign read_cur    = run_i && !black_i && !done_q && !cur_valid_q &&
+      !(load_q && load_sel_q == SEG_CUR);
+  assign read_nxt    = run_i && !black_i && !done_q && !read_cur && !nxt_valid_q &&
+      !(load_q && load_sel_q == SEG_NXT);
+  assign rd_en_o = read_cur || read_nxt;
+  assign rd_addr_o = read_cur ? cur_addr : nxt_addr;
+  assign flag_slot_o = load_addr_q[BufAddrBits-1:SegBits];
+  assign flag_seg_o = load_addr_q[SegBits-1:0];
+  assign switch_seg = send && (bank == frc_bank_t'(NumBanks - 1));
+
+  function automatic segment_t snoop(segment_t held, frc_bank_wr_t [NumBanks-1:0] wr,
+                                     frc_flag_set_t norm_set, frc_flag_set_t hole_set);
+    segment_t result;
+    result = held;
+    for (int target = 0; target < NumBanks; target++) begin
+      if (wr[target].en && (wr[target].addr == held.addr)) begin
+        result.entry[target] = wr[target].entry;
+      end
+    end
+    if (norm_set.en && (frc_buf_addr(norm_set.slot, norm_set.seg) == held.addr)) begin
+      result.norm = 1'b1;
+    end
+    if (hole_set.en && (frc_buf_addr(hole_set.slot, hole_set.seg) == held.addr)) begin
+      result.hole = 1'b1;
+    end
+    return result;
+  endfunction
+
+  always_comb begin
+    segment_t                    loaded;
+    segment_t                    cur_held;
+    segment_t                    nxt_held;
+    logic                        cur_held_valid;
+    logic                        nxt_held_valid;
+    frc_bank_wr_t [NumBanks-1:0] wr_past;
+
+    // RAM data misses the writes of its read cycle, so those are applied
+    // first from their registered copy.
+    for (int target = 0; target < NumBanks; target++) begin
+      wr_past[target]    = wr_q[target];
+      wr_past[target].en = wr_en_q[target];
+    end
+    loaded.addr    = load_addr_q;
+    loaded.entry   = rd_entry_i;
+    loaded.norm    = norm_flag_i;
+    loaded.hole    = hole_flag_i;
+    loaded         = snoop(loaded, wr_past, '0, '0);
+    loaded         = snoop(loaded, bank_wr_i, norm_set_i, hole_set_i);
+
+    cur_held       = snoop(cur_q, bank_wr_i, norm_set_i, hole_set_i);
+    nxt_held       = snoop(nxt_q, bank_wr_i, norm_set_i, hole_set_i);
+    cur_held_valid = cur_valid_q;
+    nxt_held_valid = nxt_valid_q;
+    if (load_q) begin
+      if (load_sel_q == SEG_CUR) begin
+        cur_held       = loaded;
+        cur_held_valid = 1'b1;
+      end else begin
+        nxt_held       = loaded;
+        nxt_held_valid = 1'b1;
+      end
+    end
+
+    if (switch_seg) begin
+      cur_d       = nxt_held;
+      cur_valid_d = nxt_held_valid;
+      nxt_d       = nxt_held;
+      nxt_valid_d = 1'b0;
+    end else begin
+      cur_d       = cur_held;
+      cur_valid_d = cur_held_valid;
+      nxt_d       = nxt_held;
+      nxt_valid_d = nxt_held_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_valid_q <= 1'b0;
+      nxt_valid_q <= 1'b0;
+      load_q      <= 1'b0;
+      load_sel_q  <= SEG_CUR;
+      wr_en_q     <= '0;
+    end else begin
+      if (begin_i) begin
+        cur_valid_q <= 1'b0;
+        nxt_valid_q <= 1'b0;
+        load_q      <= 1'b0;
+      end else begin
+        cur_valid_q <= cur_valid_d;
+        nxt_valid_q <= nxt_valid_d;
+        load_q      <= rd_en_o;
+      end
+      // a read of the next segment lands in the current one if it switches now
+      load_sel_q <= (read_cur || switch_seg) ? SEG_CUR : SEG_NXT;
+      for (int target = 0; target < NumBanks; target++) begin
+        wr_en_q[target] <= bank_wr_i[target].en;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    cur_q       <= cur_d;
+    nxt_q       <= nxt_d;
+    load_addr_q <= rd_addr_o;
+    wr_q        <= bank_wr_i;
+  end
+
+  // ==========================================================================
+  // Send decision
+  // ==========================================================================
+  // Interpolated data goes at once. So does co-sited data of a group the
+  // interpolator has passed, because nothing better can arrive for it. Any
+  // other group waits until the output FIFO runs low. Urgency is ignored
+  // until the FIFO has first filled in this frame, because it starts the
+  // frame empty while the raster is still in vertical blanking.
+  logic            low_q;
+  logic            armed_q;
+  logic            urgent;
+  logic            passed;
+  frc_buf_entry_t  entry;
+  frc_group_kind_e kind;
+  logic            settled;
+  logic            out_space;
+  frc_out_word_t   word;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_q   <= 1'b1;
+      armed_q <= 1'b0;
+    end else begin
+      low_q <= out_low_i;
+      if (begin_i) begin
+        armed_q <= 1'b0;
+      end else if (run_i && !low_q) begin
+        armed_q <= 1'b1;
+      end
+    end
+  end
+
+  assign urgent = armed_q && low_q;
+  assign passed = frc_pos_before(pos_o, write_pos_i);
+  assign entry  = cur_q.entry[bank];
+
+  always_comb begin
+    if (passed) begin
+      unique case (entry.kind)
+        FRC_GK_INTERP:  kind = FRC_GK_INTERP;
+        FRC_GK_COSITED: kind = FRC_GK_COSITED;
+        FRC_GK_HOLE:    kind = cur_q.hole ? FRC_GK_COSITED : FRC_GK_EMPTY;
+        default:        kind = FRC_GK_EMPTY;
+      endcase
+    end else begin
+      kind = cur_q.norm ? FRC_GK_COSITED : FRC_GK_EMPTY;
+    end
+  end
+
+  assign settled = (kind == FRC_GK_INTERP) || (passed && kind == FRC_GK_COSITED);
+  assign send = run_i && !done_q && out_space && (black_i || (cur_valid_q && (settled || urgent)));
+
+  always_comb begin
+    word.first = (line_q == '0) && (group_q == '0);
+    for (int pixel = 0; pixel < GroupPixels; pixel++) begin
+      word.pix[pixel] = BlackPix;
+    end
+    if (!black_i && (kind != FRC_GK_EMPTY)) begin
+      word.pix = entry.pix;
+    end
+  end
+
+  assign idle_o           = !out_valid_o;
+  assign underflow_o      = send && !black_i && (kind == FRC_GK_COSITED);
+  assign hard_underflow_o = send && !black_i && (kind == FRC_GK_EMPTY);
+
+  frc_fifo #(
+      .Width($bits(frc_out_word_t)),
+      .Depth(2)
+  ) u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (send),
+      .in_ready_o (out_space),
+      .in_data_i  (word),
+      .out_valid_o(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .out_data_o (out_o),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // The queue is paced by its ready, so the level is not needed.
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  frc_raster_pos_t prev_pos_q;
+  logic            sent_any_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_any_q <= 1'b0;
+    end else if (begin_i) begin
+      sent_any_q <= 1'b0;
+    end else if (send) begin
+      sent_any_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (send) begin
+      prev_pos_q <= pos_o;
+    end
+  end
+
+  logic next_in_line;
+  logic next_line_start;
+
+  assign next_in_line = (pos_o.line == prev_pos_q.line) &&
+      (pos_o.group == prev_pos_q.group + frc_group_idx_t'(1));
+  assign next_line_start = (pos_o.line == prev_pos_q.line + frc_line_t'(1)) && (pos_o.group == '0);
+
+  `FRC_ASSERT(RasterOrder, send && sent_any_q |-> next_in_line || next_line_start)
+  `FRC_ASSERT(FirstWord, send && !sent_any_q |-> (pos_o.line == '0) && (pos_o.group == '0))
+  `FRC_ASSERT(CurrentSegment, send && !black_i |-> cur_q.addr == cur_addr)
+  `FRC_ASSERT(NextSegment, nxt_valid_q && cur_valid_q |-> nxt_q.addr == nxt_addr)
+  `FRC_COVER(Underflow, underflow_o)
+  `FRC_COVER(HardUnderflow, hard_underflow_o)
+
+endmodule

@@ -1,0 +1,486 @@
+// ============================================================================
+// frc_interp.sv : interpolator with output line buffer and rescue
+// ============================================================================
+
+`include "frc_assert.svh"
+
+module frc_interp
+  import frc_pkg::*;
+  import frc_mem_pkg::*;
+  import frc_reg_pkg::*;
+  import frc_interp_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The configuration and the descriptor are shared by every unit. The
+    // interpolator reads the picture, the buffer layout, the rescue mark, the
+    // pair and the phase.
+    input frc_cfg_t  cfg_i,
+    input logic      frame_start_i,
+    input frc_desc_t desc_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // motion in raster order
+    input  logic              motion_valid_i,
+    output logic              motion_ready_o,
+    input  frc_group_motion_t motion_i,
+
+    // cache windows, port 0 is A and port 1 is B
+    output logic         [   NumPorts-1:0] win_req_valid_o,
+    input  logic         [   NumPorts-1:0] win_req_ready_i,
+    output frc_win_req_t [   NumPorts-1:0] win_req_o,
+    input  logic         [   NumPorts-1:0] win_rsp_valid_i,
+    input  frc_win_rsp_t [   NumPorts-1:0] win_rsp_i,
+    output logic         [TileRowBits-1:0] consume_row_o,
+
+    // rescue reads
+    output logic         rd_req_valid_o,
+    input  logic         rd_req_ready_i,
+    output frc_mem_req_t rd_req_o,
+    input  logic         rd_rsp_valid_i,
+    input  frc_rd_rsp_t  rd_rsp_i,
+
+    // output words
+    output logic          out_valid_o,
+    input  logic          out_ready_i,
+    input  logic          out_low_i,
+    output frc_out_word_t out_o,
+
+    output logic        retire_o,
+    output frc_events_t events_o
+);
+
+  localparam int unsigned RspDepth = 16;
+  localparam int unsigned DescDepth = 16;
+  localparam int unsigned WrDepth = 12;
+
+  // ==========================================================================
+  // Frame control
+  // ==========================================================================
+  // Frame starts are counted as they come. A frame begins when the one
+  // before it is retired. A start that arrives before then aborts the
+  // running frame, and one of several waiting starts is retired unstarted.
+  // A finished frame still waits for the next start before it retires. Its
+  // buffers may be freed at the retire, and the cache prefetcher follows the
+  // descriptor until that start, so an earlier retire could let a stale tile
+  // be refilled under a freed buffer.
+  typedef enum logic [1:0] {
+    ST_IDLE  = 2'd0,
+    ST_SETUP = 2'd1,
+    ST_RUN   = 2'd2,
+    ST_FLUSH = 2'd3
+  } state_e;
+
+  localparam int unsigned PendBits = 4;
+
+  state_e                         state_q;
+  logic            [PendBits-1:0] pending_q;
+  logic                           setup_step_q;
+  logic                           begin_q;
+  logic                           discard_q;
+  logic                           retire_q;
+  logic                           quiet;
+  logic                           drain_done;
+  logic                           start_frame;
+  logic                           skip_frame;
+  logic                           finish_frame;
+
+  // Frame parameters, latched when the frame begins
+  frc_frame_mode_e                mode_q;
+  frc_phase_t                     k_q;
+  frc_buf_t                       buf_a_q;
+  frc_buf_t                       buf_b_q;
+  frc_coord_t                     width_q;
+  frc_coord_t                     height_q;
+  frc_group_idx_t                 line_groups_q;
+  logic            [         2:0] mark_q;
+  logic            [        27:0] fb_base_q;
+  logic            [        19:0] fb_stride_q;
+  logic            [        23:0] buf_offset_q;
+  logic            [        27:0] base_page_q;
+  logic            [         4:0] row_pages_q;
+  frc_frame_mode_e                mode_d;
+
+  always_comb begin
+    if (!desc_i.has_a) begin
+      mode_d = FRC_FRAME_BLACK;
+    end else if (desc_i.copy || !desc_i.has_b || (desc_i.k == '0)) begin
+      mode_d = FRC_FRAME_COPY;
+    end else begin
+      mode_d = FRC_FRAME_INTERP;
+    end
+  end
+
+  assign start_frame  = (state_q == ST_IDLE) && (pending_q == PendBits'(1)) && !frame_start_i;
+  assign skip_frame   = (state_q == ST_IDLE) && (pending_q > PendBits'(1));
+  assign finish_frame = (state_q == ST_FLUSH) && quiet && discard_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= ST_IDLE;
+      pending_q    <= '0;
+      setup_step_q <= 1'b0;
+      begin_q      <= 1'b0;
+      discard_q    <= 1'b0;
+      retire_q     <= 1'b0;
+    end else begin
+      begin_q  <= 1'b0;
+      retire_q <= skip_frame || finish_frame;
+
+      if (frame_start_i && !start_frame && !skip_frame && (pending_q != '1)) begin
+        pending_q <= pending_q + PendBits'(1);
+      end else if (!frame_start_i && (start_frame || skip_frame)) begin
+        pending_q <= pending_q - PendBits'(1);
+      end
+
+      unique case (state_q)
+        ST_IDLE: begin
+          if (start_frame) begin
+            state_q      <= ST_SETUP;
+            setup_step_q <= 1'b0;
+            discard_q    <= 1'b0;
+          end
+        end
+        ST_SETUP: begin
+          setup_step_q <= 1'b1;
+          if (frame_start_i) begin
+            state_q   <= ST_FLUSH;
+            discard_q <= 1'b1;
+          end else if (setup_step_q) begin
+            state_q <= ST_RUN;
+            begin_q <= 1'b1;
+          end
+        end
+        ST_RUN: begin
+          if (frame_start_i) begin
+            state_q   <= ST_FLUSH;
+            discard_q <= 1'b1;
+          end else if (drain_done && !begin_q) begin
+            state_q <= ST_FLUSH;
+          end
+        end
+        default: begin
+          if (frame_start_i) begin
+            discard_q <= 1'b1;
+          end
+          if (finish_frame) begin
+            state_q <= ST_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_q        <= FRC_FRAME_BLACK;
+      k_q           <= '0;
+      buf_a_q       <= '0;
+      buf_b_q       <= '0;
+      width_q       <= frc_coord_t'(MinWidth);
+      height_q      <= frc_coord_t'(MinHeight);
+      line_groups_q <= frc_group_idx_t'(MinWidth / GroupPixels);
+      mark_q        <= '0;
+      row_pages_q   <= '0;
+    end else if (start_frame) begin
+      mode_q        <= mode_d;
+      k_q           <= (mode_d == FRC_FRAME_INTERP) ? desc_i.k : '0;
+      buf_a_q       <= desc_i.buf_a;
+      buf_b_q       <= desc_i.buf_b;
+      width_q       <= cfg_i.width;
+      height_q      <= cfg_i.height;
+      line_groups_q <= frc_group_idx_t'(cfg_i.width >> 2);
+      mark_q        <= cfg_i.rescue_mark;
+      row_pages_q   <= frc_row_pages(cfg_i.width);
+    end
+  end
+
+  // The buffer offset multiply takes the first setup cycle and the base sum
+  // the second.
+  always_ff @(posedge clk_i) begin
+    if (start_frame) begin
+      fb_base_q   <= cfg_i.fb_base;
+      fb_stride_q <= cfg_i.fb_stride;
+    end
+    if (state_q == ST_SETUP && !setup_step_q) begin
+      buf_offset_q <= 24'(buf_a_q) * 24'(fb_stride_q);
+    end
+    if (state_q == ST_SETUP && setup_step_q) begin
+      base_page_q <= fb_base_q + 28'(buf_offset_q);
+    end
+  end
+
+  logic run;
+  logic black;
+
+  // Units see the frame parameters and their own restart in the begin
+  // cycle and start work in the next.
+  assign run      = (state_q == ST_RUN) && !begin_q;
+  assign black    = mode_q == FRC_FRAME_BLACK;
+  assign retire_o = retire_q;
+
+  // ==========================================================================
+  // Units
+  // ==========================================================================
+  frc_raster_pos_t                  write_pos;
+  frc_raster_pos_t                  drain_pos;
+  frc_slot_t                        drain_slot;
+  logic                             drain_commit;
+  logic                             drain_line_done;
+  logic                             fetch_busy;
+  logic                             fetch_idle;
+  logic                             gather_idle;
+  logic                             outbuf_idle;
+  logic                             rescue_idle;
+  logic                             drain_idle;
+  logic              [NumPorts-1:0] rsp_pop;
+  logic                             desc_valid;
+  logic                             desc_ready;
+  frc_interp_desc_t                 desc;
+  logic                             taps_valid;
+  frc_blend_in_t                    taps;
+  logic                             group_valid;
+  frc_interp_group_t                group;
+  logic                             queue_credit;
+  frc_tile_row_t                    consume_row;
+
+  frc_interp_fetch #(
+      .RspDepth(RspDepth)
+  ) u_fetch (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .begin_i        (begin_q),
+      .run_i          (run && !black),
+      .mode_i         (mode_q),
+      .k_i            (k_q),
+      .width_i        (width_q),
+      .height_i       (height_q),
+      .line_groups_i  (line_groups_q),
+      .buf_i          ({buf_b_q, buf_a_q}),
+      .drain_pos_i    (drain_pos),
+      .motion_valid_i (motion_valid_i),
+      .motion_ready_o (motion_ready_o),
+      .motion_i       (motion_i),
+      .win_req_valid_o(win_req_valid_o),
+      .win_req_ready_i(win_req_ready_i),
+      .win_req_o      (win_req_o),
+      .rsp_pop_i      (rsp_pop),
+      .desc_valid_o   (desc_valid),
+      .desc_ready_i   (desc_ready),
+      .desc_o         (desc),
+      .consume_row_o  (consume_row),
+      .busy_o         (fetch_busy),
+      .idle_o         (fetch_idle)
+  );
+
+  assign consume_row_o = consume_row;
+
+  frc_interp_gather #(
+      .RspDepth (RspDepth),
+      .DescDepth(DescDepth),
+      .OutCredit(WrDepth)
+  ) u_gather (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .desc_valid_i   (desc_valid),
+      .desc_ready_o   (desc_ready),
+      .desc_i         (desc),
+      .win_rsp_valid_i(win_rsp_valid_i),
+      .win_rsp_i      (win_rsp_i),
+      .rsp_pop_o      (rsp_pop),
+      .out_valid_o    (taps_valid),
+      .out_o          (taps),
+      .out_credit_i   (queue_credit),
+      .idle_o         (gather_idle)
+  );
+
+  frc_interp_blend u_blend (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (taps_valid),
+      .in_i       (taps),
+      .out_valid_o(group_valid),
+      .out_o      (group)
+  );
+
+  frc_rescue_wr_t  [BeatGroups-1:0] rescue_wr;
+  frc_rescue_row_t                  rescue_row;
+  frc_buf_entry_t  [  NumBanks-1:0] rd_entry;
+  frc_bank_wr_t    [  NumBanks-1:0] bank_wr;
+  frc_flag_set_t                    norm_set;
+  frc_flag_set_t                    hole_set;
+  logic                             rd_en;
+  frc_buf_addr_t                    rd_addr;
+  frc_slot_t                        flag_slot;
+  frc_seg_t                         flag_seg;
+  logic                             norm_flag;
+  logic                             hole_flag;
+  logic                             hole_valid;
+  logic                             hole_ready;
+  frc_hole_req_t                    hole;
+  logic                             late_write;
+  logic                             group_done;
+  logic                             underflow;
+  logic                             hard_underflow;
+  logic                             rescue_read;
+  logic                             rescue_err;
+
+  frc_outbuf #(
+      .WrDepth(WrDepth)
+  ) u_outbuf (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .begin_i          (begin_q),
+      .discard_i        (discard_q),
+      .line_groups_i    (line_groups_q),
+      .in_valid_i       (group_valid),
+      .in_i             (group),
+      .in_credit_o      (queue_credit),
+      .write_pos_o      (write_pos),
+      .rescue_wr_i      (rescue_wr),
+      .rescue_row_i     (rescue_row),
+      .drain_pos_i      (drain_pos),
+      .drain_slot_i     (drain_slot),
+      .drain_commit_i   (drain_commit),
+      .drain_line_done_i(drain_line_done),
+      .rd_en_i          (rd_en),
+      .rd_addr_i        (rd_addr),
+      .rd_entry_o       (rd_entry),
+      .flag_slot_i      (flag_slot),
+      .flag_seg_i       (flag_seg),
+      .norm_flag_o      (norm_flag),
+      .hole_flag_o      (hole_flag),
+      .bank_wr_o        (bank_wr),
+      .norm_set_o       (norm_set),
+      .hole_set_o       (hole_set),
+      .hole_valid_o     (hole_valid),
+      .hole_ready_i     (hole_ready),
+      .hole_o           (hole),
+      .late_write_o     (late_write),
+      .group_done_o     (group_done),
+      .idle_o           (outbuf_idle)
+  );
+
+  frc_drain u_drain (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .begin_i         (begin_q),
+      .run_i           (run),
+      .black_i         (black),
+      .line_groups_i   (line_groups_q),
+      .height_i        (height_q),
+      .out_valid_o     (out_valid_o),
+      .out_ready_i     (out_ready_i),
+      .out_low_i       (out_low_i),
+      .out_o           (out_o),
+      .write_pos_i     (write_pos),
+      .rd_en_o         (rd_en),
+      .rd_addr_o       (rd_addr),
+      .rd_entry_i      (rd_entry),
+      .flag_slot_o     (flag_slot),
+      .flag_seg_o      (flag_seg),
+      .norm_flag_i     (norm_flag),
+      .hole_flag_i     (hole_flag),
+      .bank_wr_i       (bank_wr),
+      .norm_set_i      (norm_set),
+      .hole_set_i      (hole_set),
+      .pos_o           (drain_pos),
+      .slot_o          (drain_slot),
+      .commit_o        (drain_commit),
+      .line_done_o     (drain_line_done),
+      .done_o          (drain_done),
+      .idle_o          (drain_idle),
+      .underflow_o     (underflow),
+      .hard_underflow_o(hard_underflow)
+  );
+
+  frc_rescue u_rescue (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .run_i         (run && !black),
+      .discard_i     (discard_q),
+      .line_groups_i (line_groups_q),
+      .height_i      (height_q),
+      .mark_i        (mark_q),
+      .base_page_i   (base_page_q),
+      .row_pages_i   (row_pages_q),
+      .drain_pos_i   (drain_pos),
+      .drain_slot_i  (drain_slot),
+      .write_pos_i   (write_pos),
+      .hole_valid_i  (hole_valid),
+      .hole_ready_o  (hole_ready),
+      .hole_i        (hole),
+      .rd_req_valid_o(rd_req_valid_o),
+      .rd_req_ready_i(rd_req_ready_i),
+      .rd_req_o      (rd_req_o),
+      .rd_rsp_valid_i(rd_rsp_valid_i),
+      .rd_rsp_i      (rd_rsp_i),
+      .wr_o          (rescue_wr),
+      .row_o         (rescue_row),
+      .read_o        (rescue_read),
+      .rresp_err_o   (rescue_err),
+      .idle_o        (rescue_idle)
+  );
+
+  assign quiet = fetch_idle && gather_idle && outbuf_idle && rescue_idle && drain_idle &&
+      !hole_valid && !begin_q;
+
+  // ==========================================================================
+  // Events
+  // ==========================================================================
+  logic interp_busy;
+
+  assign interp_busy = run && !black && (fetch_busy || !gather_idle || !outbuf_idle);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_o <= '0;
+    end else begin
+      events_o                          <= '0;
+      events_o[FRC_EV_UNDERFLOW]        <= EventIncBits'(underflow);
+      events_o[FRC_EV_HARD_UNDERFLOW]   <= EventIncBits'(hard_underflow);
+      events_o[FRC_EV_LATE_WRITE]       <= EventIncBits'(late_write);
+      events_o[FRC_EV_RESCUE_READ]      <= EventIncBits'(rescue_read);
+      events_o[FRC_EV_RESCUE_RRESP_ERR] <= EventIncBits'(rescue_err);
+      events_o[FRC_EV_INTERP_CYCLES]    <= EventIncBits'(interp_busy);
+      events_o[FRC_EV_INTERP_GROUPS]    <= EventIncBits'(group_done);
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  logic [7:0] started_q;
+  logic [7:0] retired_q;
+  logic [3:0] blending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blending_q <= '0;
+    end else begin
+      blending_q <= blending_q + 4'(taps_valid) - 4'(group_valid);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= '0;
+      retired_q <= '0;
+    end else begin
+      started_q <= started_q + 8'(frame_start_i);
+      retired_q <= retired_q + 8'(retire_o);
+    end
+  end
+
+  `FRC_ASSERT(RetireAfterStart, retire_o |-> started_q != retired_q)
+  `FRC_ASSERT(NoWorkIdle, state_q == ST_IDLE |-> !rd_req_valid_o && (win_req_valid_o == '0))
+  `FRC_ASSERT(PendingBound, pending_q != '1)
+  `FRC_ASSERT(EmptyAtBegin, begin_q |-> (blending_q == '0) && !group_valid && !taps_valid)
+  `FRC_ASSERT(GroupsInFrame, group_valid |-> (state_q == ST_RUN) || (state_q == ST_FLUSH))
+  `FRC_ASSERT(RescueInFrame, rd_rsp_valid_i |-> (state_q == ST_RUN) || (state_q == ST_FLUSH))
+  `FRC_COVER(AbortRun, (state_q == ST_RUN) && frame_start_i)
+  `FRC_COVER(SkipFrame, skip_frame)
+
+endmodule
