@@ -487,7 +487,7 @@ The cases below are applied in this order.
    before, or A is the same frame and k is smaller, the frame repeats the
    pair and k of the frame before. Frame numbers are compared modulo 2^16.
    The numerator is formed with the new T, and the source-late and scene-cut
-   flags are those found for this frame before case 5.
+   flags are cleared.
 
 A frame with ``k = 0`` is a copy. A copy reads only A and shows it unchanged.
 

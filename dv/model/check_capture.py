@@ -1,0 +1,125 @@
+# ============================================================================
+# check_capture.py : frame buffer contents against the capture model
+# ============================================================================
+
+import numpy as np
+
+from capture import capture_bursts, TILE_ROW_BYTES, TILE_WIDTH, TILE_HEIGHT
+from checklib import run_checker
+from runlog import Timeline, build_sessions
+
+
+def describe_mismatch(layout, kind, expected, observed):
+    differ = np.flatnonzero(np.frombuffer(expected, np.uint8)
+                            != np.frombuffer(observed.ljust(len(expected), b"\0")[:len(expected)],
+                                             np.uint8))
+    first = int(differ[0])
+    if kind[0] == "tile":
+        row, within = divmod(first, TILE_ROW_BYTES)
+        x = kind[2] * TILE_WIDTH + (within * 8) // 20
+        y = kind[3] * TILE_HEIGHT + row
+        where = f"tile ({kind[2]}, {kind[3]}) byte {first}, near pixel ({x}, {y})"
+    else:
+        where = f"quarter line {kind[2]} sample {first}"
+    return (f"{where}: {len(differ)} bytes differ, first "
+            f"{observed[first] if first < len(observed) else None} "
+            f"expected {expected[first]}")
+
+
+def check(run, options, tally):
+    run.require_fixed_registers()
+    layout = run.layout
+    sessions, stray = build_sessions(run)
+    if not run.writes:
+        tally.fail("axi_wr.log holds no write")
+        return
+
+    # bursts outside the buffers or malformed
+    for burst in stray:
+        tally.fail(f"write at cycle {burst.cycle} to {burst.address:#x} is not the start "
+                   f"of a tile or quarter line of any buffer")
+    malformed = 0
+    for burst in run.writes:
+        kind = layout.burst_of(burst.address)
+        if burst.response or kind is None:
+            continue
+        size = layout.burst_beats(kind[0]) * 32
+        if burst.problems or len(burst.data) != size:
+            malformed += 1
+            tally.fail(f"burst at {burst.address:#x} cycle {burst.cycle}: {len(burst.data)} "
+                       f"bytes, {size} expected {' '.join(burst.problems)}")
+    if not stray and not malformed:
+        tally.passed += 1
+
+    # every complete capture against the model of its source frame
+    clip = run.clip
+    sources = run.sources
+    end_cycle = max(burst.cycle for burst in run.writes)
+    captured = {}
+    for session in sessions:
+        label = f"buffer {session.buffer} source {session.source}"
+        record = sources.get(session.source)
+        if session.complete(layout):
+            if record is None:
+                tally.fail(f"{label}: complete capture at cycle {session.last_cycle} "
+                           f"matches no source frame")
+                continue
+            if not tally.check(record.capturable,
+                               f"{label}: frame with error {record.error} and "
+                               f"{record.lost_beats} lost beats was captured whole"):
+                continue
+            expected = capture_bursts(clip[record.clip_frame % len(clip)], layout,
+                                      session.buffer)
+            wrong = [address for address, data in expected.items()
+                     if session.bursts[address].data != data]
+            if wrong:
+                first = wrong[0]
+                detail = describe_mismatch(layout, layout.burst_of(first), expected[first],
+                                           session.bursts[first].data)
+                tally.fail(f"{label} (clip frame {record.clip_frame}): {len(wrong)} bursts "
+                           f"differ; {detail}")
+            else:
+                tally.passed += 1
+            if session.repeats:
+                tally.note(f"{label}: {session.repeats} bursts written twice")
+            captured.setdefault(session.epoch, set()).add(session.source)
+        else:
+            ended = session.last_cycle + 2 * run.out_frame_cycles() > end_cycle
+            reason = (f"{len(session.bursts)} good bursts, {session.errors} error responses, "
+                      f"cycles {session.first_cycle} to {session.last_cycle}")
+            expected_drop = (session.errors or ended or record is None
+                             or not record.capturable
+                             or any(session.first_cycle <= r <= session.last_cycle + 4096
+                                    for r in run.resets))
+            if expected_drop or options.allow_drops:
+                tally.note(f"{label}: partial capture, {reason}")
+            else:
+                tally.fail(f"{label}: partial capture of an intact frame, {reason}")
+
+    # intact frames between the first and last capture of an epoch
+    if not options.allow_drops:
+        for indexes in captured.values():
+            for index in range(min(indexes), max(indexes) + 1):
+                record = sources.get(index)
+                if record is None or index in indexes:
+                    continue
+                if record.capturable:
+                    tally.fail(f"intact source frame {index} was not captured")
+
+    # descriptors name the frames their buffers hold
+    timeline = Timeline(run, sessions)
+    for problem in timeline.problems:
+        tally.fail(problem)
+    named = len(timeline.frame_source)
+    tally.check(named > 0, "no descriptor names a captured frame")
+    tally.note(f"{sum(len(v) for v in captured.values())} captures compared, "
+               f"{named} named frames mapped to source frames")
+
+
+def options(parser):
+    parser.add_argument("--allow-drops", action="store_true",
+                        help="an intact source frame may be dropped")
+
+
+if __name__ == "__main__":
+    run_checker("check_capture", check, options)

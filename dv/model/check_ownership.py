@@ -1,0 +1,88 @@
+# ============================================================================
+# check_ownership.py : no buffer written while a frame names it
+# ============================================================================
+
+from checklib import run_checker
+from runlog import Timeline, build_sessions, last_capture
+
+# A frame is certainly in flight from its scheduling deadline after S(n-1)
+# to a little before S(n+1), when its last group can already be drained.
+SCHEDULE_LIMIT = 256 + 64
+RETIRE_MARGIN = 64
+
+
+def read_bursts(run):
+    pending = {}
+    bursts = []
+    for beat in run.reads:
+        first = pending.setdefault(beat.ident, beat)
+        if beat.last:
+            bursts.append(first)
+            del pending[beat.ident]
+    return bursts
+
+
+def check(run, options, tally):
+    run.require_fixed_registers()
+    layout = run.layout
+    sessions, _ = build_sessions(run)
+    timeline = Timeline(run, sessions)
+    for problem in timeline.problems:
+        tally.fail(problem)
+
+    writes = {}
+    for burst in run.writes:
+        region = layout.region_of(burst.address)
+        if region is not None and burst.response == 0:
+            writes.setdefault(region[0], []).append(burst.cycle)
+
+    read_slack = 4 * int(float(run.info.get("dram_latency", 250))) + 1024
+    read_windows = {}
+    for epoch, records in run.epochs().items():
+        low, high = timeline.offset(epoch)
+        epoch_end = min((r for r in run.resets if run.epoch_of(r) > epoch), default=None)
+        for seq in sorted(records):
+            descriptor = records[seq].descriptor
+            if seq == 0 or not descriptor.has_a:
+                continue
+            label = f"epoch {epoch} seq {seq}"
+            buffers = [descriptor.buffer_a] + ([descriptor.buffer_b] if descriptor.has_b else [])
+            scheduled = descriptor.start + high + SCHEDULE_LIMIT
+            next_start = timeline.frame_start(epoch, seq + 1)
+            retired = next_start + low - RETIRE_MARGIN
+            if epoch_end is not None:
+                retired = min(retired, epoch_end)
+
+            # writes while in flight
+            hits = [(buffer, cycle) for buffer in buffers for cycle in writes.get(buffer, [])
+                    if scheduled < cycle < retired]
+            tally.check(not hits, f"{label}: buffer {hits[0][0] if hits else ''} written at "
+                                  f"cycle {hits[0][1] if hits else ''} while the frame names it "
+                                  f"(in flight {scheduled} to {retired}, {len(hits)} bursts)")
+
+            # named buffers listed before the frame was scheduled
+            for buffer in buffers:
+                session = last_capture(sessions, layout, buffer, records[seq].cycle)
+                tally.check(session is not None and session.last_cycle <= scheduled,
+                            f"{label}: buffer {buffer} was still being written at the "
+                            f"scheduling deadline {scheduled}")
+                read_windows.setdefault(buffer, []).append(
+                    (descriptor.start + low, next_start + high + read_slack))
+
+    # reads only from buffers that a frame in flight names
+    wrong = 0
+    for burst in read_bursts(run):
+        region = layout.region_of(burst.address)
+        if region is None:
+            wrong += 1
+            tally.fail(f"read at cycle {burst.cycle} from {burst.address:#x} outside every buffer")
+        elif not any(start <= burst.cycle <= end for start, end in read_windows.get(region[0], [])):
+            wrong += 1
+            tally.fail(f"read at cycle {burst.cycle} from buffer {region[0]} that no frame in "
+                       f"flight names")
+    if not wrong:
+        tally.passed += 1
+
+
+if __name__ == "__main__":
+    run_checker("check_ownership", check)

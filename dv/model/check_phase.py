@@ -1,0 +1,245 @@
+# ============================================================================
+# check_phase.py : frame schedule, pair choice and quantized phase
+# ============================================================================
+
+import itertools
+import math
+from dataclasses import replace
+
+from capture import frame_difference, quarter_copy, tile_signatures
+from checklib import run_checker
+from runlog import Timeline, build_sessions, STAMP_SYNC_MAX
+from schedule import (Source, at_or_before, descriptor_differences, expected_length,
+                      schedule_frame, signed_time, source_instant, step_divisor, wrap_time)
+
+# Listing and scheduling delays cannot be seen at the ports. A frame counts as
+# listed when its last write response came LIST_SLACK cycles before the
+# earliest scheduling time and as unlisted when it came after the latest, and
+# the schedule is tried both ways for anything in between.
+LIST_SLACK = 256
+SCHEDULE_LIMIT = 256 + 64
+PERIOD_TOLERANCE = 3
+UNKNOWN_LIMIT = 12
+
+
+# ============================================================================
+# Source frames as the sequencer saw them
+# ============================================================================
+def model_differences(run, sessions):
+    signatures = {}
+    differences = {}
+    complete = sorted((s for s in sessions if s.complete(run.layout) and s.source is not None),
+                      key=lambda s: (s.epoch, s.source))
+    for session in complete:
+        record = run.sources[session.source]
+        frame = run.clip[record.clip_frame % len(run.clip)]
+        signatures[(session.epoch, session.source)] = tile_signatures(quarter_copy(frame))
+    for (epoch, source), current in signatures.items():
+        previous = signatures.get((epoch, source - 1))
+        differences[(epoch, source)] = frame_difference(current, previous)
+    return differences
+
+
+class Candidate:
+    def __init__(self, source, buffer, completion, stamp_low, stamp_high, difference):
+        self.source = source
+        self.buffer = buffer
+        self.completion = completion
+        self.stamp_low = stamp_low
+        self.stamp_high = stamp_high
+        self.difference = difference
+
+
+def candidates_of(run, sessions, timeline, epoch, differences, known_stamps):
+    low, high = timeline.offset(epoch)
+    found = []
+    for session in sessions:
+        if session.epoch != epoch or session.source is None or not session.complete(run.layout):
+            continue
+        record = run.sources[session.source]
+        if not record.capturable:
+            continue
+        stamp = known_stamps.get((epoch, session.source))
+        if stamp is not None:
+            stamp_low = stamp_high = stamp
+        else:
+            stamp_low = wrap_time(record.sof_core - high - 1)
+            stamp_high = wrap_time(record.sof_core - low + STAMP_SYNC_MAX + 1)
+        found.append(Candidate(session.source, session.buffer, session.last_cycle,
+                               stamp_low, stamp_high,
+                               differences[(epoch, session.source)]))
+    return sorted(found, key=lambda c: c.source)
+
+
+def worlds(candidates, instant, schedule_low, schedule_high, floor):
+    """Every listed set the sequencer can have seen, as lists of Sources."""
+    choices = []
+    for candidate in candidates:
+        if floor is not None and candidate.source < floor:
+            continue
+        if candidate.completion >= schedule_high:
+            continue
+        certain = candidate.completion + LIST_SLACK < schedule_low
+        listed_options = [True] if certain else [True, False]
+        low, high = candidate.stamp_low, candidate.stamp_high
+        stamps = {low, high}
+        if len(stamps) > 1 and at_or_before(low, instant) == at_or_before(high, instant):
+            stamps = {wrap_time(low + signed_time(high - low) // 2)}
+        options = []
+        for listed in listed_options:
+            if not listed:
+                options.append(None)
+                continue
+            for stamp in sorted(stamps):
+                options.append(Source(candidate.source, candidate.buffer, stamp,
+                                      candidate.difference))
+        choices.append(options)
+    unknown = sum(len(options) > 1 for options in choices)
+    if unknown > UNKNOWN_LIMIT:
+        return None
+    return [[source for source in world if source is not None]
+            for world in itertools.product(*choices)]
+
+
+def in_source_space(descriptor, epoch, timeline):
+    """The descriptor with frame numbers replaced by source frame indexes,
+    or None when a named frame cannot be mapped."""
+    mapped = replace(descriptor)
+    if descriptor.has_a:
+        source = timeline.source_of(epoch, descriptor.frame_a)
+        if source is None:
+            return None
+        mapped.frame_a = source
+        mapped.source_a = Source(source, descriptor.buffer_a, descriptor.t_a)
+    if descriptor.has_b:
+        source = timeline.source_of(epoch, descriptor.frame_b)
+        if source is None:
+            return None
+        mapped.frame_b = source
+        mapped.source_b = Source(source, descriptor.buffer_b, descriptor.t_b)
+    return mapped
+
+
+def describe(expected, observed, names):
+    return ", ".join(f"{name} {getattr(observed, name)} expected {getattr(expected, name)}"
+                     for name in names)
+
+
+# ============================================================================
+# Checks
+# ============================================================================
+def check(run, options, tally):
+    run.require_fixed_registers()
+    registers = run.registers
+    latency = registers["SEQ_LATENCY"] & 0xFFFFFFFF
+    divisor = step_divisor(registers["SEQ_CTRL"])
+    cut_threshold = registers["CUT_THRESH"] & 0xFFFFFFFF
+    vertical_total = registers["V_TOTAL"] & 0xFFF
+    line_cycles = (registers["H_TOTAL"] & 0x1FFF) // 4 * run.clk_out_ps / run.clk_core_ps
+    period = run.out_frame_cycles()
+    lengths = {expected_length(vertical_total, p)
+               for p in range(math.floor(64 * line_cycles) - 2, math.ceil(64 * line_cycles) + 3)}
+
+    sessions, _ = build_sessions(run)
+    timeline = Timeline(run, sessions)
+    for problem in timeline.problems:
+        tally.fail(problem)
+    differences = model_differences(run, sessions)
+
+    kinds = {"black": 0, "copy": 0, "interpolated": 0}
+    for epoch, records in run.epochs().items():
+        known_stamps = {}
+        for record in records.values():
+            mapped = in_source_space(record.descriptor, epoch, timeline)
+            if mapped is not None and mapped.has_a:
+                known_stamps[(epoch, mapped.frame_a)] = mapped.t_a
+            if mapped is not None and mapped.has_b:
+                known_stamps[(epoch, mapped.frame_b)] = mapped.t_b
+        candidates = candidates_of(run, sessions, timeline, epoch, differences, known_stamps)
+        offset_low, offset_high = timeline.offset(epoch)
+
+        length_seen = False
+        floor = None
+        for seq in sorted(records):
+            descriptor = records[seq].descriptor
+            label = f"epoch {epoch} seq {seq}"
+            kind = ("black" if not descriptor.has_a
+                    else "copy" if descriptor.copy else "interpolated")
+            kinds[kind] += 1
+            if seq == 0:
+                tally.check(not descriptor.has_a and not descriptor.has_b,
+                            f"{label}: frame 0 must be black")
+                continue
+
+            # times
+            instant = source_instant(descriptor.start, descriptor.length, latency)
+            tally.check(descriptor.t == instant,
+                        f"{label}: T {descriptor.t:#x}, S + E - L is {instant:#x}")
+            if descriptor.length == 0:
+                tally.check(not length_seen, f"{label}: E is zero after a nonzero E")
+            else:
+                length_seen = True
+                tally.check(descriptor.length in lengths,
+                            f"{label}: E {descriptor.length} not V_TOTAL * P64 >> 6 for "
+                            f"P64 near {64 * line_cycles:.1f}")
+            if seq - 1 in records and seq - 1 >= 1:
+                step = signed_time(descriptor.start - records[seq - 1].descriptor.start)
+                tally.check(abs(step - period) <= PERIOD_TOLERANCE,
+                            f"{label}: S(n) - S(n-1) is {step} cycles, raster gives {period:.1f}")
+
+            # fields that follow from the others
+            identities = []
+            if descriptor.has_a and descriptor.num != wrap_time(descriptor.t - descriptor.t_a):
+                identities.append("num is not T - t_A")
+            if descriptor.has_b and descriptor.den != wrap_time(descriptor.t_b - descriptor.t_a):
+                identities.append("den is not t_B - t_A")
+            if descriptor.copy != (descriptor.has_a and descriptor.k == 0):
+                identities.append("copy flag disagrees with k")
+            if descriptor.has_b and not descriptor.has_a:
+                identities.append("B without A")
+            if descriptor.estimator_late:
+                identities.append("estimator late without an estimator")
+            tally.check(not identities, f"{label}: {', '.join(identities)}")
+
+            # pair, phase and special cases
+            observed = in_source_space(descriptor, epoch, timeline)
+            previous_record = records.get(seq - 1)
+            previous = (in_source_space(previous_record.descriptor, epoch, timeline)
+                        if previous_record else None)
+            if observed is None or previous is None:
+                tally.fail(f"{label}: cannot check the schedule, "
+                           + ("the frame before was not logged" if previous_record is None
+                              else "a named frame has no capture"))
+                floor = observed.frame_a if observed is not None and observed.has_a else floor
+                continue
+            schedule_low = descriptor.start + offset_low
+            schedule_high = descriptor.start + offset_high + SCHEDULE_LIMIT
+            options = worlds(candidates, descriptor.t, schedule_low, schedule_high, floor)
+            if options is None:
+                tally.fail(f"{label}: too many frames listed near the schedule time")
+                continue
+            best = None
+            for listed in options:
+                expected = schedule_frame(descriptor.t, listed, previous, divisor, cut_threshold)
+                names = descriptor_differences(expected, observed)
+                if best is None or len(names) < len(best[1]):
+                    best = (expected, names)
+                if not names:
+                    break
+            expected, names = best
+            if names:
+                listed = [c.source for c in candidates if c.completion < schedule_high
+                          and (floor is None or c.source >= floor)]
+                tally.fail(f"{label}: {describe(expected, observed, names)} "
+                           f"(T {descriptor.t:#x}, source frames that can be listed {listed})")
+            else:
+                tally.passed += 1
+            if observed.has_a:
+                floor = observed.frame_a
+
+    tally.note(f"{kinds['black']} black, {kinds['copy']} copy and "
+               f"{kinds['interpolated']} interpolated frames")
+
+
+if __name__ == "__main__":
+    run_checker("check_phase", check)

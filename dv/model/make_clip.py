@@ -1,0 +1,170 @@
+#!/usr/bin/env python3
+# ============================================================================
+# make_clip.py : test clips from ffmpeg sources or NumPy
+# ============================================================================
+
+import argparse
+import os
+import shlex
+import subprocess
+import sys
+
+import numpy as np
+
+from video import Frame, frame_bytes, write_clip
+
+LUMA_RANGE = (64, 940)
+CHROMA_RANGE = (64, 960)
+
+
+# ============================================================================
+# Synthetic clips
+# ============================================================================
+def flat_clip(width, height, count, luma, cb, cr):
+    chroma = np.empty((height, width), dtype=np.int64)
+    chroma[:, 0::2] = cb
+    chroma[:, 1::2] = cr
+    frame = Frame(np.full((height, width), luma), chroma)
+    return [frame] * count
+
+
+def line_clip(width, height, count, start, step, background=64, level=940):
+    frames = []
+    for index in range(count):
+        luma = np.full((height, width), background)
+        column = start + step * index
+        if 0 <= column < width:
+            luma[:, column] = level
+        frames.append(Frame(luma, np.full((height, width), 512)))
+    return frames
+
+
+def random_texture(generator, height, width):
+    luma = generator.integers(LUMA_RANGE[0], LUMA_RANGE[1] + 1, (height, width))
+    cb = generator.integers(CHROMA_RANGE[0], CHROMA_RANGE[1] + 1, (height, width))
+    cr = generator.integers(CHROMA_RANGE[0], CHROMA_RANGE[1] + 1, (height, width))
+    return luma, cb, cr
+
+
+def pan_clip(width, height, count, step_x, step_y, seed):
+    """Frame n shows the texture moved by n * (step_x, step_y). Chroma is
+    rendered at full width and then taken on the chroma grid, so odd steps
+    move it as a real pan would."""
+    generator = np.random.default_rng(seed)
+    span_x, span_y = abs(step_x) * count, abs(step_y) * count
+    luma, cb, cr = random_texture(generator, height + span_y, width + span_x)
+    origin_x = span_x if step_x > 0 else 0
+    origin_y = span_y if step_y > 0 else 0
+    frames = []
+    for index in range(count):
+        left = origin_x - index * step_x
+        top = origin_y - index * step_y
+        window = np.s_[top:top + height, left:left + width]
+        chroma = np.empty((height, width), dtype=np.int64)
+        chroma[:, 0::2] = cb[window][:, 0::2]
+        chroma[:, 1::2] = cr[window][:, 0::2]
+        frames.append(Frame(luma[window], chroma))
+    return frames
+
+
+def noise_clip(width, height, count, seed):
+    generator = np.random.default_rng(seed)
+    frames = []
+    for _ in range(count):
+        luma, cb, _ = random_texture(generator, height, width)
+        frames.append(Frame(luma, cb))
+    return frames
+
+
+# ============================================================================
+# ffmpeg sources
+# ============================================================================
+def lavfi_clip(width, height, count, graph, output):
+    graph = graph.replace("{width}", str(width)).replace("{height}", str(height))
+    graph = graph.replace("{frames}", str(count))
+    command = ["ffmpeg", "-nostdin", "-v", "error", "-f", "lavfi", "-i", graph,
+               "-frames:v", str(count), "-pix_fmt", "yuv422p10le", "-f", "rawvideo",
+               "-y", output]
+    result = subprocess.run(command, capture_output=True, text=True)
+    if result.returncode:
+        raise ValueError(f"ffmpeg failed: {result.stderr.strip()}")
+    size = os.path.getsize(output)
+    if size != count * frame_bytes(width, height):
+        raise ValueError(f"ffmpeg wrote {size} bytes, {count} frames of {width}x{height} "
+                         f"need {count * frame_bytes(width, height)}")
+
+
+# ============================================================================
+# Command line
+# ============================================================================
+GENERATORS = {
+    "flat": (flat_clip, 3, 3),
+    "line": (line_clip, 2, 4),
+    "pan": (pan_clip, 3, 3),
+    "noise": (noise_clip, 1, 1),
+}
+
+
+def make_clip(width, height, count, words, output):
+    if not words:
+        raise ValueError("no clip given")
+    kind, arguments = words[0], words[1:]
+    if kind == "lavfi":
+        lavfi_clip(width, height, count, " ".join(arguments), output)
+        return
+    if kind not in GENERATORS:
+        raise ValueError(f"unknown clip kind {kind}")
+    function, fewest, most = GENERATORS[kind]
+    if not fewest <= len(arguments) <= most:
+        raise ValueError(f"clip {kind} takes {fewest} to {most} values")
+    write_clip(output, function(width, height, count, *(int(text) for text in arguments)))
+
+
+def read_case(path):
+    settings = {}
+    with open(path) as handle:
+        for line in handle:
+            text = line.split("#", 1)[0].strip()
+            if text:
+                key, _, value = text.partition(" ")
+                settings[key] = value.strip()
+    for key in ("width", "height", "frames", "clip"):
+        if key not in settings:
+            raise ValueError(f"{path} has no {key}")
+    return (int(settings["width"]), int(settings["height"]), int(settings["frames"]),
+            shlex.split(settings["clip"]))
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Write a yuv422p10le test clip.")
+    parser.add_argument("--case", help="case file giving width, height, frames and clip")
+    parser.add_argument("--width", type=int)
+    parser.add_argument("--height", type=int)
+    parser.add_argument("--frames", type=int)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("clip", nargs=argparse.REMAINDER)
+    options = parser.parse_args()
+    partial = options.out + ".partial"
+    try:
+        if options.case:
+            width, height, count, words = read_case(options.case)
+        else:
+            if None in (options.width, options.height, options.frames):
+                raise ValueError("give --case or --width, --height and --frames")
+            width, height, count, words = (options.width, options.height,
+                                           options.frames, options.clip)
+        if width % 64 or height % 8 or count < 1:
+            raise ValueError(f"{width}x{height}, {count} frames is not a valid picture")
+        os.makedirs(os.path.dirname(os.path.abspath(options.out)), exist_ok=True)
+        make_clip(width, height, count, words, partial)
+        os.replace(partial, options.out)
+    except (ValueError, OSError) as error:
+        if os.path.exists(partial):
+            os.remove(partial)
+        print(f"make_clip: {error}", file=sys.stderr)
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,435 @@
+# ============================================================================
+# pipeline.py : transaction-level model of the whole block
+# ============================================================================
+
+import heapq
+import os
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from capture import (Layout, capture_bursts, quarter_copy, tile_signatures,
+                     frame_difference, BEAT_BYTES)
+from interp import expected_output
+from schedule import (Descriptor, OwnershipTrace, Source, expected_length,
+                      schedule_frame, source_instant, step_divisor, with_times,
+                      frame_is_older)
+from video import Frame, write_clip
+
+# Delays in core cycles, (fixed, lowest, highest). A run with a timing seed
+# draws each delay from its range instead of taking the fixed value.
+SYNC_CYCLES = 3
+LIST_DELAY = (4, 1, 200)
+SCHEDULE_DELAY = (100, 10, 250)
+POLL_DELAY = (30, 5, 60)
+RETIRE_DELAY = (40, -60, 60)
+FREE_DELAY = (20, 1, 100)
+RESPONSE_JITTER = (0, 0, 64)
+
+
+# ============================================================================
+# Configuration
+# ============================================================================
+@dataclass
+class PipelineConfig:
+    clip: list
+    registers: dict
+    source_frames: int
+    output_frames: int
+    in_htotal: int
+    in_vtotal: int
+    clk_in_ps: float = 6734.0
+    clk_core_ps: float = 2500.0
+    clk_out_ps: float = 3367.0
+    dram_latency: int = 250
+    reset_release: int = 10
+    enable_cycle: int = 200
+    source_start_ps: float = 1_000_000.0
+    discarded_sources: frozenset = frozenset()
+    with_reads: bool = True
+    timing_seed: int = None
+    core_reset: tuple = None
+
+    @property
+    def width(self):
+        return self.registers["PIC_SIZE"] & 0xFFF
+
+    @property
+    def height(self):
+        return self.registers["PIC_SIZE"] >> 16 & 0xFFF
+
+    def in_line_cycles(self):
+        return self.in_htotal * self.clk_in_ps / self.clk_core_ps
+
+    def out_line_cycles(self):
+        return (self.registers["H_TOTAL"] // 4) * self.clk_out_ps / self.clk_core_ps
+
+    def out_frame_cycles(self):
+        return self.registers["V_TOTAL"] * self.out_line_cycles()
+
+
+@dataclass
+class PipelineResult:
+    config: PipelineConfig
+    layout: Layout
+    descriptors: list = field(default_factory=list)
+    desc_reads: list = field(default_factory=list)
+    writes: list = field(default_factory=list)
+    reads: list = field(default_factory=list)
+    sources: list = field(default_factory=list)
+    outputs: list = field(default_factory=list)
+    trace_errors: list = field(default_factory=list)
+    captured: dict = field(default_factory=dict)
+    resets: list = field(default_factory=list)
+
+
+# ============================================================================
+# Simulation
+# ============================================================================
+class Pipeline:
+    def __init__(self, config):
+        self.config = config
+        self.layout = Layout.from_registers(config.registers)
+        self.result = PipelineResult(config, self.layout)
+        self.events = []
+        self.order = 0
+        self.generation = 0
+        self.enable_cycle = config.enable_cycle
+        self.reset_release = config.reset_release
+        self.next_tag = 0
+        self.memory = {}
+        self.random = (np.random.default_rng(config.timing_seed)
+                       if config.timing_seed is not None else None)
+        self.clear()
+
+    def clear(self):
+        self.trace = OwnershipTrace(self.layout.num_buffers)
+        self.buffer_state = ["FREE"] * self.layout.num_buffers
+        self.buffer_count = [0] * self.layout.num_buffers
+        self.listed = []
+        self.frame_count = 0
+        self.previous_signatures = None
+        self.previous_completed = None
+        self.scheduled = {}
+        self.result.captured = {}
+
+    def delay(self, setting):
+        fixed, lowest, highest = setting
+        if self.random is None:
+            return fixed
+        return int(self.random.integers(lowest, highest + 1))
+
+    def post(self, cycle, kind, *arguments):
+        self.post_in(self.generation, cycle, kind, *arguments)
+
+    def post_in(self, generation, cycle, kind, *arguments):
+        """Events of a generation are dropped by a later core reset; those
+        posted with generation None always run."""
+        heapq.heappush(self.events, (cycle, self.order, generation, kind, arguments))
+        self.order += 1
+
+    def start_cycle(self, seq):
+        return self.enable_cycle + 8 + int(seq * self.config.out_frame_cycles())
+
+    def timebase(self, cycle):
+        return cycle - self.reset_release - SYNC_CYCLES
+
+    def check(self, errors, cycle):
+        self.result.trace_errors += [f"cycle {cycle}: {error}" for error in errors]
+
+    def run(self):
+        config = self.config
+        frame_cycles = config.in_vtotal * config.in_htotal * config.clk_in_ps
+        line_ps = config.in_htotal * config.clk_in_ps
+        for source in range(config.source_frames):
+            sof_ps = config.source_start_ps + source * frame_cycles
+            if self.random is not None and source:
+                sof_ps += int(self.random.integers(-1, 2)) * line_ps
+            self.post_in(None, int(sof_ps // config.clk_core_ps), "sof", source, sof_ps)
+        if config.core_reset is not None:
+            self.post_in(None, config.core_reset[0], "core_reset", *config.core_reset[1:])
+
+        for seq in range(config.output_frames):
+            self.post(self.start_cycle(seq), "frame_start", seq)
+
+        while self.events:
+            cycle, _, generation, kind, arguments = heapq.heappop(self.events)
+            if generation is None or generation == self.generation:
+                getattr(self, "on_" + kind)(cycle, *arguments)
+        return self.result
+
+    def on_core_reset(self, cycle, release, enable, output_frames):
+        self.generation += 1
+        self.clear()
+        self.result.resets.append(cycle)
+        period = self.config.out_frame_cycles()
+        self.result.reads = [r for r in self.result.reads if r[0] < cycle]
+        self.result.outputs = [o for o in self.result.outputs if o[0] + period < cycle]
+        self.reset_release = release
+        self.enable_cycle = enable
+        for seq in range(output_frames):
+            self.post(self.start_cycle(seq), "frame_start", seq)
+
+    # capture
+    def on_sof(self, cycle, source, sof_ps):
+        config = self.config
+        clip_frame = source % len(config.clip)
+        discarded = source in config.discarded_sources
+        self.result.sources.append((source, int(not discarded),
+                                    "early_sof" if discarded else "none",
+                                    int(sof_ps // config.clk_in_ps), int(sof_ps), 0, clip_frame))
+        if cycle < self.enable_cycle:
+            return
+        frame_number = self.frame_count
+        self.frame_count += 1
+        stamp = self.timebase(cycle + SYNC_CYCLES)
+        free = [b for b in range(self.layout.num_buffers)
+                if self.buffer_state[b] == "FREE" and self.buffer_count[b] == 0]
+        if not free:
+            self.previous_completed = None
+            return
+        buffer = free[0]
+        self.check(self.trace.take(buffer), cycle)
+        self.buffer_state[buffer] = "WRITING"
+
+        frame = config.clip[clip_frame]
+        bursts = capture_bursts(frame, self.layout, buffer)
+        line = config.in_line_cycles()
+        last_line = config.height if not discarded else config.height // 2
+        last_response = cycle
+        for address, data in sorted(bursts.items()):
+            kind = self.layout.burst_of(address)
+            done_line = (8 * kind[3] + 8) if kind[0] == "tile" else (2 * kind[2] + 2)
+            if done_line > last_line:
+                continue
+            issue = cycle + int(done_line * line) + 8
+            response = (issue + config.dram_latency + len(data) // BEAT_BYTES
+                        + self.delay(RESPONSE_JITTER))
+            self.post(response, "write", buffer, address, data, self.next_tag)
+            self.next_tag = (self.next_tag + 1) % 16
+            last_response = max(last_response, response)
+        if discarded:
+            self.post(last_response + self.delay(LIST_DELAY), "discard", buffer)
+            return
+        signatures = tile_signatures(quarter_copy(frame))
+        self.post(last_response + self.delay(LIST_DELAY), "list",
+                  Source(frame_number, buffer, stamp, 0), signatures, source)
+
+    def on_write(self, cycle, buffer, address, data, tag):
+        self.check(self.trace.write(buffer), cycle)
+        self.result.writes.append((cycle, tag, address, data))
+        self.memory[address] = data
+
+    def on_discard(self, cycle, buffer):
+        self.check(self.trace.discard(buffer), cycle)
+        self.buffer_state[buffer] = "FREE"
+        self.previous_completed = None
+
+    def on_list(self, cycle, source, signatures, source_index):
+        consecutive = (self.previous_completed is not None
+                       and self.previous_completed + 1 == source.frame)
+        difference = frame_difference(signatures,
+                                      self.previous_signatures if consecutive else None)
+        self.previous_signatures = signatures
+        self.previous_completed = source.frame
+        source = Source(source.frame, source.buffer, source.stamp, difference)
+        self.check(self.trace.list(source.buffer), cycle)
+        self.buffer_state[source.buffer] = "LISTED"
+        self.listed.append(source)
+        self.result.captured[source.frame] = source_index
+
+    # output frames
+    def on_frame_start(self, cycle, seq):
+        config = self.config
+        start = self.timebase(cycle)
+        if seq == 0:
+            descriptor = Descriptor(seq=0)
+        else:
+            descriptor = self.scheduled.get(seq, Descriptor(seq=seq))
+        self.result.descriptors.append(descriptor)
+        read_cycle = cycle + self.delay(POLL_DELAY)
+        self.result.desc_reads.append((read_cycle * config.clk_core_ps, read_cycle, descriptor))
+        self.post(self.start_cycle(seq + 1) + self.delay(RETIRE_DELAY), "retire", seq)
+        self.post(cycle + self.delay(SCHEDULE_DELAY), "schedule", seq + 1, start)
+        self.add_output(cycle, descriptor)
+
+    def on_schedule(self, cycle, seq, start):
+        config = self.config
+        line_period_64 = int(64 * config.out_line_cycles())
+        window_done = self.start_cycle(0) + 64 * config.out_line_cycles()
+        if cycle < window_done:
+            line_period_64 = 0
+        length = expected_length(config.registers["V_TOTAL"], line_period_64)
+        instant = source_instant(start, length, config.registers["SEQ_LATENCY"])
+        previous = self.scheduled.get(seq - 1)
+        descriptor = schedule_frame(instant, self.listed, previous,
+                                    step_divisor(config.registers["SEQ_CTRL"]),
+                                    config.registers["CUT_THRESH"])
+        descriptor = with_times(descriptor, seq, start, length)
+        self.scheduled[seq] = descriptor
+
+        buffers = []
+        if descriptor.has_a:
+            buffers.append(descriptor.buffer_a)
+            if descriptor.has_b:
+                buffers.append(descriptor.buffer_b)
+            # unlist frames older than the new A
+            keep = [s for s in self.listed if not frame_is_older(s.frame, descriptor.frame_a)]
+            for gone in self.listed:
+                if gone not in keep:
+                    self.check(self.trace.unlist(gone.buffer), cycle)
+                    self.buffer_state[gone.buffer] = "UNLISTED"
+            self.listed = keep
+        self.check(self.trace.schedule(seq, buffers), cycle)
+        for buffer in buffers:
+            self.buffer_count[buffer] += 1
+        self.release_buffers(cycle)
+
+    def on_retire(self, cycle, seq):
+        if seq < 1 or seq not in self.scheduled:
+            return
+        self.check(self.trace.retire(seq), cycle)
+        descriptor = self.scheduled[seq]
+        if descriptor.has_a:
+            self.buffer_count[descriptor.buffer_a] -= 1
+            if descriptor.has_b:
+                self.buffer_count[descriptor.buffer_b] -= 1
+        self.release_buffers(cycle)
+
+    def release_buffers(self, cycle):
+        for buffer, state in enumerate(self.buffer_state):
+            if state == "UNLISTED" and self.buffer_count[buffer] == 0:
+                self.buffer_state[buffer] = "FREEING"
+                self.post(cycle + self.delay(FREE_DELAY), "free", buffer)
+
+    def on_free(self, cycle, buffer):
+        self.check(self.trace.invalidate(buffer), cycle)
+        self.check(self.trace.free(buffer), cycle)
+        self.buffer_state[buffer] = "FREE"
+
+    def add_output(self, cycle, descriptor):
+        config = self.config
+        frame_a = frame_b = None
+        if descriptor.has_a:
+            frame_a = config.clip[self.result.captured[descriptor.frame_a] % len(config.clip)]
+        if descriptor.has_b:
+            frame_b = config.clip[self.result.captured[descriptor.frame_b] % len(config.clip)]
+        picture = expected_output(descriptor, frame_a, frame_b, config.width, config.height)
+        blank_lines = config.registers["V_TOTAL"] - config.height
+        first_de_ps = cycle * config.clk_core_ps + blank_lines * (
+            config.registers["H_TOTAL"] // 4) * config.clk_out_ps
+        self.result.outputs.append((cycle, first_de_ps, picture))
+
+        if config.with_reads and descriptor.has_a:
+            buffers = [descriptor.buffer_a]
+            if descriptor.has_b and not descriptor.copy:
+                buffers.append(descriptor.buffer_b)
+            read_cycle = cycle + 200
+            for buffer in buffers:
+                self.check(self.trace.read(buffer), read_cycle)
+                for row in range(self.layout.tile_rows):
+                    for column in range(self.layout.tile_columns):
+                        address = self.layout.tile_address(buffer, column, row)
+                        self.result.reads.append((read_cycle, address, self.memory[address]))
+                        read_cycle += 2
+
+
+# ============================================================================
+# Run directory in the testbench's formats
+# ============================================================================
+REGISTER_DEFAULTS = {
+    "PIC_SIZE": 0, "NUM_BUF": 4, "FB_BASE": 0, "FB_STRIDE": 0, "QTR_BASE": 0,
+    "QTR_STRIDE": 0, "FIELD_BASE": 0, "SEQ_LATENCY": 0, "SEQ_CTRL": 3,
+    "CUT_THRESH": 0xFFFFFFFF, "H_TOTAL": 4400, "H_SYNC": 0x10080FB0,
+    "V_TOTAL": 2250, "V_SYNC": 0x120008, "SYNC_POL": 3, "RESCUE": 2,
+}
+
+
+def beat_hex(data):
+    return data[::-1].hex()
+
+
+def write_run(directory, result, test="model"):
+    config = result.config
+    os.makedirs(directory, exist_ok=True)
+    join = os.path.join
+
+    write_clip(join(directory, "clip.yuv"), config.clip)
+
+    with open(join(directory, "run_info.txt"), "w") as handle:
+        info = {"test": test, "seed": 1, "width": config.width, "height": config.height,
+                "frames": len(config.clip), "in_htotal": config.in_htotal,
+                "in_vtotal": config.in_vtotal, "clk_in_ps": config.clk_in_ps,
+                "clk_core_ps": config.clk_core_ps, "clk_out_ps": config.clk_out_ps,
+                "dram_latency": config.dram_latency}
+        for key, value in info.items():
+            handle.write(f"{key} {value}\n")
+        for name, value in {**REGISTER_DEFAULTS, **config.registers}.items():
+            handle.write(f"reg_{name} {value:x}\n")
+
+    with open(join(directory, "src_frames.log"), "w") as handle:
+        handle.write("# index intact error first_beat_cycle first_beat_ps lost_beats clip_frame\n")
+        for line in result.sources:
+            handle.write(" ".join(str(v) for v in line) + "\n")
+
+    with open(join(directory, "desc.log"), "w") as handle:
+        handle.write("# read_ps core_cycle seq flags frames s e t ta tb num den\n")
+        for read_ps, cycle, d in result.desc_reads:
+            words = [d.seq, d.flags_word(), d.frames_word(), d.start, d.length, d.t,
+                     d.t_a, d.t_b, d.num, d.den]
+            handle.write(f"{int(read_ps)} {cycle} " + " ".join(f"{w:x}" for w in words) + "\n")
+
+    resets = sorted(result.resets)
+    with open(join(directory, "axi_wr.log"), "w") as handle:
+        pending = list(resets)
+        for cycle, tag, address, data in sorted(result.writes, key=lambda w: w[0]):
+            while pending and pending[0] <= cycle:
+                handle.write(f"X {pending.pop(0)}\n")
+            for beat in range(0, len(data), BEAT_BYTES):
+                handle.write(f"W {cycle} {tag:02x} {address + beat:010x} ffffffff "
+                             f"{beat_hex(data[beat:beat + BEAT_BYTES])}\n")
+            handle.write(f"B {cycle} {tag:02x} {address:010x} 0\n")
+        for cycle in pending:
+            handle.write(f"X {cycle}\n")
+
+    with open(join(directory, "axi_rd.log"), "w") as handle:
+        pending = list(resets)
+        for cycle, address, data in sorted(result.reads, key=lambda r: r[0]):
+            while pending and pending[0] <= cycle:
+                handle.write(f"X {pending.pop(0)}\n")
+            count = len(data) // BEAT_BYTES
+            for beat in range(count):
+                chunk = data[beat * BEAT_BYTES:(beat + 1) * BEAT_BYTES]
+                handle.write(f"R {cycle + beat} 00 {address + beat * BEAT_BYTES:010x} 0 "
+                             f"{int(beat == count - 1)} {beat_hex(chunk)}\n")
+
+    with open(join(directory, "out_frames.log"), "w") as handle:
+        handle.write("# index first_de_cycle first_de_ps vtotal complete timing_errors\n")
+        for index, (_, first_de_ps, _) in enumerate(result.outputs):
+            handle.write(f"{index} {int(first_de_ps // config.clk_out_ps)} {int(first_de_ps)} "
+                         f"{config.registers['V_TOTAL']} 1 0\n")
+    write_clip(join(directory, "out_frames.yuv"), [picture for _, _, picture in result.outputs])
+
+
+def run_pipeline(config):
+    return Pipeline(config).run()
+
+
+def array_registers(width, height, num_buffers=4, **overrides):
+    """Register values for a picture with buffers placed one after another."""
+    num_buffers = overrides.pop("NUM_BUF", num_buffers)
+    layout_pages = (height // 8) * (-(-(width // 32) // 6))
+    quarter_pages = -(-(height // 2) * 2048 // 4096)
+    registers = dict(REGISTER_DEFAULTS)
+    registers.update(PIC_SIZE=width | height << 16, NUM_BUF=num_buffers,
+                     FB_BASE=0x100, FB_STRIDE=layout_pages,
+                     QTR_BASE=0x100 + num_buffers * layout_pages,
+                     QTR_STRIDE=quarter_pages)
+    registers.update(overrides)
+    return registers
+
+
+def random_clip(width, height, count, seed):
+    generator = np.random.default_rng(seed)
+    return [Frame(generator.integers(64, 941, (height, width)),
+                  generator.integers(64, 961, (height, width))) for _ in range(count)]

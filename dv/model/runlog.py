@@ -1,0 +1,472 @@
+# ============================================================================
+# runlog.py : testbench run directory and its logs
+# ============================================================================
+
+import os
+from dataclasses import dataclass, field
+
+from capture import Layout
+from schedule import Descriptor, wrap_time
+from video import read_clip
+
+SHADOWED_REGISTERS = ("PIC_SIZE", "NUM_BUF", "FB_BASE", "FB_STRIDE", "QTR_BASE",
+                      "QTR_STRIDE", "SEQ_LATENCY", "SEQ_CTRL", "CUT_THRESH",
+                      "H_TOTAL", "V_TOTAL")
+POSITION_DROP = 12
+STAMP_SYNC_MAX = 8
+DESC_SNAPSHOT_CYCLES = 64
+
+
+class RunError(Exception):
+    """A log is missing or cannot be read, so the check cannot run."""
+
+
+# ============================================================================
+# Records
+# ============================================================================
+@dataclass
+class SourceRecord:
+    index: int
+    intact: bool
+    error: str
+    first_beat_cycle: int
+    first_beat_ps: float
+    lost_beats: int
+    clip_frame: int
+    sof_core: int = 0
+
+    @property
+    def capturable(self):
+        """Capture must list this frame. Extra lines after the last line are
+        ignored, so such a frame is whole."""
+        return self.intact or (self.error == "extra_lines" and not self.lost_beats)
+
+
+@dataclass
+class DescRecord:
+    read_ps: int
+    cycle: int
+    descriptor: Descriptor
+    epoch: int = 0
+
+
+@dataclass
+class Burst:
+    cycle: int
+    ident: int
+    address: int
+    response: int
+    data: bytes
+    problems: list = field(default_factory=list)
+
+
+@dataclass
+class ReadBeat:
+    cycle: int
+    ident: int
+    address: int
+    response: int
+    last: bool
+
+
+@dataclass
+class OutputRecord:
+    index: int
+    first_de_cycle: int
+    first_de_ps: float
+    vertical_total: int
+    complete: bool
+    timing_errors: int
+
+
+@dataclass
+class Session:
+    """Every burst capture wrote into one buffer for one source frame."""
+    buffer: int
+    epoch: int
+    bursts: dict = field(default_factory=dict)
+    first_cycle: int = 0
+    last_cycle: int = 0
+    highest_line: int = -1
+    errors: int = 0
+    repeats: int = 0
+    source: int = None
+
+    def complete(self, layout):
+        expected = layout.tile_rows * layout.tile_columns + layout.quarter_lines
+        return self.errors == 0 and len(self.bursts) == expected
+
+
+# ============================================================================
+# Parsing
+# ============================================================================
+def _lines(path):
+    if not os.path.exists(path):
+        raise RunError(f"{path} is missing")
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.strip()
+            if text and not text.startswith("#"):
+                yield number, text.split()
+
+
+class Run:
+    def __init__(self, directory):
+        self.directory = directory
+        self.info = {}
+        self.registers = {}
+        self.register_writes = []
+        self._read_info()
+        self.width = int(self.info["width"])
+        self.height = int(self.info["height"])
+        self.clk_in_ps = float(self.info["clk_in_ps"])
+        self.clk_core_ps = float(self.info["clk_core_ps"])
+        self.clk_out_ps = float(self.info["clk_out_ps"])
+        try:
+            self.layout = Layout.from_registers(self.registers)
+        except ValueError as error:
+            raise RunError(f"programmed layout: {error}") from error
+        if (self.layout.width, self.layout.height) != (self.width, self.height):
+            raise RunError("PIC_SIZE does not match width and height in run_info.txt")
+        self._clip = None
+        self._sources = None
+        self._descriptors = None
+        self._writes = None
+        self._reads = None
+        self._resets = []
+
+    def path(self, name):
+        return os.path.join(self.directory, name)
+
+    def _read_info(self):
+        for _, words in _lines(self.path("run_info.txt")):
+            if words[0] == "reg_write":
+                self.register_writes.append(tuple(words[1:]))
+            elif words[0].startswith("reg_") and len(words) == 2:
+                self.registers[words[0][4:]] = int(words[1], 16)
+            elif len(words) >= 2:
+                self.info[words[0]] = " ".join(words[1:])
+        for key in ("width", "height", "clk_in_ps", "clk_core_ps", "clk_out_ps",
+                    "in_htotal", "in_vtotal"):
+            if key not in self.info:
+                raise RunError(f"run_info.txt has no {key}")
+        for name in SHADOWED_REGISTERS:
+            if name not in self.registers:
+                raise RunError(f"run_info.txt has no reg_{name}")
+
+    def require_fixed_registers(self):
+        changed = [w for w in self.register_writes if len(w) >= 2 and w[1] != "CTRL"]
+        if changed:
+            raise RunError("a shadowed register was written during the run "
+                           f"({' '.join(changed[0])}); the checkers do not follow that")
+
+    # inputs
+    @property
+    def clip(self):
+        if self._clip is None:
+            try:
+                self._clip = read_clip(self.path("clip.yuv"), self.width, self.height)
+            except (OSError, ValueError) as error:
+                raise RunError(str(error)) from error
+        return self._clip
+
+    @property
+    def sources(self):
+        if self._sources is None:
+            records = []
+            for number, words in _lines(self.path("src_frames.log")):
+                if len(words) < 7:
+                    raise RunError(f"src_frames.log line {number} is short")
+                record = SourceRecord(int(words[0]), words[1] == "1", words[2],
+                                      int(words[3]), float(words[4]), int(words[5]),
+                                      int(words[6]))
+                record.sof_core = int(record.first_beat_ps // self.clk_core_ps)
+                records.append(record)
+            if not records:
+                raise RunError("src_frames.log lists no frame")
+            self._sources = {record.index: record for record in records}
+        return self._sources
+
+    def in_line_cycles(self):
+        return int(self.info["in_htotal"]) * self.clk_in_ps / self.clk_core_ps
+
+    def in_frame_cycles(self):
+        return int(self.info["in_vtotal"]) * self.in_line_cycles()
+
+    def out_frame_cycles(self):
+        return (self.registers["V_TOTAL"] * (self.registers["H_TOTAL"] // 4)
+                * self.clk_out_ps / self.clk_core_ps)
+
+    # DRAM logs
+    @property
+    def writes(self):
+        if self._writes is None:
+            self._writes = self._read_writes()
+        return self._writes
+
+    def _read_writes(self):
+        pending = {}
+        bursts = []
+        for number, words in _lines(self.path("axi_wr.log")):
+            kind = words[0]
+            if kind == "X":
+                self._resets.append(int(words[1]))
+                pending = {}
+            elif kind == "W" and len(words) == 6:
+                ident = int(words[2], 16)
+                pending.setdefault(ident, []).append(
+                    (int(words[3], 16), int(words[4], 16), bytes.fromhex(words[5])[::-1]))
+            elif kind == "B" and len(words) == 5:
+                ident = int(words[2], 16)
+                address = int(words[3], 16)
+                beats = pending.pop(ident, [])
+                problems = []
+                for beat, (beat_address, strobe, _) in enumerate(beats):
+                    if beat_address != address + 32 * beat:
+                        problems.append(f"beat {beat} at {beat_address:#x}")
+                    if strobe != 0xFFFFFFFF:
+                        problems.append(f"beat {beat} strobe {strobe:08x}")
+                data = b"".join(chunk for _, _, chunk in beats)
+                bursts.append(Burst(int(words[1]), ident, address, int(words[4]), data,
+                                    problems))
+            else:
+                raise RunError(f"axi_wr.log line {number} cannot be parsed")
+        self._resets.sort()
+        return bursts
+
+    @property
+    def reads(self):
+        if self._reads is None:
+            beats = []
+            for number, words in _lines(self.path("axi_rd.log")):
+                if words[0] == "X":
+                    continue
+                if words[0] != "R" or len(words) != 7:
+                    raise RunError(f"axi_rd.log line {number} cannot be parsed")
+                beats.append(ReadBeat(int(words[1]), int(words[2], 16), int(words[3], 16),
+                                      int(words[4]), words[5] == "1"))
+            self._reads = beats
+        return self._reads
+
+    @property
+    def resets(self):
+        """Cycles of the core resets, from the X lines of the write log."""
+        if self._writes is None:
+            self._writes = self._read_writes()
+        return self._resets
+
+    def epoch_of(self, cycle):
+        return sum(1 for reset in self.resets if reset <= cycle)
+
+    # descriptors
+    @property
+    def descriptors(self):
+        if self._descriptors is None:
+            records = []
+            for number, words in _lines(self.path("desc.log")):
+                if len(words) != 12:
+                    raise RunError(f"desc.log line {number} has {len(words)} fields, not 12")
+                values = [int(word, 16) for word in words[2:]]
+                descriptor = Descriptor.from_words(*values)
+                record = DescRecord(int(words[0]), int(words[1]), descriptor)
+                record.epoch = self.epoch_of(record.cycle)
+                records.append(record)
+            if not records:
+                raise RunError("desc.log holds no descriptor")
+            self._descriptors = records
+        return self._descriptors
+
+    def epochs(self):
+        """Descriptors of each core-reset epoch, as {seq: DescRecord}."""
+        grouped = {}
+        for record in self.descriptors:
+            grouped.setdefault(record.epoch, {})[record.descriptor.seq] = record
+        return grouped
+
+    # output frames
+    def outputs(self):
+        records = []
+        for number, words in _lines(self.path("out_frames.log")):
+            if len(words) < 6:
+                raise RunError(f"out_frames.log line {number} is short")
+            records.append(OutputRecord(int(words[0]), int(words[1]), float(words[2]),
+                                        int(words[3]), words[4] == "1", int(words[5])))
+        try:
+            frames = read_clip(self.path("out_frames.yuv"), self.width, self.height)
+        except (OSError, ValueError) as error:
+            raise RunError(str(error)) from error
+        if len(frames) != len(records):
+            raise RunError(f"out_frames.yuv holds {len(frames)} frames and "
+                           f"out_frames.log lists {len(records)}")
+        return list(zip(records, frames))
+
+
+# ============================================================================
+# Capture sessions
+# ============================================================================
+def burst_line(kind):
+    """Last input line a burst depends on."""
+    return 8 * kind[3] + 7 if kind[0] == "tile" else 2 * kind[2] + 1
+
+
+def build_sessions(run):
+    """Groups the write bursts into captures, one buffer and source frame
+    each. Returns (sessions, stray bursts)."""
+    layout = run.layout
+    gap = run.in_frame_cycles() / 2
+    open_sessions = {}
+    sessions = []
+    stray = []
+    for burst in run.writes:
+        kind = layout.burst_of(burst.address)
+        if kind is None:
+            stray.append(burst)
+            continue
+        buffer = kind[1]
+        line = burst_line(kind)
+        epoch = run.epoch_of(burst.cycle)
+        session = open_sessions.get(buffer)
+        if (session is None or session.epoch != epoch
+                or line < session.highest_line - POSITION_DROP
+                or burst.cycle - session.last_cycle > gap):
+            session = Session(buffer, epoch, first_cycle=burst.cycle)
+            open_sessions[buffer] = session
+            sessions.append(session)
+        session.last_cycle = burst.cycle
+        session.highest_line = max(session.highest_line, line)
+        if burst.response:
+            session.errors += 1
+            continue
+        if burst.address in session.bursts:
+            session.repeats += 1
+        session.bursts[burst.address] = burst
+
+    _assign_sources(run, sessions)
+    return sessions, stray
+
+
+def _assign_sources(run, sessions):
+    sources = sorted(run.sources.values(), key=lambda r: r.sof_core)
+    line = run.in_line_cycles()
+    for session in sessions:
+        if session.complete(run.layout):
+            reference, lead = session.last_cycle, (run.height - 2) * line
+        else:
+            reference, lead = session.first_cycle, line
+        candidates = [r.index for r in sources if r.sof_core + lead <= reference]
+        session.source = candidates[-1] if candidates else None
+
+
+def last_capture(sessions, layout, buffer, cycle):
+    """The newest complete capture of a buffer that ended before a cycle."""
+    found = None
+    for session in sessions:
+        if (session.buffer == buffer and session.complete(layout)
+                and session.last_cycle <= cycle):
+            if found is None or session.last_cycle > found.last_cycle:
+                found = session
+    return found
+
+
+# ============================================================================
+# Frame identity and time alignment
+# ============================================================================
+class Timeline:
+    """Source frame of every (buffer, frame number) a descriptor names and
+    the offset between the core timebase and the testbench cycle count, per
+    core-reset epoch."""
+
+    def __init__(self, run, sessions):
+        self.run = run
+        self.sessions = sessions
+        self.problems = []
+        self.frame_source = {}
+        self.offsets = {}
+        self.starts = {}
+        self._map_frames()
+        self._align()
+
+    def _map_frames(self):
+        run = self.run
+        for record in run.descriptors:
+            d = record.descriptor
+            names = []
+            if d.has_a:
+                names.append((d.buffer_a, d.frame_a))
+            if d.has_b:
+                names.append((d.buffer_b, d.frame_b))
+            for buffer, frame in names:
+                key = (record.epoch, frame)
+                session = last_capture(self.sessions, run.layout, buffer, record.cycle)
+                if session is None or session.source is None:
+                    self.problems.append(f"epoch {record.epoch} seq {d.seq}: buffer {buffer} "
+                                         f"holds no complete capture before cycle "
+                                         f"{record.cycle}")
+                    continue
+                known = self.frame_source.get(key)
+                if known is not None and known != session.source:
+                    self.problems.append(f"epoch {record.epoch} seq {d.seq}: frame {frame} in "
+                                         f"buffer {buffer} holds source frame "
+                                         f"{session.source}, earlier {known}")
+                    continue
+                self.frame_source[key] = session.source
+
+        numbering = {}
+        for (epoch, frame), source in sorted(self.frame_source.items()):
+            numbering.setdefault(epoch, set()).add((source - frame) & 0xFFFF)
+        for epoch, offsets in numbering.items():
+            if len(offsets) > 1 and not self._input_trouble():
+                self.problems.append(f"epoch {epoch}: frame numbers do not follow the "
+                                     f"source frames (offsets {sorted(offsets)})")
+
+    def _input_trouble(self):
+        return any(r.lost_beats for r in self.run.sources.values())
+
+    def source_of(self, epoch, frame):
+        return self.frame_source.get((epoch, frame))
+
+    def _align(self):
+        run = self.run
+        for epoch, records in run.epochs().items():
+            low, high = -(1 << 62), 1 << 62
+            starts = {}
+            for seq, record in records.items():
+                if seq >= 1:
+                    starts[seq - 1] = record.descriptor.start
+            # DESC_SEQ reads 0 from reset, so a read of frame 0 may come before
+            # S(0) and bounds the offset from one side only.
+            for seq, record in records.items():
+                if seq in starts and seq >= 1:
+                    high = min(high, record.cycle - starts[seq])
+                if seq + 1 in starts:
+                    low = max(low, record.cycle - starts[seq + 1] - DESC_SNAPSHOT_CYCLES)
+            for seq, record in records.items():
+                d = record.descriptor
+                for frame, stamp, present in ((d.frame_a, d.t_a, d.has_a),
+                                              (d.frame_b, d.t_b, d.has_b)):
+                    source = self.frame_source.get((epoch, frame)) if present else None
+                    if source is None or source not in run.sources:
+                        continue
+                    base = run.sources[source].sof_core - stamp
+                    low = max(low, base - 1)
+                    high = min(high, base + STAMP_SYNC_MAX + 1)
+            if low > high:
+                self.problems.append(f"epoch {epoch}: descriptor reads and frame stamps "
+                                     f"give no common timebase offset ({low} > {high})")
+                high = low
+            self.offsets[epoch] = (low, high)
+            self.starts[epoch] = starts
+
+    def offset(self, epoch):
+        return self.offsets[epoch]
+
+    def frame_start(self, epoch, seq):
+        """S(seq) in the timebase, from the next descriptor or extrapolated
+        from the nearest known start."""
+        starts = self.starts.get(epoch, {})
+        if seq in starts:
+            return starts[seq]
+        if not starts:
+            return None
+        nearest = min(starts, key=lambda known: abs(known - seq))
+        return wrap_time(starts[nearest] + round((seq - nearest) * self.run.out_frame_cycles()))

@@ -1,0 +1,338 @@
+#!/usr/bin/env python3
+# ============================================================================
+# test_checkers.py : checkers on model runs with injected faults
+# ============================================================================
+
+import argparse
+import os
+import shutil
+import subprocess
+import sys
+
+from dataclasses import replace
+
+import numpy as np
+
+from checklib import Tally
+from make_clip import flat_clip, noise_clip, pan_clip
+from pipeline import PipelineConfig, array_registers, run_pipeline, write_run
+from runlog import Run
+from schedule import quantize, wrap_time
+from video import read_clip, write_clip
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+CHECKERS = ("check_capture", "check_phase", "check_pixels", "check_ownership")
+
+tally = Tally("test_checkers")
+
+
+# ============================================================================
+# Runs
+# ============================================================================
+def baseline(directory, clip, timing=None, **registers):
+    settings = dict(SEQ_LATENCY=12000, SEQ_CTRL=2, H_TOTAL=160, V_TOTAL=40, NUM_BUF=6)
+    settings.update(registers)
+    config = PipelineConfig(clip=clip, registers=array_registers(128, 32, **settings),
+                            source_frames=14, output_frames=26, in_htotal=40, in_vtotal=42)
+    if timing is not None:
+        config.timing_seed = timing
+        config.enable_cycle = 9600
+        config.discarded_sources = frozenset({6})
+    result = run_pipeline(config)
+    if result.trace_errors:
+        raise AssertionError(f"model run broke an ownership rule: {result.trace_errors[0]}")
+    write_run(directory, result)
+
+
+def run_checker(name, directory, *options):
+    result = subprocess.run([sys.executable, os.path.join(HERE, name + ".py"),
+                             "--run", directory, *options], capture_output=True, text=True)
+    lines = result.stdout.strip().splitlines()
+    well_formed = bool(lines) and lines[-1].endswith(" failed") and " passed, " in lines[-1]
+    return result.returncode, well_formed, result.stdout
+
+
+def expect(directory, name, passes, what, *options):
+    code, well_formed, output = run_checker(name, directory, *options)
+    outcome = "passes" if code == 0 else "fails"
+    tally.check(well_formed, f"{name} on {what}: no final count line")
+    if not tally.check((code == 0) == passes,
+                       f"{name} {outcome} on {what}, expected {'pass' if passes else 'fail'}"):
+        print(output[-2000:])
+
+
+def fresh(source, target):
+    shutil.rmtree(target, ignore_errors=True)
+    shutil.copytree(source, target)
+    return target
+
+
+def edit_lines(path, change):
+    with open(path) as handle:
+        lines = handle.readlines()
+    with open(path, "w") as handle:
+        handle.writelines(change(lines))
+
+
+def descriptor_lines(lines):
+    return [i for i, line in enumerate(lines) if not line.startswith("#")]
+
+
+def interpolated_row(directory):
+    run = Run(directory)
+    for index, record in enumerate(run.descriptors):
+        d = record.descriptor
+        if d.has_a and not d.copy and record.descriptor.seq > 4:
+            return index, record
+    raise AssertionError("the model run has no interpolated frame")
+
+
+# ============================================================================
+# Faults
+# ============================================================================
+def set_field(line, position, value):
+    words = line.split()
+    words[position] = value
+    return " ".join(words) + "\n"
+
+
+def test_faults(work):
+    clean = os.path.join(work, "clean")
+    baseline(clean, pan_clip(128, 32, 6, 4, 0, seed=21))
+    for name in CHECKERS:
+        expect(clean, name, True, "a consistent run")
+
+    # capture: one byte of a tile
+    run_dir = fresh(clean, os.path.join(work, "byte"))
+    def flip(lines):
+        writes = [i for i, line in enumerate(lines) if line.startswith("W")]
+        target = writes[len(writes) // 2]
+        words = lines[target].split()
+        words[5] = words[5][:-2] + f"{int(words[5][-2:], 16) ^ 0x10:02x}"
+        lines[target] = " ".join(words) + "\n"
+        return lines
+    edit_lines(os.path.join(run_dir, "axi_wr.log"), flip)
+    expect(run_dir, "check_capture", False, "a flipped bit in a tile")
+
+    # capture: a write outside every buffer
+    run_dir = fresh(clean, os.path.join(work, "stray"))
+    def stray(lines):
+        cycle = lines[len(lines) // 2].split()[1]
+        return lines + [f"W {cycle} 03 00ffff0000 ffffffff {'00' * 32}\n",
+                        f"B {cycle} 03 00ffff0000 0\n"]
+    edit_lines(os.path.join(run_dir, "axi_wr.log"), stray)
+    expect(run_dir, "check_capture", False, "a stray write")
+
+    # capture: one burst of a frame never written
+    run_dir = fresh(clean, os.path.join(work, "lost_burst"))
+    def lose(lines):
+        responses = [i for i, line in enumerate(lines) if line.startswith("B")]
+        target = responses[len(responses) // 2]
+        first = target
+        while first > 0 and lines[first - 1].startswith("W") and target - first < 20:
+            first -= 1
+        return lines[:first] + lines[target + 1:]
+    edit_lines(os.path.join(run_dir, "axi_wr.log"), lose)
+    expect(run_dir, "check_capture", False, "a burst missing from a capture")
+
+    # phase: wrong k on an interpolated frame
+    index, record = interpolated_row(clean)
+    run_dir = fresh(clean, os.path.join(work, "k"))
+    def wrong_k(lines):
+        row = descriptor_lines(lines)[index]
+        flags = int(lines[row].split()[3], 16) ^ (1 << 8)
+        lines[row] = set_field(lines[row], 3, f"{flags:x}")
+        return lines
+    edit_lines(os.path.join(run_dir, "desc.log"), wrong_k)
+    expect(run_dir, "check_phase", False, "k off by one")
+    expect(run_dir, "check_pixels", False, "k off by one")
+
+    # phase: T off by one
+    run_dir = fresh(clean, os.path.join(work, "t"))
+    def wrong_t(lines):
+        row = descriptor_lines(lines)[index]
+        words = lines[row].split()
+        lines[row] = set_field(lines[row], 7, f"{int(words[7], 16) + 1:x}")
+        return lines
+    edit_lines(os.path.join(run_dir, "desc.log"), wrong_t)
+    expect(run_dir, "check_phase", False, "T off by one")
+
+    # phase: num disagrees with T - t_A
+    run_dir = fresh(clean, os.path.join(work, "num"))
+    def wrong_num(lines):
+        row = descriptor_lines(lines)[index]
+        words = lines[row].split()
+        lines[row] = set_field(lines[row], 10, f"{int(words[10], 16) + 1:x}")
+        return lines
+    edit_lines(os.path.join(run_dir, "desc.log"), wrong_num)
+    expect(run_dir, "check_phase", False, "num off by one")
+
+    # phase: a self-consistent descriptor with an older pair than the rule gives
+    run_dir = fresh(clean, os.path.join(work, "older_pair"))
+    records = Run(clean).descriptors
+    later = next(r for r in records if r.descriptor.seq > 6 and r.descriptor.has_b
+                 and not r.descriptor.copy
+                 and any(o.descriptor.has_b and o.descriptor.frame_b == r.descriptor.frame_a
+                         for o in records))
+    older = next(o.descriptor for o in records
+                 if o.descriptor.has_b and o.descriptor.frame_b == later.descriptor.frame_a)
+    d = replace(later.descriptor, frame_a=older.frame_a, buffer_a=older.buffer_a,
+                t_a=older.t_a, frame_b=older.frame_b, buffer_b=older.buffer_b, t_b=older.t_b)
+    d.num = wrap_time(d.t - d.t_a)
+    d.den = wrap_time(d.t_b - d.t_a)
+    q = quantize(d.num, d.den, 8)
+    d.k, d.copy = q * 2 % 16, q in (0, 8)
+    row_index = records.index(later)
+    def older_pair(lines):
+        row = descriptor_lines(lines)[row_index]
+        words = lines[row].split()[:2] + [f"{w:x}" for w in (
+            d.seq, d.flags_word(), d.frames_word(), d.start, d.length, d.t, d.t_a, d.t_b,
+            d.num, d.den)]
+        lines[row] = " ".join(words) + "\n"
+        return lines
+    edit_lines(os.path.join(run_dir, "desc.log"), older_pair)
+    expect(run_dir, "check_phase", False, "an older pair than the newest frame before T")
+
+    # phase: a descriptor the poller missed
+    run_dir = fresh(clean, os.path.join(work, "missed"))
+    edit_lines(os.path.join(run_dir, "desc.log"),
+               lambda lines: [line for i, line in enumerate(lines)
+                              if i != descriptor_lines(lines)[index]])
+    expect(run_dir, "check_phase", False, "a missing descriptor")
+
+    # pixels: one luma sample
+    run_dir = fresh(clean, os.path.join(work, "pixel"))
+    path = os.path.join(run_dir, "out_frames.yuv")
+    frames = read_clip(path, 128, 32)
+    frames[index].luma[17, 93] ^= 1
+    write_clip(path, frames)
+    expect(run_dir, "check_pixels", False, "one wrong luma sample")
+
+    # pixels: one group of co-sited A pixels, accepted only as underflow
+    run_dir = fresh(clean, os.path.join(work, "underflow"))
+    path = os.path.join(run_dir, "out_frames.yuv")
+    frames = read_clip(path, 128, 32)
+    clip = read_clip(os.path.join(run_dir, "clip.yuv"), 128, 32)
+    a_frame = clip[record.descriptor.frame_a % len(clip)]
+    frames[index].luma[9, 40:44] = a_frame.luma[9, 40:44]
+    frames[index].chroma[9, 40:44] = a_frame.chroma[9, 40:44]
+    write_clip(path, frames)
+    if tally.check(not np.array_equal(frames[index].luma[9, 40:44],
+                                      read_clip(os.path.join(clean, "out_frames.yuv"),
+                                                128, 32)[index].luma[9, 40:44]),
+                   "co-sited group equals the interpolated one"):
+        expect(run_dir, "check_pixels", False, "a co-sited group")
+        expect(run_dir, "check_pixels", True, "a co-sited group with --allow-underflow",
+               "--allow-underflow")
+
+    # ownership: a write into buffer A while the frame is in flight
+    run_dir = fresh(clean, os.path.join(work, "overwrite"))
+    run = Run(clean)
+    d = record.descriptor
+    address = run.layout.tile_address(d.buffer_a, 1, 1)
+    cycle = record.cycle + 300
+    def overwrite(lines):
+        extra = [f"W {cycle} 05 {address + 32 * beat:010x} ffffffff {'00' * 32}\n"
+                 for beat in range(20)]
+        extra.append(f"B {cycle} 05 {address:010x} 0\n")
+        later = next(i for i, line in enumerate(lines) if int(line.split()[1]) > cycle)
+        return lines[:later] + extra + lines[later:]
+    edit_lines(os.path.join(run_dir, "axi_wr.log"), overwrite)
+    expect(run_dir, "check_ownership", False, "a write into a named buffer")
+    expect(run_dir, "check_capture", False, "a write into a named buffer")
+
+    # ownership: a read of a buffer that no frame names
+    run_dir = fresh(clean, os.path.join(work, "read"))
+    named = {r.descriptor.buffer_a for r in run.descriptors if r.descriptor.has_a}
+    named |= {r.descriptor.buffer_b for r in run.descriptors if r.descriptor.has_b}
+    unused = next(b for b in range(run.layout.num_buffers) if b not in named) \
+        if len(named) < run.layout.num_buffers else None
+    read_address = (run.layout.tile_address(unused, 0, 0) if unused is not None
+                    else 0xFFFF0000)
+    edit_lines(os.path.join(run_dir, "axi_rd.log"),
+               lambda lines: lines + [f"R {cycle} 01 {read_address:010x} 0 1 {'00' * 32}\n"])
+    expect(run_dir, "check_ownership", False, "a read of an unnamed buffer")
+
+    # every checker fails when a log is missing
+    run_dir = fresh(clean, os.path.join(work, "no_desc"))
+    os.remove(os.path.join(run_dir, "desc.log"))
+    for name in CHECKERS:
+        expect(run_dir, name, False, "a run without desc.log")
+    run_dir = fresh(clean, os.path.join(work, "empty_writes"))
+    open(os.path.join(run_dir, "axi_wr.log"), "w").close()
+    expect(run_dir, "check_capture", False, "an empty write log")
+
+
+def test_scene_cuts(work):
+    clean = os.path.join(work, "cuts")
+    clip = flat_clip(128, 32, 3, 100, 500, 520) + noise_clip(128, 32, 1, seed=5) \
+        + flat_clip(128, 32, 2, 300, 510, 490)
+    baseline(clean, clip, CUT_THRESH=20000)
+    run = Run(clean)
+    cuts = [i for i, r in enumerate(run.descriptors) if r.descriptor.scene_cut]
+    tally.check(len(cuts) >= 2, f"the cut run shows {len(cuts)} scene cuts")
+    for name in CHECKERS:
+        expect(clean, name, True, "a run with scene cuts")
+    if cuts:
+        run_dir = fresh(clean, os.path.join(work, "cut_flag"))
+        def clear_cut(lines):
+            row = descriptor_lines(lines)[cuts[-1]]
+            flags = int(lines[row].split()[3], 16) & ~(1 << 5)
+            lines[row] = set_field(lines[row], 3, f"{flags:x}")
+            return lines
+        edit_lines(os.path.join(run_dir, "desc.log"), clear_cut)
+        expect(run_dir, "check_phase", False, "a scene cut not flagged")
+
+
+def test_rough_timing(work):
+    """Random delays inside the bounds the checkers assume, two source frames
+    before enable and one frame cut short."""
+    for seed in (1, 2, 3):
+        directory = os.path.join(work, f"rough{seed}")
+        baseline(directory, pan_clip(128, 32, 7, -2, 1, seed=seed), timing=seed)
+        run = Run(directory)
+        kinds = [r.descriptor for r in run.descriptors]
+        tally.check(any(d.has_a and not d.copy for d in kinds),
+                    f"rough run {seed} has no interpolated frame")
+        for name in CHECKERS:
+            expect(directory, name, True, f"rough run {seed}")
+
+
+def test_core_reset(work):
+    """A core reset in mid-run starts a second epoch with its own frame
+    numbers, timebase and output frames."""
+    directory = os.path.join(work, "core_reset")
+    settings = dict(SEQ_LATENCY=12000, SEQ_CTRL=2, H_TOTAL=160, V_TOTAL=40, NUM_BUF=6)
+    config = PipelineConfig(clip=pan_clip(128, 32, 5, 2, 0, seed=9),
+                            registers=array_registers(128, 32, **settings),
+                            source_frames=26, output_frames=20, in_htotal=40, in_vtotal=42,
+                            timing_seed=4, core_reset=(52000, 52100, 60000, 22))
+    result = run_pipeline(config)
+    tally.check(not result.trace_errors and len(result.resets) == 1,
+                f"core reset run: {result.trace_errors[:1]}")
+    write_run(directory, result)
+    run = Run(directory)
+    epochs = run.epochs()
+    tally.check(len(epochs) == 2 and all(any(r.descriptor.has_a and not r.descriptor.copy
+                                             for r in records.values())
+                                         for records in epochs.values()),
+                "core reset run does not interpolate in both epochs")
+    for name in CHECKERS:
+        expect(directory, name, True, "a run with a core reset")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--work", default=os.path.join("build", "model", "test_checkers"))
+    options = parser.parse_args()
+    os.makedirs(options.work, exist_ok=True)
+    for test in (test_faults, test_scene_cuts, test_rough_timing, test_core_reset):
+        try:
+            test(options.work)
+        except Exception as error:
+            tally.fail(f"{test.__name__} raised {type(error).__name__}: {error}")
+    return tally.finish()
+
+
+if __name__ == "__main__":
+    sys.exit(main())
