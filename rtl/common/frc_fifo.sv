@@ -124,6 +124,7 @@ module frc_fifo #(
         .Depth(Depth)
     ) u_ram (
         .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
         .wr_en_i  (push),
         .wr_addr_i(wr_addr_q),
         .wr_data_i(in_data_i),

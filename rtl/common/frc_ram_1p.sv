@@ -10,6 +10,8 @@ module frc_ram_1p #(
     localparam int unsigned AddrBits = Depth > 1 ? $clog2(Depth) : 1
 ) (
     input  logic                clk_i,
+    // assertions only
+    input  logic                rst_ni,
     input  logic                req_i,
     input  logic                we_i,
     input  logic [AddrBits-1:0] addr_i,
@@ -167,7 +169,7 @@ module frc_ram_1p #(
   // ==========================================================================
   // Assertions
   // ==========================================================================
-  `FRC_ASSERT_CLK(AddrInRange, req_i |-> 32'(addr_i) < Depth, clk_i, 1'b1)
-  `FRC_ASSERT_KNOWN_CLK(ReqKnown, req_i, clk_i, 1'b1)
+  `FRC_ASSERT_CLK(AddrInRange, req_i |-> 32'(addr_i) < Depth, clk_i, rst_ni)
+  `FRC_ASSERT_KNOWN_CLK(ReqKnown, req_i, clk_i, rst_ni)
 
 endmodule

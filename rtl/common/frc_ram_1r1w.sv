@@ -10,6 +10,7 @@ module frc_ram_1r1w #(
     localparam int unsigned AddrBits = Depth > 1 ? $clog2(Depth) : 1
 ) (
     input  logic                clk_i,
+    input  logic                rst_ni,
     input  logic                wr_en_i,
     input  logic [AddrBits-1:0] wr_addr_i,
     input  logic [   Width-1:0] wr_data_i,
@@ -164,8 +165,8 @@ module frc_ram_1r1w #(
   // ==========================================================================
   // Assertions
   // ==========================================================================
-  `FRC_ASSERT_CLK(WrAddrInRange, wr_en_i |-> 32'(wr_addr_i) < Depth, clk_i, 1'b1)
-  `FRC_ASSERT_CLK(RdAddrInRange, rd_en_i |-> 32'(rd_addr_i) < Depth, clk_i, 1'b1)
-  `FRC_ASSERT_KNOWN_CLK(EnableKnown, {wr_en_i, rd_en_i}, clk_i, 1'b1)
+  `FRC_ASSERT_CLK(WrAddrInRange, wr_en_i |-> 32'(wr_addr_i) < Depth, clk_i, rst_ni)
+  `FRC_ASSERT_CLK(RdAddrInRange, rd_en_i |-> 32'(rd_addr_i) < Depth, clk_i, rst_ni)
+  `FRC_ASSERT_KNOWN_CLK(EnableKnown, {wr_en_i, rd_en_i}, clk_i, rst_ni)
 
 endmodule

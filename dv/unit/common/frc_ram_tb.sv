@@ -17,8 +17,14 @@ module frc_ram_tb;
   `TB_RAND_FUNCTIONS
 
   logic clk = 1'b0;
+  logic rst_n = 1'b0;
 
   always #1.25 clk = ~clk;
+
+  initial begin
+    repeat (2) @(posedge clk);
+    rst_n = 1'b1;
+  end
 
   // ==========================================================================
   // Single port
@@ -34,6 +40,7 @@ module frc_ram_tb;
       .Depth(Depth)
   ) u_ram_1p (
       .clk_i  (clk),
+      .rst_ni  (rst_n),
       .req_i  (sp_req),
       .we_i   (sp_we),
       .addr_i (sp_addr),
@@ -56,6 +63,7 @@ module frc_ram_tb;
       .Depth(Depth)
   ) u_ram_1r1w (
       .clk_i    (clk),
+      .rst_ni   (rst_n),
       .wr_en_i  (dp_wr_en),
       .wr_addr_i(dp_wr_addr),
       .wr_data_i(dp_wr_data),

@@ -7,7 +7,7 @@ build_root=${BUILD_ROOT:-$root/build}
 tests=("$@")
 [ ${#tests[@]} -gt 0 ] || tests=(frc_cdc_tb frc_fifo_tb frc_ram_tb)
 
-common="$root/rtl/common"
+common="${RTL_ROOT:-$root/rtl}/common"
 rtl=(
   "$common/frc_reset_sync.sv"
   "$common/frc_sync_2ff.sv"
