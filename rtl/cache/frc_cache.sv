@@ -20,7 +20,9 @@ module frc_cache
     input frc_cfg_t                   cfg_i,
     input logic                       frame_start_i,
     input frc_desc_t                  desc_i,
+    input frc_desc_t                  next_desc_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic                       next_desc_valid_i,
     input logic      [MaxBuffers-1:0] buf_bank_i,
 
     // window ports, 0 for A and 1 for B
@@ -213,6 +215,8 @@ module frc_cache
   logic                               pf_ready;
   frc_cache_lookup_t                  pf;
   frc_tile_row_t                      pf_row;
+  logic                               pf_ahead;
+  logic                               next_open;
 
   logic              [     TagBits:0] free_count;
   frc_tag_t                           free_tag;
@@ -266,6 +270,7 @@ module frc_cache
       .rst_ni          (rst_ni),
       .cur_row_i       (cur_row_q),
       .cur_frame_i     (frame_q),
+      .next_open_i     (next_open),
       .block_i         (alloc_block),
       .idle_o          (alloc_idle),
       .demand_valid_i  (demand_valid),
@@ -275,6 +280,7 @@ module frc_cache
       .prefetch_ready_o(pf_ready),
       .prefetch_i      (pf),
       .prefetch_row_i  (pf_row),
+      .prefetch_ahead_i(pf_ahead),
       .read_o          (alloc_read),
       .read_bank_o     (alloc_bank),
       .read_set_o      (alloc_set),
@@ -305,6 +311,7 @@ module frc_cache
   logic             issue_side;
   frc_tile_row_t    issue_row;
   frc_tile_col_t    issue_col;
+  frc_buf_t         issue_buf;
 
   frc_cache_fill u_fill (
       .clk_i           (clk_i),
@@ -336,7 +343,8 @@ module frc_cache
       .issue_prefetch_o(issue_prefetch),
       .issue_side_o    (issue_side),
       .issue_row_o     (issue_row),
-      .issue_col_o     (issue_col)
+      .issue_col_o     (issue_col),
+      .issue_buf_o     (issue_buf)
   );
 
   frc_cache_banks #(
@@ -372,6 +380,14 @@ module frc_cache
       .buf_b_i         (desc_i.buf_b),
       .buf_bank_i      (buf_bank_i),
       .cur_row_i       (cur_row_q),
+      .next_valid_i    (next_desc_valid_i),
+      .next_has_a_i    (next_desc_i.has_a),
+      .next_has_b_i    (next_desc_i.has_b),
+      .next_copy_i     (next_desc_i.copy),
+      .next_k_i        (next_desc_i.k),
+      .next_buf_a_i    (next_desc_i.buf_a),
+      .next_buf_b_i    (next_desc_i.buf_b),
+      .ahead_o         (next_open),
       .cvec_req_valid_o(cvec_req_valid_o),
       .cvec_req_row_o  (cvec_req_row_o),
       .cvec_req_col_o  (cvec_req_col_o),
@@ -380,19 +396,27 @@ module frc_cache
       .pf_valid_o      (pf_valid),
       .pf_ready_i      (pf_ready),
       .pf_o            (pf),
-      .pf_row_o        (pf_row)
+      .pf_row_o        (pf_row),
+      .pf_ahead_o      (pf_ahead)
   );
 
   // ==========================================================================
   // Events
   // ==========================================================================
+  // Only fills of the frame's own A and B are checked for refetches. The
+  // frame scheduled next may use a buffer on the same side, and its fills
+  // would otherwise count against tiles of the frame being shown.
   logic refetch;
+  logic issue_own;
+
+  assign issue_own = issue && desc_i.has_a
+                     && (issue_buf == desc_i.buf_a || (desc_i.has_b && issue_buf == desc_i.buf_b));
 
   frc_cache_refetch u_refetch (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .frame_start_i(frame_start_i),
-      .issue_i      (issue),
+      .issue_i      (issue_own),
       .side_i       (issue_side),
       .row_i        (issue_row),
       .col_i        (issue_col),

@@ -15,6 +15,7 @@ module frc_cache_alloc
     input  logic             rst_ni,
     input  frc_tile_row_t    cur_row_i,
     input  frc_cache_frame_t cur_frame_i,
+    input  logic             next_open_i,
     input  logic             block_i,
     output logic             idle_o,
 
@@ -28,6 +29,7 @@ module frc_cache_alloc
     output logic              prefetch_ready_o,
     input  frc_cache_lookup_t prefetch_i,
     input  frc_tile_row_t     prefetch_row_i,
+    input  logic              prefetch_ahead_i,
 
     // tag read, result one cycle later
     output logic                        read_o,
@@ -64,6 +66,7 @@ module frc_cache_alloc
   logic              a1_valid_q;
   frc_cache_lookup_t a1_req_q;
   logic              a1_prefetch_q;
+  logic              a1_ahead_q;
   frc_tile_row_t     a1_row_q;
 
   port_t             rr_q;
@@ -123,6 +126,7 @@ module frc_cache_alloc
     if (accept) begin
       a1_req_q      <= chosen;
       a1_prefetch_q <= !demand_any;
+      a1_ahead_q    <= !demand_any && prefetch_ahead_i;
       a1_row_q      <= demand_any ? cur_row_i : prefetch_row_i;
     end
   end
@@ -134,23 +138,32 @@ module frc_cache_alloc
   // ==========================================================================
   // A line is consumed when it was reserved for a block row the interpolator
   // has passed, or in another frame. Lines of the current row and of later
-  // rows are kept from prefetches, and a demand miss takes them last.
-  logic           [Ways-1:0] match;
-  logic           [Ways-1:0] empty;
-  logic           [Ways-1:0] consumed;
-  logic           [Ways-1:0] later;
-  logic           [Ways-1:0] current;
-  frc_cache_way_t            match_way;
+  // rows are kept from prefetches, and a demand miss takes them last. Once
+  // the frame scheduled next is being prefetched, its lines count as later
+  // rows, and they become its rows 0 and 1 when it starts.
+  frc_cache_frame_t            next_frame;
+  frc_cache_frame_t            a1_frame;
+  logic             [Ways-1:0] match;
+  logic             [Ways-1:0] empty;
+  logic             [Ways-1:0] consumed;
+  logic             [Ways-1:0] later;
+  logic             [Ways-1:0] current;
+  logic             [Ways-1:0] ahead;
+  frc_cache_way_t              match_way;
+
+  assign next_frame = cur_frame_i + 1'b1;
+  assign a1_frame   = a1_ahead_q ? next_frame : cur_frame_i;
 
   always_comb begin
     match_way = '0;
     for (int w = 0; w < Ways; w++) begin
       logic same_frame;
       same_frame  = tag_i[w].frame == cur_frame_i;
+      ahead[w]    = valid_i[w] && next_open_i && tag_i[w].frame == next_frame;
       match[w]    = (valid_i[w] || pending_i[w]) && tag_i[w].tile == a1_req_q.tile;
       empty[w]    = !valid_i[w] && !pending_i[w];
-      consumed[w] = valid_i[w] && (!same_frame || tag_i[w].use_row < cur_row_i);
-      later[w]    = valid_i[w] && same_frame && tag_i[w].use_row > cur_row_i;
+      consumed[w] = valid_i[w] && !ahead[w] && (!same_frame || tag_i[w].use_row < cur_row_i);
+      later[w]    = valid_i[w] && (ahead[w] || (same_frame && tag_i[w].use_row > cur_row_i));
       current[w]  = valid_i[w] && same_frame && tag_i[w].use_row == cur_row_i;
       if (match[w]) begin
         match_way = frc_cache_way_t'(w);
@@ -207,14 +220,18 @@ module frc_cache_alloc
   // ==========================================================================
   // Decision
   // ==========================================================================
+  // A request of the current frame leaves a line of the frame scheduled next
+  // as it is, so that the line is still held when that frame starts.
   logic present;
+  logic keep_ahead;
   logic refresh;
   logic tag_ok;
   logic allocate;
 
   assign present = match != '0;
-  assign refresh  = present && (tag_i[match_way].frame != cur_frame_i
-                                || tag_i[match_way].use_row < a1_row_q);
+  assign keep_ahead = !a1_ahead_q && next_open_i && tag_i[match_way].frame == next_frame;
+  assign refresh = present && !keep_ahead && (tag_i[match_way].frame != a1_frame
+                                              || tag_i[match_way].use_row < a1_row_q);
   assign tag_ok = a1_prefetch_q ? 32'(free_count_i) > DemandTags : free_count_i != '0;
   assign allocate = a1_valid_q && !present && have_victim && tag_ok;
 
@@ -222,11 +239,11 @@ module frc_cache_alloc
     write_tag_o = tag_i;
     if (present) begin
       write_tag_o[match_way].use_row = a1_row_q;
-      write_tag_o[match_way].frame   = cur_frame_i;
+      write_tag_o[match_way].frame   = a1_frame;
     end else begin
       write_tag_o[victim].tile    = a1_req_q.tile;
       write_tag_o[victim].use_row = a1_row_q;
-      write_tag_o[victim].frame   = cur_frame_i;
+      write_tag_o[victim].frame   = a1_frame;
     end
   end
 
@@ -260,8 +277,12 @@ module frc_cache_alloc
   `FRC_ASSERT(PrefetchKeepsRows, allocate && a1_prefetch_q |-> empty[victim] || consumed[victim])
   `FRC_ASSERT(DemandFirst, prefetch_ready_o |-> !demand_any)
   `FRC_ASSERT(TagFree, allocate |-> free_count_i != '0)
+  `FRC_ASSERT(AheadWhileOpen, a1_valid_q && a1_ahead_q |-> a1_prefetch_q && next_open_i)
+  `FRC_ASSERT(AheadKept, allocate && a1_prefetch_q |-> !ahead[victim])
   `FRC_COVER(DemandTakesLater, allocate && !a1_prefetch_q && later[victim])
   `FRC_COVER(DemandTakesCurrent, allocate && !a1_prefetch_q && current[victim])
+  `FRC_COVER(DemandTakesAhead, allocate && !a1_prefetch_q && ahead[victim])
+  `FRC_COVER(AheadPresent, a1_valid_q && a1_ahead_q && present)
   `FRC_COVER(PrefetchDropped, a1_valid_q && a1_prefetch_q && !present && !have_victim)
   `FRC_COVER(DemandWaitsPending, a1_valid_q && !a1_prefetch_q && !present && pending_i == '1)
 

@@ -58,6 +58,7 @@ module frc_cache_banks
         .Depth(NumEntries)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni  (rst_ni),
         .req_i  (read_busy_o[bank] || write),
         .we_i   (write),
         .addr_i (write ? write_entry_i : read_entry),

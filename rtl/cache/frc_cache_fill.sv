@@ -8,7 +8,10 @@ module frc_cache_fill
   import frc_pkg::*;
   import frc_mem_pkg::*;
   import frc_cache_pkg::*;
-(
+#(
+    // Fill tags in use. Fewer than CacheTags only in the formal harness.
+    parameter int unsigned Tags = CacheTags
+) (
     input logic              clk_i,
     input logic              rst_ni,
     input frc_coord_t        width_i,
@@ -48,10 +51,11 @@ module frc_cache_fill
     output logic          issue_prefetch_o,
     output logic          issue_side_o,
     output frc_tile_row_t issue_row_o,
-    output frc_tile_col_t issue_col_o
+    output frc_tile_col_t issue_col_o,
+    output frc_buf_t      issue_buf_o
 );
 
-  localparam int unsigned StageDepth = CacheTags * TileBeats;
+  localparam int unsigned StageDepth = Tags * TileBeats;
   localparam int unsigned StageBits = $clog2(StageDepth);
   localparam int unsigned BufSelBits = $clog2(MaxBuffers);
 
@@ -110,17 +114,17 @@ module frc_cache_fill
   // ==========================================================================
   // Fill tags
   // ==========================================================================
-  logic           [CacheTags-1:0] busy_q;
-  frc_cache_loc_t [CacheTags-1:0] loc_q;
-  frc_buf_t       [CacheTags-1:0] buf_q;
-  logic           [CacheTags-1:0] err_q;
-  logic           [    TagBits:0] free_count_q;
-  logic                           release_tag;
-  frc_tag_t                       release_id;
+  logic           [ Tags-1:0] busy_q;
+  frc_cache_loc_t [ Tags-1:0] loc_q;
+  frc_buf_t       [ Tags-1:0] buf_q;
+  logic           [ Tags-1:0] err_q;
+  logic           [TagBits:0] free_count_q;
+  logic                       release_tag;
+  frc_tag_t                   release_id;
 
   always_comb begin
     free_tag_o = '0;
-    for (int tag = CacheTags - 1; tag >= 0; tag--) begin
+    for (int tag = Tags - 1; tag >= 0; tag--) begin
       if (!busy_q[tag]) begin
         free_tag_o = frc_tag_t'(tag);
       end
@@ -131,7 +135,7 @@ module frc_cache_fill
 
   always_comb begin
     buf_busy_o = '0;
-    for (int tag = 0; tag < CacheTags; tag++) begin
+    for (int tag = 0; tag < Tags; tag++) begin
       if (busy_q[tag]) begin
         buf_busy_o[BufSelBits'(buf_q[tag])] = 1'b1;
       end
@@ -141,7 +145,7 @@ module frc_cache_fill
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q       <= '0;
-      free_count_q <= (TagBits + 1)'(CacheTags);
+      free_count_q <= (TagBits + 1)'(Tags);
     end else begin
       if (alloc_valid_i) begin
         busy_q[alloc_i.tag] <= 1'b1;
@@ -232,7 +236,7 @@ module frc_cache_fill
 
   frc_fifo #(
       .Width($bits(issue_t)),
-      .Depth(CacheTags)
+      .Depth(Tags)
   ) u_demand_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -250,7 +254,7 @@ module frc_cache_fill
 
   frc_fifo #(
       .Width($bits(issue_t)),
-      .Depth(CacheTags)
+      .Depth(Tags)
   ) u_prefetch_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -296,23 +300,24 @@ module frc_cache_fill
   assign issue_side_o     = out_q.side;
   assign issue_row_o      = out_q.tile.row;
   assign issue_col_o      = out_q.tile.col;
+  assign issue_buf_o      = out_q.tile.buf_idx;
 
   // ==========================================================================
   // Read data staging
   // ==========================================================================
   // Beats of different tags may interleave, so each beat is parked at its
   // tag's slot and a tile is moved into the banks only once it is complete.
-  logic                            beat_valid_q;
+  logic                       beat_valid_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // The last flag is only checked against the beat count by an assertion.
-  frc_rd_rsp_t                     beat_q;
+  frc_rd_rsp_t                beat_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  frc_cache_beat_t [CacheTags-1:0] count_q;
-  frc_cache_beat_t                 beat_index;
-  logic                            beat_last;
+  frc_cache_beat_t [Tags-1:0] count_q;
+  frc_cache_beat_t            beat_index;
+  logic                       beat_last;
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the assertions read it, the tag pool bounds the queue.
-  logic                            complete_ready;
+  logic                       complete_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -358,7 +363,7 @@ module frc_cache_fill
 
   frc_fifo #(
       .Width(TagBits),
-      .Depth(CacheTags)
+      .Depth(Tags)
   ) u_complete (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -434,6 +439,7 @@ module frc_cache_fill
       .Depth(StageDepth)
   ) u_stage (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (beat_valid_q),
       .wr_addr_i(stage_addr(beat_q.tag, beat_index)),
       .wr_data_i(beat_q.data),
@@ -545,7 +551,7 @@ module frc_cache_fill
   `FRC_ASSERT(CompleteNeverFull, beat_valid_q && beat_last |-> complete_ready)
   `FRC_ASSERT(RowQueueNeverFull, row_push |-> row_in_ready)
   `FRC_ASSERT(ForcedWrite, force_q |-> write_o)
-  `FRC_ASSERT(FreeCount, 32'(free_count_q) + 32'($countones(busy_q)) == CacheTags)
+  `FRC_ASSERT(FreeCount, 32'(free_count_q) + 32'($countones(busy_q)) == Tags)
   `FRC_ASSERT(ReleaseBusy, release_tag |-> busy_q[release_id])
   `FRC_ASSERT_STABLE(ReqStable, rd_req_valid_o, rd_req_ready_i, rd_req_o)
   `FRC_ASSERT(ReqInPage,

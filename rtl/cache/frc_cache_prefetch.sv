@@ -22,6 +22,16 @@ module frc_cache_prefetch
     input logic          [MaxBuffers-1:0] buf_bank_i,
     input frc_tile_row_t                  cur_row_i,
 
+    // frame scheduled next
+    input  logic       next_valid_i,
+    input  logic       next_has_a_i,
+    input  logic       next_has_b_i,
+    input  logic       next_copy_i,
+    input  frc_phase_t next_k_i,
+    input  frc_buf_t   next_buf_a_i,
+    input  frc_buf_t   next_buf_b_i,
+    output logic       ahead_o,
+
     // coarse vectors
     output logic           cvec_req_valid_o,
     output frc_tile_row_t  cvec_req_row_o,
@@ -33,7 +43,8 @@ module frc_cache_prefetch
     output logic              pf_valid_o,
     input  logic              pf_ready_i,
     output frc_cache_lookup_t pf_o,
-    output frc_tile_row_t     pf_row_o
+    output frc_tile_row_t     pf_row_o,
+    output logic              pf_ahead_o
 );
 
   localparam int unsigned Credits = 8;
@@ -41,6 +52,7 @@ module frc_cache_prefetch
   localparam int unsigned NumRects = 3;
   localparam int unsigned PosBits = 14;
   localparam int unsigned BufSelBits = $clog2(MaxBuffers);
+  localparam int unsigned AheadRows = 2;
 
   // Horizontal reach of a block's windows around its displaced position,
   // covering the bilinear neighbour, chroma rounding and the 8-pixel window.
@@ -54,6 +66,7 @@ module frc_cache_prefetch
   typedef struct packed {
     frc_tile_row_t  row;
     frc_block_col_t col;
+    logic           ahead;
     epoch_t         epoch;
   } block_t;
 
@@ -68,6 +81,7 @@ module frc_cache_prefetch
 
   typedef struct packed {
     logic          valid;
+    logic          ahead;
     frc_tile_col_t col;
     frc_tile_row_t row;
   } recent_t;
@@ -75,6 +89,7 @@ module frc_cache_prefetch
   typedef struct packed {
     frc_cache_lookup_t lookup;
     frc_tile_row_t     use_row;
+    logic              ahead;
     epoch_t            epoch;
   } out_t;
 
@@ -156,11 +171,43 @@ module frc_cache_prefetch
   end
 
   // ==========================================================================
+  // Next frame
+  // ==========================================================================
+  // Sampled once, when the walk moves on to the frame scheduled next. Its
+  // buffers are referenced from then until they are retired.
+  logic       next_use_a_q;
+  logic       next_use_b_q;
+  frc_phase_t next_k_q;
+  frc_buf_t   next_buf_a_q;
+  frc_buf_t   next_buf_b_q;
+  logic       ahead_begin;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_use_a_q <= 1'b0;
+      next_use_b_q <= 1'b0;
+      next_k_q     <= '0;
+      next_buf_a_q <= '0;
+      next_buf_b_q <= '0;
+    end else if (ahead_begin) begin
+      next_use_a_q <= next_has_a_i;
+      next_use_b_q <= next_has_a_i && next_has_b_i && !next_copy_i && next_k_i != '0;
+      next_k_q     <= next_k_i;
+      next_buf_a_q <= next_buf_a_i;
+      next_buf_b_q <= next_buf_b_i;
+    end
+  end
+
+  // ==========================================================================
   // Row walk
   // ==========================================================================
   // Rows 0 and 1 are walked at the frame start, then row r + 1 while the
-  // interpolator works on row r.
+  // interpolator works on row r. After the last row, rows 0 and 1 of the
+  // frame scheduled next are walked, because the vertical blanking alone is
+  // shorter than a fill on small rasters. A black frame walks nothing, so it
+  // goes on to the next frame at once.
   logic           walking_q;
+  logic           ahead_q;
   frc_tile_row_t  walk_row_q;
   frc_block_col_t walk_col_q;
   frc_tile_row_t  rows;
@@ -168,20 +215,34 @@ module frc_cache_prefetch
   logic           side_ready;
   logic           walk_start;
   logic           walk_issue;
+  logic           walk_allowed;
+  logic           current_done;
 
   assign rows = frc_tile_row_t'(height_i >> TileSubRowBits);
   assign last_col = frc_block_col_t'((width_i >> 3) - 1'b1);
-  assign walk_start = enabled_q && use_a_q && !walking_q && walk_row_q < rows
-                      && 32'(walk_row_q) <= 32'(cur_row_i) + 1;
+  assign current_done = !use_a_q || walk_row_q == rows;
+  assign ahead_begin = enabled_q && !ahead_q && !walking_q && current_done && next_valid_i;
+
+  always_comb begin
+    if (ahead_q) begin
+      walk_allowed = next_use_a_q && 32'(walk_row_q) < AheadRows;
+    end else begin
+      walk_allowed = use_a_q && 32'(walk_row_q) <= 32'(cur_row_i) + 1;
+    end
+  end
+
+  assign walk_start = enabled_q && !walking_q && walk_row_q < rows && walk_allowed;
   assign walk_issue = walking_q && side_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       walking_q  <= 1'b0;
+      ahead_q    <= 1'b0;
       walk_row_q <= '0;
       walk_col_q <= '0;
     end else if (frame_start_i) begin
       walking_q  <= 1'b0;
+      ahead_q    <= 1'b0;
       walk_row_q <= '0;
       walk_col_q <= '0;
     end else if (walk_issue) begin
@@ -192,14 +253,19 @@ module frc_cache_prefetch
       end else begin
         walk_col_q <= walk_col_q + 1'b1;
       end
+    end else if (ahead_begin) begin
+      ahead_q    <= 1'b1;
+      walk_row_q <= '0;
     end else if (walk_start) begin
       walking_q <= 1'b1;
     end
   end
 
+  assign ahead_o = ahead_q;
+
   assign cvec_req_valid_o = walk_issue;
-  assign cvec_req_row_o   = walk_row_q;
-  assign cvec_req_col_o   = walk_col_q;
+  assign cvec_req_row_o = walk_row_q;
+  assign cvec_req_col_o = walk_col_q;
 
   // ==========================================================================
   // Vector responses
@@ -220,7 +286,7 @@ module frc_cache_prefetch
   logic      f1_ready;
   block_t    block_new;
 
-  assign block_new = '{row: walk_row_q, col: walk_col_q, epoch: epoch_q};
+  assign block_new = '{row: walk_row_q, col: walk_col_q, ahead: ahead_q, epoch: epoch_q};
 
   frc_fifo #(
       .Width($bits(block_t)),
@@ -266,11 +332,13 @@ module frc_cache_prefetch
   // Displacement
   // ==========================================================================
   logic           f1_valid_q;
+  logic           f1_ahead_q;
   frc_tile_row_t  f1_row_q;
   frc_block_col_t f1_col_q;
   frc_cvec_t      f1_vector_q;
   logic           f2_valid_q;
   logic           f2_ready;
+  logic           f2_ahead_q;
   frc_tile_row_t  f2_row_q;
   frc_block_col_t f2_col_q;
   logic           f2_reliable_q;
@@ -293,18 +361,21 @@ module frc_cache_prefetch
 
   always_ff @(posedge clk_i) begin
     if (f1_ready && pair_valid) begin
+      f1_ahead_q  <= side_head.ahead;
       f1_row_q    <= side_head.row;
       f1_col_q    <= side_head.col;
       f1_vector_q <= vector_head;
     end
   end
 
+  frc_phase_t        f1_k;
   logic signed [5:0] weight_a;
   logic signed [5:0] weight_b;
   logic signed [7:0] vector_y;
 
-  assign weight_a = -$signed({2'b00, k_q});
-  assign weight_b = 6'sd16 - $signed({2'b00, k_q});
+  assign f1_k = f1_ahead_q ? next_k_q : k_q;
+  assign weight_a = -$signed({2'b00, f1_k});
+  assign weight_b = 6'sd16 - $signed({2'b00, f1_k});
   assign vector_y = 8'(f1_vector_q.y);
 
   // ==========================================================================
@@ -312,6 +383,7 @@ module frc_cache_prefetch
   // ==========================================================================
   logic                         f3_ready;
   logic                         f3_valid_q;
+  logic                         f3_ahead_q;
   rect_t         [NumRects-1:0] f3_rect_q;
   frc_tile_row_t                f3_row_q;
 
@@ -329,6 +401,7 @@ module frc_cache_prefetch
 
   always_ff @(posedge clk_i) begin
     if (f2_ready && f1_valid_q) begin
+      f2_ahead_q    <= f1_ahead_q;
       f2_row_q      <= f1_row_q;
       f2_col_q      <= f1_col_q;
       f2_reliable_q <= f1_vector_q.reliable;
@@ -339,25 +412,31 @@ module frc_cache_prefetch
     end
   end
 
-  rect_t [NumRects-1:0] rects;
-  pos_t                 block_x;
-  pos_t                 block_y;
-  logic                 near_b;
+  rect_t      [NumRects-1:0] rects;
+  pos_t                      block_x;
+  pos_t                      block_y;
+  logic                      near_b;
+  logic                      f2_use_a;
+  logic                      f2_use_b;
+  frc_phase_t                f2_k;
 
+  assign f2_use_a = f2_ahead_q ? next_use_a_q : use_a_q;
+  assign f2_use_b = f2_ahead_q ? next_use_b_q : use_b_q;
+  assign f2_k = f2_ahead_q ? next_k_q : k_q;
   assign block_x = pos_t'({f2_col_q, 3'b000});
   assign block_y = pos_t'({f2_row_q, 3'b000});
-  assign near_b = k_q > frc_phase_t'(8);
+  assign near_b = f2_k > frc_phase_t'(8);
 
   // A for its own footprint, B for its own, and the co-sited tiles of the
   // nearer frame for a block whose vector is not reliable
   assign rects[0] = make_rect(
-      use_a_q, 1'b0, block_x + f2_ax_q, block_y + f2_ay_q, width_i, height_i
+      f2_use_a, 1'b0, block_x + f2_ax_q, block_y + f2_ay_q, width_i, height_i
   );
   assign rects[1] = make_rect(
-      use_b_q, 1'b1, block_x + f2_bx_q, block_y + f2_by_q, width_i, height_i
+      f2_use_b, 1'b1, block_x + f2_bx_q, block_y + f2_by_q, width_i, height_i
   );
   assign rects[2] = make_rect(
-      use_b_q && !f2_reliable_q, near_b, block_x, block_y, width_i, height_i
+      f2_use_b && !f2_reliable_q, near_b, block_x, block_y, width_i, height_i
   );
 
   // ==========================================================================
@@ -365,7 +444,7 @@ module frc_cache_prefetch
   // ==========================================================================
   // Each footprint covers at most two tile columns and two tile rows. Tiles
   // sent recently for the same frame are skipped here, the allocator skips
-  // the rest.
+  // the rest. The frame scheduled next counts as another frame.
   logic          [1:0]                  rect_q;
   recent_t       [1:0][RecentDepth-1:0] recent_q;
   rect_t                                rect;
@@ -397,6 +476,7 @@ module frc_cache_prefetch
       seen = 1'b0;
       for (int slot = 0; slot < RecentDepth; slot++) begin
         seen |= recent_q[rect.source][slot].valid
+                && recent_q[rect.source][slot].ahead == f3_ahead_q
                 && recent_q[rect.source][slot].col == cand_col[corner]
                 && recent_q[rect.source][slot].row == cand_row[corner];
       end
@@ -445,7 +525,7 @@ module frc_cache_prefetch
       if (emit) begin
         recent_q[rect.source] <= {
           recent_q[rect.source][RecentDepth-2:0],
-          recent_t'{valid: 1'b1, col: cand_col[pick], row: cand_row[pick]}
+          recent_t'{valid: 1'b1, ahead: f3_ahead_q, col: cand_col[pick], row: cand_row[pick]}
         };
       end
     end
@@ -453,8 +533,9 @@ module frc_cache_prefetch
 
   always_ff @(posedge clk_i) begin
     if (f3_ready && f2_valid_q) begin
-      f3_rect_q <= rects;
-      f3_row_q  <= f2_row_q;
+      f3_rect_q  <= rects;
+      f3_row_q   <= f2_row_q;
+      f3_ahead_q <= f2_ahead_q;
     end
   end
 
@@ -467,13 +548,21 @@ module frc_cache_prefetch
   logic     out_stale;
   frc_buf_t out_buf;
 
-  assign out_buf = rect.source ? buf_b_q : buf_a_q;
+  always_comb begin
+    if (f3_ahead_q) begin
+      out_buf = rect.source ? next_buf_b_q : next_buf_a_q;
+    end else begin
+      out_buf = rect.source ? buf_b_q : buf_a_q;
+    end
+  end
+
   assign out_new.lookup.tile = '{buf_idx: out_buf, row: cand_row[pick], col: cand_col[pick]};
   assign out_new.lookup.side = buf_bank_i[BufSelBits'(out_buf)];
   assign out_new.lookup.set = frc_cache_set(
       cand_col[pick], cand_row[pick], frc_cache_pairs(width_i)
   );
   assign out_new.use_row = f3_row_q;
+  assign out_new.ahead = f3_ahead_q;
   assign out_new.epoch = epoch_q;
 
   frc_fifo #(
@@ -500,6 +589,7 @@ module frc_cache_prefetch
   assign pf_valid_o = out_valid && !out_stale;
   assign pf_o       = out_head.lookup;
   assign pf_row_o   = out_head.use_row;
+  assign pf_ahead_o = out_head.ahead;
 
   // ==========================================================================
   // Assertions
@@ -510,7 +600,11 @@ module frc_cache_prefetch
               f3_valid_q |-> rect.col_hi - rect.col_lo <= 1 && rect.row_hi - rect.row_lo <= 1)
   `FRC_ASSERT(WalkInPicture,
               cvec_req_valid_o |-> cvec_req_row_o < rows && cvec_req_col_o <= last_col)
+  `FRC_ASSERT(AheadRowsOnly, cvec_req_valid_o && ahead_q |-> 32'(cvec_req_row_o) < AheadRows)
+  `FRC_ASSERT(AheadInOwnFrame, pf_valid_o && pf_ahead_o |-> ahead_q)
   `FRC_COVER(UnreliableBlock, f3_valid_q && f3_rect_q[2].valid)
   `FRC_COVER(StaleAnswer, pair_pop && pair_stale)
+  `FRC_COVER(AheadTile, pf_valid_o && pf_ready_i && pf_ahead_o)
+  `FRC_COVER(AheadStale, out_stale && out_head.ahead)
 
 endmodule

@@ -68,6 +68,7 @@ module frc_cache_refetch
       .Depth(Depth)
   ) u_ram (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (check_q),
       .wr_addr_i(check_addr_q),
       .wr_data_i(word_new),

@@ -191,6 +191,7 @@ module frc_cache_tags
         .Depth(NumSets)
     ) u_lookup_ram (
         .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
         .wr_en_i  (write),
         .wr_addr_i(write_set_i),
         .wr_data_i(write_tiles),
@@ -204,6 +205,7 @@ module frc_cache_tags
         .Depth(NumSets)
     ) u_alloc_ram (
         .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
         .wr_en_i  (write),
         .wr_addr_i(write_set_i),
         .wr_data_i(write_tag_i),

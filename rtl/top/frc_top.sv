@@ -144,11 +144,12 @@ module frc_top
   // descriptors
   frc_desc_t desc;
 
-  // The scheduled frame and the ready handshakes of the coarse estimator's
-  // clients have no reader until the estimator is built.
-  /* verilator lint_off UNUSEDSIGNAL */
   frc_desc_t next_desc;
   logic next_desc_valid;
+
+  // The ready handshakes of the coarse estimator's clients have no reader
+  // until the estimator is built.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic motion_ready;
   logic [NumRdClients-1:0] rd_req_ready;
   logic [NumRdClients-1:0] rd_rsp_valid;
@@ -181,6 +182,7 @@ module frc_top
   logic out_valid;
   logic out_ready;
   logic out_low;
+  logic active_soon;
   frc_out_word_t out_word;
 
   // memory clients
@@ -273,6 +275,7 @@ module frc_top
       .word_ready_o  (out_ready),
       .word_i        (out_word),
       .word_low_o    (out_low),
+      .active_soon_o (active_soon),
       .vid_de_o      (vid_de_o),
       .vid_hsync_o   (vid_hsync_o),
       .vid_vsync_o   (vid_vsync_o),
@@ -286,32 +289,34 @@ module frc_top
   frc_cache #(
       .NumPorts(NumWinPorts)
   ) u_cache (
-      .clk_i           (clk_core_i),
-      .rst_ni          (rst_core_n),
-      .cfg_i           (cfg),
-      .frame_start_i   (frame_start),
-      .desc_i          (desc),
-      .buf_bank_i      (buf_bank),
-      .win_req_valid_i (win_req_valid),
-      .win_req_ready_o (win_req_ready),
-      .win_req_i       (win_req),
-      .win_rsp_valid_o (win_rsp_valid),
-      .win_rsp_o       (win_rsp),
-      .consume_row_i   (consume_row),
-      .cvec_req_valid_o(cvec_req_valid),
-      .cvec_req_row_o  (cvec_req_row),
-      .cvec_req_col_o  (cvec_req_col),
-      .cvec_rsp_valid_i(cvec_rsp_valid),
-      .cvec_rsp_i      (cvec_rsp),
-      .inval_valid_i   (inval_valid),
-      .inval_buf_i     (inval_buf),
-      .inval_ready_o   (inval_ready),
-      .rd_req_valid_o  (rd_req_valid[FRC_RD_CACHE]),
-      .rd_req_ready_i  (rd_req_ready[FRC_RD_CACHE]),
-      .rd_req_o        (rd_req[FRC_RD_CACHE]),
-      .rd_rsp_valid_i  (rd_rsp_valid[FRC_RD_CACHE]),
-      .rd_rsp_i        (rd_rsp),
-      .events_o        (ev_cache)
+      .clk_i            (clk_core_i),
+      .rst_ni           (rst_core_n),
+      .cfg_i            (cfg),
+      .frame_start_i    (frame_start),
+      .desc_i           (desc),
+      .next_desc_i      (next_desc),
+      .next_desc_valid_i(next_desc_valid),
+      .buf_bank_i       (buf_bank),
+      .win_req_valid_i  (win_req_valid),
+      .win_req_ready_o  (win_req_ready),
+      .win_req_i        (win_req),
+      .win_rsp_valid_o  (win_rsp_valid),
+      .win_rsp_o        (win_rsp),
+      .consume_row_i    (consume_row),
+      .cvec_req_valid_o (cvec_req_valid),
+      .cvec_req_row_o   (cvec_req_row),
+      .cvec_req_col_o   (cvec_req_col),
+      .cvec_rsp_valid_i (cvec_rsp_valid),
+      .cvec_rsp_i       (cvec_rsp),
+      .inval_valid_i    (inval_valid),
+      .inval_buf_i      (inval_buf),
+      .inval_ready_o    (inval_ready),
+      .rd_req_valid_o   (rd_req_valid[FRC_RD_CACHE]),
+      .rd_req_ready_i   (rd_req_ready[FRC_RD_CACHE]),
+      .rd_req_o         (rd_req[FRC_RD_CACHE]),
+      .rd_rsp_valid_i   (rd_rsp_valid[FRC_RD_CACHE]),
+      .rd_rsp_i         (rd_rsp),
+      .events_o         (ev_cache)
   );
 
   // Coarse vectors are zero until the coarse estimator drives this port.
@@ -344,6 +349,7 @@ module frc_top
       .out_valid_o    (out_valid),
       .out_ready_i    (out_ready),
       .out_low_i      (out_low),
+      .active_soon_i  (active_soon),
       .out_o          (out_word),
       .retire_o       (retire),
       .events_o       (ev_interp)

@@ -47,6 +47,8 @@ module frc_cache_tb;
   frc_cfg_t                         cfg;
   logic                             frame_start;
   frc_desc_t                        desc;
+  frc_desc_t                        next_desc;
+  logic                             next_desc_valid;
   logic           [ MaxBuffers-1:0] buf_bank;
   logic           [   NumPorts-1:0] win_req_valid;
   logic           [   NumPorts-1:0] win_req_ready;
@@ -72,32 +74,34 @@ module frc_cache_tb;
   frc_cache #(
       .NumPorts(NumPorts)
   ) dut (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .cfg_i           (cfg),
-      .frame_start_i   (frame_start),
-      .desc_i          (desc),
-      .buf_bank_i      (buf_bank),
-      .win_req_valid_i (win_req_valid),
-      .win_req_ready_o (win_req_ready),
-      .win_req_i       (win_req),
-      .win_rsp_valid_o (win_rsp_valid),
-      .win_rsp_o       (win_rsp),
-      .consume_row_i   (consume_row),
-      .cvec_req_valid_o(cvec_req_valid),
-      .cvec_req_row_o  (cvec_req_row),
-      .cvec_req_col_o  (cvec_req_col),
-      .cvec_rsp_valid_i(cvec_rsp_valid),
-      .cvec_rsp_i      (cvec_rsp),
-      .inval_valid_i   (inval_valid),
-      .inval_buf_i     (inval_buf),
-      .inval_ready_o   (inval_ready),
-      .rd_req_valid_o  (rd_req_valid),
-      .rd_req_ready_i  (rd_req_ready),
-      .rd_req_o        (rd_req),
-      .rd_rsp_valid_i  (rd_rsp_valid),
-      .rd_rsp_i        (rd_rsp),
-      .events_o        (events)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .cfg_i            (cfg),
+      .frame_start_i    (frame_start),
+      .desc_i           (desc),
+      .next_desc_i      (next_desc),
+      .next_desc_valid_i(next_desc_valid),
+      .buf_bank_i       (buf_bank),
+      .win_req_valid_i  (win_req_valid),
+      .win_req_ready_o  (win_req_ready),
+      .win_req_i        (win_req),
+      .win_rsp_valid_o  (win_rsp_valid),
+      .win_rsp_o        (win_rsp),
+      .consume_row_i    (consume_row),
+      .cvec_req_valid_o (cvec_req_valid),
+      .cvec_req_row_o   (cvec_req_row),
+      .cvec_req_col_o   (cvec_req_col),
+      .cvec_rsp_valid_i (cvec_rsp_valid),
+      .cvec_rsp_i       (cvec_rsp),
+      .inval_valid_i    (inval_valid),
+      .inval_buf_i      (inval_buf),
+      .inval_ready_o    (inval_ready),
+      .rd_req_valid_o   (rd_req_valid),
+      .rd_req_ready_i   (rd_req_ready),
+      .rd_req_o         (rd_req),
+      .rd_rsp_valid_i   (rd_rsp_valid),
+      .rd_rsp_i         (rd_rsp),
+      .events_o         (events)
   );
 
   // ==========================================================================
@@ -161,6 +165,12 @@ module frc_cache_tb;
     return count;
   endfunction
 
+  // A or B of the frame being shown
+  function automatic bit own_buffer(int buf_idx);
+    return desc.has_a && (buf_idx == int'(desc.buf_a)
+                          || (desc.has_b && buf_idx == int'(desc.buf_b)));
+  endfunction
+
   function automatic void mem_accept(frc_mem_req_t req);
     burst_t burst;
     int     buf_idx;
@@ -181,7 +191,9 @@ module frc_cache_tb;
     bursts.push_back(burst);
     mem_accepts++;
     tile_fills[req.addr] = tile_fills.exists(req.addr) ? tile_fills[req.addr] + 1 : 1;
-    if (frame_filled.exists(req.addr)) begin
+    if (!own_buffer(buf_idx)) begin
+      // fills for other buffers are not checked for refetches
+    end else if (frame_filled.exists(req.addr)) begin
       refetch_model++;
     end else begin
       frame_filled[req.addr] = 1'b1;
@@ -328,6 +340,50 @@ module frc_cache_tb;
         void'(cvec_jobs.pop_front());
       end else begin
         cvec_rsp_valid <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Frame schedule
+  // ==========================================================================
+  // Frames are planned ahead and started in order. As in the sequencer, the
+  // frame scheduled next is shown a few cycles after each frame start and
+  // held until the next one. With nothing planned it is black. A scenario
+  // can hold it back, for example until the buffers it names are written.
+  frc_desc_t plan        [$];
+  int        next_delay;
+  bit        hold_next;
+  int        since_start;
+
+  function automatic frc_desc_t make_desc(bit has_a, bit has_b, int k, int buf_a, int buf_b);
+    frc_desc_t value;
+    value       = '0;
+    value.has_a = has_a;
+    value.has_b = has_b;
+    value.copy  = k == 0;
+    value.k     = frc_phase_t'(k);
+    value.buf_a = frc_buf_t'(buf_a);
+    value.buf_b = frc_buf_t'(buf_b);
+    return value;
+  endfunction
+
+  function automatic void plan_frame(bit has_a, bit has_b, int k, int buf_a, int buf_b);
+    plan.push_back(make_desc(has_a, has_b, k, buf_a, buf_b));
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      since_start = 0;
+      next_desc_valid <= 1'b0;
+    end else if (frame_start) begin
+      since_start = 0;
+      next_desc_valid <= 1'b0;
+    end else if (since_start >= 0) begin
+      since_start++;
+      if (since_start >= next_delay && !hold_next && !next_desc_valid) begin
+        next_desc       <= plan.size() > 0 ? plan[0] : make_desc(1'b0, 1'b0, 0, 0, 0);
+        next_desc_valid <= 1'b1;
       end
     end
   end
@@ -510,18 +566,23 @@ module frc_cache_tb;
     mem_newest_first = newest_first;
   endfunction
 
+  // The frame started must be the one planned, and the one announced when
+  // an announcement is out.
   task automatic start_frame(bit has_a, bit has_b, int k, int buf_a, int buf_b);
+    frc_desc_t value;
+    value = make_desc(has_a, has_b, k, buf_a, buf_b);
     @(posedge clk);
     frame_start <= 1'b1;
     @(posedge clk);
+    check(plan.size() > 0 && plan[0] == value, "frame started as planned");
+    if (next_desc_valid) begin
+      check(next_desc == value, "frame started as announced");
+    end
+    if (plan.size() > 0) begin
+      void'(plan.pop_front());
+    end
     frame_start <= 1'b0;
-    desc        <= '0;
-    desc.has_a  <= has_a;
-    desc.has_b  <= has_b;
-    desc.copy   <= k == 0;
-    desc.k      <= frc_phase_t'(k);
-    desc.buf_a  <= frc_buf_t'(buf_a);
-    desc.buf_b  <= frc_buf_t'(buf_b);
+    desc        <= value;
     consume_row <= '0;
   endtask
 
@@ -590,8 +651,12 @@ module frc_cache_tb;
     return value < 0 ? 0 : (value > high ? high : value);
   endfunction
 
-  function automatic void push_raster(int buf_a, int buf_b, bit use_b, int dx = 0, int dy = 0);
-    for (int y = 0; y < layout.height; y++) begin
+  function automatic void push_raster(int buf_a, int buf_b, bit use_b, int dx = 0, int dy = 0,
+                                      int first_line = 0, int end_line = -1);
+    if (end_line < 0) begin
+      end_line = layout.height;
+    end
+    for (int y = first_line; y < end_line; y++) begin
       for (int group = 0; group < layout.width / 4; group++) begin
         push_window(0, buf_a, clamp_to(group * 4 - dx / 2, layout.width - 8), clamp_to(
                     y - dy / 2, layout.height - 2));
@@ -674,7 +739,8 @@ module frc_cache_tb;
   endtask
 
   task automatic test_random();
-    int     pairs   [6][2] = '{'{0, 1}, '{0, 1}, '{2, 3}, '{2, 3}, '{0, 1}, '{2, 1}};
+    int     pairs   [6] [2] = '{'{0, 1}, '{0, 1}, '{2, 3}, '{2, 3}, '{0, 1}, '{2, 1}};
+    int     phases  [6];
     longint taken;
     longint accepts;
 
@@ -687,14 +753,20 @@ module frc_cache_tb;
     port_valid_pct                          = 70;
     port_credit                             = 16;
     apply_reset();
+    for (int phase = 0; phase < 6; phase++) begin
+      phases[phase] = 1 + $urandom_range(14);
+      plan_frame(1'b1, 1'b1, phases[phase], pairs[phase][0], pairs[phase][1]);
+    end
 
+    // the next pair is announced once the buffers it reuses hold new frames
     for (int phase = 0; phase < 6; phase++) begin
       int buf_a;
       int buf_b;
       buf_a = pairs[phase][0];
       buf_b = pairs[phase][1];
       wait_ports(200000);
-      start_frame(1'b1, 1'b1, 1 + $urandom_range(14), buf_a, buf_b);
+      hold_next = 1'b1;
+      start_frame(1'b1, 1'b1, phases[phase], buf_a, buf_b);
       if (phase > 0) begin
         for (int side = 0; side < 2; side++) begin
           int old;
@@ -705,6 +777,7 @@ module frc_cache_tb;
           end
         end
       end
+      hold_next = 1'b0;
       random_rows(buf_a, buf_b, 40);
     end
     wait_ports(200000);
@@ -790,6 +863,7 @@ module frc_cache_tb;
     port_valid_pct   = 100;
     port_credit      = 16;
     apply_reset();
+    plan_frame(1'b1, 1'b1, 8, 0, 1);
     start_frame(1'b1, 1'b1, 8, 0, 1);
     for (int row = 0; row <= 2; row++) begin
       @(posedge clk);
@@ -903,6 +977,8 @@ module frc_cache_tb;
     port_valid_pct = 100;
     port_credit    = 32;
     apply_reset();
+    plan_frame(1'b1, 1'b0, 0, 2, 3);
+    plan_frame(1'b0, 1'b0, 0, 0, 0);
 
     // buffer 0 lines that must survive
     for (int i = 0; i < 16; i++) begin
@@ -957,6 +1033,8 @@ module frc_cache_tb;
     port_credit      = 64;
     apply_reset();
     track_row = 1'b1;
+    plan_frame(1'b1, 1'b1, 8, 0, 1);
+    plan_frame(1'b1, 1'b1, 8, 0, 1);
 
     for (int frame = 0; frame < 2; frame++) begin
       start_frame(1'b1, 1'b1, 8, 0, 1);
@@ -982,6 +1060,87 @@ module frc_cache_tb;
     end
     track_row = 1'b0;
     check(ev[FRC_EV_CACHE_REFETCH] == 0, "no refetch");
+    check_counters(port_accepts[0] + port_accepts[1]);
+  endtask
+
+  // ==========================================================================
+  // Next frame prefetched before its start
+  // ==========================================================================
+  // Frame 1 takes a new A and a new B, and its first line follows its frame
+  // start after a blanking far shorter than the fills of rows 0 and 1. Those
+  // rows are fetched while frame 0 ends, so frame 1 starts with them present.
+  // Windows come at the pace of a 256-pixel line in 100 cycles, and the
+  // blanking is 5 such lines.
+  localparam int AheadTileRows = 3;
+
+  task automatic test_ahead();
+    int     blanking;
+    int     early_lines;
+    longint misses;
+    longint stalls;
+    longint fills_before;
+    longint accepts;
+
+    set_layout(256, 128);
+    set_memory(250, 20, 20, 100, 1'b0);
+    cvec_mode        = CvecZero;
+    cvec_max_latency = 3;
+    port_valid_pct   = 64;
+    port_credit      = 64;
+    blanking         = 500;
+    early_lines      = 16;
+    apply_reset();
+    plan_frame(1'b1, 1'b1, 8, 0, 1);
+    plan_frame(1'b1, 1'b1, 8, 2, 3);
+
+    start_frame(1'b1, 1'b1, 8, 0, 1);
+    wait_cycles(blanking);
+    track_row = 1'b1;
+    push_raster(0, 1, 1'b1);
+    wait_ports(100000);
+
+    // every tile of rows 0 and 1 in memory at the frame start, the tiles
+    // below them at least requested
+    start_frame(1'b1, 1'b1, 8, 2, 3);
+    for (int buf_idx = 2; buf_idx <= 3; buf_idx++) begin
+      for (int ty = 0; ty < AheadTileRows; ty++) begin
+        for (int tx = 0; tx < layout.width / 32; tx++) begin
+          longint unsigned addr;
+          addr = tile_addr(layout, buf_idx, tx, ty);
+          check(fills_of(buf_idx, tx, ty) == 1, $sformatf(
+                "buffer %0d tile (%0d, %0d) fetched before its frame", buf_idx, tx, ty));
+          if (ty < 2) begin
+            check(tile_done.exists(addr), $sformatf(
+                  "buffer %0d tile (%0d, %0d) landed before its frame", buf_idx, tx, ty));
+          end
+        end
+      end
+    end
+    fills_before = ev[FRC_EV_CACHE_FILL];
+    misses       = ev[FRC_EV_CACHE_MISS];
+    stalls       = ev[FRC_EV_CACHE_STALL];
+    accepts      = port_accepts[0] + port_accepts[1];
+    wait_cycles(blanking);
+    push_raster(2, 3, 1'b1, 0, 0, 0, early_lines);
+    wait_ports(100000);
+    $display("ahead: %0d windows of rows 0 and 1, %0d misses, %0d fills since the frame start",
+             port_accepts[0] + port_accepts[1] - accepts, ev[FRC_EV_CACHE_MISS] - misses,
+             ev[FRC_EV_CACHE_FILL] - fills_before);
+    check(ev[FRC_EV_CACHE_MISS] == misses, "no miss in rows 0 and 1");
+    check(ev[FRC_EV_CACHE_STALL] == stalls, "no stall in rows 0 and 1");
+    for (int buf_idx = 2; buf_idx <= 3; buf_idx++) begin
+      for (int ty = 0; ty < AheadTileRows; ty++) begin
+        for (int tx = 0; tx < layout.width / 32; tx++) begin
+          check(fills_of(buf_idx, tx, ty) == 1, $sformatf(
+                "buffer %0d tile (%0d, %0d) not fetched again", buf_idx, tx, ty));
+        end
+      end
+    end
+
+    push_raster(2, 3, 1'b1, 0, 0, early_lines);
+    wait_ports(100000);
+    track_row = 1'b0;
+    wait_memory(100, 20000);
     check_counters(port_accepts[0] + port_accepts[1]);
   endtask
 
@@ -1031,6 +1190,7 @@ module frc_cache_tb;
     port_credit      = 64;
     apply_reset();
 
+    plan_frame(1'b1, 1'b1, 8, 0, 1);
     start_frame(1'b1, 1'b1, 8, 0, 1);
     // vertical blanking, in which rows 0 and 1 are prefetched
     wait_cycles(blanking);
@@ -1072,6 +1232,8 @@ module frc_cache_tb;
     port_credit      = 16;
     apply_reset();
 
+    plan_frame(1'b1, 1'b1, 5, 0, 1);
+    plan_frame(1'b1, 1'b1, 11, 0, 1);
     start_frame(1'b1, 1'b1, 5, 0, 1);
     traffic_stop = 1'b0;
     fork
@@ -1125,6 +1287,9 @@ module frc_cache_tb;
     rst_n            = 1'b0;
     frame_start      = 1'b0;
     desc             = '0;
+    next_desc        = '0;
+    next_delay       = 20;
+    hold_next        = 1'b0;
     buf_bank         = MaxBuffers'(16'hAAAA);
     win_req_valid    = '0;
     win_req          = '0;
@@ -1152,6 +1317,7 @@ module frc_cache_tb;
       "dr02_current": test_dr02_current();
       "inval":        test_inval();
       "frames":       test_frames();
+      "ahead":        test_ahead();
       "rresp":        test_rresp();
       "perf":         run_raster(1920, 64, 0, 0, 9000);
       "perf4k":       run_raster(3840, 64, 0, 0, 16000);

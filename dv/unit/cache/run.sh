@@ -10,29 +10,29 @@ root="$(cd "$here/../../.." && pwd)"
 build="${BUILD_ROOT:-$root/build}/unit_cache"
 tests=("$@")
 if [ ${#tests[@]} -eq 0 ]; then
-  tests=(ooo rresp frames inval dr02_valid dr02_pending dr02_current reset random perf perf4k pan pan4k)
+  tests=(ooo rresp frames ahead inval dr02_valid dr02_pending dr02_current reset random perf perf4k pan pan4k)
 fi
 
 mkdir -p "$build"
 verilator --binary --timing --assert -O2 -j 0 \
   -Wno-fatal -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
-  -I"$root/rtl/common" \
+  -I"${RTL_ROOT:-$root/rtl}/common" \
   --top-module frc_cache_tb -Mdir "$build/obj" -o frc_cache_tb \
-  "$root/rtl/pkg/frc_pkg.sv" \
-  "$root/rtl/pkg/frc_mem_pkg.sv" \
-  "$root/rtl/pkg/frc_reg_pkg.sv" \
-  "$root/rtl/cache/frc_cache_pkg.sv" \
-  "$root/rtl/common/frc_fifo.sv" \
-  "$root/rtl/common/frc_ram_1p.sv" \
-  "$root/rtl/common/frc_ram_1r1w.sv" \
-  "$root/rtl/cache/frc_cache_port.sv" \
-  "$root/rtl/cache/frc_cache_tags.sv" \
-  "$root/rtl/cache/frc_cache_alloc.sv" \
-  "$root/rtl/cache/frc_cache_fill.sv" \
-  "$root/rtl/cache/frc_cache_banks.sv" \
-  "$root/rtl/cache/frc_cache_prefetch.sv" \
-  "$root/rtl/cache/frc_cache_refetch.sv" \
-  "$root/rtl/cache/frc_cache.sv" \
+  "${RTL_ROOT:-$root/rtl}/pkg/frc_pkg.sv" \
+  "${RTL_ROOT:-$root/rtl}/pkg/frc_mem_pkg.sv" \
+  "${RTL_ROOT:-$root/rtl}/pkg/frc_reg_pkg.sv" \
+  "${RTL_ROOT:-$root/rtl}/cache/frc_cache_pkg.sv" \
+  "${RTL_ROOT:-$root/rtl}/common/frc_fifo.sv" \
+  "${RTL_ROOT:-$root/rtl}/common/frc_ram_1p.sv" \
+  "${RTL_ROOT:-$root/rtl}/common/frc_ram_1r1w.sv" \
+  "${RTL_ROOT:-$root/rtl}/cache/frc_cache_port.sv" \
+  "${RTL_ROOT:-$root/rtl}/cache/frc_cache_tags.sv" \
+  "${RTL_ROOT:-$root/rtl}/cache/frc_cache_alloc.sv" \
+  "${RTL_ROOT:-$root/rtl}/cache/frc_cache_fill.sv" \
+  "${RTL_ROOT:-$root/rtl}/cache/frc_cache_banks.sv" \
+  "${RTL_ROOT:-$root/rtl}/cache/frc_cache_prefetch.sv" \
+  "${RTL_ROOT:-$root/rtl}/cache/frc_cache_refetch.sv" \
+  "${RTL_ROOT:-$root/rtl}/cache/frc_cache.sv" \
   "$here/frc_cache_tb_pkg.sv" \
   "$here/frc_cache_tb.sv" > "$build/build.log" 2>&1
 if [ $? -ne 0 ]; then
@@ -56,7 +56,7 @@ for test in "${tests[@]}"; do
     echo "FAIL $test (exit $status, ${summary:-no summary})"
     grep -E 'FAIL|Error|Assertion|%Warning' "$log" | head -n 10
   fi
-  grep -E "^(perf|random|frames|inval):" "$log" || true
+  grep -E "^(perf|random|frames|ahead|inval):" "$log" || true
 done
 
 echo "$pass passed, $fail failed"
