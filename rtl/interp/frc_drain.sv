@@ -24,6 +24,10 @@ module frc_drain
     input  logic          out_low_i,
     output frc_out_word_t out_o,
 
+    // raster timing
+    input logic soon_i,
+    input logic late_i,
+
     // line buffer
     input  frc_raster_pos_t                write_pos_i,
     output logic                           rd_en_o,
@@ -58,7 +62,9 @@ module frc_drain
   frc_group_idx_t group_q;
   frc_slot_t      slot_q;
   logic           done_q;
+  logic           sent_any_q;
   logic           send;
+  logic           give_up;
   logic           last_group;
   logic           last_line;
   frc_bank_t      bank;
@@ -80,6 +86,8 @@ module frc_drain
       group_q <= '0;
       slot_q  <= '0;
       done_q  <= 1'b0;
+    end else if (give_up) begin
+      done_q <= 1'b1;
     end else if (send) begin
       if (last_group) begin
         group_q <= '0;
@@ -89,6 +97,16 @@ module frc_drain
       end else begin
         group_q <= group_q + frc_group_idx_t'(1);
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_any_q <= 1'b0;
+    end else if (begin_i) begin
+      sent_any_q <= 1'b0;
+    end else if (send) begin
+      sent_any_q <= 1'b1;
     end
   end
 
@@ -257,8 +275,14 @@ module frc_drain
   // Interpolated data goes at once. So does co-sited data of a group the
   // interpolator has passed, because nothing better can arrive for it. Any
   // other group waits until the output FIFO runs low. Urgency is ignored
-  // until the FIFO has first filled in this frame, because it starts the
-  // frame empty while the raster is still in vertical blanking.
+  // while the raster is in vertical blanking, where the FIFO starts the frame
+  // empty, unless the FIFO has already filled once or the first active line
+  // is next.
+  //
+  // A first word that is not out when late_i rises could reach the FIFO after
+  // the first active beat and would then be shown a frame late, taking the
+  // frames behind it along. The frame is given up instead and the raster
+  // shows it black.
   logic            low_q;
   logic            armed_q;
   logic            urgent;
@@ -283,9 +307,10 @@ module frc_drain
     end
   end
 
-  assign urgent = armed_q && low_q;
-  assign passed = frc_pos_before(pos_o, write_pos_i);
-  assign entry  = cur_q.entry[bank];
+  assign urgent  = (armed_q || soon_i) && low_q;
+  assign give_up = run_i && !done_q && !sent_any_q && late_i;
+  assign passed  = frc_pos_before(pos_o, write_pos_i);
+  assign entry   = cur_q.entry[bank];
 
   always_comb begin
     if (passed) begin
@@ -301,7 +326,8 @@ module frc_drain
   end
 
   assign settled = (kind == FRC_GK_INTERP) || (passed && kind == FRC_GK_COSITED);
-  assign send = run_i && !done_q && out_space && (black_i || (cur_valid_q && (settled || urgent)));
+  assign send = run_i && !done_q && !give_up && out_space &&
+      (black_i || (cur_valid_q && (settled || urgent)));
 
   always_comb begin
     word.first = (line_q == '0) && (group_q == '0);
@@ -339,17 +365,6 @@ module frc_drain
   // Assertions
   // ==========================================================================
   frc_raster_pos_t prev_pos_q;
-  logic            sent_any_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sent_any_q <= 1'b0;
-    end else if (begin_i) begin
-      sent_any_q <= 1'b0;
-    end else if (send) begin
-      sent_any_q <= 1'b1;
-    end
-  end
 
   always_ff @(posedge clk_i) begin
     if (send) begin
@@ -368,6 +383,10 @@ module frc_drain
   `FRC_ASSERT(FirstWord, send && !sent_any_q |-> (pos_o.line == '0) && (pos_o.group == '0))
   `FRC_ASSERT(CurrentSegment, send && !black_i |-> cur_q.addr == cur_addr)
   `FRC_ASSERT(NextSegment, nxt_valid_q && cur_valid_q |-> nxt_q.addr == nxt_addr)
+  `FRC_ASSERT(NoFirstWordWhenLate, send && !sent_any_q |-> !late_i)
+  `FRC_ASSERT(GiveUpBeforeFirstWord, give_up |-> (line_q == '0) && (group_q == '0))
+  `FRC_COVER(GiveUp, give_up)
+  `FRC_COVER(UrgentFromSoon, send && soon_i && low_q && !armed_q && !settled)
   `FRC_COVER(Underflow, underflow_o)
   `FRC_COVER(HardUnderflow, hard_underflow_o)
 

@@ -47,6 +47,7 @@ module frc_interp
     input  logic          out_ready_i,
     input  logic          out_low_i,
     output frc_out_word_t out_o,
+    input  logic          active_soon_i,
 
     output logic        retire_o,
     output frc_events_t events_o
@@ -55,6 +56,8 @@ module frc_interp
   localparam int unsigned RspDepth = 16;
   localparam int unsigned DescDepth = 16;
   localparam int unsigned WrDepth = 12;
+  localparam int unsigned FirstWordCycles = 4;
+  localparam int unsigned SoonCountBits = $clog2(FirstWordCycles + 1);
 
   // ==========================================================================
   // Frame control
@@ -209,6 +212,32 @@ module frc_interp
     end
     if (state_q == ST_SETUP && setup_step_q) begin
       base_page_q <= fb_base_q + 28'(buf_offset_q);
+    end
+  end
+
+  // ==========================================================================
+  // First word deadline
+  // ==========================================================================
+  // The first active line begins one line after active_soon rises. A first
+  // word sent later than FirstWordCycles after the rise could still be in
+  // the crossing at the first active beat on a short raster line.
+  logic                     soon_q;
+  logic [SoonCountBits-1:0] soon_cycles_q;
+  logic                     late;
+
+  assign late = soon_cycles_q == SoonCountBits'(FirstWordCycles);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      soon_q        <= 1'b0;
+      soon_cycles_q <= '0;
+    end else begin
+      soon_q <= active_soon_i;
+      if (frame_start_i) begin
+        soon_cycles_q <= '0;
+      end else if (soon_q && !late) begin
+        soon_cycles_q <= soon_cycles_q + SoonCountBits'(1);
+      end
     end
   end
 
@@ -375,6 +404,8 @@ module frc_interp
       .out_ready_i     (out_ready_i),
       .out_low_i       (out_low_i),
       .out_o           (out_o),
+      .soon_i          (soon_q),
+      .late_i          (late),
       .write_pos_i     (write_pos),
       .rd_en_o         (rd_en),
       .rd_addr_o       (rd_addr),
@@ -400,6 +431,7 @@ module frc_interp
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .run_i         (run && !black),
+      .soon_i        (soon_q),
       .discard_i     (discard_q),
       .line_groups_i (line_groups_q),
       .height_i      (height_q),
@@ -480,6 +512,7 @@ module frc_interp
   `FRC_ASSERT(EmptyAtBegin, begin_q |-> (blending_q == '0) && !group_valid && !taps_valid)
   `FRC_ASSERT(GroupsInFrame, group_valid |-> (state_q == ST_RUN) || (state_q == ST_FLUSH))
   `FRC_ASSERT(RescueInFrame, rd_rsp_valid_i |-> (state_q == ST_RUN) || (state_q == ST_FLUSH))
+  `FRC_ASSERT(LateHeld, late && !frame_start_i |=> late)
   `FRC_COVER(AbortRun, (state_q == ST_RUN) && frame_start_i)
   `FRC_COVER(SkipFrame, skip_frame)
 

@@ -266,6 +266,7 @@ module frc_outbuf
         .Depth(BufDepth)
     ) u_ram (
         .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
         .wr_en_i  (bank_wr[target].en),
         .wr_addr_i(bank_wr[target].addr),
         .wr_data_i(bank_wr[target].entry),

@@ -14,6 +14,7 @@ module frc_rescue
 
     // frame
     input logic                  run_i,
+    input logic                  soon_i,
     input logic                  discard_i,
     input frc_group_idx_t        line_groups_i,
     input frc_coord_t            height_i,
@@ -82,8 +83,11 @@ module frc_rescue
       drain_line_q <= '0;
       drain_slot_q <= '0;
     end else begin
-      need_q       <= run_i && (write_pos_i.line < lead_limit) && (write_pos_i.line < height_i);
-      ahead_q      <= frc_pos_before(write_pos_i, drain_pos_i) ? drain_pos_i : write_pos_i;
+      // No read starts before soon_i, because in the blanking the lead only
+      // shows how far the frame has got, and the reads would hold up the
+      // cache fills of the first rows.
+      need_q <= run_i && soon_i && (write_pos_i.line < lead_limit) && (write_pos_i.line < height_i);
+      ahead_q <= frc_pos_before(write_pos_i, drain_pos_i) ? drain_pos_i : write_pos_i;
       drain_line_q <= drain_pos_i.line;
       drain_slot_q <= drain_slot_i;
     end
@@ -192,7 +196,7 @@ module frc_rescue
 
   assign sweep_step   = sweep_q && gen_free && need_q && (!hole_valid_i || !hole_turn_q);
   assign hole_drop    = hole_valid_i && (!run_i || (hole_i.line < drain_line_q));
-  assign hole_take    = hole_valid_i && !hole_drop && gen_free && !sweep_step;
+  assign hole_take    = hole_valid_i && !hole_drop && soon_i && gen_free && !sweep_step;
   assign hole_ready_o = hole_take || hole_drop;
   assign emit         = (sweep_step && col_wanted) || hole_take;
 
@@ -594,6 +598,7 @@ module frc_rescue
 
   `FRC_ASSERT(ReqInPage, rd_req_valid_o |-> req_end <= 32'(PageBytes))
   `FRC_ASSERT(JobRows, emit |-> rows_fit)
+  `FRC_ASSERT(NoJobBeforeSoon, emit |-> soon_i || $past(soon_i))
   `FRC_COVER(SweepWraps, sweep_step && wrap_next && !wrapped_q)
   `FRC_COVER(AllTagsBusy, busy_q == '1)
   `FRC_COVER(ReadError, rresp_err_o)

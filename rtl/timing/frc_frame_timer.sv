@@ -32,6 +32,7 @@ module frc_frame_timer
     output logic        frame_start_o,
     output frc_time_t   frame_stamp_o,
     output frc_time_t   frame_length_o,
+    output logic        active_soon_o,
     output frc_events_t events_o
 );
 
@@ -200,6 +201,54 @@ module frc_frame_timer
   assign frame_stamp_o  = stamp_q;
   assign frame_length_o = length_q;
 
+  // ==========================================================================
+  // Active soon
+  // ==========================================================================
+  // The frame start arrives with the line start of line 0, so the lines
+  // counted after it give the line number directly.
+  typedef logic [VTimeBits-1:0] line_t;
+
+  line_t soon_line_q;
+  line_t line_count_q;
+  logic  counting_q;
+  logic  soon_q;
+  logic  soon_reached;
+
+  assign soon_reached = counting_q && (line_count_q >= soon_line_q);
+
+  always_ff @(posedge clk_i or negedge link_rst_ni) begin
+    if (!link_rst_ni) begin
+      soon_line_q  <= '0;
+      line_count_q <= '0;
+      counting_q   <= 1'b0;
+      soon_q       <= 1'b0;
+    end else begin
+      if (!enable_i) begin
+        counting_q <= 1'b0;
+      end else if (accept) begin
+        counting_q <= 1'b1;
+      end
+
+      if (accept) begin
+        soon_line_q  <= sent_q.v_total - sent_q.v_active - line_t'(1);
+        line_count_q <= '0;
+      end else if (line_pulse_i && (line_count_q != '1)) begin
+        line_count_q <= line_count_q + line_t'(1);
+      end
+
+      // The level of the frame before is kept until the new start is applied.
+      if (!enable_i) begin
+        soon_q <= 1'b0;
+      end else if (apply_q) begin
+        soon_q <= soon_reached;
+      end else if (!(arrive_q || multiply_q)) begin
+        soon_q <= soon_q || soon_reached;
+      end
+    end
+  end
+
+  assign active_soon_o = soon_q && enable_i;
+
   always_comb begin
     events_o                   = '0;
     events_o[FRC_EV_OUT_FRAME] = EventIncBits'(apply_q);
@@ -214,6 +263,9 @@ module frc_frame_timer
   `FRC_ASSERT(StampHeld, !frame_apply_o |=> $stable(frame_stamp_o) && $stable(frame_length_o))
   `FRC_ASSERT_CLK(SendHeld, raster_valid_o && !raster_ready_i |=> raster_valid_o && $stable
                             (raster_o), clk_i, link_rst_ni)
+  `FRC_ASSERT(SoonNeedsEnable, active_soon_o |-> enable_i)
+  `FRC_ASSERT(SoonLowAtStart, frame_start_o && !$past(soon_reached) |-> !active_soon_o)
+  `FRC_COVER(SoonAtStart, frame_start_o && active_soon_o)
   `FRC_COVER(FrameDroppedInFlight, frame_pulse_i && enable_i && in_flight)
   `FRC_COVER(WindowDone, window_done)
   `FRC_COVER(WindowSaturated, window_open_q && (window_cycles_q == '1))

@@ -27,6 +27,7 @@ module frc_output
     output logic      frame_start_o,
     output frc_time_t frame_stamp_o,
     output frc_time_t frame_length_o,
+    output logic      active_soon_o,
 
     // pixel words from the interpolator
     input  logic          word_valid_i,
@@ -152,6 +153,7 @@ module frc_output
       .frame_start_o (frame_start_o),
       .frame_stamp_o (frame_stamp_o),
       .frame_length_o(frame_length_o),
+      .active_soon_o (active_soon_o),
       .events_o      (events_o)
   );
 

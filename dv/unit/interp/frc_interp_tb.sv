@@ -54,6 +54,7 @@ module frc_interp_tb;
   logic                                out_ready = 1'b0;
   logic                                out_low = 1'b0;
   frc_out_word_t                       out_word;
+  logic                                active_soon = 1'b0;
   logic                                retire;
   frc_events_t                         events;
 
@@ -81,6 +82,7 @@ module frc_interp_tb;
       .out_ready_i    (out_ready),
       .out_low_i      (out_low),
       .out_o          (out_word),
+      .active_soon_i  (active_soon),
       .retire_o       (retire),
       .events_o       (events)
   );
@@ -465,24 +467,43 @@ module frc_interp_tb;
   int     pops_seen            [$];
   int     seen_level = 0;
   int     raster_underruns = 0;
+  int     expected_misses = 0;
   int     line_pops = 0;
   int     pop_phase = 0;
   int     group_count;
 
-  function automatic bit raster_active(longint t);
-    longint offset;
-    longint line;
-    if (raster_origin < 0 || t < raster_origin) return 1'b0;
-    offset = (t - raster_origin) % (longint'(blank_lines + height) * line_period);
-    line   = offset / line_period;
-    return line >= blank_lines;
+  function automatic longint raster_line(longint t);
+    if (raster_origin < 0 || t < raster_origin) return -1;
+    return ((t - raster_origin) % (longint'(blank_lines + height) * line_period)) / line_period;
   endfunction
+
+  function automatic bit raster_active(longint t);
+    return raster_line(t) >= blank_lines;
+  endfunction
+
+  function automatic int raster_frame(longint t);
+    return int'((t - raster_origin) / (longint'(blank_lines + height) * line_period));
+  endfunction
+
+  // The raster shows a frame only while the words line up with it, as the
+  // output unit does: a first word at the first active beat and a following
+  // word at every later beat. After a miss the frame is black and words are
+  // dropped until a first word is at the head.
+  bit fifo_first          [        $];
+  bit raster_black = 1'b0;
+  bit raster_seek = 1'b0;
+  bit raster_aligned      [MaxFrames];
+  bit raster_missed       [MaxFrames];
 
   always @(posedge clk) begin
     bit accepted;
     bit pop;
-    accepted = out_valid && out_ready;
-    pop      = 1'b0;
+    bit beat;
+    bit first_beat;
+    accepted   = out_valid && out_ready;
+    pop        = 1'b0;
+    beat       = 1'b0;
+    first_beat = 1'b0;
     if (raster_mode) begin
       if (raster_active(cycle)) begin
         if ((cycle - raster_origin) % line_period == 0) begin
@@ -491,17 +512,37 @@ module frc_interp_tb;
         pop_phase += 297;
         if (pop_phase >= 400 && line_pops < group_count) begin
           pop_phase -= 400;
+          first_beat = (line_pops == 0) && (raster_line(cycle) == blank_lines);
           line_pops++;
+          beat = 1'b1;
+        end
+      end
+      if (first_beat) begin
+        raster_black = 1'b0;
+      end
+      if (beat && !raster_black) begin
+        if (fifo_first.size() != 0 && fifo_first[0] == first_beat) begin
+          pop = 1'b1;
+          if (first_beat && raster_frame(cycle) < MaxFrames) begin
+            raster_aligned[raster_frame(cycle)] = 1'b1;
+          end
+        end else begin
+          raster_underruns++;
+          raster_black = 1'b1;
+          raster_seek  = 1'b1;
+          if (raster_frame(cycle) < MaxFrames) raster_missed[raster_frame(cycle)] = 1'b1;
+        end
+      end
+      if (raster_seek && fifo_first.size() != 0) begin
+        if (fifo_first[0]) begin
+          raster_seek = 1'b0;
+        end else if (!pop) begin
           pop = 1'b1;
         end
       end
-      if (pop) begin
-        if (fifo_level == 0) begin
-          raster_underruns++;
-          pop = 1'b0;
-        end
-      end
-      fifo_level = fifo_level + int'(accepted) - int'(pop);
+      if (pop) void'(fifo_first.pop_front());
+      if (accepted) fifo_first.push_back(out_word.first);
+      fifo_level = fifo_first.size();
       pops_seen.push_back(int'(pop));
       if (pops_seen.size() > 3) begin
         seen_level = seen_level - pops_seen.pop_front();
@@ -513,6 +554,42 @@ module frc_interp_tb;
       out_ready <= rng.chance(ready_pct);
       out_low   <= 1'b0;
     end
+  end
+
+  // ==========================================================================
+  // Active soon
+  // ==========================================================================
+  // In raster mode active_soon rises a few cycles after the line before the
+  // first active line begins, as through the line start synchronizer. A
+  // strict sink has no raster, so it raises active_soon once the frame's
+  // first word is taken. Either way it falls at the next frame start.
+  localparam int SoonDelay = 3;
+
+  int early_rescue_reads = 0;
+  int soon_rescue_reads = 0;
+  int soon_low_cycles = 0;
+
+  always @(posedge clk) begin
+    if (frame_start) begin
+      active_soon <= 1'b0;
+    end else if (raster_mode) begin
+      if (raster_line(cycle - SoonDelay) == blank_lines - 1) active_soon <= 1'b1;
+    end else if (out_valid && out_ready && out_word.first) begin
+      active_soon <= 1'b1;
+    end
+  end
+
+  // A rescue read may only be offered from active_soon on. One offered just
+  // after a frame start was chosen before it.
+  bit req_waiting = 1'b0;
+
+  always @(posedge clk) begin
+    soon_low_cycles = active_soon ? 0 : soon_low_cycles + 1;
+    if (rd_req_valid && !req_waiting) begin
+      if (soon_low_cycles > 4) early_rescue_reads++;
+      else soon_rescue_reads++;
+    end
+    req_waiting = rd_req_valid && !rd_req_ready;
   end
 
   // ==========================================================================
@@ -816,7 +893,10 @@ module frc_interp_tb;
           ));
     check(retired == started - 1, $sformatf(
           "every frame but the last retired (%0d of %0d)", retired, started));
-    check(raster_underruns == 0, $sformatf("raster underruns %0d", raster_underruns));
+    check(raster_underruns == expected_misses, $sformatf(
+          "raster misses %0d, expected %0d", raster_underruns, expected_misses));
+    check(early_rescue_reads == 0, $sformatf(
+          "%0d rescue reads offered before active_soon", early_rescue_reads));
     if (ev_total[FRC_EV_INTERP_CYCLES] != 0) begin
       $display("rate: %0.3f pixels per clock over %0d busy cycles",
                4.0 * ev_total[FRC_EV_INTERP_GROUPS] / ev_total[FRC_EV_INTERP_CYCLES],
@@ -1067,6 +1147,80 @@ module frc_interp_tb;
     check_counts();
   endtask
 
+  // The cache stops from the start of frame 1 until its third active line,
+  // so its first groups are not interpolated in time. They go out co-sited
+  // or black on time and every frame stays aligned.
+  task automatic scenario_soon_late();
+    allow_cosited = 1'b1;
+    allow_black   = 1'b1;
+    raster_frames(4);
+    fork
+      run_raster();
+      begin
+        while (raster_origin < 0) @(posedge clk);
+        burst_start = frame_line_cycle(1, -blank_lines) + 4;
+        burst_end   = frame_line_cycle(1, 3);
+      end
+    join
+    check_frame(0, 1'b1);
+    check_frame(1, 1'b0);
+    check_frame(2, 1'b1);
+    check_frame(3, 1'b1);
+    check(results[1].interp < group_count * height, "frame 1 starts without interpolated data");
+    for (int frame = 0; frame < num_frames; frame++) begin
+      check(raster_aligned[frame] && !raster_missed[frame], $sformatf(
+            "raster frame %0d shown whole", frame));
+    end
+    check(soon_rescue_reads > 0, "rescue reads after active_soon");
+    check_counts();
+  endtask
+
+  // Frame 0 keeps window responses outstanding from its last lines until
+  // after the first active line of frame 1, so frame 1 begins too late for
+  // its first word. It is given up and shown black, and frame 2 is aligned.
+  task automatic scenario_soon_missed();
+    allow_cosited = 1'b1;
+    allow_black   = 1'b1;
+    raster_frames(4);
+    expected_misses = 1;
+    fork
+      run_raster();
+      begin
+        while (raster_origin < 0) @(posedge clk);
+        burst_start = frame_line_cycle(0, height - 12);
+        burst_end   = frame_line_cycle(1, 2);
+      end
+    join
+    check_frame(0, 1'b0);
+    check(results[1].words == 0, $sformatf("frame 1 given up (%0d words)", results[1].words));
+    check_frame(2, 1'b1);
+    check_frame(3, 1'b1);
+    check(raster_missed[1] && !raster_aligned[1], "raster frame 1 black");
+    for (int frame = 0; frame < num_frames; frame++) begin
+      if (frame != 1) begin
+        check(raster_aligned[frame] && !raster_missed[frame], $sformatf(
+              "raster frame %0d shown whole", frame));
+      end
+    end
+    check_counts();
+  endtask
+
+  // A slow cache keeps the lead below the mark through the blanking. The
+  // rescue reader waits for active_soon and then reads.
+  task automatic scenario_rescue_soon();
+    allow_cosited   = 1'b1;
+    allow_black     = 1'b1;
+    mark            = 4;
+    cfg.rescue_mark = 3'(mark);
+    cache_lat_min   = 40;
+    cache_lat_max   = 80;
+    raster_frames(3);
+    run_raster();
+    for (int i = 0; i < num_frames; i++) check_frame(i, 1'b0);
+    check(soon_rescue_reads > 0, "rescue reads after active_soon");
+    check_counts();
+  endtask
+
   // Mixed frames on the raster with random bursts, errors and latencies
   task automatic scenario_random();
     frc_frame_spec spec;
@@ -1125,7 +1279,8 @@ module frc_interp_tb;
 
     if (test_name == "lead_ok" || test_name == "lead_over" || test_name == "rescue_stall" ||
         test_name == "rescue_err" || test_name == "rescue_err_partial" ||
-        test_name == "cache_err_raster" || test_name == "random") begin
+        test_name == "cache_err_raster" || test_name == "random" || test_name == "soon_late" ||
+        test_name == "soon_missed" || test_name == "rescue_soon") begin
       setup_raster();
     end
     if (test_name == "perpixel") begin
@@ -1168,16 +1323,16 @@ module frc_interp_tb;
     repeat (5) @(posedge clk);
 
     case (test_name)
-      "zero":     scenario_zero();
-      "uniform":  scenario_uniform();
-      "pan":      scenario_pan();
-      "perpixel": scenario_perpixel();
-      "fade":     scenario_fade();
+      "zero":        scenario_zero();
+      "uniform":     scenario_uniform();
+      "pan":         scenario_pan();
+      "perpixel":    scenario_perpixel();
+      "fade":        scenario_fade();
       "copy_black": begin
         cfg.rescue_mark = '0;
         scenario_copy_black();
       end
-      "abort":    scenario_abort();
+      "abort":       scenario_abort();
       "throughput": begin
         cfg.rescue_mark = '0;
         scenario_throughput();
@@ -1253,8 +1408,13 @@ module frc_interp_tb;
         for (int i = 0; i < num_frames; i++) check_frame(i, 1'b0);
         check(ev_total[FRC_EV_UNDERFLOW] + ev_total[FRC_EV_HARD_UNDERFLOW] > 0,
               "bad tiles leave groups to the rescue path");
+        // The holes are rescued well ahead of the drain, so none drains black.
+        check(ev_total[FRC_EV_HARD_UNDERFLOW] == 0, "every hole rescued before the drain");
       end
-      "random":   scenario_random();
+      "random":      scenario_random();
+      "soon_late":   scenario_soon_late();
+      "soon_missed": scenario_soon_missed();
+      "rescue_soon": scenario_rescue_soon();
       "abort_quick", "abort_trickle": begin
         // No rescue reads, so a flush waits only for the interpolator's own
         // pipeline, and frames are cut at many points. Trickling windows

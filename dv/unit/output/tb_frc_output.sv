@@ -60,6 +60,7 @@ module tb_frc_output;
   logic                          frame_start;
   frc_time_t                     frame_stamp;
   frc_time_t                     frame_length;
+  logic                          active_soon;
   logic                          word_valid;
   logic                          word_ready;
   frc_out_word_t                 word;
@@ -81,6 +82,7 @@ module tb_frc_output;
       .frame_start_o (frame_start),
       .frame_stamp_o (frame_stamp),
       .frame_length_o(frame_length),
+      .active_soon_o (active_soon),
       .word_valid_i  (word_valid),
       .word_ready_o  (word_ready),
       .word_i        (word),
@@ -444,11 +446,30 @@ module tb_frc_output;
     starts.push_back(start);
     frame_black     = 1'b0;
     frame_all_shown = 1'b1;
+    frame_applied   = 1'b0;
   endfunction
 
   function automatic void frame_ends();
     if (frame_all_shown) frames_shown++;
     else frames_black++;
+  endfunction
+
+  // active_soon of a frame whose start was applied: low when the line before
+  // the first active line begins, high at the first active beat
+  bit          frame_applied = 1'b0;
+  int unsigned soon_lows_checked = 0;
+  int unsigned soon_highs_checked = 0;
+
+  function automatic void check_soon_at_line(sample_t s);
+    int first_active = int'(cur.v_total) - int'(cur.v_active);
+    if (pos_h != 0 || !frame_applied || !cfg.enable) return;
+    if (pos_v == first_active - 1) begin
+      cycle_check(!active_soon, $sformatf("active_soon low at the start of line %0d", pos_v));
+      soon_lows_checked++;
+    end else if (pos_v == first_active) begin
+      cycle_check(active_soon, "active_soon high at the first active beat");
+      soon_highs_checked++;
+    end
   endfunction
 
   // Walks the sample of one running cycle and moves the position on
@@ -459,6 +480,7 @@ module tb_frc_output;
       if (pos_v == 0) frame_begins(s);
     end
     check_position(s, cur, pos_h, pos_v);
+    check_soon_at_line(s);
     if (s.de) begin
       check_beat(s, (pos_h == 0) && (pos_v == int'(cur.v_total) - int'(cur.v_active)));
     end
@@ -680,6 +702,7 @@ module tb_frc_output;
             starts[i].matched = 1'b1;
             apply_serial      = starts[i].serial;
             found             = 1'b1;
+            if (starts[i].serial == start_serial - 1) frame_applied = 1'b1;
           end
         end
         check(found, "frame_apply belongs to a raster frame start");
@@ -717,6 +740,31 @@ module tb_frc_output;
     pushes = 0;
     pops   = 0;
     pop_times.delete();
+  end
+
+  // active_soon rises within a few cycles of the start of the line before
+  // the first active line, and falls only at a frame start, when disabled or
+  // through a reset.
+  logic        soon_before = 1'b0;
+  realtime     reset_at = 0;
+  int unsigned soon_rises_checked = 0;
+
+  always @(negedge rst_n or negedge rst_out_n) reset_at = $realtime;
+
+  always @(posedge clk) begin
+    bit settled;
+    settled = rst_n && rst_out_n && synced && $realtime - reset_at > 30.0;
+    cycle_check(!active_soon || cfg.enable, "active_soon low while disabled");
+    if (active_soon && !soon_before && settled) begin
+      cycle_check(pos_v == int'(cur.v_total) - int'(cur.v_active) - 1 && pos_h < 8, $sformatf(
+                  "active_soon rises at v=%0d h=%0d", pos_v, 4 * pos_h));
+      soon_rises_checked++;
+    end
+    if (!active_soon && soon_before) begin
+      cycle_check(frame_start || !cfg.enable || !rst_n || $realtime - reset_at < 30.0,
+                  "active_soon falls only at a frame start");
+    end
+    soon_before = active_soon;
   end
 
   always @(negedge rst_out_n) begin
@@ -905,6 +953,13 @@ module tb_frc_output;
     check(lengths_nonzero >= 30, $sformatf("%0d nonzero frame lengths", lengths_nonzero));
     check(lows_seen > 1000 && highs_seen > 1000, $sformatf(
           "word level seen low %0d and high %0d cycles", lows_seen, highs_seen));
+    check(soon_rises_checked >= 40 && soon_lows_checked >= 40 && soon_highs_checked >= 40,
+          $sformatf(
+          "active_soon checked at %0d rises, %0d line starts and %0d first beats",
+          soon_rises_checked,
+          soon_lows_checked,
+          soon_highs_checked
+          ));
     check(beats_shown > 10000, $sformatf("%0d active beats showed words", beats_shown));
     check(cycle_failures == 0, $sformatf(
           "%0d of %0d cycle checks failed", cycle_failures, cycle_checks));
