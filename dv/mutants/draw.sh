@@ -4,7 +4,8 @@
 # ============================================================================
 # Usage: dv/mutants/draw.sh UNIT COUNT TEST [SEED]
 # A % in TEST is replaced by the folder of each drawn file (unit_% gives
-# unit_regs for a line of rtl/regs), for a unit that spans two tests.
+# unit_regs for a line of rtl/regs), for a unit that spans two tests, and
+# a+b names two tests that both run.
 # Lines come from shuf with a fixed random source, so a draw can be repeated.
 # Assertion code and reset branches are never drawn. Control lines are drawn
 # until they make up half of the whole table, rounded up.
@@ -94,7 +95,9 @@ next=$(( rows + 1 ))
 while IFS=$'\t' read -r kind path number; do
   [[ -n "$kind" ]] || continue
   row_test=${test//%/$(basename "$(dirname "$path")")}
-  grep -qE "^$row_test[[:space:]]" dv/tests.list || { echo "unknown test $row_test" >&2; exit 1; }
+  for part in ${row_test//+/ }; do
+    grep -qE "^$part[[:space:]]" dv/tests.list || { echo "unknown test $part" >&2; exit 1; }
+  done
   python3 - "$table" "$next" "$unit" "$kind" "$path" "$number" "$row_test" "$seed" <<'PY'
 import random, sys
 table, ident, unit, kind, path, number, test, seed = sys.argv[1:]

@@ -5,13 +5,26 @@
 # Usage: dv/mutants/run.sh [ID...]
 # The faults in dv/mutants/mutants.tsv are deliberate test bugs. Each is
 # applied to a copy of rtl/ and never to the product. A fault is killed when
-# its test fails; a build error or a wall-clock time-out is not a kill.
+# its test fails; a build error or a wall-clock time-out is not a kill. A
+# survivor with dv/mutants/<id>.eqy counts once eqy proves it equivalent.
 set -uo pipefail
 top=$(cd "$(dirname "$0")/../.." && pwd)
 table=$top/dv/mutants/mutants.tsv
 root=${BUILD_ROOT:-$top/build}/mutants
 jobs=${JOBS:-$(nproc)}
 mkdir -p "$root"
+
+# A test named a+b runs the listed tests a and b in turn.
+command_of() {
+  local part cmd commands=()
+  for part in ${1//+/ }; do
+    cmd=$(awk -v t="$part" '$1 == t { $1 = ""; print }' "$top/dv/tests.list")
+    [[ -n "$cmd" ]] || return 1
+    commands+=("($cmd)")
+  done
+  local IFS='&'
+  echo "${commands[*]}" | sed 's/)&(/) \&\& (/g'
+}
 
 # The mutated module is linted on its own, with every other module found by
 # name, so an unrelated file list or top level cannot hide or fake an error.
@@ -25,6 +38,13 @@ lint() {
     --top-module "$module" "$rtl/$file"
 }
 
+# A survivor with its own eqy file is proved equal to the unchanged design.
+equivalent() {
+  local id=$1 work=$2
+  ln -s "$top/rtl" "$work/gold"
+  ( cd "$work" && TMPDIR=/tmp eqy -f -j 4 -d eqy "$top/dv/mutants/$id.eqy" ) >"$work/eqy.log" 2>&1
+}
+
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local work=$root/$id
@@ -34,8 +54,11 @@ run_one() {
 import sys
 path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split("\n")
-if number > len(lines) or lines[number - 1].strip() != old:
-    sys.exit("line no longer matches the table")
+# A line moved by later edits is found again, nearest to its old number.
+found = [n for n, text in enumerate(lines, 1) if text.strip() == old]
+if not found:
+    sys.exit("line gone")
+number = min(found, key=lambda n: abs(n - number))
 indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
 lines[number - 1] = indent + new
 open(path, "w").write("\n".join(lines))
@@ -45,8 +68,7 @@ PY
     echo "$id NOBUILD"; return
   fi
   local cmd
-  cmd=$(awk -v t="$test" '$1 == t { $1 = ""; print }' "$top/dv/tests.list")
-  [[ -n "$cmd" ]] || { echo "$id NOTEST $test"; return; }
+  cmd=$(command_of "$test") || { echo "$id NOTEST $test"; return; }
   ( cd "$top" && RTL_ROOT=$work/rtl BUILD_ROOT=$work/build timeout -k 30 "${MUTANT_TIMEOUT:-900}" \
       bash -c "$cmd" ) >"$work/test.log" 2>&1
   local rc=$?
@@ -57,13 +79,14 @@ PY
   if grep -q 'Exiting due to' "$work/test.log"; then echo "$id NOBUILD"
   elif [[ $rc -eq 124 || $rc -eq 137 ]]; then echo "$id TIMEOUT"
   elif [[ $rc -ne 0 ]]; then echo "$id KILLED"
+  elif [[ -f $top/dv/mutants/$id.eqy ]] && equivalent "$id" "$work"; then echo "$id EQUIVALENT"
   else echo "$id SURVIVED"; fi
 }
 
 base_one() {
   local test=$1 cmd
-  cmd=$(awk -v t="$test" '$1 == t { $1 = ""; print }' "$top/dv/tests.list")
-  ( cd "$top" && BUILD_ROOT=$root/base_$test bash -c "${cmd:-false}" ) >"$root/base_$test.log" 2>&1
+  cmd=$(command_of "$test") || cmd=false
+  ( cd "$top" && BUILD_ROOT=$root/base_$test bash -c "$cmd" ) >"$root/base_$test.log" 2>&1
   echo $? >"$root/base_$test.rc"
 }
 
@@ -88,11 +111,11 @@ done <<<"$rows"
 wait
 
 sort "$results"
-killed=$(grep -c ' KILLED' "$results")
+killed=$(grep -cE ' (KILLED|EQUIVALENT)' "$results")
 waived=$(grep -v '^#' "$top/dv/mutants/waivers.txt" 2>/dev/null | awk 'NF {print $1}')
 unwaived=0
 while read -r id status _; do
-  [[ $status == KILLED ]] && continue
+  [[ $status == KILLED || $status == EQUIVALENT ]] && continue
   grep -qx "$id" <<<"$waived" || unwaived=$((unwaived + 1))
 done <"$results"
 echo "run time: $((SECONDS - start)) s"

@@ -147,6 +147,7 @@ module frc_cap_band
         .Depth(BandDepth)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni  (rst_ni),
         .req_i  (write || read),
         .we_i   (write),
         .addr_i (addr),

@@ -68,6 +68,7 @@ module frc_cap_quarter
       .Depth(PairRamDepth)
   ) u_pair_ram (
       .clk_i  (clk_i),
+      .rst_ni  (rst_ni),
       .req_i  (beat_valid_i),
       .we_i   (!odd_line),
       .addr_i (beat_i.beat),
@@ -213,6 +214,7 @@ module frc_cap_quarter
       .Depth(QtrRamDepth)
   ) u_line_ram (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (write),
       .wr_addr_i({wr_half_q, s2_q.beat[BeatIdxBits-1:4]}),
       .wr_data_i({s2_q.sample, gather_q}),

@@ -92,6 +92,7 @@ module frc_cap_signature
       .Depth(ColRamDepth)
   ) u_col_ram (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (col_write),
       .wr_addr_i(t1_col_q),
       .wr_data_i(total),
@@ -185,6 +186,7 @@ module frc_cap_signature
         .Depth(SigDepth)
     ) u_bank (
         .clk_i  (clk_i),
+        .rst_ni  (rst_ni),
         .req_i  (write || read),
         .we_i   (write),
         .addr_i (addr),

@@ -10,30 +10,30 @@ out="${BUILD_ROOT:-build}/${name}"
 mkdir -p "${out}"
 
 rtl=(
-  rtl/pkg/frc_pkg.sv
-  rtl/pkg/frc_mem_pkg.sv
-  rtl/pkg/frc_reg_pkg.sv
-  rtl/capture/frc_cap_pkg.sv
-  rtl/common/frc_reset_sync.sv
-  rtl/common/frc_sync_2ff.sv
-  rtl/common/frc_reqack_sync.sv
-  rtl/common/frc_async_fifo.sv
-  rtl/common/frc_fifo.sv
-  rtl/common/frc_ram_1p.sv
-  rtl/common/frc_ram_1r1w.sv
-  rtl/capture/frc_cap_stream.sv
-  rtl/capture/frc_cap_frame.sv
-  rtl/capture/frc_cap_band.sv
-  rtl/capture/frc_cap_tiles.sv
-  rtl/capture/frc_cap_quarter.sv
-  rtl/capture/frc_cap_signature.sv
-  rtl/capture/frc_cap_writer.sv
-  rtl/capture/frc_capture.sv
+  "${RTL_ROOT:-rtl}/pkg/frc_pkg.sv"
+  "${RTL_ROOT:-rtl}/pkg/frc_mem_pkg.sv"
+  "${RTL_ROOT:-rtl}/pkg/frc_reg_pkg.sv"
+  "${RTL_ROOT:-rtl}/capture/frc_cap_pkg.sv"
+  "${RTL_ROOT:-rtl}/common/frc_reset_sync.sv"
+  "${RTL_ROOT:-rtl}/common/frc_sync_2ff.sv"
+  "${RTL_ROOT:-rtl}/common/frc_reqack_sync.sv"
+  "${RTL_ROOT:-rtl}/common/frc_async_fifo.sv"
+  "${RTL_ROOT:-rtl}/common/frc_fifo.sv"
+  "${RTL_ROOT:-rtl}/common/frc_ram_1p.sv"
+  "${RTL_ROOT:-rtl}/common/frc_ram_1r1w.sv"
+  "${RTL_ROOT:-rtl}/capture/frc_cap_stream.sv"
+  "${RTL_ROOT:-rtl}/capture/frc_cap_frame.sv"
+  "${RTL_ROOT:-rtl}/capture/frc_cap_band.sv"
+  "${RTL_ROOT:-rtl}/capture/frc_cap_tiles.sv"
+  "${RTL_ROOT:-rtl}/capture/frc_cap_quarter.sv"
+  "${RTL_ROOT:-rtl}/capture/frc_cap_signature.sv"
+  "${RTL_ROOT:-rtl}/capture/frc_cap_writer.sv"
+  "${RTL_ROOT:-rtl}/capture/frc_capture.sv"
   dv/unit/capture/tb_frc_capture.sv
 )
 
 if ! verilator --binary --timing --assert -O2 -j 0 --timescale 1ps/1ps --no-sched-zero-delay \
-    -Irtl/common --top-module tb_frc_capture \
+    -I"${RTL_ROOT:-rtl}/common" --top-module tb_frc_capture \
     -Mdir "${out}/obj" -o sim "${rtl[@]}" >"${out}/build.log" 2>&1; then
   cat "${out}/build.log"
   echo "0 passed, 1 failed"

@@ -952,6 +952,26 @@ module tb_frc_capture;
     wait_quiet(400000);
     check_fates("four frames in flight");
 
+    // A frame of another height that finds no slot must leave the shape of
+    // the waiting frames alone, or the last of them loses its difference.
+    $display("-- size change, four frames in flight");
+    src_ready_pct = 0;
+    repeat (4) rec = send(128, 32, FateListed);
+    wait_stream();
+    set_picture(128, 16);
+    rec = send(128, 16, FateNone);
+    expect_event(FRC_EV_IN_DROP_OVERFLOW, 1);
+    wait_stream();
+    core_cycles(3000);
+    src_ready_pct = 80;
+    wait_quiet(400000);
+    check_fates("size change, four frames in flight");
+    set_picture(128, 32);
+    rec = send(128, 32, FateListed);
+    rec = send(128, 32, FateListed);
+    wait_quiet(400000);
+    check_fates("after size change, four frames in flight");
+
     // A stopped port fills the quarter line buffer first.
     $display("-- overflow, port stopped");
     stall = 1'b1;

@@ -9,22 +9,22 @@ dir="$build_root/$test"
 mkdir -p "$dir"
 
 files=(
-  "$root/rtl/pkg/frc_pkg.sv"
-  "$root/rtl/pkg/frc_mem_pkg.sv"
-  "$root/rtl/pkg/frc_reg_pkg.sv"
-  "$root/rtl/common/frc_ram_1r1w.sv"
-  "$root/rtl/common/frc_fifo.sv"
-  "$root/rtl/memport/frc_memport_arb.sv"
-  "$root/rtl/memport/frc_memport_rd.sv"
-  "$root/rtl/memport/frc_memport_wr.sv"
-  "$root/rtl/memport/frc_memport.sv"
+  "${RTL_ROOT:-$root/rtl}/pkg/frc_pkg.sv"
+  "${RTL_ROOT:-$root/rtl}/pkg/frc_mem_pkg.sv"
+  "${RTL_ROOT:-$root/rtl}/pkg/frc_reg_pkg.sv"
+  "${RTL_ROOT:-$root/rtl}/common/frc_ram_1r1w.sv"
+  "${RTL_ROOT:-$root/rtl}/common/frc_fifo.sv"
+  "${RTL_ROOT:-$root/rtl}/memport/frc_memport_arb.sv"
+  "${RTL_ROOT:-$root/rtl}/memport/frc_memport_rd.sv"
+  "${RTL_ROOT:-$root/rtl}/memport/frc_memport_wr.sv"
+  "${RTL_ROOT:-$root/rtl}/memport/frc_memport.sv"
   "$root/dv/unit/memport/frc_memport_tb_pkg.sv"
   "$root/dv/unit/memport/frc_memport_tb.sv"
 )
 
 echo "== $test"
 if ! verilator --binary --timing --assert --x-assign unique --x-initial unique --no-sched-zero-delay -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -j 0 --timescale 1ns/1ps \
-    -I"$root/rtl/common" -I"$root/dv/unit/common" \
+    -I"${RTL_ROOT:-$root/rtl}/common" -I"$root/dv/unit/common" \
     --top-module "$test" --Mdir "$dir/obj" -o "$test" \
     "${files[@]}" >"$dir/build.log" 2>&1; then
   cat "$dir/build.log"
