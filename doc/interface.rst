@@ -940,8 +940,28 @@ each clamped into the picture, which covers the bilinear neighbour and the
 requested when the frame has A. B is requested when the frame has B, is not a
 copy and k is not 0. For a block whose vector is not reliable, the co-sited
 tiles (d = 0) of the nearer frame (A for k up to 8, B above) are requested as
-well. A tile requested among the last 8 of its frame is skipped. Prefetches
-queued at a frame start are dropped.
+well. A tile requested among the last 8 of its frame is skipped.
+
+The first active line follows a frame start after the vertical blanking only,
+which on a small raster is shorter than the fills of two block rows. Rows 0
+and 1 of the frame scheduled next are therefore walked before its frame start.
+This walk begins once the walk of the current frame has requested its last
+block row, or at once for a frame without A, and not before
+``next_desc_valid`` is high. It samples A, B, k and copy from ``next_desc``
+when it begins and applies the rules above to that frame. Its coarse vectors
+are asked for rows 0 and 1. A next frame without A requests nothing, and a
+copy requests only the co-sited tiles of A.
+
+The tiles of the next frame are reserved for its rows 0 and 1 under the frame
+number that follows the current one. From the start of this walk until the
+next frame start, the allocator ranks such lines as Later, so prefetches never
+take them and a miss takes them only when no empty or consumed way is left. A
+request of the current frame does not move their reservation. At the next
+frame start they become rows 0 and 1 of the current frame, and the walk of
+that frame start finds them present and reads nothing again.
+
+Prefetches queued at a frame start are dropped, those of the next frame
+included. Fills already issued complete normally.
 
 Working set
 -----------
@@ -1022,9 +1042,10 @@ CACHE_STALL         Each cycle a window request that failed a compare holds its 
 CACHE_FILL          A fill read accepted by the memory port
 CACHE_PREFETCH      A fill read accepted by the memory port that the prefetcher asked for
 CACHE_RRESP_ERR     A fill whose last row is written, when any of its beats had an error
-CACHE_REFETCH       A fill read accepted for a tile (side, tile row, tile column) that was
-                    already read in the same frame. A frame begins with the cycle of its
-                    ``frame_start``.
+CACHE_REFETCH       A fill read accepted for a tile (side, tile row, tile column) of A or B
+                    of the frame being shown that was already read for A or B in the same
+                    frame. Fills of other buffers are neither counted nor recorded. A frame
+                    begins with the cycle of its ``frame_start``.
 ==================  ========================================================================
 
 Cache reset
