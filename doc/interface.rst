@@ -159,8 +159,25 @@ words, one per ``clk_out_i`` cycle, until a first word is at the head. That
 word is kept for the first active beat of a later frame.
 
 Note that a first word that reaches the FIFO after the first active beat of
-its frame is shown one frame late, and the frames after it stay one frame
-late for as long as the interpolator delivers them that way.
+its frame would be shown one frame late, and the frames after it would stay
+late for as long as the interpolator delivered them that way. The core
+therefore tells the interpolator when the first active line is near. The
+``active_soon`` level is high from the arrival in the core of the line start
+of line ``V_TOTAL - HEIGHT - 1`` until the next frame start is applied, using
+the ``V_TOTAL`` and ``HEIGHT`` that the raster uses for that frame. Line
+starts are counted from the frame start, which arrives with the line start of
+line 0, and ``active_soon`` rises two core cycles after the counted line start
+arrives. It is low while the active ``CTRL.ENABLE`` is clear and after a reset
+of either domain until a frame start has been applied. A frame start that the
+core ignores does not restart the count, so the level is kept through that
+raster frame.
+
+The interpolator sends the first word of a frame within four core cycles after
+``active_soon`` rises, or gives the frame up (section "Drain"). The first word
+then reaches the FIFO ahead of the first active beat on every raster line of
+at least 20 core cycles, which holds for the shortest allowed line
+(``H_TOTAL = 64``) at a 297 MHz ``clk_out_i``. A frame that is given up shows
+black and leaves no word behind, so the next frame starts aligned.
 
 Frame Memory Layout
 ===================
@@ -791,26 +808,210 @@ and in chroma when ``wx`` is a multiple of 4.
 Output line buffer and underflow
 --------------------------------
 
-The interpolator writes four-pixel groups into an output line buffer ahead of
-the raster, and a drain moves them in raster order to the output FIFO. Every
-group that is drained carries one of three kinds of data, given in the
-following table.
+The interpolator writes four-pixel groups into an output line buffer of six
+line slots, and a drain moves them in raster order to the output FIFO. A line
+is written only while the drain is on that line or on one of the five lines
+before it, so the interpolator can run up to five whole lines ahead of the
+drain. Every group of a line in the buffer has one of the states in the
+following table, which also gives what the drain sends for it.
 
-=====================  ================================  ====================
-Group state            Pixels sent                       Counter
-=====================  ================================  ====================
-Interpolated           The interpolated group            none
-Co-sited               The co-sited pixels of A          ``UNDERFLOW``
-Empty                  Black                             ``HARD_UNDERFLOW``
-=====================  ================================  ====================
+=============  ================================  ================================  ======================
+State          Set by                            Pixels sent                       Counter
+=============  ================================  ================================  ======================
+Interpolated   An interpolator write             The interpolated group            none
+Co-sited       A rescue read                     The co-sited pixels of A          ``UNDERFLOW``
+Empty          Neither                           Black                             ``HARD_UNDERFLOW``
+=============  ================================  ================================  ======================
 
-When the interpolator's lead over the drain falls below ``RESCUE.MARK``
-lines, a rescue reader fetches the co-sited rows of A straight from DRAM at
-top priority and marks those groups co-sited. An interpolator write to a group
-that has already been drained is dropped and counted (``LATE_WRITE``). A read
-response error on a cache fill marks the line bad, and the interpolator leaves
-groups that need it to the rescue path. A rescue read with an error leaves its
-groups empty. Both errors count and raise ``RRESP_ERR``.
+An interpolator write replaces co-sited data. A rescue read never replaces
+interpolated data.
+
+Drain
+~~~~~
+
+When a frame begins the drain starts at group 0 of line 0 and sends one word
+per group in raster order, up to the last group of the last active line. The
+first flag is set on group 0 of line 0 and on no other word. In a black frame
+every word is black, the drain sends as fast as the output accepts, and no
+counter moves. In any other frame the drain sends the next group as soon as
+one of the following holds:
+
+* the group is interpolated,
+* the group is co-sited and the interpolator has already passed it, so no
+  interpolated data can follow,
+* ``word_low`` is high and urgency is armed.
+
+Urgency is armed once ``word_low`` has been seen low in the frame, that is
+once the output FIFO has held 16 words, or while ``active_soon`` is high. The
+FIFO starts every frame empty while the raster is still in vertical blanking,
+and an unarmed drain waits for interpolated data instead of sending black.
+From the line before the first active line on, the drain sends whatever it
+has, so the first word and the words after it are in the FIFO before the
+raster needs them even when the interpolator has not reached them. An urgent
+group is sent in the state it has, co-sited or empty, and is counted as in the
+table.
+
+A frame whose first word has not been sent four core cycles after
+``active_soon`` rose is given up. This happens when the frame begins late,
+for example behind the flush of the frame before it. The drain then sends no
+word of that frame, the frame ends at once and retires at the next frame
+start, and no underflow is counted for its groups. The raster misses its first
+active beat and shows the frame black. The next frame begins at its own frame
+start and is not affected.
+
+Late writes
+~~~~~~~~~~~
+
+A group that the interpolator finishes in or after the cycle in which the
+drain sends it is dropped and counted once in ``LATE_WRITE``. A group of a
+line that the drain has left is never written, so a late group cannot reach
+the line six below, which uses the same slot. A group that the drain has
+already sent when the interpolator takes it up (with its motion, in an
+interpolated frame) is skipped. A skipped group reads no window, is not
+written and is not counted. After a long miss burst the interpolator therefore
+regains the drain at one group per cycle.
+
+Read errors on fills
+~~~~~~~~~~~~~~~~~~~~
+
+A group whose window response carries ``err`` is a hole. It is not written,
+and when the interpolator leaves the tile column of eight groups that holds it,
+it hands that row of A to the rescue reader as a hole read. Up to four such
+requests wait, and the holes of any further one stay empty. A hole whose row
+has been read drains at once as co-sited and counts in ``UNDERFLOW``.
+
+Rescue reads
+------------
+
+While the interpolator's line is less than the drain's line plus
+``RESCUE.MARK`` and the interpolator still has lines of the frame to write,
+the rescue reader reads co-sited rows of A straight from the frame buffer. It
+works through a band of lines. A band starts at the first line the
+interpolator has not finished, or at the drain's line if that is later, or
+after the previous band. It ends at the last line of the same tile row, at the
+drain's line plus five or at the last line of the picture, whichever comes
+first. The reader makes one read per tile column of the band, starting at the
+column of the first group still needed and wrapping to column 0, so the
+drain's own line is read first. Each read covers the rows of its tile from the
+first row still needed to the end of the band. The reader stops issuing when the lead reaches the mark. In the vertical
+blanking of a frame the lead only shows how far the interpolator has got, so
+no rescue read (band or hole) is started before ``active_soon`` is high. This
+leaves the memory to the cache fills of the first rows while the frame starts.
+From ``active_soon`` on the rules above apply, and because the lead may still
+be short then, the reader may read the first band of the frame until the
+interpolator is ``RESCUE.MARK`` lines ahead (at most 120 reads of 15 beats at
+3840 wide). Holes found before ``active_soon`` wait in their queue.
+
+A read of rows r0 to r1 of tile (tx, ty) of buffer A is one INCR burst that
+starts at ``tile(A, tx, ty) + 32 * b0`` and has ``b1 - b0 + 1`` beats, with
+``b0 = floor(80 * r0 / 32)`` and ``b1 = floor((80 * r1 + 79) / 32)``. The
+beats of each row are given in the following table.
+
+===  ==========  =========
+Row  First beat  Last beat
+===  ==========  =========
+0    0           2
+1    2           4
+2    5           7
+3    7           9
+4    10          12
+5    12          14
+6    15          17
+7    17          19
+===  ==========  =========
+
+A hole read has the same form for a single row. Reads use tags 0 to 15, with
+at most 16 outstanding, and the memory port applies the rescue limit of
+``MEM_LIMIT``. Beats of different reads may interleave.
+
+A rescue group is written only if the drain has not sent it and the
+interpolator has not reached it. A hole read writes only the holes of its
+segment. A row becomes co-sited when every beat that carries it has arrived
+without error. From the first beat with an error response to the end of the
+read every beat is discarded, and the row of that first beat stays empty. Rows
+that were complete before the error keep their co-sited data.
+``RESCUE_READ`` counts every read issued and ``RESCUE_RRESP_ERR`` every read
+with at least one error beat.
+
+A group drains black only if the FIFO runs low before both the interpolator
+and the rescue reader have delivered it. When the lead first falls below the
+mark, the drain needs the first group the interpolator has not written after
+at least ``RESCUE.MARK - 1`` line periods, and a rescue read that takes longer
+than that leaves groups black. While the interpolator stays stalled the reader
+keeps pace with the drain when
+
+.. code-block:: text
+
+   N * 8 * R / lambda >= (WIDTH / 4) / T_line
+
+with N the reads in flight, R the rows per read, lambda the read latency and
+T_line the output line period, both in core cycles. At 3840 wide and 120 Hz,
+with the default limit of 8 reads and a latency of 270 cycles, reads of three
+rows or more keep pace.
+
+Miss-burst bound
+----------------
+
+A cache miss burst in which no window returns for M core cycles drains no
+co-sited or black group if
+
+.. code-block:: text
+
+   M <= 5 * T_line - Lambda
+   T_line = (H_TOTAL / 4) * f_core / f_out
+
+where Lambda is the time from the end of the burst to the first interpolated
+group in the buffer, that is the cache's hit latency plus about 11 cycles of
+the interpolator's pipeline. The bound holds when the interpolator has its full
+lead at the start of the burst. It regains one line of lead in
+``(WIDTH / 4) / (r - (WIDTH / 4) / T_line)`` cycles, where r is its rate in
+groups per cycle. At 3840x2160 and 120 Hz (``H_TOTAL`` 4400, 297 MHz and
+400 MHz) the line period is 1,481.5 core cycles, so a burst of up to
+7,407 cycles less Lambda, about 18.5 us, causes no underflow. At 3.2 pixels per
+clock the interpolator regains one line of lead in 4.3 line periods.
+
+Frame retirement
+----------------
+
+A frame begins when the frame before it has been retired. The interpolator
+then latches the descriptor from ``desc`` and the picture size, the frame
+buffer layout and ``RESCUE.MARK`` from the active configuration, and treats
+the frame as in the following table.
+
+===============================  ==============  ==============================================
+Descriptor                       Frame           Reads
+===============================  ==============  ==============================================
+has A clear                      Black           None
+copy set, k = 0 or has B clear   Copy            One co-sited window of A per group, no motion
+Otherwise                        Interpolated    Windows of A and B along the motion input
+===============================  ==============  ==============================================
+
+The retire pulse comes once per frame start and in order. A frame that runs to
+its end retires at the next frame start, once its last word has left the
+drain and no window request, window response, rescue read or group of the
+frame is left in the interpolator. The wait for the next frame start keeps the
+frame's buffers referenced while the cache's prefetcher still follows its
+descriptor. Its last word is then in the 32-word output FIFO, so the pulse
+can come as early as 32 words before the raster shows the last group of the
+frame, which is ahead of the horizontal blanking of the last active line and
+of the next frame start. A frame start that arrives while a frame runs aborts that frame.
+The drain stops at once and no new request is made. Requests already made
+complete, their data is dropped, and the frame retires when nothing of it is
+left. When several frame starts are waiting, all but the newest retire
+without starting, and the newest begins with the descriptor then on ``desc``.
+The drain and the window requests of a new frame start four core cycles after
+the retire pulse of the frame before.
+
+Interpolator counters
+---------------------
+
+``INTERP_CYCLES`` counts the cycles of a copy or interpolated frame in which
+the interpolator either has a next group it may take, whether or not its
+motion is valid, or has groups between its intake and the line buffer. A group
+may be taken when its line is at most five lines after the drain's.
+``INTERP_GROUPS`` counts the groups that reach the line buffer, including late
+ones and holes but not skipped groups. ``4 * INTERP_GROUPS / INTERP_CYCLES``
+is the interpolator's rate in pixels per clock.
 
 Reference Cache
 ===============

@@ -1,0 +1,878 @@
+// ============================================================================
+// frc_tb_scenarios.svh : top-level test scenarios
+// ============================================================================
+
+// ==========================================================================
+// Programmed configuration
+// ==========================================================================
+localparam logic [31:0] IdValue = {IdMagic, IdVersion, 3'b000, IsGaming};
+localparam frc_pix_t BlackPixel = '{c: 10'd512, y: 10'd64};
+
+int unsigned        cfg_width;
+int unsigned        cfg_height;
+int unsigned        cfg_frames;
+int unsigned        cfg_in_h_total;
+int unsigned        cfg_in_v_total;
+int unsigned        cfg_h_total;
+int unsigned        cfg_h_sync_start;
+int unsigned        cfg_h_sync_end;
+int unsigned        cfg_v_total;
+int unsigned        cfg_v_sync_start;
+int unsigned        cfg_v_sync_end;
+int unsigned        cfg_sync_pol;
+int unsigned        cfg_num_buf;
+int unsigned        cfg_fb_base;
+int unsigned        cfg_fb_stride;
+int unsigned        cfg_qtr_base;
+int unsigned        cfg_qtr_stride;
+int unsigned        cfg_field_base;
+int unsigned        cfg_latency;
+int unsigned        cfg_step;
+int unsigned        cfg_cut_thresh;
+int unsigned        cfg_rescue;
+int unsigned        cfg_irq_enable;
+int unsigned        cfg_out_frames;
+bit                 cfg_enabled_once = 1'b0;
+logic        [31:0] enable_values           [string];
+
+// Shadowed registers, as the checkers read them from run_info.txt
+localparam int NumShadowed = 17;
+localparam string ShadowedRegs[NumShadowed] = '{
+    "CTRL",
+    "PIC_SIZE",
+    "NUM_BUF",
+    "FB_BASE",
+    "FB_STRIDE",
+    "QTR_BASE",
+    "QTR_STRIDE",
+    "FIELD_BASE",
+    "SEQ_LATENCY",
+    "SEQ_CTRL",
+    "CUT_THRESH",
+    "H_TOTAL",
+    "H_SYNC",
+    "V_TOTAL",
+    "V_SYNC",
+    "SYNC_POL",
+    "RESCUE"
+};
+
+bit                 video_ready = 1'b0;
+
+// ==========================================================================
+// Descriptor follower
+// ==========================================================================
+// Every new descriptor is checked against the rules that need no model,
+// and the buffers it names are marked in use in the DRAM model.
+logic        [31:0] last_seq = '1;
+logic        [15:0] last_frame_a;
+logic        [ 3:0] last_k;
+bit                 last_has_a = 1'b0;
+bit                 follow_desc = 1'b1;
+int unsigned        desc_gaps = 0;
+
+localparam longint unsigned TimeMask = (longint'(1) << TimeBits) - 1;
+
+// Forget the descriptor history across a core reset
+always @(negedge rst_core_n) begin
+  last_seq   = '1;
+  last_has_a = 1'b0;
+  u_dram.unmark_all();
+end
+
+// ==========================================================================
+// Common checks
+// ==========================================================================
+// TREADY is high whenever neither the input nor the core domain is in
+// reset, after a settling time for the synchronizers.
+int unsigned tready_settle = frc_tb_arg_int("+TREADY_SETTLE", 16);
+int unsigned settle_count = 0;
+int unsigned tready_errors = 0;
+
+always @(posedge clk_in) begin
+  if (!rst_in_n || !rst_core_n) settle_count <= 0;
+  else if (settle_count < tready_settle) settle_count <= settle_count + 1;
+  else if (!s_axis_tready && cfg_enabled_once) begin
+    tready_errors++;
+    if (tready_errors <= 10) $display("ERROR: TREADY low outside reset");
+  end
+end
+
+// PREADY is low during a core reset and the raster is quiet during an
+// output reset.
+always @(posedge clk_core) begin
+  if (!rst_core_n && !rst_core_q && pready) begin
+    port_errors++;
+    if (port_errors <= 10) $display("ERROR: PREADY high during core reset");
+  end
+end
+
+always @(posedge clk_out) begin
+  if (!rst_out_n && !rst_out_q && (vid_de || vid_hsync || vid_vsync || vid_data != '0)) begin
+    port_errors++;
+    if (port_errors <= 10) $display("ERROR: raster output not low during output reset");
+  end
+end
+
+// RREADY and BREADY are high except in reset and the cycles after it
+int unsigned core_settle = 0;
+
+always @(posedge clk_core) begin
+  if (!rst_core_n) core_settle <= 0;
+  else if (core_settle < 4) core_settle <= core_settle + 1;
+  else if (!rready || !bready) begin
+    port_errors++;
+    if (port_errors <= 10) $display("ERROR: RREADY or BREADY low outside reset");
+  end
+end
+
+// The raster is stopped until the block is first enabled
+`ifndef FRC_TB_SELFTEST
+always @(posedge clk_out) begin
+  if (rst_out_n && !cfg_enabled_once && (vid_de || vid_data != '0)) begin
+    port_errors++;
+    if (port_errors <= 10) $display("ERROR: DE or data active before CTRL.ENABLE is set");
+  end
+end
+`endif
+
+// ==========================================================================
+// Scenario library
+// ==========================================================================
+// The tasks live in a class, so the simulator compiles each one once
+// instead of expanding it at every call.
+class frc_tb_scenario_lib;
+
+  // Size of one buffer's tiles and quarter copy in bytes
+  function automatic longint unsigned tile_bytes();
+    longint unsigned pages_per_row;
+    pages_per_row = (cfg_width / TileWidth + TilesPerPage - 1) / TilesPerPage;
+    return longint'((cfg_height + TileHeight - 1) / TileHeight) * pages_per_row * PageBytes;
+  endfunction
+
+  function automatic longint unsigned buffer_base(int unsigned index);
+    return (longint'(cfg_fb_base) + longint'(index) * cfg_fb_stride) * PageBytes;
+  endfunction
+
+  function automatic longint unsigned quarter_base(int unsigned index);
+    return (longint'(cfg_qtr_base) + longint'(index) * cfg_qtr_stride) * PageBytes;
+  endfunction
+
+  function automatic logic [RegAddrBits-1:0] stat_addr(frc_event_e index);
+    return u_apb.addr_of("STAT_BASE") + RegAddrBits'(4 * index);
+  endfunction
+
+  // Rates default to 60 to 120 frames per second on a 256x128 picture
+  // with the blanking proportions of the 4400x2250 raster.
+
+  task automatic setup_video();
+    string clip;
+    if (video_ready) return;
+    video_ready = 1'b1;
+    cfg_width = frc_tb_arg_int("+WIDTH", 256);
+    cfg_height = frc_tb_arg_int("+HEIGHT", 128);
+    cfg_frames = frc_tb_arg_int("+FRAMES", 8);
+    cfg_in_h_total = frc_tb_arg_int("+IN_HTOTAL", 74);
+    cfg_in_v_total = frc_tb_arg_int("+IN_VTOTAL", 133);
+    cfg_h_total = frc_tb_arg_int("+H_TOTAL", 296);
+    cfg_h_sync_start = frc_tb_arg_int("+H_SYNC_START", cfg_width + 12);
+    cfg_h_sync_end = frc_tb_arg_int("+H_SYNC_END", cfg_width + 20);
+    cfg_v_total = frc_tb_arg_int("+V_TOTAL", 133);
+    cfg_v_sync_start = frc_tb_arg_int("+V_SYNC_START", 1);
+    cfg_v_sync_end = frc_tb_arg_int("+V_SYNC_END", 3);
+    cfg_sync_pol = frc_tb_arg_int("+SYNC_POL", 3);
+    cfg_num_buf = frc_tb_arg_int("+NUM_BUF", 6);
+    cfg_fb_base = frc_tb_arg_int("+FB_BASE", 32'h100);
+    cfg_fb_stride = frc_tb_arg_int("+FB_STRIDE", int'(tile_bytes() / PageBytes));
+    cfg_qtr_base = frc_tb_arg_int("+QTR_BASE", 32'h800);
+    cfg_qtr_stride =
+        frc_tb_arg_int("+QTR_STRIDE", (cfg_height / 2 * 2048 + PageBytes - 1) / PageBytes);
+    cfg_field_base = frc_tb_arg_int("+FIELD_BASE", 32'hC00);
+    cfg_latency = frc_tb_arg_int("+SEQ_LATENCY", 60000);
+    cfg_step = frc_tb_arg_int("+STEP", 3);
+    cfg_cut_thresh = frc_tb_arg_int("+CUT_THRESH", 32'hFFFF_FFFF);
+    cfg_rescue = frc_tb_arg_int("+RESCUE_MARK", 2);
+    cfg_irq_enable = frc_tb_arg_int("+IRQ_ENABLE", cfg_irq_enable);
+    cfg_out_frames = frc_tb_arg_int("+OUT_FRAMES", 24);
+
+    clip = frc_tb_arg_str("+CLIP", out_path("clip.yuv"));
+    check(u_src.load_clip(clip, cfg_width, cfg_height, cfg_frames) == cfg_frames, $sformatf(
+          "clip %s holds %0d frames", clip, cfg_frames));
+    u_src.h_total        = cfg_in_h_total;
+    u_src.v_total        = cfg_in_v_total;
+    u_src.jitter         = frc_tb_arg_int("+SRC_JITTER", 1);
+    u_src.error_permille = frc_tb_arg_int("+SRC_ERRORS", 0);
+
+    info("width", $sformatf("%0d", cfg_width));
+    info("height", $sformatf("%0d", cfg_height));
+    info("frames", $sformatf("%0d", cfg_frames));
+    info("in_htotal", $sformatf("%0d", cfg_in_h_total));
+    info("in_vtotal", $sformatf("%0d", cfg_in_v_total));
+    info("dram_latency", $sformatf("%0d", u_dram.read_latency));
+    configure_panel();
+    u_apb.zero_wait      = 1'b1;
+    u_dram.expect_cache  = 4'b0011;
+    u_dram.expect_prot   = 3'b000;
+    u_dram.mem_qos       = 32'h0004_4E8F;
+    u_dram.check_clients = 1'b1;
+  endtask
+
+  // The panel counts lines from the first DE, so the frame start and its
+  // vertical sync come HEIGHT lines later.
+  function automatic void configure_panel();
+    u_panel.h_total         = cfg_h_total / GroupPixels;
+    u_panel.h_active        = cfg_width / GroupPixels;
+    u_panel.h_sync_start    = (cfg_h_sync_start + GroupPixels - 1) / GroupPixels;
+    u_panel.h_sync_end      = (cfg_h_sync_end + GroupPixels - 1) / GroupPixels;
+    u_panel.v_active        = cfg_height;
+    u_panel.v_total         = cfg_v_total;
+    u_panel.v_total_min     = cfg_v_total - frc_tb_arg_int("+VTOTAL_TRIM", 0);
+    u_panel.v_total_max     = cfg_v_total + frc_tb_arg_int("+VTOTAL_TRIM", 0);
+    u_panel.v_sync_start    = cfg_height + cfg_v_sync_start;
+    u_panel.v_sync_end      = cfg_height + cfg_v_sync_end;
+    u_panel.v_sync_x        = 0;
+    u_panel.v_sync_from_end = 1'b0;
+    u_panel.hsync_high      = cfg_sync_pol[0];
+    u_panel.vsync_high      = cfg_sync_pol[1];
+  endfunction
+
+  task automatic write_reg(string name, logic [31:0] value);
+    u_apb.write_reg(name, value);
+    if (cfg_enabled_once && enable_values.exists(name) && enable_values[name] != value)
+      info("reg_write", $sformatf("%0d %s %h", core_cycles, name, value));
+  endtask
+
+  task automatic read_stat(frc_event_e index, output int unsigned value);
+    logic [31:0] data;
+    u_apb.read(stat_addr(index), data);
+    value = data;
+  endtask
+
+  // Registers first, then the shadowed values in force at enable, then
+  // CTRL.ENABLE itself
+  task automatic program_block(bit enable = 1'b1);
+    logic [31:0] value;
+    u_apb.expect_reg("ID", IdValue);
+    write_reg("PIC_SIZE", {4'h0, 12'(cfg_height), 4'h0, 12'(cfg_width)});
+    write_reg("NUM_BUF", 32'(cfg_num_buf));
+    write_reg("FB_BASE", 32'(cfg_fb_base));
+    write_reg("FB_STRIDE", 32'(cfg_fb_stride));
+    write_reg("QTR_BASE", 32'(cfg_qtr_base));
+    write_reg("QTR_STRIDE", 32'(cfg_qtr_stride));
+    write_reg("FIELD_BASE", 32'(cfg_field_base));
+    write_reg("SEQ_LATENCY", 32'(cfg_latency));
+    write_reg("SEQ_CTRL", 32'(cfg_step));
+    write_reg("CUT_THRESH", 32'(cfg_cut_thresh));
+    write_reg("H_TOTAL", 32'(cfg_h_total));
+    write_reg("H_SYNC", {3'b0, 13'(cfg_h_sync_end), 3'b0, 13'(cfg_h_sync_start)});
+    write_reg("V_TOTAL", 32'(cfg_v_total));
+    write_reg("V_SYNC", {4'b0, 12'(cfg_v_sync_end), 4'b0, 12'(cfg_v_sync_start)});
+    write_reg("SYNC_POL", 32'(cfg_sync_pol));
+    write_reg("RESCUE", 32'(cfg_rescue));
+    write_reg("IRQ_ENABLE", 32'(cfg_irq_enable));
+    if (!enable) return;
+    if (!cfg_enabled_once) begin
+      foreach (ShadowedRegs[i]) begin
+        u_apb.read_reg(ShadowedRegs[i], value);
+        if (ShadowedRegs[i] == "CTRL") value[0] = 1'b1;
+        info({"reg_", ShadowedRegs[i]}, $sformatf("%h", value));
+        enable_values[ShadowedRegs[i]] = value;
+      end
+    end
+    write_reg("CTRL", 32'h1);
+    cfg_enabled_once = 1'b1;
+    if (!u_panel.enabled) begin
+      u_panel.resync();
+      u_panel.enabled = 1'b1;
+    end
+    u_apb.poll_enable = 1'b1;
+  endtask
+
+  function automatic void mark_buffer(int unsigned index, int owner);
+    u_dram.mark(buffer_base(index), buffer_base(index) + tile_bytes() - 1, owner);
+    u_dram.mark(quarter_base(index), quarter_base(index) + cfg_height / 2 * 2048 - 1, owner);
+  endfunction
+
+  function automatic void follow_descriptor();
+    logic            [31:0] seq;
+    logic            [31:0] flags;
+    logic            [31:0] frames;
+    bit                     has_a;
+    bit                     has_b;
+    bit                     copy;
+    logic            [ 3:0] k;
+    longint unsigned        t;
+    longint unsigned        t_a;
+    longint unsigned        t_b;
+    longint unsigned        num;
+    longint unsigned        den;
+    seq    = u_apb.desc_seq;
+    flags  = u_apb.desc_flags;
+    frames = u_apb.desc_frames;
+    has_a  = flags[0];
+    has_b  = flags[1];
+    copy   = flags[2];
+    k      = flags[11:8];
+    t      = u_apb.desc_times[2];
+    t_a    = u_apb.desc_times[3];
+    t_b    = u_apb.desc_times[4];
+    num    = u_apb.desc_times[5];
+    den    = u_apb.desc_times[6];
+
+    if (last_seq != '1 && seq != last_seq + 1) begin
+      desc_gaps++;
+      $display("ERROR: descriptor %0d follows %0d", seq, last_seq);
+    end
+    if (!has_a && (copy || k != 0 || flags[19:16] != 0 || frames[15:0] != 0 || t_a != 0))
+      check(1'b0, $sformatf("descriptor %0d without A has A fields %h %h", seq, flags, frames));
+    if (!has_b && (flags[23:20] != 0 || frames[31:16] != 0 || t_b != 0 || den != 0))
+      check(1'b0, $sformatf("descriptor %0d without B has B fields %h %h", seq, flags, frames));
+    if (has_a && copy != (k == 0))
+      check(1'b0, $sformatf("descriptor %0d copy flag %0d with k %0d", seq, copy, k));
+    if (has_a && num != ((t - t_a) & TimeMask))
+      check(1'b0, $sformatf("descriptor %0d numerator %h is not T - t_A", seq, num));
+    if (has_b && den != ((t_b - t_a) & TimeMask))
+      check(1'b0, $sformatf("descriptor %0d denominator %h is not t_B - t_A", seq, den));
+    if (has_a && last_has_a && last_seq != '1) begin
+      logic [15:0] step;
+      step = frames[15:0] - last_frame_a;
+      if (step[15] || (step == 0 && k < last_k))
+        check(1'b0, $sformatf(
+              "descriptor %0d shows an earlier instant (A %0d k %0d after %0d/%0d)",
+              seq,
+              frames[15:0],
+              k,
+              last_frame_a,
+              last_k
+              ));
+    end
+
+    u_dram.unmark(int'(last_seq));
+    if (has_a) mark_buffer(flags[19:16], int'(seq));
+    if (has_b) mark_buffer(flags[23:20], int'(seq));
+    last_seq     = seq;
+    last_has_a   = has_a;
+    last_frame_a = frames[15:0];
+    last_k       = k;
+  endfunction
+
+  // irq_o follows IRQ_STATUS, checked whenever IRQ_STATUS is read
+  task automatic check_irq(int unsigned bit_index, bit expected, string what);
+    logic [31:0] raw;
+    logic [31:0] status;
+    u_apb.read_reg("IRQ_RAW", raw);
+    u_apb.read_reg("IRQ_STATUS", status);
+    check(raw[bit_index] == expected, $sformatf(
+          "IRQ_RAW bit %0d (%s) is %0d", bit_index, what, raw[bit_index]));
+    check(status == (raw & 32'(cfg_irq_enable)), $sformatf("IRQ_STATUS %h from raw %h", status, raw
+          ));
+    check(irq == (status != 0), $sformatf("irq_o %0d with IRQ_STATUS %h", irq, status));
+  endtask
+
+  task automatic clear_irq(int unsigned bit_index);
+    write_reg("IRQ_RAW", 32'(1) << bit_index);
+  endtask
+
+  // Counters of frames against what the source sent
+  task automatic check_input_counts(int unsigned expect_format, int unsigned expect_wresp,
+                                    bit allow_nobuf);
+    int unsigned listed;
+    int unsigned format;
+    int unsigned nobuf;
+    int unsigned overflow;
+    int unsigned wresp;
+    int unsigned extra;
+    read_stat(FRC_EV_IN_FRAME, listed);
+    read_stat(FRC_EV_IN_DROP_FORMAT, format);
+    read_stat(FRC_EV_IN_DROP_NOBUF, nobuf);
+    read_stat(FRC_EV_IN_DROP_OVERFLOW, overflow);
+    read_stat(FRC_EV_IN_DROP_WRESP, wresp);
+    check(format == expect_format, $sformatf(
+          "IN_DROP_FORMAT %0d, expected %0d", format, expect_format));
+    check(wresp == expect_wresp, $sformatf("IN_DROP_WRESP %0d, expected %0d", wresp, expect_wresp));
+    check(overflow == 0, $sformatf("IN_DROP_OVERFLOW %0d", overflow));
+    read_stat(FRC_EV_IN_EXTRA_LINES, extra);
+    check(extra == u_src.extra_beats, $sformatf(
+          "IN_EXTRA_LINES %0d, %0d extra beats sent", extra, u_src.extra_beats));
+    check(allow_nobuf || nobuf == 0, $sformatf("IN_DROP_NOBUF %0d", nobuf));
+    check(listed + format + nobuf + overflow + wresp == u_src.frames_sent, $sformatf(
+          "%0d listed and %0d dropped for %0d frames sent",
+          listed,
+          format + nobuf + overflow + wresp,
+          u_src.frames_sent
+          ));
+  endtask
+
+  // Output frames, descriptors and underflow after a clean run
+  task automatic check_output_counts(bit allow_underflow);
+    logic [31:0] seq_before;
+    logic [31:0] seq_after;
+    int unsigned out_frames;
+    int unsigned underflow;
+    int unsigned hard;
+    int unsigned late;
+    do begin
+      u_apb.read_reg("DESC_SEQ", seq_before);
+      read_stat(FRC_EV_OUT_FRAME, out_frames);
+      u_apb.read_reg("DESC_SEQ", seq_after);
+    end while (seq_before != seq_after);
+    check(out_frames == seq_after + 1, $sformatf(
+          "OUT_FRAME %0d while frame %0d is shown", out_frames, seq_after));
+    check(desc_gaps == 0, $sformatf("%0d descriptors missed by the poller", desc_gaps));
+    read_stat(FRC_EV_UNDERFLOW, underflow);
+    read_stat(FRC_EV_HARD_UNDERFLOW, hard);
+    read_stat(FRC_EV_LATE_WRITE, late);
+    check(allow_underflow || (underflow == 0 && hard == 0 && late == 0), $sformatf(
+          "underflow %0d, hard underflow %0d, late writes %0d", underflow, hard, late));
+    check(
+        u_panel.complete_frames >= cfg_out_frames, $sformatf(
+        "%0d complete output frames, at least %0d expected", u_panel.complete_frames, cfg_out_frames
+        ));
+  endtask
+
+  // The first start of frame comes after the enable has crossed to the
+  // input domain, even when it is drawn a whole line early.
+  function automatic int unsigned start_delay();
+    return 2 * cfg_in_h_total + 64;
+  endfunction
+
+  task automatic start_run();
+    release_all_resets();
+    setup_video();
+    program_block();
+    u_src.start(start_delay());
+  endtask
+
+  task automatic end_run();
+    u_src.stop();
+    wait_out_frames(3);
+    u_apb.poll_enable = 1'b0;
+    wait_core(100);
+  endtask
+
+  // ==========================================================================
+  // Conversion
+  // ==========================================================================
+  task automatic test_conversion();
+    start_run();
+    wait_out_frames(cfg_out_frames);
+    end_run();
+    check_input_counts(0, 0, 1'b0);
+    check_output_counts(frc_tb_arg_int("+ALLOW_UNDERFLOW", 0));
+    check_irq(FRC_IRQ_OUT_FRAME, 1'b1, "OUT_FRAME");
+    check_irq(FRC_IRQ_IN_FRAME, 1'b1, "IN_FRAME");
+  endtask
+
+  // ==========================================================================
+  // Stream format errors, each followed by a clean frame
+  // ==========================================================================
+  task automatic test_format_errors();
+    start_run();
+    wait_src_frames(2);
+    for (int e = int'(FRC_TB_ERR_EARLY_SOF); e <= int'(FRC_TB_ERR_EXTRA_LINES); e++) begin
+      u_src.inject(frc_tb_err_e'(e));
+      u_src.inject(FRC_TB_ERR_NONE);
+    end
+    wait_src_frames(12);
+    end_run();
+
+    // Extra lines are ignored beats, and the frame before them stands.
+    check_input_counts(4, 0, 1'b0);
+    check(u_src.extra_beats > 0, "extra lines were sent");
+    check_irq(FRC_IRQ_FORMAT_ERR, 1'b1, "FORMAT_ERR");
+    clear_irq(FRC_IRQ_FORMAT_ERR);
+    check_irq(FRC_IRQ_FORMAT_ERR, 1'b0, "FORMAT_ERR after clearing");
+    check_output_counts(1'b0);
+  endtask
+
+  // ==========================================================================
+  // Memory response errors
+  // ==========================================================================
+  // One SLVERR and one DECERR write response, on the first tile of two
+  // buffers, each discarding one frame
+  task automatic test_wresp_error();
+    setup_video();
+    u_dram.add_error_range(1'b1, buffer_base(1), buffer_base(1) + 639, FRC_RESP_SLVERR, 1);
+    u_dram.add_error_range(1'b1, buffer_base(2), buffer_base(2) + 639, FRC_RESP_DECERR, 1);
+    start_run();
+    wait_out_frames(cfg_out_frames);
+    end_run();
+    check(u_dram.write_errors_sent == 2, $sformatf("%0d write errors sent", u_dram.write_errors_sent
+          ));
+    check_input_counts(0, 2, 1'b0);
+    check_irq(FRC_IRQ_WRESP_ERR, 1'b1, "WRESP_ERR");
+    check_output_counts(1'b0);
+  endtask
+
+  // One error on a tile read of each buffer in turn, so the first fill of
+  // an interpolated frame fails and the rescue path covers it
+  task automatic test_rresp_error();
+    int unsigned fill_errors;
+    int unsigned rescue_errors;
+    setup_video();
+    for (int unsigned i = 0; i < cfg_num_buf; i++)
+      u_dram.add_error_range(1'b0, buffer_base(i) + 4096, buffer_base(i) + 4096 + 639,
+                             (i % 2 == 0) ? FRC_RESP_SLVERR : FRC_RESP_DECERR, 1);
+    start_run();
+    wait_out_frames(cfg_out_frames);
+    end_run();
+    read_stat(FRC_EV_CACHE_RRESP_ERR, fill_errors);
+    read_stat(FRC_EV_RESCUE_RRESP_ERR, rescue_errors);
+    check(u_dram.read_errors_sent > 0, $sformatf("%0d read errors sent", u_dram.read_errors_sent));
+    check(fill_errors + rescue_errors == u_dram.read_errors_sent, $sformatf(
+          "%0d fill and %0d rescue errors counted for %0d sent",
+          fill_errors,
+          rescue_errors,
+          u_dram.read_errors_sent
+          ));
+    check_irq(FRC_IRQ_RRESP_ERR, 1'b1, "RRESP_ERR");
+    check_input_counts(0, 0, 1'b0);
+    check_output_counts(1'b1);
+  endtask
+
+  // ==========================================================================
+  // No free buffer
+  // ==========================================================================
+  // Three buffers with a latency of several source frames leave none free.
+  task automatic test_no_buffer();
+    int unsigned nobuf;
+    start_run();
+    wait_out_frames(cfg_out_frames);
+    end_run();
+    read_stat(FRC_EV_IN_DROP_NOBUF, nobuf);
+    check(nobuf > 0, $sformatf("%0d frames dropped for lack of a buffer", nobuf));
+    check_input_counts(0, 0, 1'b1);
+    check_irq(FRC_IRQ_DROP, 1'b1, "DROP");
+    check_output_counts(1'b0);
+  endtask
+
+  // ==========================================================================
+  // Resets of one domain
+  // ==========================================================================
+  // A few beats into a fresh line, so the line is still on the wire a
+  // reset later
+  task automatic wait_active_line();
+    while (u_src.in_line) @(posedge clk_in);
+    while (!u_src.in_line) @(posedge clk_in);
+    repeat (3) @(posedge clk_in);
+  endtask
+
+  // An ID read whose setup phase is sampled in the first core cycle after
+  // the release
+  task automatic read_id_now(string when);
+    logic [31:0] data;
+    u_apb.read_reg("ID", data);
+    check(data == IdValue, $sformatf("ID %h read %s", data, when));
+  endtask
+
+  // The input reset cuts the frame on the wire, which is discarded as a
+  // format error. A beat is due in the first clk_in cycle after release.
+  task automatic test_reset_in();
+    int unsigned format;
+    start_run();
+    wait_out_frames(6);
+    wait_active_line();
+    pulse_reset("in", 20);
+    check(u_src.in_line, "a stream beat is due in the first cycle after the input reset");
+    read_id_now("after the input reset");
+    wait_out_frames(cfg_out_frames);
+    end_run();
+    check_input_counts(1, 0, 1'b0);
+    check_output_counts(1'b0);
+  endtask
+
+  // The output reset stops the raster, which starts again at its frame
+  // start. Output frame numbers carry on.
+  task automatic test_reset_out();
+    start_run();
+    wait_out_frames(6);
+    while (!(u_panel.capturing && u_panel.line == cfg_height / 2)) @(posedge clk_out);
+    pulse_reset("out", 40);
+    read_id_now("after the output reset");
+    wait_out_frames(cfg_out_frames);
+    end_run();
+    check_input_counts(0, 0, 1'b0);
+    check_output_counts(1'b0);
+  endtask
+
+  // The core reset drops DRAM traffic in flight, keeps the raster timing
+  // with black pixels and leaves the block disabled.
+  task automatic test_reset_core();
+    realtime            reset_start;
+    realtime            enable_time;
+    int unsigned        frame_cycles;
+    int unsigned        listed;
+    logic        [31:0] value;
+    start_run();
+    wait_out_frames(6);
+    frame_cycles = int'(1.5 * real'(cfg_h_total / GroupPixels * cfg_v_total) * clk_out_ps /
+                      clk_core_ps);
+    u_panel.keep_frames = 1'b1;
+    u_apb.poll_enable = 1'b0;
+
+    // Asserted with reads outstanding, released while a stream line is on
+    // the wire
+    while (u_dram.reads_outstanding() == 0) @(posedge clk_core);
+    #(clk_core_ps / 3.0);
+    rst_core_n  = 1'b0;
+    reset_start = $realtime;
+    repeat (frame_cycles) @(posedge clk_core);
+    wait_active_line();
+    @(posedge clk_core);
+    #(clk_core_ps / 4.0);
+    rst_core_n = 1'b1;
+    check(u_src.in_line, "a stream beat is due in the first cycle after the core reset");
+    read_id_now("after the core reset");
+    check(u_dram.resets_seen == 1, "DRAM traffic was in flight at the core reset");
+    check(u_dram.idle(), "DRAM model dropped every transaction at the core reset");
+
+    // Registers and counters are back at reset
+    u_apb.read_reg("CTRL", value);
+    check(value == 0, $sformatf("CTRL %h after the core reset", value));
+    u_apb.read_reg("NUM_BUF", value);
+    check(value == 4, $sformatf("NUM_BUF %h after the core reset", value));
+    read_stat(FRC_EV_IN_FRAME, listed);
+    check(listed == 0, $sformatf("IN_FRAME %0d after the core reset", listed));
+
+    // The raster runs on in black, disabled, for another whole frame
+    wait_out_frames(2);
+    enable_time = $realtime;
+    begin
+      int unsigned black_frames;
+      black_frames = 0;
+      foreach (u_panel.frame_q[i]) begin
+        frc_tb_frame frame;
+        bit          black;
+        frame = u_panel.frame_q[i];
+        if (frame.first_time < reset_start || frame.first_time + real'(
+              cfg_height * cfg_h_total / GroupPixels) * clk_out_ps > enable_time)
+          continue;
+        black = frame.complete;
+        foreach (frame.pix[j])
+        for (int p = 0; p < GroupPixels; p++) if (frame.pix[j][p] != BlackPixel) black = 1'b0;
+        check(black, $sformatf("output frame %0d after the core reset is black", frame.index));
+        black_frames++;
+      end
+      check(black_frames >= 2, $sformatf(
+            "%0d black frames during and after the core reset", black_frames));
+    end
+    u_panel.keep_frames = 1'b0;
+    u_panel.frame_q.delete();
+
+    // Programmed again, the conversion carries on with the raster unbroken
+    program_block();
+    wait_out_frames(cfg_out_frames);
+    end_run();
+    check_output_counts(1'b0);
+  endtask
+
+  // ==========================================================================
+  // Stop and idle
+  // ==========================================================================
+  // The write clients must stop producing bursts first, so the source stops
+  // and its last frame is written before STOP is set.
+  task automatic test_stop_idle();
+    logic        [31:0] status;
+    int unsigned        waited;
+    int unsigned        aw_count;
+    int unsigned        ar_count;
+    cfg_irq_enable = 32'(1) << FRC_IRQ_IDLE;
+    start_run();
+    wait_out_frames(6);
+    u_src.stop();
+    wait_core(int'(real'(cfg_in_h_total * cfg_in_v_total) * clk_in_ps / clk_core_ps));
+
+    // Reads of the output frames are in flight when STOP is set
+    waited = 0;
+    while (u_dram.reads_outstanding() == 0 && waited < 20000) begin
+      @(posedge clk_core);
+      waited++;
+    end
+    write_reg("CTRL", 32'h3);
+    waited = 0;
+    do begin
+      u_apb.read_reg("STATUS", status);
+      waited++;
+    end while (!status[0] && waited < 4000);
+    check(status[0], "STATUS.IDLE set after CTRL.STOP");
+    check(u_dram.idle(), "no AXI transaction outstanding while STATUS.IDLE is set");
+    check_irq(FRC_IRQ_IDLE, 1'b1, "IDLE");
+    aw_count = u_dram.aw_accepted;
+    ar_count = u_dram.ar_accepted;
+    wait_core(4000);
+    check(u_dram.aw_accepted == aw_count && u_dram.ar_accepted == ar_count,
+          "no AXI request granted while stopped");
+    u_apb.expect_reg("STATUS", 32'h3);
+
+    // A core reset now drops nothing, and the block starts again
+    u_apb.poll_enable = 1'b0;
+    pulse_reset("core", 10);
+    check(u_dram.resets_seen == 0, "no DRAM traffic was in flight at the core reset");
+    program_block();
+    u_src.start(start_delay());
+    wait_out_frames(cfg_out_frames);
+    end_run();
+    check_output_counts(1'b0);
+  endtask
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+  typedef struct {
+    string       name;
+    logic [31:0] reset;
+    logic [31:0] mask;
+  } frc_tb_reg_t;
+
+  task automatic test_registers();
+    frc_tb_reg_t        rw_regs  [$];
+    logic        [31:0] value;
+    logic        [31:0] original;
+    int unsigned        frames;
+    release_all_resets();
+    u_apb.zero_wait = 1'b1;
+
+    u_apb.expect_reg("ID", IdValue);
+    u_apb.expect_reg("STATUS", 32'h1);
+    u_apb.expect_reg("IRQ_RAW", 32'h0);
+    u_apb.expect_reg("IRQ_STATUS", 32'h0);
+    u_apb.expect_reg("STAT_CLEAR", 32'h0);
+
+    // Reset values, unlisted bits and byte strobes of the writable registers
+    rw_regs.push_back('{"CTRL", 32'h0, 32'h0000_000E});
+    rw_regs.push_back('{"IRQ_ENABLE", 32'h0, 32'h0000_07FF});
+    rw_regs.push_back('{"NUM_BUF", 32'd4, 32'h0000_001F});
+    rw_regs.push_back('{"FB_BASE", 32'h0, 32'h0FFF_FFFF});
+    rw_regs.push_back('{"FB_STRIDE", 32'h0, 32'h000F_FFFF});
+    rw_regs.push_back('{"QTR_BASE", 32'h0, 32'h0FFF_FFFF});
+    rw_regs.push_back('{"QTR_STRIDE", 32'h0, 32'h000F_FFFF});
+    rw_regs.push_back('{"FIELD_BASE", 32'h0, 32'h0FFF_FFFF});
+    rw_regs.push_back('{"SEQ_LATENCY", 32'h0, 32'hFFFF_FFFF});
+    rw_regs.push_back('{"SEQ_CTRL", 32'd3, 32'h0000_0003});
+    rw_regs.push_back('{"CUT_THRESH", 32'hFFFF_FFFF, 32'hFFFF_FFFF});
+    rw_regs.push_back('{"H_TOTAL", 32'd4400, 32'h0000_1FFF});
+    rw_regs.push_back('{"H_SYNC", {16'd4104, 16'd4016}, 32'h1FFF_1FFF});
+    rw_regs.push_back('{"V_TOTAL", 32'd2250, 32'h0000_0FFF});
+    rw_regs.push_back('{"V_SYNC", {16'd18, 16'd8}, 32'h0FFF_0FFF});
+    rw_regs.push_back('{"SYNC_POL", 32'h3, 32'h0000_0003});
+    rw_regs.push_back('{"RESCUE", 32'd2, 32'h0000_0007});
+    rw_regs.push_back('{"MEM_QOS", 32'h0004_4E8F, 32'h000F_FFFF});
+    rw_regs.push_back('{"MEM_LIMIT", 32'h0004_0814, 32'h003F_3F3F});
+    rw_regs.push_back('{"PIC_SIZE", IsGaming ? 32'h05A0_0A00 : 32'h0870_0F00, 32'h0FFF_0FFF});
+    foreach (rw_regs[i]) begin
+      u_apb.expect_reg(rw_regs[i].name, rw_regs[i].reset);
+      u_apb.write_reg(rw_regs[i].name, 32'hA5A5_5A5A & ~32'h1);
+      u_apb.expect_reg(rw_regs[i].name, 32'hA5A5_5A5A & ~32'h1 & rw_regs[i].mask);
+
+      // PPROT is ignored
+      u_apb.write(u_apb.addr_of(rw_regs[i].name), 32'h1234_5678, 1'b0, 4'b0101, 3'b111);
+      u_apb.expect_reg(rw_regs[i].name, 32'hA534_5A78 & rw_regs[i].mask);
+      u_apb.write_reg(rw_regs[i].name, rw_regs[i].reset);
+    end
+
+    // Read-only registers ignore writes with PSLVERR
+    begin
+      string read_only[$] = '{
+          "ID",
+          "STATUS",
+          "IRQ_STATUS",
+          "DESC_SEQ",
+          "DESC_FLAGS",
+          "DESC_FRAMES",
+          "DESC_S_LO",
+          "DESC_DEN_HI"
+      };
+      foreach (read_only[i]) begin
+        u_apb.read_reg(read_only[i], original);
+        u_apb.write(u_apb.addr_of(read_only[i]), ~original, 1'b1);
+        u_apb.expect_reg(read_only[i], original);
+      end
+      u_apb.read(stat_addr(FRC_EV_OUT_FRAME), original);
+      u_apb.write(stat_addr(FRC_EV_OUT_FRAME), 32'h55, 1'b1);
+      u_apb.read(stat_addr(FRC_EV_IN_EXTRA_LINES), original);
+    end
+
+    // Unlisted addresses
+    begin
+      logic [RegAddrBits-1:0] unlisted[$] = '{
+          12'h00C,
+          12'h03C,
+          12'h04C,
+          12'h064,
+          12'h074,
+          12'h088,
+          12'h10C,
+          12'h148,
+          12'h1FC,
+          12'h274,
+          12'h2FC,
+          12'hFFC,
+          12'h005,
+          12'h102
+      };
+      foreach (unlisted[i]) begin
+        u_apb.write(unlisted[i], 32'hFFFF_FFFF, 1'b1);
+        u_apb.read(unlisted[i], value, 1'b1);
+      end
+    end
+
+    // IRQ_RAW is write-one-to-clear. Setting STOP while idle raises IDLE.
+    u_apb.write_reg("IRQ_RAW", 32'hFFFF_FFFF);
+    u_apb.expect_reg("IRQ_RAW", 32'h0);
+    u_apb.write_reg("IRQ_ENABLE", 32'(1) << FRC_IRQ_IDLE);
+    u_apb.write_reg("CTRL", 32'h2);
+    wait_core(4);
+    u_apb.expect_reg("IRQ_RAW", 32'(1) << FRC_IRQ_IDLE);
+    u_apb.expect_reg("IRQ_STATUS", 32'(1) << FRC_IRQ_IDLE);
+    wait_core(2);
+    check(irq, "irq_o high with IDLE raised and enabled");
+    u_apb.write(u_apb.addr_of("IRQ_RAW"), 32'(1) << FRC_IRQ_IDLE, 1'b0, 4'b0010);
+    u_apb.expect_reg("IRQ_RAW", 32'h0);
+    wait_core(2);
+    check(!irq, "irq_o low after IRQ_RAW is cleared");
+    u_apb.write_reg("CTRL", 32'h0);
+    u_apb.write_reg("IRQ_ENABLE", 32'h0);
+
+    // Counters restart on STAT_CLEAR only with byte 0 strobed
+    read_stat(FRC_EV_OUT_FRAME, frames);
+    check(frames == 0, $sformatf("OUT_FRAME %0d while never enabled", frames));
+    u_apb.write(u_apb.addr_of("STAT_CLEAR"), 32'h1, 1'b0, 4'b1110);
+    u_apb.write(u_apb.addr_of("STAT_CLEAR"), 32'h1);
+    u_apb.expect_reg("STAT_CLEAR", 32'h0);
+  endtask
+
+  // ==========================================================================
+  // Dispatch
+  // ==========================================================================
+  task automatic run(string name, output bit known);
+    known = 1'b1;
+    case (name)
+      "conversion":    test_conversion();
+      "format_errors": test_format_errors();
+      "wresp_error":   test_wresp_error();
+      "rresp_error":   test_rresp_error();
+      "no_buffer":     test_no_buffer();
+      "reset_in":      test_reset_in();
+      "reset_out":     test_reset_out();
+      "reset_core":    test_reset_core();
+      "stop_idle":     test_stop_idle();
+      "registers":     test_registers();
+      default:         known = 1'b0;
+    endcase
+    check(tready_errors == 0, $sformatf("TREADY low outside reset %0d times", tready_errors));
+  endtask
+
+endclass
+
+frc_tb_scenario_lib scenario_lib = new();
+
+initial begin
+  forever begin
+    @(u_apb.desc_changed);
+    if (follow_desc) scenario_lib.follow_descriptor();
+  end
+end
+
+task automatic run_scenario(string name, output bit known);
+  scenario_lib.run(name, known);
+endtask
