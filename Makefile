@@ -8,7 +8,7 @@ BUILDS     := tv gaming
 TOP        := frc_top
 export BUILD_ROOT
 
-.PHONY: all lint elab test clean
+.PHONY: all lint elab test mutants formal clean
 
 all: lint elab test
 
@@ -35,6 +35,18 @@ elab-%:
 # ----------------------------------------------------------------------------
 test:
 	dv/run_tests.sh dv/tests.list
+
+# ----------------------------------------------------------------------------
+# Deliberate one-line faults, each run on a copy of rtl/
+# ----------------------------------------------------------------------------
+mutants:
+	dv/mutants/run.sh
+
+# ----------------------------------------------------------------------------
+# SymbiYosys proofs at small sizes
+# ----------------------------------------------------------------------------
+formal:
+	dv/formal/run.sh
 
 clean:
 	rm -rf $(BUILD_ROOT)

@@ -30,7 +30,8 @@ not built yet, and its test is part of the test plan only.
      - High
      - Cache of 4 ways x 512 sets (2,048 tiles). The working-set formula is in
        the specification.
-     - *Full-range pan throughput run (needs the estimators)*
+     - ``unit_cache`` (pan4k: hit rate and refetches at unit level). The
+       top-level pan needs the estimators.
    * - DR-02
      - Prefetch reservations for row r+1 fill every way of a set while row r
        still misses. The demand miss waits for row r to finish, which it
@@ -38,82 +39,84 @@ not built yet, and its test is part of the test plan only.
      - High
      - A demand miss of the current row may take a way reserved for a later
        row, never the reverse. Allocation prefers lines of consumed rows.
-     - ``unit-cache``
+     - ``unit_cache`` (dr02_valid, dr02_pending, dr02_current)
    * - DR-03
      - With the bank taken from the row index alone, the A and B footprints of
        a four-pixel group hit the same banks in static and horizontal pans, and
        the interpolator falls to about 2 pixels per clock.
      - High
      - Bank from row index, tile-column parity and the buffer's bank bit.
-     - ``unit-cache``, ``top-throughput``
+     - ``unit_cache`` (perf4k, pan4k). The top-level pan needs the estimators.
    * - DR-04
      - The DRAM budget averaged copy frames in, and fetching co-sited pixels for
        every frame needed 13.3 GB/s against a 12.8 GB/s port.
      - High
      - Co-sited pixels are fetched only by the rescue path. The budget is per
        interpolated frame.
-     - Per-client beat counters read in ``top-60to120`` and ``top-24to120``
+     - Beat counters in ``unit_memport``. The 4K per-stream figures are not
+       measured yet.
    * - DR-05
      - The refinement's left-neighbour loop adds to about 12 ns against four
        cycles.
      - High
      - Register windows, per-block floor table, weights beside the SAD, flat
        all-pairs compare.
-     - *Refinement timing in make synth*
+     - *Refinement timing in make synth (not built yet)*
    * - DR-06
      - A core-only reset in mid-burst leaves the interconnect with half a write
        burst and outstanding reads that land in reused IDs.
      - High
      - rst_core_ni is the AXI ARESETn, and a stop bit with an idle status lets
        software quiesce first.
-     - ``unit-memport``, ``top-reset-core``, ``top-stop-idle``
+     - ``unit_memport``, ``top_reset_core``, ``top_stop_idle``
    * - DR-07
      - A one-sided reset of a crossing leaves a shifted output FIFO, a false
        start of frame or a false output frame start.
      - High
      - Every crossing flushes both halves until both sides are out of reset.
        The raster realigns at a frame boundary.
-     - ``unit-common``, ``unit-output``, ``top-reset-in``, ``top-reset-core``,
-       ``top-reset-out``
+     - ``unit_common``, ``unit_output``, ``top_reset_in``, ``top_reset_core``,
+       ``top_reset_out`` (a known failure, see the README)
    * - DR-08
      - Underflow fallback depended on a pre-fill through the cache, so an error
        on the same path left a stale line in the slot.
      - High
      - Six tagged line slots with per-group state and a rescue reader straight
        from DRAM. A group with no data is black and counted.
-     - ``unit-interp``, ``top-miss-burst``
+     - ``unit_interp`` (lead_ok, lead_over, rescue_stall)
    * - DR-09
      - A late interpolator write lands in line y+4 and clears its underflow
        state.
      - Medium
      - Slots carry their line number, and writes to drained groups are dropped
        and counted.
-     - ``unit-interp``, ``top-miss-burst``
+     - ``unit_interp`` (rescue_stall checks the line six below)
    * - DR-10
      - A field row read overtakes its unacknowledged write and returns the old
        field.
      - Medium
      - A client that reads what it wrote waits for that page's write responses.
-     - ``unit-memport``
+     - ``unit_memport``
    * - DR-11
      - Invalidating a buffer's lines at a reference drop also invalidates lines
        the next frame uses, including pending ones.
      - Medium
      - A buffer's lines are invalidated only when it returns to FREE.
-     - ``unit-cache``, ``top-60to120``
+     - ``unit_cache`` (frames), ``top_conv_60_120``
    * - DR-12
      - A late field in mid-pair turned a k = 10 frame into a copy of B and the
        next frame went back to 13/16.
      - Medium
      - Reuse the pair's newest complete field, or copy A before any k > 0 frame
        of the pair and B after. The displayed instant never decreases.
-     - ``unit-seq``
+     - ``unit_seq_phase``
    * - DR-13
      - A 2560x1440 240 Hz input carries 885 Mpx/s, more than 594 Mpx/s at
        148.5 MHz and four pixels a clock.
      - Medium
      - The gaming build runs clk_in at 297 MHz.
-     - Gaming-build lint and elaboration (``make lint elab``)
+     - Gaming-build ``make lint elab`` and ``top_gaming_240``. Timing at
+       297 MHz is not run.
    * - R2-1
      - A late interpolator misses on a tile of a buffer that was freed when
        the frame's last group drained, refetches it, and the stale line later
@@ -121,27 +124,28 @@ not built yet, and its test is part of the test plan only.
      - High
      - A frame retires only when its last group has drained, the next frame
        has started and no request of the frame is outstanding.
-     - ``unit-interp``, ``unit-seq``
+     - ``unit_interp`` (retire checks), ``unit_seq_bufmgr``
    * - R2-2
      - After a phase rounds up to B, the next T lies before B, so no listed
        frame is at or before T.
      - Medium
      - The previous A stays and the frame is a copy of it.
-     - ``unit-seq``
+     - ``unit_seq_phase``
    * - R2-3
      - A bank parity taken from the list position either collides in 3:2 film
        or changes under tiles already cached.
      - Medium
      - A bank bit per buffer, set at first scheduling opposite to its partner
        and held until the buffer is freed.
-     - ``unit-seq``, ``unit-cache``
+     - ``unit_seq_bufmgr``, ``unit_cache``
    * - R2-4
      - A rescue reader with four 80-byte reads outstanding delivers about 0.5
        pixels per clock against 2.6 needed, so underflows show black.
      - High
      - Several rows of a tile in one burst, and a rescue limit of 8 with 20 for
        the cache by default.
-     - ``unit-interp``, ``top-miss-burst``
+     - ``unit_interp`` (wide_rescue). Some black groups remain in long
+       stalls, see the README.
    * - R2-5
      - A gaming panel with a 30 frames per second game needs a latency of
        about 37 ms, which at 240 frames per second spans nine source frames,
