@@ -1,0 +1,30 @@
+# ============================================================================
+# seq_ownership.sby : buffer ownership and reference count proofs
+# ============================================================================
+
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 24
+
+[engines]
+prove: smtbmc bitwuzla
+cover: smtbmc yices
+
+[script]
+read_slang -DSYNTHESIS -DFORMAL --top frc_seq_bufmgr_fv frc_pkg.sv frc_seq_pkg.sv frc_fifo.sv frc_seq_bufmgr.sv frc_seq_bufmgr_fv.sv
+prep -top frc_seq_bufmgr_fv
+
+[files]
+../../../rtl/common/frc_assert.svh
+../../../rtl/pkg/frc_pkg.sv
+../../../rtl/seq/frc_seq_pkg.sv
+../../../rtl/common/frc_ram_1r1w.sv
+../../../rtl/common/frc_fifo.sv
+../../../rtl/seq/frc_seq_bufmgr.sv
+frc_seq_bufmgr_fv.sv
