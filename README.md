@@ -53,7 +53,7 @@ slang, Yosys with read_slang, eqy, Python 3 with NumPy) and ffmpeg, which
 `.ci/run` installs from Debian's packages.
 
 ```
-make lint elab test mutants
+make lint elab test mutants formal
 ```
 
 | Target | What it runs |
@@ -62,6 +62,7 @@ make lint elab test mutants
 | `make elab` | Yosys elaboration of both builds, checked for latches, loops, undriven and multiply driven nets |
 | `make test` | Unit tests, model self-tests and top-level tests listed in `dv/tests.list`, ending in one summary line |
 | `make mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of `rtl/` |
+| `make formal` | SymbiYosys proofs at small sizes in `dv/formal/`, each with its Verilator twin |
 
 Top-level cases live in `dv/tests/cases/` and run alone with
 `dv/tb/run.sh NAME`. The testbench checks the ports on the fly, and the NumPy
@@ -90,6 +91,7 @@ the make target that ran it.
 | Interpolator rate, random per-pixel vectors | 1.24 pixels per clock | `make test`, `unit_interp` |
 | Output frames bit-exact against the model, zero vectors, 256x128 at 60 to 120, 24 to 120, 50 to 75, 50 to 62.5 | every complete frame, no underflow | `make test`, `top_conv_*` |
 | Mutants killed or proved equivalent | 18 of 18 drawn (16 killed, 2 proved equivalent by eqy, none waived) | `make mutants` |
+| Proofs: cache fill lands only in the set and way recorded for its tag, allocator never takes a pending line and lets a demand miss progress, memory port limits and routing, raster counters in bounds, sequencer ownership and monotonic displayed instant | 19 of 19 passed, unbounded (k-induction or pdr) | `make formal` |
 
 The requirements' targets for lock, interpolator throughput in a full-range
 pan at the top level, and picture quality need units that are not built yet
@@ -106,7 +108,7 @@ and have not been measured. They are listed below.
 | `top_reset_out` fails (listed in `dv/known_failures.txt`) | After an output-domain reset in mid-frame, the first interpolated frame begins late behind the flush of the aborted one and is given up, so it shows black without an underflow count. `check_phase` also flags the frame-start interval across the restart. |
 | The first rows of a frame can underflow when a pair changes and the vertical blanking is shorter than the cache fills | The next-frame prefetch covers block rows 0 and 1. A vertical blanking shorter than about two fill latencies (the reduced rasters have 5 lines) still depends on it. |
 | Rescue bandwidth at 3840 wide | With 8 rescue reads in flight the reader keeps pace only with reads of three rows or more, so a long stall near the end of a tile row leaves some groups black (96 of 8,331 underflowed groups in `unit_interp` wide_rescue, `make test`). |
-| Coverage, formal and pnr targets | Coverage is not collected. The SymbiYosys proofs are not yet part of `make`. `make synth` and `make pnr` are not written, and no timing figure is claimed. |
+| Coverage and layout | Coverage is not collected. `make synth` and `make pnr` are not written, and no timing figure is claimed. |
 | RAM mapping | The RAM wrapper maps large arrays onto small fakeram macros (292 for capture), which has not been through place and route. |
 | Level synchronizer | `frc_sync_2ff` takes its destination reset only and is used for static configuration levels. |
 | Cache reservations | A hit does not refresh a line's reservation, and frames are told apart modulo 4, which can cost refetches but not correctness. |
