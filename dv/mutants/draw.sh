@@ -18,6 +18,10 @@ seed=${4:-$unit}
 table=$top/dv/mutants/mutants.tsv
 units=$top/dv/mutants/units.txt
 
+# Fixed operator list, one "old<TAB>new" per line. A line is a candidate when
+# it holds an old text, and its fault is one of the swaps that apply to it.
+export FRC_MUTANT_SWAPS=$'==\t!=\n!=\t==\n&&\t||\n||\t&&\n + \t - \n - \t + \n1\'b1\t1\'b0\n1\'b0\t1\'b1\n < \t <= \n > \t >= \n & \t | \n | \t & \n ^ \t | \n << \t >> \n >> \t << \n~\t\n!\t'
+
 files=$(awk -v u="$unit" '$1 == u { for (i = 2; i <= NF; i++) print $i }' "$units")
 [[ -n "$files" ]] || { echo "unknown unit $unit" >&2; exit 1; }
 
@@ -29,7 +33,7 @@ cd "$top"
 # ----------------------------------------------------------------------------
 candidates=$(mktemp)
 python3 - "$candidates" "$table" $files <<'PY'
-import re, sys
+import os, re, sys
 out = open(sys.argv[1], "w")
 taken = {tuple(row.split("\t")[3:5]) for row in open(sys.argv[2]) if row.startswith("M")}
 skip = re.compile(r"^\s*(`|import|input|output|logic|wire|typedef|localparam|parameter|"
@@ -39,8 +43,7 @@ control = re.compile(r"\bif\s*\(|\?|\w*(valid|ready|state|count|busy|pending|tak
                      r"full|empty|last|first|start|done|live|retire|stall|grant|req|ack|"
                      r"abort|stop|drop|kill|hit|miss|free|wait|sof|eol|push|pop|accept|"
                      r"block|clear|error|hazard)")
-operators = ["==", "!=", "&&", "||", " + ", " - ", "1'b1", "1'b0", " < ", " > ",
-             " & ", " | ", " ^ ", " << ", " >> ", "~", "!"]
+operators = [pair.split("\t")[0] for pair in os.environ["FRC_MUTANT_SWAPS"].split("\n")]
 for path in sys.argv[3:]:
     guard = []
     depth = 0
@@ -99,14 +102,11 @@ while IFS=$'\t' read -r kind path number; do
     grep -qE "^$part[[:space:]]" dv/tests.list || { echo "unknown test $part" >&2; exit 1; }
   done
   python3 - "$table" "$next" "$unit" "$kind" "$path" "$number" "$row_test" "$seed" <<'PY'
-import random, sys
+import os, random, sys
 table, ident, unit, kind, path, number, test, seed = sys.argv[1:]
 line = open(path).read().split("\n")[int(number) - 1]
 code = line.split("//")[0]
-swaps = [("==", "!="), ("!=", "=="), ("&&", "||"), ("||", "&&"), (" + ", " - "),
-         (" - ", " + "), ("1'b1", "1'b0"), ("1'b0", "1'b1"), (" < ", " <= "),
-         (" > ", " >= "), (" & ", " | "), (" | ", " & "), (" ^ ", " | "),
-         (" << ", " >> "), (" >> ", " << "), ("~", ""), ("!", "")]
+swaps = [tuple(pair.split("\t")) for pair in os.environ["FRC_MUTANT_SWAPS"].split("\n")]
 usable = [(old, new) for old, new in swaps
           if old in code and not (old == "!" and "!=" in code)]
 random.seed(f"{seed}:{path}:{number}")
