@@ -41,12 +41,39 @@
 #define FRC_REG_V_SYNC                        0x05Cu
 #define FRC_REG_SYNC_POL                      0x060u
 
+/* frame lock and variable refresh, shadowed */
+#define FRC_REG_SERVO_CTRL                    0x064u
+#define FRC_REG_SERVO_GAIN                    0x068u
+#define FRC_REG_SERVO_OFFSET                  0x06Cu
+#define FRC_REG_LOCK_THRESH                   0x074u
+#define FRC_REG_VRR_LIMITS                    0x078u
+
 /* interpolator, shadowed */
 #define FRC_REG_RESCUE                        0x070u
 
 /* memory port */
 #define FRC_REG_MEM_QOS                       0x080u
 #define FRC_REG_MEM_LIMIT                     0x084u
+
+/* motion estimation, occlusion and cadence, shadowed */
+#define FRC_REG_SEARCH                        0x088u
+#define FRC_REG_COARSE_CTRL                   0x08Cu
+#define FRC_REG_COARSE_SEED                   0x090u
+#define FRC_REG_REFINE_CTRL                   0x094u
+#define FRC_REG_OCC_CTRL                      0x098u
+#define FRC_REG_FADE_CTRL                     0x09Cu
+#define FRC_REG_CAD_CTRL                      0x0A0u
+#define FRC_REG_CAD_THRESH                    0x0A4u
+
+/* estimator, cadence and lock status */
+#define FRC_REG_GLOBAL_VEC                    0x0C0u
+#define FRC_REG_CAD_STATUS                    0x0C4u
+#define FRC_REG_LOCK_STATUS                   0x0C8u
+#define FRC_REG_LOCK_ERROR                    0x0CCu
+#define FRC_REG_FRAME_UNREL                   0x0D0u
+#define FRC_REG_FRAME_PREV                    0x0D4u
+#define FRC_REG_FRAME_NEXT                    0x0D8u
+#define FRC_REG_FRAME_FADE                    0x0DCu
 
 /* descriptor of the frame being shown */
 #define FRC_REG_DESC_SEQ                      0x100u
@@ -147,6 +174,33 @@
 #define FRC_SYNC_POL_VSYNC_HIGH_SHIFT         1u
 #define FRC_SYNC_POL_VSYNC_HIGH_MASK          0x00000002u
 
+#define FRC_SERVO_CTRL_ENABLE_SHIFT           0u
+#define FRC_SERVO_CTRL_ENABLE_MASK            0x00000001u
+#define FRC_SERVO_CTRL_VRR_SHIFT              1u
+#define FRC_SERVO_CTRL_VRR_MASK               0x00000002u
+#define FRC_SERVO_CTRL_N_SHIFT                4u
+#define FRC_SERVO_CTRL_N_MASK                 0x000000F0u
+#define FRC_SERVO_CTRL_M_SHIFT                8u
+#define FRC_SERVO_CTRL_M_MASK                 0x00000F00u
+#define FRC_SERVO_CTRL_BOOST_SHIFT            12u
+#define FRC_SERVO_CTRL_BOOST_MASK             0x00007000u
+#define FRC_SERVO_CTRL_TRIM_SHIFT             16u
+#define FRC_SERVO_CTRL_TRIM_MASK              0x00FF0000u
+#define FRC_SERVO_GAIN_KP_SHIFT               0u
+#define FRC_SERVO_GAIN_KP_MASK                0x0000FFFFu
+#define FRC_SERVO_GAIN_KI_SHIFT               16u
+#define FRC_SERVO_GAIN_KI_MASK                0xFFFF0000u
+#define FRC_SERVO_OFFSET_CYCLES_SHIFT         0u
+#define FRC_SERVO_OFFSET_CYCLES_MASK          0xFFFFFFFFu
+#define FRC_LOCK_THRESH_LOCK_SHIFT            0u
+#define FRC_LOCK_THRESH_LOCK_MASK             0x0000FFFFu
+#define FRC_LOCK_THRESH_UNLOCK_SHIFT          16u
+#define FRC_LOCK_THRESH_UNLOCK_MASK           0xFFFF0000u
+#define FRC_VRR_LIMITS_V_MIN_SHIFT            0u
+#define FRC_VRR_LIMITS_V_MIN_MASK             0x00000FFFu
+#define FRC_VRR_LIMITS_V_MAX_SHIFT            16u
+#define FRC_VRR_LIMITS_V_MAX_MASK             0x0FFF0000u
+
 #define FRC_RESCUE_MARK_SHIFT                 0u
 #define FRC_RESCUE_MARK_MASK                  0x00000007u
 
@@ -167,6 +221,58 @@
 #define FRC_MEM_LIMIT_RESCUE_MASK             0x00003F00u
 #define FRC_MEM_LIMIT_COARSE_SHIFT            16u
 #define FRC_MEM_LIMIT_COARSE_MASK             0x003F0000u
+
+#define FRC_SEARCH_X_SHIFT                    0u
+#define FRC_SEARCH_X_MASK                     0x000000FFu
+#define FRC_SEARCH_Y_SHIFT                    16u
+#define FRC_SEARCH_Y_MASK                     0x007F0000u
+#define FRC_COARSE_CTRL_THRESH_SHIFT          0u
+#define FRC_COARSE_CTRL_THRESH_MASK           0x00000FFFu
+#define FRC_COARSE_CTRL_PENALTY_SHIFT         16u
+#define FRC_COARSE_CTRL_PENALTY_MASK          0x00FF0000u
+#define FRC_COARSE_SEED_VALUE_SHIFT           0u
+#define FRC_COARSE_SEED_VALUE_MASK            0xFFFFFFFFu
+#define FRC_REFINE_CTRL_K_SHIFT               0u
+#define FRC_REFINE_CTRL_K_MASK                0x0000007Fu
+#define FRC_REFINE_CTRL_CENTER_SHIFT          8u
+#define FRC_REFINE_CTRL_CENTER_MASK           0x00000100u
+#define FRC_OCC_CTRL_BME_SHIFT                0u
+#define FRC_OCC_CTRL_BME_MASK                 0x00001FFFu
+#define FRC_OCC_CTRL_DIV_SHIFT                16u
+#define FRC_OCC_CTRL_DIV_MASK                 0x07FF0000u
+#define FRC_FADE_CTRL_BME_SHIFT               0u
+#define FRC_FADE_CTRL_BME_MASK                0x00001FFFu
+#define FRC_FADE_CTRL_SHIFT_SHIFT             16u
+#define FRC_FADE_CTRL_SHIFT_MASK              0x000F0000u
+#define FRC_FADE_CTRL_UNRELIABLE_SHIFT        24u
+#define FRC_FADE_CTRL_UNRELIABLE_MASK         0x1F000000u
+#define FRC_CAD_CTRL_LOCK_PERIODS_SHIFT       0u
+#define FRC_CAD_CTRL_LOCK_PERIODS_MASK        0x0000000Fu
+#define FRC_CAD_THRESH_VALUE_SHIFT            0u
+#define FRC_CAD_THRESH_VALUE_MASK             0xFFFFFFFFu
+
+#define FRC_GLOBAL_VEC_X_SHIFT                0u
+#define FRC_GLOBAL_VEC_X_MASK                 0x000001FFu
+#define FRC_GLOBAL_VEC_Y_SHIFT                16u
+#define FRC_GLOBAL_VEC_Y_MASK                 0x00FF0000u
+#define FRC_CAD_STATUS_CADENCE_SHIFT          0u
+#define FRC_CAD_STATUS_CADENCE_MASK           0x00000003u
+#define FRC_CAD_STATUS_LOCKED_SHIFT           4u
+#define FRC_CAD_STATUS_LOCKED_MASK            0x00000010u
+#define FRC_CAD_STATUS_POSITION_SHIFT         8u
+#define FRC_CAD_STATUS_POSITION_MASK          0x00000F00u
+#define FRC_LOCK_STATUS_LOCKED_SHIFT          0u
+#define FRC_LOCK_STATUS_LOCKED_MASK           0x00000001u
+#define FRC_LOCK_ERROR_CYCLES_SHIFT           0u
+#define FRC_LOCK_ERROR_CYCLES_MASK            0xFFFFFFFFu
+#define FRC_FRAME_UNREL_COUNT_SHIFT           0u
+#define FRC_FRAME_UNREL_COUNT_MASK            0xFFFFFFFFu
+#define FRC_FRAME_PREV_COUNT_SHIFT            0u
+#define FRC_FRAME_PREV_COUNT_MASK             0xFFFFFFFFu
+#define FRC_FRAME_NEXT_COUNT_SHIFT            0u
+#define FRC_FRAME_NEXT_COUNT_MASK             0xFFFFFFFFu
+#define FRC_FRAME_FADE_COUNT_SHIFT            0u
+#define FRC_FRAME_FADE_COUNT_MASK             0xFFFFFFFFu
 
 #define FRC_DESC_FLAGS_HAS_A_SHIFT            0u
 #define FRC_DESC_FLAGS_HAS_A_MASK             0x00000001u
@@ -200,6 +306,11 @@
 #define FRC_STEP_EIGHTH                       2u
 #define FRC_STEP_SIXTEENTH                    3u
 
+/* Cadence codes of CAD_STATUS.CADENCE */
+#define FRC_CADENCE_VIDEO                     0u
+#define FRC_CADENCE_32                        1u
+#define FRC_CADENCE_22                        2u
+
 /* ============================================================================
  * Reset values of the television build
  * ============================================================================
@@ -226,9 +337,30 @@
 #define FRC_V_TOTAL_RESET                     0x000008CAu
 #define FRC_V_SYNC_RESET                      0x00120008u
 #define FRC_SYNC_POL_RESET                    0x00000003u
+#define FRC_SERVO_CTRL_RESET                  0x00000000u
+#define FRC_SERVO_GAIN_RESET                  0x00000000u
+#define FRC_SERVO_OFFSET_RESET                0x00000000u
+#define FRC_LOCK_THRESH_RESET                 0x00000000u
+#define FRC_VRR_LIMITS_RESET                  0x00000000u
 #define FRC_RESCUE_RESET                      0x00000002u
 #define FRC_MEM_QOS_RESET                     0x00044E8Fu
 #define FRC_MEM_LIMIT_RESET                   0x00040814u
+#define FRC_SEARCH_RESET                      0x00400080u
+#define FRC_COARSE_CTRL_RESET                 0x00000FFFu
+#define FRC_COARSE_SEED_RESET                 0x00000001u
+#define FRC_REFINE_CTRL_RESET                 0x00000000u
+#define FRC_OCC_CTRL_RESET                    0x00001FFFu
+#define FRC_FADE_CTRL_RESET                   0x00001FFFu
+#define FRC_CAD_CTRL_RESET                    0x00000004u
+#define FRC_CAD_THRESH_RESET                  0x00000000u
+#define FRC_GLOBAL_VEC_RESET                  0x00000000u
+#define FRC_CAD_STATUS_RESET                  0x00000000u
+#define FRC_LOCK_STATUS_RESET                 0x00000000u
+#define FRC_LOCK_ERROR_RESET                  0x00000000u
+#define FRC_FRAME_UNREL_RESET                 0x00000000u
+#define FRC_FRAME_PREV_RESET                  0x00000000u
+#define FRC_FRAME_NEXT_RESET                  0x00000000u
+#define FRC_FRAME_FADE_RESET                  0x00000000u
 
 /* ============================================================================
  * Interrupts
@@ -246,9 +378,11 @@
 #define FRC_IRQ_SOURCE_LATE                   8u
 #define FRC_IRQ_ESTIMATOR_LATE                9u
 #define FRC_IRQ_IDLE                          10u
+#define FRC_IRQ_CADENCE                       11u
+#define FRC_IRQ_LOCK                          12u
 
-#define FRC_NUM_IRQS                          11u
-#define FRC_IRQ_ALL_MASK                      0x000007FFu
+#define FRC_NUM_IRQS                          13u
+#define FRC_IRQ_ALL_MASK                      0x00001FFFu
 #define FRC_IRQ_BIT(irq)                      (1u << (irq))
 
 /* ============================================================================
@@ -285,7 +419,22 @@
 #define FRC_EV_INTERP_GROUPS                  26u
 #define FRC_EV_CACHE_REFETCH                  27u
 #define FRC_EV_IN_EXTRA_LINES                 28u
+#define FRC_EV_COARSE_RRESP_ERR               29u
+#define FRC_EV_COARSE_WRESP_ERR               30u
+#define FRC_EV_COARSE_FIELD                   31u
+#define FRC_EV_COARSE_UNRELIABLE              32u
+#define FRC_EV_REFINE_RRESP_ERR               33u
+#define FRC_EV_OCC_PREV                       34u
+#define FRC_EV_OCC_NEXT                       35u
+#define FRC_EV_FADE                           36u
+#define FRC_EV_CADENCE_LOCK                   37u
+#define FRC_EV_CADENCE_RELEASE                38u
+#define FRC_EV_CADENCE_REPEAT                 39u
+#define FRC_EV_SERVO_LOCK                     40u
+#define FRC_EV_SERVO_UNLOCK                   41u
+#define FRC_EV_INPUT_LOSS                     42u
+#define FRC_EV_VRR_INSERT                     43u
 
-#define FRC_NUM_EVENTS                        29u
+#define FRC_NUM_EVENTS                        44u
 
 #endif /* FRC_REGS_H */

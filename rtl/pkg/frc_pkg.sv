@@ -163,6 +163,49 @@ package frc_pkg;
   typedef frc_motion_t [GroupPixels-1:0] frc_group_motion_t;
 
   // ==========================================================================
+  // Motion estimation
+  // ==========================================================================
+  // Coarse SAD of a 4x4 quarter-resolution block and refined BME of an
+  // 8-sample quincunx, each saturating at all ones when unmatched
+  localparam int unsigned SadBits       = 12;
+  localparam int unsigned BmeBits       = 13;
+  localparam int unsigned RefineLanes   = 4;
+  localparam int unsigned RefineSegs    = 4;
+  localparam int unsigned RefineReach   = 8;
+  localparam int unsigned MaxBlockRows  = MaxHeight / BlockSize;
+  localparam int unsigned FieldRowBytes = 1024;
+  localparam int unsigned FieldSlots    = 3;
+  localparam int unsigned FieldSlotPages = 68;
+
+  // Programmed search range in full-resolution pixels
+  typedef struct packed {
+    logic [7:0] x;
+    logic [6:0] y;
+  } frc_search_t;
+
+  // Refined or filtered vector of one pixel, with its residual and the
+  // reliability of its coarse block
+  typedef struct packed {
+    frc_vec_t           vec;
+    logic [BmeBits-1:0] bme;
+    logic               reliable;
+  } frc_rvec_t;
+
+  // Refinement output: lane l carries pixel (x, y + l)
+  typedef struct packed {
+    frc_coord_t                   y;
+    frc_coord_t                   x;
+    frc_rvec_t [RefineLanes-1:0]  pix;
+  } frc_refine_out_t;
+
+  // Median output: pixels x to x + 3 of line y, in raster order
+  typedef struct packed {
+    frc_coord_t                   y;
+    frc_coord_t                   x;
+    frc_rvec_t [GroupPixels-1:0]  pix;
+  } frc_vec_group_t;
+
+  // ==========================================================================
   // Output frame descriptor
   // ==========================================================================
   // One per output frame, made by the sequencer. Times are core cycles

@@ -46,12 +46,39 @@ package frc_reg_pkg;
     FRC_REG_V_SYNC      = 12'h05C,
     FRC_REG_SYNC_POL    = 12'h060,
 
+    // frame lock and variable refresh, shadowed
+    FRC_REG_SERVO_CTRL  = 12'h064,
+    FRC_REG_SERVO_GAIN  = 12'h068,
+    FRC_REG_SERVO_OFFSET = 12'h06C,
+    FRC_REG_LOCK_THRESH = 12'h074,
+    FRC_REG_VRR_LIMITS  = 12'h078,
+
     // interpolator, shadowed
     FRC_REG_RESCUE      = 12'h070,
 
     // memory port, not shadowed
     FRC_REG_MEM_QOS     = 12'h080,
     FRC_REG_MEM_LIMIT   = 12'h084,
+
+    // motion estimation, occlusion and cadence, shadowed
+    FRC_REG_SEARCH      = 12'h088,
+    FRC_REG_COARSE_CTRL = 12'h08C,
+    FRC_REG_COARSE_SEED = 12'h090,
+    FRC_REG_REFINE_CTRL = 12'h094,
+    FRC_REG_OCC_CTRL    = 12'h098,
+    FRC_REG_FADE_CTRL   = 12'h09C,
+    FRC_REG_CAD_CTRL    = 12'h0A0,
+    FRC_REG_CAD_THRESH  = 12'h0A4,
+
+    // status of the estimators, cadence and lock, read only
+    FRC_REG_GLOBAL_VEC  = 12'h0C0,
+    FRC_REG_CAD_STATUS  = 12'h0C4,
+    FRC_REG_LOCK_STATUS = 12'h0C8,
+    FRC_REG_LOCK_ERROR  = 12'h0CC,
+    FRC_REG_FRAME_UNREL = 12'h0D0,
+    FRC_REG_FRAME_PREV  = 12'h0D4,
+    FRC_REG_FRAME_NEXT  = 12'h0D8,
+    FRC_REG_FRAME_FADE  = 12'h0DC,
 
     // descriptor of the frame being shown, read only
     FRC_REG_DESC_SEQ    = 12'h100,
@@ -82,7 +109,7 @@ package frc_reg_pkg;
   // ==========================================================================
   // Events
   // ==========================================================================
-  // Each event is a per-cycle increment of 0 to 3 into its counter at
+  // Each event is a per-cycle increment of 0 to 7 into its counter at
   // FRC_REG_STAT_BASE + 4 * index.
   typedef enum int unsigned {
     FRC_EV_IN_FRAME         = 0,
@@ -113,12 +140,27 @@ package frc_reg_pkg;
     FRC_EV_INTERP_CYCLES    = 25,
     FRC_EV_INTERP_GROUPS    = 26,
     FRC_EV_CACHE_REFETCH    = 27,
-    FRC_EV_IN_EXTRA_LINES   = 28
+    FRC_EV_IN_EXTRA_LINES   = 28,
+    FRC_EV_COARSE_RRESP_ERR = 29,
+    FRC_EV_COARSE_WRESP_ERR = 30,
+    FRC_EV_COARSE_FIELD     = 31,
+    FRC_EV_COARSE_UNRELIABLE = 32,
+    FRC_EV_REFINE_RRESP_ERR = 33,
+    FRC_EV_OCC_PREV         = 34,
+    FRC_EV_OCC_NEXT         = 35,
+    FRC_EV_FADE             = 36,
+    FRC_EV_CADENCE_LOCK     = 37,
+    FRC_EV_CADENCE_RELEASE  = 38,
+    FRC_EV_CADENCE_REPEAT   = 39,
+    FRC_EV_SERVO_LOCK       = 40,
+    FRC_EV_SERVO_UNLOCK     = 41,
+    FRC_EV_INPUT_LOSS       = 42,
+    FRC_EV_VRR_INSERT       = 43
   } frc_event_e;
 
-  localparam int unsigned NumEvents     = 29;
+  localparam int unsigned NumEvents     = 44;
   localparam int unsigned MaxEvents     = 64;
-  localparam int unsigned EventIncBits  = 2;
+  localparam int unsigned EventIncBits  = 3;
 
   typedef logic [NumEvents-1:0][EventIncBits-1:0] frc_events_t;
 
@@ -136,10 +178,61 @@ package frc_reg_pkg;
     FRC_IRQ_HARD_UNDERFLOW = 7,
     FRC_IRQ_SOURCE_LATE    = 8,
     FRC_IRQ_ESTIMATOR_LATE = 9,
-    FRC_IRQ_IDLE           = 10
+    FRC_IRQ_IDLE           = 10,
+    FRC_IRQ_CADENCE        = 11,
+    FRC_IRQ_LOCK           = 12
   } frc_irq_e;
 
-  localparam int unsigned NumIrqs       = 11;
+  localparam int unsigned NumIrqs       = 13;
+
+  // ==========================================================================
+  // Unit configuration groups
+  // ==========================================================================
+  // Coarse estimator: a block whose best SAD is above thresh is unreliable,
+  // and penalty is added to the SAD of the two random updates.
+  typedef struct packed {
+    logic [SadBits-1:0] thresh;
+    logic [7:0]         penalty;
+    logic [31:0]        seed;
+  } frc_coarse_cfg_t;
+
+  // Refinement: K in 1/256 from 0 to 64, penalty centre zero or coarse
+  typedef struct packed {
+    logic [6:0] k;
+    logic       center_coarse;
+  } frc_refine_cfg_t;
+
+  // Occlusion and fade
+  typedef struct packed {
+    logic [BmeBits-1:0]  occ_bme;
+    logic [10:0]         occ_div;
+    logic [BmeBits-1:0]  fade_bme;
+    logic [3:0]          fade_shift;
+    logic [FadeBits-1:0] fade_unreliable;
+  } frc_occ_cfg_t;
+
+  // Cadence detector
+  typedef struct packed {
+    logic [3:0]  lock_periods;
+    logic [31:0] repeat_thresh;
+  } frc_cadence_cfg_t;
+
+  // Frame lock servo (television) and variable refresh (gaming)
+  typedef struct packed {
+    logic                 enable;
+    logic                 vrr;
+    logic [3:0]           ratio_n;
+    logic [3:0]           ratio_m;
+    logic [2:0]           boost;
+    logic [7:0]           trim;
+    logic [15:0]          kp;
+    logic [15:0]          ki;
+    logic [31:0]          offset;
+    logic [15:0]          lock_thresh;
+    logic [15:0]          unlock_thresh;
+    logic [VTimeBits-1:0] vrr_min;
+    logic [VTimeBits-1:0] vrr_max;
+  } frc_servo_cfg_t;
 
   // ==========================================================================
   // Active configuration
@@ -169,6 +262,13 @@ package frc_reg_pkg;
 
     logic [2:0]  rescue_mark;
 
+    frc_search_t      search;
+    frc_coarse_cfg_t  coarse;
+    frc_refine_cfg_t  refine;
+    frc_occ_cfg_t     occ;
+    frc_cadence_cfg_t cadence;
+    frc_servo_cfg_t   servo;
+
     logic [3:0]  qos_capture;
     logic [3:0]  qos_cache;
     logic [3:0]  qos_rescue;
@@ -179,10 +279,32 @@ package frc_reg_pkg;
     logic [5:0]  limit_coarse;
   } frc_cfg_t;
 
-  // Status bits read from the units
+  // Cadence state as the detector reports it
+  typedef enum logic [1:0] {
+    FRC_CADENCE_VIDEO = 2'd0,
+    FRC_CADENCE_32    = 2'd1,
+    FRC_CADENCE_22    = 2'd2
+  } frc_cadence_e;
+
   typedef struct packed {
-    logic mem_idle;
-    logic running;
+    frc_cadence_e cadence;
+    logic         locked;
+    logic [3:0]   position;
+  } frc_cadence_status_t;
+
+  // Servo lock and the last measured error in core cycles, signed
+  typedef struct packed {
+    logic        locked;
+    logic [31:0] error;
+  } frc_lock_status_t;
+
+  // Status read from the units
+  typedef struct packed {
+    logic                mem_idle;
+    logic                running;
+    frc_vec_t            global_vec;
+    frc_cadence_status_t cadence;
+    frc_lock_status_t    lock;
   } frc_status_t;
 
   /* verilator lint_on UNUSEDPARAM */

@@ -1,5 +1,5 @@
 // ============================================================================
-// frc_regs_stat.sv : wrapping event counters of the register block
+// frc_regs_stat.sv : event counters and last-frame counts
 // ============================================================================
 
 `include "frc_assert.svh"
@@ -17,7 +17,12 @@ module frc_regs_stat
     input  frc_events_t                 events_i,
     input  logic                        clear_i,
     input  logic        [IndexBits-1:0] index_i,
-    output logic        [         31:0] count_o
+    output logic        [         31:0] count_o,
+    input  logic                        apply_i,
+    output logic        [         31:0] frame_unrel_o,
+    output logic        [         31:0] frame_prev_o,
+    output logic        [         31:0] frame_next_o,
+    output logic        [         31:0] frame_fade_o
 );
 
   typedef logic [31:0] count_t;
@@ -49,6 +54,46 @@ module frc_regs_stat
   assign count_o = (32'(index_i) < NumEvents) ? count_q[index_i] : '0;
 
   // ==========================================================================
+  // Counts of the last output frame
+  // ==========================================================================
+  // apply_i comes one cycle ahead of the frame start, so the events of its
+  // own cycle close the period and the running count restarts from zero.
+  localparam int unsigned NumFrameCounts = 4;
+
+  localparam frc_event_e FrameEvent[NumFrameCounts] = '{
+      FRC_EV_COARSE_UNRELIABLE,
+      FRC_EV_OCC_PREV,
+      FRC_EV_OCC_NEXT,
+      FRC_EV_FADE
+  };
+
+  count_t [NumFrameCounts-1:0] running_q;
+  count_t [NumFrameCounts-1:0] frozen_q;
+
+  for (genvar frame_idx = 0; frame_idx < NumFrameCounts; frame_idx++) begin : gen_frame
+    count_t total;
+
+    assign total = running_q[frame_idx] + count_t'(events_i[FrameEvent[frame_idx]]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        running_q[frame_idx] <= '0;
+        frozen_q[frame_idx]  <= '0;
+      end else if (apply_i) begin
+        running_q[frame_idx] <= '0;
+        frozen_q[frame_idx]  <= total;
+      end else begin
+        running_q[frame_idx] <= total;
+      end
+    end
+  end
+
+  assign frame_unrel_o = frozen_q[0];
+  assign frame_prev_o  = frozen_q[1];
+  assign frame_next_o  = frozen_q[2];
+  assign frame_fade_o  = frozen_q[3];
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
   count_t first_count;
@@ -60,5 +105,8 @@ module frc_regs_stat
   `FRC_ASSERT(ClearRestarts, clear_i |=> first_count == $past(count_t'(events_i[0])))
   `FRC_ASSERT(CountAdds, !clear_i |=> first_count == $past(first_next))
   `FRC_COVER(CounterWraps, (first_count == '1) && (events_i[0] != '0))
+  `FRC_ASSERT(FrameCountsHeld, !apply_i |=> $stable(frozen_q))
+  `FRC_ASSERT(FrameCountsRestart, apply_i |=> running_q == '0)
+  `FRC_COVER(FrameEventAtApply, apply_i && (events_i[FRC_EV_FADE] != '0))
 
 endmodule

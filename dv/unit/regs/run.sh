@@ -17,20 +17,23 @@ rtl=(
   "${RTL_ROOT:-$root/rtl}/regs/frc_regs.sv"
 )
 
-vflags=(-j 0 --binary --timing --assert --timescale 1ns/1ps -Wno-lint -Wno-style --top-module)
+vflags=(-j 2 --binary --timing --assert --timescale 1ns/1ps -Wno-lint -Wno-style --top-module)
 
 # A simulation stopped by an assertion ends without its summary line, so
 # one is added for it.
 simulate() {
   local dir=$1
+  local summary
   "$dir/obj/sim" +verilator+seed+"$seed" +verilator+quiet >"$dir/run.log" 2>&1 || true
-  grep -v "^- " "$dir/run.log"
-  if ! grep -q "^[0-9]* passed, [0-9]* failed$" "$dir/run.log"; then
+  grep -v -e "^- " -e "^[0-9]* passed, [0-9]* failed$" "$dir/run.log"
+  summary=$(grep "^[0-9]* passed, [0-9]* failed$" "$dir/run.log" | tail -n 1)
+  if [ -z "$summary" ]; then
     echo "simulation stopped before its summary"
     echo "0 passed, 1 failed"
     return 1
   fi
-  grep -q "^[0-9]* passed, 0 failed$" "$dir/run.log"
+  echo "$summary"
+  [[ "$summary" == *" 0 failed" ]]
 }
 
 # ----------------------------------------------------------------------------

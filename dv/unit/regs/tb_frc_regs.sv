@@ -29,7 +29,7 @@ module tb_frc_regs;
   logic               pslverr;
   logic               frame_apply = 1'b0;
   frc_desc_t          desc = '0;
-  frc_status_t        status = '{mem_idle: 1'b1, running: 1'b0};
+  frc_status_t        status = '{mem_idle: 1'b1, running: 1'b0, default: '0};
   frc_events_t        events = '0;
   frc_cfg_t           cfg;
   logic               irq;
@@ -77,6 +77,9 @@ module tb_frc_regs;
   } reg_info_t;
 
   localparam logic [31:0] PicReset = IsGaming ? 32'h05A0_0A00 : 32'h0870_0F00;
+  localparam int NumEv = 44;
+  localparam int NumIrq = 13;
+  localparam logic [31:0] IrqMask = 32'h1FFF;
 
   reg_info_t map[$];
 
@@ -96,8 +99,8 @@ module tb_frc_regs;
     add("ID", 'h000, ACC_RO, 0, 0, 32'h4652_4310 | 32'(IsGaming));
     add("CTRL", 'h004, ACC_RW, 32'hF, 32'h9, 0);
     add("STATUS", 'h008, ACC_RO, 0, 0, 32'h1);
-    add("IRQ_RAW", 'h010, ACC_W1C, 32'h7FF, 0, 0);
-    add("IRQ_ENABLE", 'h014, ACC_RW, 32'h7FF, 0, 0);
+    add("IRQ_RAW", 'h010, ACC_W1C, IrqMask, 0, 0);
+    add("IRQ_ENABLE", 'h014, ACC_RW, IrqMask, 0, 0);
     add("IRQ_STATUS", 'h018, ACC_RO, 0, 0, 0);
     add("STAT_CLEAR", 'h01C, ACC_WO, 0, 0, 0);
     add("PIC_SIZE", 'h020, ACC_RW, 32'h0FFF_0FFF, 32'h0FFF_0FFF, PicReset);
@@ -115,16 +118,37 @@ module tb_frc_regs;
     add("V_TOTAL", 'h058, ACC_RW, 32'hFFF, 32'hFFF, 2250);
     add("V_SYNC", 'h05C, ACC_RW, 32'h0FFF_0FFF, 32'h0FFF_0FFF, (18 << 16) | 8);
     add("SYNC_POL", 'h060, ACC_RW, 32'h3, 32'h3, 3);
+    add("SERVO_CTRL", 'h064, ACC_RW, 32'h00FF_7FF3, 32'h00FF_7FF3, 0);
+    add("SERVO_GAIN", 'h068, ACC_RW, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 0);
+    add("SERVO_OFFSET", 'h06C, ACC_RW, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 0);
+    add("LOCK_THRESH", 'h074, ACC_RW, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 0);
+    add("VRR_LIMITS", 'h078, ACC_RW, 32'h0FFF_0FFF, 32'h0FFF_0FFF, 0);
     add("RESCUE", 'h070, ACC_RW, 32'h7, 32'h7, 2);
     add("MEM_QOS", 'h080, ACC_RW, 32'h000F_FFFF, 0, 32'h0004_4E8F);
     add("MEM_LIMIT", 'h084, ACC_RW, 32'h003F_3F3F, 0, 32'h0004_0814);
+    add("SEARCH", 'h088, ACC_RW, 32'h007F_00FF, 32'h007F_00FF, 32'h0040_0080);
+    add("COARSE_CTRL", 'h08C, ACC_RW, 32'h00FF_0FFF, 32'h00FF_0FFF, 32'h0000_0FFF);
+    add("COARSE_SEED", 'h090, ACC_RW, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 1);
+    add("REFINE_CTRL", 'h094, ACC_RW, 32'h0000_017F, 32'h0000_017F, 0);
+    add("OCC_CTRL", 'h098, ACC_RW, 32'h07FF_1FFF, 32'h07FF_1FFF, 32'h0000_1FFF);
+    add("FADE_CTRL", 'h09C, ACC_RW, 32'h1F0F_1FFF, 32'h1F0F_1FFF, 32'h0000_1FFF);
+    add("CAD_CTRL", 'h0A0, ACC_RW, 32'hF, 32'hF, 4);
+    add("CAD_THRESH", 'h0A4, ACC_RW, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 0);
+    add("GLOBAL_VEC", 'h0C0, ACC_RO, 0, 0, 0);
+    add("CAD_STATUS", 'h0C4, ACC_RO, 0, 0, 0);
+    add("LOCK_STATUS", 'h0C8, ACC_RO, 0, 0, 0);
+    add("LOCK_ERROR", 'h0CC, ACC_RO, 0, 0, 0);
+    add("FRAME_UNREL", 'h0D0, ACC_RO, 0, 0, 0);
+    add("FRAME_PREV", 'h0D4, ACC_RO, 0, 0, 0);
+    add("FRAME_NEXT", 'h0D8, ACC_RO, 0, 0, 0);
+    add("FRAME_FADE", 'h0DC, ACC_RO, 0, 0, 0);
     add("DESC_SEQ", 'h100, ACC_RO, 0, 0, 0);
     add("DESC_FLAGS", 'h104, ACC_RO, 0, 0, 0);
     add("DESC_FRAMES", 'h108, ACC_RO, 0, 0, 0);
     for (int word = 0; word < 14; word++) begin
       add($sformatf("DESC_TIME%0d", word), 'h110 + 4 * word, ACC_RO, 0, 0, 0);
     end
-    for (int index = 0; index < 29; index++) begin
+    for (int index = 0; index < NumEv; index++) begin
       add($sformatf("STAT%0d", index), 'h200 + 4 * index, ACC_RO, 0, 0, 0);
     end
   endfunction
@@ -139,11 +163,13 @@ module tb_frc_regs;
   // ==========================================================================
   // Register model
   // ==========================================================================
-  logic        [31:0] m_shadow       [logic [11:0]];
-  logic        [31:0] m_active       [logic [11:0]];
-  logic        [10:0] m_raw;
+  logic        [31:0] m_shadow       [logic   [11:0]];
+  logic        [31:0] m_active       [logic   [11:0]];
+  logic        [12:0] m_raw;
   logic               m_idle_stop;
-  logic        [31:0] m_count        [29];
+  logic        [31:0] m_count        [NumEv];
+  logic        [31:0] m_frame_run    [    4];
+  logic        [31:0] m_frame        [    4];
   logic               m_ready;
   int unsigned        cycle_failures;
   int unsigned        cycle_checks;
@@ -163,6 +189,20 @@ module tb_frc_regs;
     m_raw       = '0;
     m_idle_stop = 1'b0;
     foreach (m_count[i]) m_count[i] = '0;
+    foreach (m_frame[i]) begin
+      m_frame[i]     = '0;
+      m_frame_run[i] = '0;
+    end
+  endfunction
+
+  // Events behind FRAME_UNREL, FRAME_PREV, FRAME_NEXT and FRAME_FADE
+  function automatic int frame_event(int index);
+    case (index)
+      0:       return FRC_EV_COARSE_UNRELIABLE;
+      1:       return FRC_EV_OCC_PREV;
+      2:       return FRC_EV_OCC_NEXT;
+      default: return FRC_EV_FADE;
+    endcase
   endfunction
 
   function automatic logic [31:0] time_word(frc_time_t value, bit high);
@@ -177,8 +217,22 @@ module tb_frc_regs;
       12'h000: return map[index].reset;
       12'h008: return {30'd0, status.running, status.mem_idle};
       12'h010: return 32'(m_raw);
-      12'h018: return 32'(m_raw & m_shadow[AIrqEnable][10:0]);
+      12'h018: return 32'(m_raw & m_shadow[AIrqEnable][12:0]);
       12'h01C: return '0;
+      12'h0C0: return {8'd0, status.global_vec.y, 7'd0, status.global_vec.x};
+      12'h0C4: begin
+        return {
+          20'd0,
+          status.cadence.position,
+          3'd0,
+          status.cadence.locked,
+          2'd0,
+          2'(status.cadence.cadence)
+        };
+      end
+      12'h0C8: return 32'(status.lock.locked);
+      12'h0CC: return status.lock.error;
+      12'h0D0, 12'h0D4, 12'h0D8, 12'h0DC: return m_frame[(addr-12'h0D0)>>2];
       12'h100: return desc.seq;
       12'h104: begin
         return {
@@ -222,57 +276,96 @@ module tb_frc_regs;
     logic [31:0] vsync = m_active[12'h05C];
     logic [31:0] qos = m_shadow[12'h080];
     logic [31:0] limit = m_shadow[12'h084];
-    expect_cfg                     = '0;
-    expect_cfg.enable              = ctrl[0];
-    expect_cfg.stop                = m_shadow[ACtrl][1];
-    expect_cfg.film_mode           = ctrl[3];
-    expect_cfg.width               = pic[11:0];
-    expect_cfg.height              = pic[27:16];
-    expect_cfg.num_buffers         = m_active[12'h024][4:0];
-    expect_cfg.fb_base             = m_active[12'h028][27:0];
-    expect_cfg.fb_stride           = m_active[12'h02C][19:0];
-    expect_cfg.qtr_base            = m_active[12'h030][27:0];
-    expect_cfg.qtr_stride          = m_active[12'h034][19:0];
-    expect_cfg.field_base          = m_active[12'h038][27:0];
-    expect_cfg.latency             = m_active[12'h040];
-    expect_cfg.phase_step          = frc_step_e'(m_active[12'h044][1:0]);
-    expect_cfg.cut_threshold       = m_active[12'h048];
-    expect_cfg.raster.enable       = ctrl[0];
-    expect_cfg.raster.hsync_high   = m_active[12'h060][0];
-    expect_cfg.raster.vsync_high   = m_active[12'h060][1];
-    expect_cfg.raster.h_total      = m_active[12'h050][12:0];
-    expect_cfg.raster.h_active     = 13'(pic[11:0]);
-    expect_cfg.raster.h_sync_start = hsync[12:0];
-    expect_cfg.raster.h_sync_end   = hsync[28:16];
-    expect_cfg.raster.v_total      = m_active[12'h058][11:0];
-    expect_cfg.raster.v_active     = pic[27:16];
-    expect_cfg.raster.v_sync_start = vsync[11:0];
-    expect_cfg.raster.v_sync_end   = vsync[27:16];
-    expect_cfg.rescue_mark         = m_active[12'h070][2:0];
-    expect_cfg.qos_capture         = qos[3:0];
-    expect_cfg.qos_cache           = qos[7:4];
-    expect_cfg.qos_rescue          = qos[11:8];
-    expect_cfg.qos_coarse_rd       = qos[15:12];
-    expect_cfg.qos_coarse_wr       = qos[19:16];
-    expect_cfg.limit_cache         = limit[5:0];
-    expect_cfg.limit_rescue        = limit[13:8];
-    expect_cfg.limit_coarse        = limit[21:16];
+    logic [31:0] servo_ctrl = m_active[12'h064];
+    logic [31:0] gain = m_active[12'h068];
+    logic [31:0] thresh = m_active[12'h074];
+    logic [31:0] vrr = m_active[12'h078];
+    logic [31:0] search = m_active[12'h088];
+    logic [31:0] coarse = m_active[12'h08C];
+    logic [31:0] refine = m_active[12'h094];
+    logic [31:0] occ = m_active[12'h098];
+    logic [31:0] fade = m_active[12'h09C];
+    expect_cfg                       = '0;
+    expect_cfg.enable                = ctrl[0];
+    expect_cfg.stop                  = m_shadow[ACtrl][1];
+    expect_cfg.film_mode             = ctrl[3];
+    expect_cfg.width                 = pic[11:0];
+    expect_cfg.height                = pic[27:16];
+    expect_cfg.num_buffers           = m_active[12'h024][4:0];
+    expect_cfg.fb_base               = m_active[12'h028][27:0];
+    expect_cfg.fb_stride             = m_active[12'h02C][19:0];
+    expect_cfg.qtr_base              = m_active[12'h030][27:0];
+    expect_cfg.qtr_stride            = m_active[12'h034][19:0];
+    expect_cfg.field_base            = m_active[12'h038][27:0];
+    expect_cfg.latency               = m_active[12'h040];
+    expect_cfg.phase_step            = frc_step_e'(m_active[12'h044][1:0]);
+    expect_cfg.cut_threshold         = m_active[12'h048];
+    expect_cfg.raster.enable         = ctrl[0];
+    expect_cfg.raster.hsync_high     = m_active[12'h060][0];
+    expect_cfg.raster.vsync_high     = m_active[12'h060][1];
+    expect_cfg.raster.h_total        = m_active[12'h050][12:0];
+    expect_cfg.raster.h_active       = 13'(pic[11:0]);
+    expect_cfg.raster.h_sync_start   = hsync[12:0];
+    expect_cfg.raster.h_sync_end     = hsync[28:16];
+    expect_cfg.raster.v_total        = m_active[12'h058][11:0];
+    expect_cfg.raster.v_active       = pic[27:16];
+    expect_cfg.raster.v_sync_start   = vsync[11:0];
+    expect_cfg.raster.v_sync_end     = vsync[27:16];
+    expect_cfg.rescue_mark           = m_active[12'h070][2:0];
+    expect_cfg.qos_capture           = qos[3:0];
+    expect_cfg.qos_cache             = qos[7:4];
+    expect_cfg.qos_rescue            = qos[11:8];
+    expect_cfg.qos_coarse_rd         = qos[15:12];
+    expect_cfg.qos_coarse_wr         = qos[19:16];
+    expect_cfg.limit_cache           = limit[5:0];
+    expect_cfg.limit_rescue          = limit[13:8];
+    expect_cfg.limit_coarse          = limit[21:16];
+    expect_cfg.servo.enable          = servo_ctrl[0];
+    expect_cfg.servo.vrr             = servo_ctrl[1];
+    expect_cfg.servo.ratio_n         = servo_ctrl[7:4];
+    expect_cfg.servo.ratio_m         = servo_ctrl[11:8];
+    expect_cfg.servo.boost           = servo_ctrl[14:12];
+    expect_cfg.servo.trim            = servo_ctrl[23:16];
+    expect_cfg.servo.kp              = gain[15:0];
+    expect_cfg.servo.ki              = gain[31:16];
+    expect_cfg.servo.offset          = m_active[12'h06C];
+    expect_cfg.servo.lock_thresh     = thresh[15:0];
+    expect_cfg.servo.unlock_thresh   = thresh[31:16];
+    expect_cfg.servo.vrr_min         = vrr[11:0];
+    expect_cfg.servo.vrr_max         = vrr[27:16];
+    expect_cfg.search.x              = search[7:0];
+    expect_cfg.search.y              = search[22:16];
+    expect_cfg.coarse.thresh         = coarse[11:0];
+    expect_cfg.coarse.penalty        = coarse[23:16];
+    expect_cfg.coarse.seed           = m_active[12'h090];
+    expect_cfg.refine.k              = refine[6:0];
+    expect_cfg.refine.center_coarse  = refine[8];
+    expect_cfg.occ.occ_bme           = occ[12:0];
+    expect_cfg.occ.occ_div           = occ[26:16];
+    expect_cfg.occ.fade_bme          = fade[12:0];
+    expect_cfg.occ.fade_shift        = fade[19:16];
+    expect_cfg.occ.fade_unreliable   = fade[28:24];
+    expect_cfg.cadence.lock_periods  = m_active[12'h0A0][3:0];
+    expect_cfg.cadence.repeat_thresh = m_active[12'h0A4];
     return expect_cfg;
   endfunction
 
-  function automatic logic [10:0] irq_sources(frc_events_t ev, logic idle_edge);
-    logic [10:0] set;
+  // Sources from the interrupt table, by counter index
+  function automatic logic [12:0] irq_sources(frc_events_t ev, logic idle_edge);
+    logic [12:0] set;
     set[0]  = ev[0] != 0;
     set[1]  = ev[5] != 0;
     set[2]  = ev[1] != 0;
     set[3]  = (ev[2] != 0) || (ev[3] != 0);
-    set[4]  = ev[4] != 0;
-    set[5]  = (ev[15] != 0) || (ev[19] != 0);
+    set[4]  = (ev[4] != 0) || (ev[30] != 0);
+    set[5]  = (ev[15] != 0) || (ev[19] != 0) || (ev[29] != 0) || (ev[33] != 0);
     set[6]  = ev[9] != 0;
     set[7]  = ev[10] != 0;
     set[8]  = ev[6] != 0;
     set[9]  = ev[7] != 0;
     set[10] = idle_edge;
+    set[11] = (ev[37] != 0) || (ev[38] != 0);
+    set[12] = (ev[40] != 0) || (ev[41] != 0) || (ev[42] != 0);
     return set;
   endfunction
 
@@ -280,7 +373,7 @@ module tb_frc_regs;
   function automatic void model_step(bit write, logic [11:0] addr, logic [31:0] data,
                                      logic [3:0] strb, bit apply, frc_events_t ev);
     logic [31:0] byte_mask;
-    logic [10:0] clear;
+    logic [12:0] clear;
     logic        clear_stats;
     logic        idle_stop;
     int          index;
@@ -296,7 +389,7 @@ module tb_frc_regs;
         ACC_RW: begin
           m_shadow[addr] = ((m_shadow[addr] & ~byte_mask) | (data & byte_mask)) & map[index].mask;
         end
-        ACC_W1C: clear = data[10:0] & byte_mask[10:0];
+        ACC_W1C: clear = data[12:0] & byte_mask[12:0];
         ACC_WO:  clear_stats = strb[0] && data[0];
         default: ;
       endcase
@@ -315,6 +408,16 @@ module tb_frc_regs;
 
     foreach (m_count[i]) begin
       m_count[i] = (clear_stats ? 32'd0 : m_count[i]) + 32'(ev[i]);
+    end
+
+    foreach (m_frame[i]) begin
+      logic [31:0] total = m_frame_run[i] + 32'(ev[frame_event(i)]);
+      if (apply) begin
+        m_frame[i]     = total;
+        m_frame_run[i] = '0;
+      end else begin
+        m_frame_run[i] = total;
+      end
     end
   endfunction
 
@@ -345,7 +448,7 @@ module tb_frc_regs;
 
       expect_cfg = model_cfg();
       cycle_check(cfg == expect_cfg, $sformatf("cfg_o %h, expected %h", cfg, expect_cfg));
-      cycle_check(irq == |(m_raw & m_shadow[AIrqEnable][10:0]), "irq_o follows IRQ_STATUS");
+      cycle_check(irq == |(m_raw & m_shadow[AIrqEnable][12:0]), "irq_o follows IRQ_STATUS");
       cycle_check(pready == m_ready, "PREADY high from the second cycle after reset");
 
       complete = psel && penable && m_ready;
@@ -376,6 +479,14 @@ module tb_frc_regs;
     $fatal(1, "no register %s", name);
   endfunction
 
+  function automatic frc_status_t random_status();
+    frc_status_t value;
+    for (int b = 0; b < $bits(frc_status_t); b += 32) begin
+      value = (value << 32) | frc_status_t'($urandom());
+    end
+    return value;
+  endfunction
+
   function automatic frc_desc_t random_desc();
     frc_desc_t value;
     for (int b = 0; b < $bits(frc_desc_t); b += 32) begin
@@ -394,7 +505,7 @@ module tb_frc_regs;
     frame_apply = 1'b0;
   endtask
 
-  task automatic pulse_event(int index, logic [1:0] amount = 2'd1);
+  task automatic pulse_event(int index, logic [2:0] amount = 3'd1);
     events[index] = amount;
     @(negedge clk);
     events[index] = '0;
@@ -569,18 +680,18 @@ module tb_frc_regs;
 
   task automatic test_counters();
     logic [31:0] value;
-    int          expected[29];
+    int          expected[NumEv];
     wr(AStatClear, 32'h1);
     foreach (expected[i]) expected[i] = 0;
     for (int step = 0; step < 300; step++) begin
-      for (int i = 0; i < 29; i++) begin
-        events[i] = ($urandom_range(0, 3) == 0) ? 2'($urandom_range(0, 3)) : 2'd0;
+      for (int i = 0; i < NumEv; i++) begin
+        events[i] = ($urandom_range(0, 3) == 0) ? 3'($urandom_range(0, 7)) : 3'd0;
         expected[i] += events[i];
       end
       @(negedge clk);
     end
     events = '0;
-    for (int i = 0; i < 29; i++) begin
+    for (int i = 0; i < NumEv; i++) begin
       rd(12'h200 + 12'(4 * i), value);
       check(value == expected[i], $sformatf(
             "counter %0d is %0d, expected %0d", i, value, expected[i]));
@@ -600,7 +711,7 @@ module tb_frc_regs;
     pstrb  = 4'hF;
     @(negedge clk);
     penable   = 1'b1;
-    events[3] = 2'd2;
+    events[3] = 3'd2;
     @(negedge clk);
     events  = '0;
     psel    = 1'b0;
@@ -614,21 +725,32 @@ module tb_frc_regs;
     @(negedge clk);
     dut.u_stat.count_q[7] = 32'hFFFF_FFFE;
     m_count[7]            = 32'hFFFF_FFFE;
-    events[7]             = 2'd3;
+    events[7]             = 3'd3;
     @(negedge clk);
-    events[7] = 2'd0;
+    events[7] = 3'd0;
     rd(12'h21C, value);
     check(value == 32'd1, $sformatf("counter wraps at 2^32, read %h", value));
+
+    // seven in one cycle on the last counter
+    events[NumEv-1] = 3'd7;
+    @(negedge clk);
+    events[NumEv-1] = 3'd7;
+    @(negedge clk);
+    events = '0;
+    rd(12'h200 + 12'(4 * (NumEv - 1)), value);
+    check(value == 32'd14, $sformatf("last counter takes 7 a cycle, read %0d", value));
     wr(AStatClear, 32'h1);
   endtask
 
   task automatic test_interrupts();
     logic [31:0] value;
-    int          source[11];
-    source = '{0, 5, 1, 2, 4, 15, 9, 10, 6, 7, -1};
-    wr(AIrqRaw, 32'h7FF);
+    int          source[NumIrq];
+    int          second[     $];
+    source = '{0, 5, 1, 2, 4, 15, 9, 10, 6, 7, -1, 37, 40};
+    wr(AIrqRaw, IrqMask);
     wr(AIrqEnable, 32'h0);
-    for (int bit_idx = 0; bit_idx < 10; bit_idx++) begin
+    for (int bit_idx = 0; bit_idx < NumIrq; bit_idx++) begin
+      if (source[bit_idx] < 0) continue;
       pulse_event(source[bit_idx]);
       rd(AIrqRaw, value);
       check(value == (1 << bit_idx), $sformatf("IRQ_RAW bit %0d raised, read %h", bit_idx, value));
@@ -654,6 +776,26 @@ module tb_frc_regs;
     rd(AIrqRaw, value);
     check(value == 32'h08, "W1C clears only the bits written");
     wr(AIrqRaw, 32'h08);
+
+    // every further source of the interrupt table, with its bit
+    second = '{30, 4, 29, 5, 33, 5, 38, 11, 41, 12, 42, 12};
+    for (int n = 0; n < second.size(); n += 2) begin
+      pulse_event(second[n], 3'($urandom_range(1, 7)));
+      rd(AIrqRaw, value);
+      check(value == (1 << second[n+1]), $sformatf(
+            "event %0d raises bit %0d, IRQ_RAW %h", second[n], second[n+1], value));
+      wr(AIrqRaw, IrqMask);
+    end
+
+    // events that raise no interrupt
+    for (int i = 0; i < NumEv; i++) begin
+      if (i inside {31, 32, 34, 35, 36, 39, 43} || (i >= 11 && i <= 14) ||
+          (i >= 16 && i <= 18) || (i >= 20 && i <= 28) || i == 8) begin
+        pulse_event(i, 3'd7);
+      end
+    end
+    rd(AIrqRaw, value);
+    check(value == 0, $sformatf("counters without an interrupt raise none, IRQ_RAW %h", value));
 
     // IDLE: rising of STATUS.IDLE while STOP is set, or STOP set while idle
     status.mem_idle = 1'b0;
@@ -690,14 +832,14 @@ module tb_frc_regs;
     pstrb  = 4'hF;
     @(negedge clk);
     penable   = 1'b1;
-    events[5] = 2'd1;
+    events[5] = 3'd1;
     @(negedge clk);
     events  = '0;
     psel    = 1'b0;
     penable = 1'b0;
     rd(AIrqRaw, value);
     check(value == 32'h2, "raise wins over a clear in the same cycle");
-    wr(AIrqRaw, 32'h7FF);
+    wr(AIrqRaw, IrqMask);
   endtask
 
   task automatic test_descriptor();
@@ -715,6 +857,146 @@ module tb_frc_regs;
           ) == {8'd0, desc.buf_b, desc.buf_a, 4'd0, desc.k, 2'd0, desc.scene_cut,
                 desc.estimator_late, desc.source_late, desc.copy, desc.has_b, desc.has_a},
           "flags layout");
+  endtask
+
+  // Status words of the estimators, cadence detector and servo
+  task automatic test_status();
+    logic [31:0] value;
+    for (int trial = 0; trial < 16; trial++) begin
+      status = random_status();
+      @(negedge clk);
+      rd(12'h0C0, value);
+      check(value == {8'd0, status.global_vec.y, 7'd0, status.global_vec.x}, $sformatf(
+            "GLOBAL_VEC reads %h", value));
+      rd(12'h0C4, value);
+      check(
+          value[1:0] == 2'(status.cadence.cadence) && value[4] == status.cadence.locked &&
+            value[11:8] == status.cadence.position && value[31:12] == 0 && value[7:5] == 0 &&
+            value[3:2] == 0,
+          $sformatf("CAD_STATUS reads %h", value));
+      rd(12'h0C8, value);
+      check(value == 32'(status.lock.locked), $sformatf("LOCK_STATUS reads %h", value));
+      rd(12'h0CC, value);
+      check(value == status.lock.error, $sformatf("LOCK_ERROR reads %h", value));
+      rd(12'h008, value);
+      check(value == {30'd0, status.running, status.mem_idle}, "STATUS beside the new fields");
+    end
+    status = '{mem_idle: 1'b1, running: 1'b0, default: '0};
+  endtask
+
+  // Counts over one output frame period, closed by the frame-start pulse
+  task automatic test_frame_counts();
+    logic [31:0] value;
+    int          total   [4];
+    int          expected[4];
+
+    // periods of random length, with events also in the apply cycle
+    pulse_apply();
+    for (int period = 0; period < 6; period++) begin
+      foreach (total[i]) total[i] = 0;
+      repeat ($urandom_range(
+          1, 60
+      )) begin
+        for (int i = 0; i < 4; i++) begin
+          events[frame_event(i)] = 3'($urandom_range(0, 7));
+          total[i] += int'(events[frame_event(i)]);
+        end
+        @(negedge clk);
+      end
+      for (int i = 0; i < 4; i++) begin
+        events[frame_event(i)] = 3'($urandom_range(0, 7));
+        total[i] += int'(events[frame_event(i)]);
+      end
+      frame_apply = 1'b1;
+      @(negedge clk);
+      frame_apply = 1'b0;
+      for (int i = 0; i < 4; i++) begin
+        events[frame_event(i)] = 3'($urandom_range(1, 7));
+        expected[i] = total[i];
+        total[i] = int'(events[frame_event(i)]);
+      end
+      @(negedge clk);
+      events = '0;
+      for (int i = 0; i < 4; i++) begin
+        rd(12'h0D0 + 12'(4 * i), value);
+        check(value == expected[i], $sformatf(
+              "FRAME count %0d is %0d after period %0d, expected %0d", i, value, period, expected[i]
+              ));
+      end
+      // the events after the frame start belong to the next period
+      for (int i = 0; i < 4; i++) begin
+        expected[i] = total[i];
+      end
+      pulse_apply();
+      for (int i = 0; i < 4; i++) begin
+        rd(12'h0D0 + 12'(4 * i), value);
+        check(value == expected[i], $sformatf(
+              "FRAME count %0d holds only the next period, %0d, expected %0d", i, value, expected[i]
+              ));
+      end
+    end
+
+    // a frame without events reads zero, and STAT_CLEAR leaves the frame counts
+    pulse_event(FRC_EV_OCC_PREV, 3'd5);
+    pulse_apply();
+    wr(AStatClear, 32'h1);
+    rd(12'h0D4, value);
+    check(value == 5, "STAT_CLEAR keeps FRAME_PREV");
+    pulse_apply();
+    rd(12'h0D4, value);
+    check(value == 0, "a frame without events reads zero");
+
+    // HOLD keeps the shadow copy back, not the frame counts
+    wr(ACtrl, 32'h5);
+    pulse_event(FRC_EV_COARSE_UNRELIABLE, 3'd6);
+    pulse_event(FRC_EV_COARSE_UNRELIABLE, 3'd7);
+    pulse_apply();
+    rd(12'h0D0, value);
+    check(value == 13, $sformatf("FRAME_UNREL loaded under HOLD, read %0d", value));
+    wr(ACtrl, 32'h0);
+    pulse_apply();
+  endtask
+
+  // Motion, cadence and servo registers follow the shadow rules
+  task automatic test_new_shadow();
+    logic [31:0] written[logic [11:0]];
+    logic [31:0] value;
+    frc_cfg_t    held;
+
+    wr(ACtrl, 32'h1);
+    pulse_apply();
+    held = cfg;
+    foreach (map[i]) begin
+      if (map[i].access == ACC_RW && map[i].shadow != 0 && map[i].addr >= 12'h064 &&
+          map[i].addr != 12'h070 && map[i].addr <= 12'h0A4) begin
+        written[map[i].addr] = $urandom() & map[i].mask;
+        wr(map[i].addr, written[map[i].addr]);
+      end
+    end
+    idle(3);
+    check(cfg == held, "new shadowed registers wait for the frame start");
+    foreach (written[addr]) begin
+      rd(addr, value);
+      check(value == written[addr], $sformatf("0x%03h reads the shadow copy %h", addr, value));
+    end
+    pulse_apply();
+    check(cfg.search.x == written[12'h088][7:0] && cfg.search.y == written[12'h088][22:16],
+          "SEARCH applied at the frame start");
+    check(
+        cfg.cadence.repeat_thresh == written[12'h0A4] &&
+          cfg.cadence.lock_periods == written[12'h0A0][3:0],
+        "CAD registers applied");
+    check(cfg.servo.offset == written[12'h06C] && cfg.coarse.seed == written[12'h090],
+          "SERVO_OFFSET and COARSE_SEED applied");
+    check(
+        cfg.occ.fade_unreliable == written[12'h09C][28:24] &&
+          cfg.occ.occ_div == written[12'h098][26:16],
+        "OCC_CTRL and FADE_CTRL applied");
+    foreach (map[i]) begin
+      if (written.exists(map[i].addr)) wr(map[i].addr, map[i].reset);
+    end
+    wr(ACtrl, 32'h0);
+    pulse_apply();
   endtask
 
   // ==========================================================================
@@ -783,10 +1065,10 @@ module tb_frc_regs;
         while (!traffic_stop) begin
           @(negedge clk);
           frame_apply = ($urandom_range(0, 40) == 0);
-          for (int i = 0; i < 29; i++) begin
-            events[i] = ($urandom_range(0, 30) == 0) ? 2'($urandom_range(1, 3)) : 2'd0;
+          for (int i = 0; i < NumEv; i++) begin
+            events[i] = ($urandom_range(0, 30) == 0) ? 3'($urandom_range(1, 7)) : 3'd0;
           end
-          if ($urandom_range(0, 50) == 0) status = frc_status_t'($urandom());
+          if ($urandom_range(0, 50) == 0) status = random_status();
           if ($urandom_range(0, 100) == 0) desc = random_desc();
         end
         frame_apply = 1'b0;
@@ -812,6 +1094,9 @@ module tb_frc_regs;
     test_counters();
     test_interrupts();
     test_descriptor();
+    test_status();
+    test_frame_counts();
+    test_new_shadow();
     test_after_reset();
 
     reset_dut(2);
@@ -831,7 +1116,7 @@ module tb_frc_regs;
     apb_abort = 1'b0;
     psel      = 1'b0;
     penable   = 1'b0;
-    status    = '{mem_idle: 1'b1, running: 1'b0};
+    status    = '{mem_idle: 1'b1, running: 1'b0, default: '0};
     desc      = '0;
     idle(3);
     rst_n = 1'b1;

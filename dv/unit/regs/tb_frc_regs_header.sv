@@ -34,7 +34,7 @@ module tb_frc_regs_header;
   logic               pslverr;
   logic               frame_apply = 1'b0;
   frc_desc_t          desc = '0;
-  frc_status_t        status = '{mem_idle: 1'b1, running: 1'b0};
+  frc_status_t        status = '{mem_idle: 1'b1, running: 1'b0, default: '0};
   frc_events_t        events = '0;
   frc_cfg_t           cfg;
   logic               irq;
@@ -123,9 +123,10 @@ module tb_frc_regs_header;
   endtask
 
   task automatic check_enums();
-    frc_irq_e   irq_id = irq_id.first();
+    frc_irq_e irq_id = irq_id.first();
     frc_event_e event_id = event_id.first();
-    frc_step_e  step_id = step_id.first();
+    frc_step_e step_id = step_id.first();
+    frc_cadence_e cadence_id = cadence_id.first();
     do begin
       check(value_of(irq_id.name()) == longint'(irq_id), $sformatf("%s", irq_id.name()));
       check(frc_hdr_irq_bit(irq_id) == (1 << irq_id), $sformatf("FRC_IRQ_BIT(%s)", irq_id.name()));
@@ -139,6 +140,11 @@ module tb_frc_regs_header;
       check(value_of(step_id.name()) == longint'(step_id), $sformatf("%s", step_id.name()));
       step_id = step_id.next();
     end while (step_id != step_id.first());
+    do begin
+      check(value_of(cadence_id.name()) == longint'(cadence_id), $sformatf("%s", cadence_id.name()
+            ));
+      cadence_id = cadence_id.next();
+    end while (cadence_id != cadence_id.first());
     foreach (header[name]) begin
       if ((starts(
               name, "FRC_IRQ_"
@@ -146,6 +152,8 @@ module tb_frc_regs_header;
               name, "FRC_EV_"
           ) || starts(
               name, "FRC_STEP_"
+          ) || starts(
+              name, "FRC_CADENCE_"
           )) && !checked.exists(
               name
           ) && name != "FRC_IRQ_ALL_MASK" && !ends(
@@ -243,38 +251,65 @@ module tb_frc_regs_header;
   function automatic bit cfg_field(string name, output logic [31:0] value);
     value = 'x;
     case (name)
-      "CTRL.ENABLE":         value = 32'(cfg.enable);
-      "CTRL.STOP":           value = 32'(cfg.stop);
-      "CTRL.FILM":           value = 32'(cfg.film_mode);
-      "PIC_SIZE.WIDTH":      value = 32'(cfg.width);
-      "PIC_SIZE.HEIGHT":     value = 32'(cfg.height);
-      "NUM_BUF.COUNT":       value = 32'(cfg.num_buffers);
-      "FB_BASE.PAGE":        value = 32'(cfg.fb_base);
-      "FB_STRIDE.PAGES":     value = 32'(cfg.fb_stride);
-      "QTR_BASE.PAGE":       value = 32'(cfg.qtr_base);
-      "QTR_STRIDE.PAGES":    value = 32'(cfg.qtr_stride);
-      "FIELD_BASE.PAGE":     value = 32'(cfg.field_base);
-      "SEQ_LATENCY.CYCLES":  value = cfg.latency;
-      "SEQ_CTRL.STEP":       value = 32'(cfg.phase_step);
-      "CUT_THRESH.VALUE":    value = cfg.cut_threshold;
-      "H_TOTAL.PIXELS":      value = 32'(cfg.raster.h_total);
-      "H_SYNC.START":        value = 32'(cfg.raster.h_sync_start);
-      "H_SYNC.END":          value = 32'(cfg.raster.h_sync_end);
-      "V_TOTAL.LINES":       value = 32'(cfg.raster.v_total);
-      "V_SYNC.START":        value = 32'(cfg.raster.v_sync_start);
-      "V_SYNC.END":          value = 32'(cfg.raster.v_sync_end);
-      "SYNC_POL.HSYNC_HIGH": value = 32'(cfg.raster.hsync_high);
-      "SYNC_POL.VSYNC_HIGH": value = 32'(cfg.raster.vsync_high);
-      "RESCUE.MARK":         value = 32'(cfg.rescue_mark);
-      "MEM_QOS.CAPTURE":     value = 32'(cfg.qos_capture);
-      "MEM_QOS.CACHE":       value = 32'(cfg.qos_cache);
-      "MEM_QOS.RESCUE":      value = 32'(cfg.qos_rescue);
-      "MEM_QOS.COARSE_RD":   value = 32'(cfg.qos_coarse_rd);
-      "MEM_QOS.COARSE_WR":   value = 32'(cfg.qos_coarse_wr);
-      "MEM_LIMIT.CACHE":     value = 32'(cfg.limit_cache);
-      "MEM_LIMIT.RESCUE":    value = 32'(cfg.limit_rescue);
-      "MEM_LIMIT.COARSE":    value = 32'(cfg.limit_coarse);
-      default:               return 1'b0;
+      "CTRL.ENABLE":           value = 32'(cfg.enable);
+      "CTRL.STOP":             value = 32'(cfg.stop);
+      "CTRL.FILM":             value = 32'(cfg.film_mode);
+      "PIC_SIZE.WIDTH":        value = 32'(cfg.width);
+      "PIC_SIZE.HEIGHT":       value = 32'(cfg.height);
+      "NUM_BUF.COUNT":         value = 32'(cfg.num_buffers);
+      "FB_BASE.PAGE":          value = 32'(cfg.fb_base);
+      "FB_STRIDE.PAGES":       value = 32'(cfg.fb_stride);
+      "QTR_BASE.PAGE":         value = 32'(cfg.qtr_base);
+      "QTR_STRIDE.PAGES":      value = 32'(cfg.qtr_stride);
+      "FIELD_BASE.PAGE":       value = 32'(cfg.field_base);
+      "SEQ_LATENCY.CYCLES":    value = cfg.latency;
+      "SEQ_CTRL.STEP":         value = 32'(cfg.phase_step);
+      "CUT_THRESH.VALUE":      value = cfg.cut_threshold;
+      "H_TOTAL.PIXELS":        value = 32'(cfg.raster.h_total);
+      "H_SYNC.START":          value = 32'(cfg.raster.h_sync_start);
+      "H_SYNC.END":            value = 32'(cfg.raster.h_sync_end);
+      "V_TOTAL.LINES":         value = 32'(cfg.raster.v_total);
+      "V_SYNC.START":          value = 32'(cfg.raster.v_sync_start);
+      "V_SYNC.END":            value = 32'(cfg.raster.v_sync_end);
+      "SYNC_POL.HSYNC_HIGH":   value = 32'(cfg.raster.hsync_high);
+      "SYNC_POL.VSYNC_HIGH":   value = 32'(cfg.raster.vsync_high);
+      "RESCUE.MARK":           value = 32'(cfg.rescue_mark);
+      "MEM_QOS.CAPTURE":       value = 32'(cfg.qos_capture);
+      "MEM_QOS.CACHE":         value = 32'(cfg.qos_cache);
+      "MEM_QOS.RESCUE":        value = 32'(cfg.qos_rescue);
+      "MEM_QOS.COARSE_RD":     value = 32'(cfg.qos_coarse_rd);
+      "MEM_QOS.COARSE_WR":     value = 32'(cfg.qos_coarse_wr);
+      "MEM_LIMIT.CACHE":       value = 32'(cfg.limit_cache);
+      "MEM_LIMIT.RESCUE":      value = 32'(cfg.limit_rescue);
+      "MEM_LIMIT.COARSE":      value = 32'(cfg.limit_coarse);
+      "SERVO_CTRL.ENABLE":     value = 32'(cfg.servo.enable);
+      "SERVO_CTRL.VRR":        value = 32'(cfg.servo.vrr);
+      "SERVO_CTRL.N":          value = 32'(cfg.servo.ratio_n);
+      "SERVO_CTRL.M":          value = 32'(cfg.servo.ratio_m);
+      "SERVO_CTRL.BOOST":      value = 32'(cfg.servo.boost);
+      "SERVO_CTRL.TRIM":       value = 32'(cfg.servo.trim);
+      "SERVO_GAIN.KP":         value = 32'(cfg.servo.kp);
+      "SERVO_GAIN.KI":         value = 32'(cfg.servo.ki);
+      "SERVO_OFFSET.CYCLES":   value = cfg.servo.offset;
+      "LOCK_THRESH.LOCK":      value = 32'(cfg.servo.lock_thresh);
+      "LOCK_THRESH.UNLOCK":    value = 32'(cfg.servo.unlock_thresh);
+      "VRR_LIMITS.V_MIN":      value = 32'(cfg.servo.vrr_min);
+      "VRR_LIMITS.V_MAX":      value = 32'(cfg.servo.vrr_max);
+      "SEARCH.X":              value = 32'(cfg.search.x);
+      "SEARCH.Y":              value = 32'(cfg.search.y);
+      "COARSE_CTRL.THRESH":    value = 32'(cfg.coarse.thresh);
+      "COARSE_CTRL.PENALTY":   value = 32'(cfg.coarse.penalty);
+      "COARSE_SEED.VALUE":     value = cfg.coarse.seed;
+      "REFINE_CTRL.K":         value = 32'(cfg.refine.k);
+      "REFINE_CTRL.CENTER":    value = 32'(cfg.refine.center_coarse);
+      "OCC_CTRL.BME":          value = 32'(cfg.occ.occ_bme);
+      "OCC_CTRL.DIV":          value = 32'(cfg.occ.occ_div);
+      "FADE_CTRL.BME":         value = 32'(cfg.occ.fade_bme);
+      "FADE_CTRL.SHIFT":       value = 32'(cfg.occ.fade_shift);
+      "FADE_CTRL.UNRELIABLE":  value = 32'(cfg.occ.fade_unreliable);
+      "CAD_CTRL.LOCK_PERIODS": value = 32'(cfg.cadence.lock_periods);
+      "CAD_THRESH.VALUE":      value = cfg.cadence.repeat_thresh;
+      default:                 return 1'b0;
     endcase
     return 1'b1;
   endfunction
@@ -295,10 +330,34 @@ module tb_frc_regs_header;
       "DESC_FRAMES.FRAME_B":       desc.frame_b = value[15:0];
       "STATUS.IDLE":               status.mem_idle = value[0];
       "STATUS.RUNNING":            status.running = value[0];
+      "GLOBAL_VEC.X":              status.global_vec.x = value[8:0];
+      "GLOBAL_VEC.Y":              status.global_vec.y = value[7:0];
+      "CAD_STATUS.CADENCE":        status.cadence.cadence = frc_cadence_e'(value[1:0]);
+      "CAD_STATUS.LOCKED":         status.cadence.locked = value[0];
+      "CAD_STATUS.POSITION":       status.cadence.position = value[3:0];
+      "LOCK_STATUS.LOCKED":        status.lock.locked = value[0];
+      "LOCK_ERROR.CYCLES":         status.lock.error = value;
       default:                     return 1'b0;
     endcase
     return 1'b1;
   endfunction
+
+  // Event whose count over the last output frame a read-only field holds
+  function automatic int frame_event(string name);
+    case (name)
+      "FRAME_UNREL.COUNT": return FRC_EV_COARSE_UNRELIABLE;
+      "FRAME_PREV.COUNT":  return FRC_EV_OCC_PREV;
+      "FRAME_NEXT.COUNT":  return FRC_EV_OCC_NEXT;
+      "FRAME_FADE.COUNT":  return FRC_EV_FADE;
+      default:             return -1;
+    endcase
+  endfunction
+
+  task automatic pulse_frame_apply();
+    frame_apply = 1'b1;
+    @(negedge clk);
+    frame_apply = 1'b0;
+  endtask
 
   task automatic restore(string reg_name);
     wr(12'(value_of({"FRC_REG_", reg_name})), 32'(value_of({"FRC_", reg_name, "_RESET"})));
@@ -348,7 +407,7 @@ module tb_frc_regs_header;
       if (field_value == limit && limit > 1) field_value = limit - 1;
 
       if (fields[i].reg_name == "STAT_CLEAR") begin
-        events[FRC_EV_CACHE_HIT] = 2'd3;
+        events[FRC_EV_CACHE_HIT] = 3'd3;
         @(negedge clk);
         events = '0;
         rd(12'(frc_hdr_stat(FRC_EV_CACHE_HIT)), value);
@@ -365,6 +424,22 @@ module tb_frc_regs_header;
           "GAMING":  check(value == 32'(IsGaming), "ID.GAMING");
           default:   check(1'b0, {"no check for ", name});
         endcase
+      end else if (frame_event(name) >= 0) begin
+        int total = 0;
+        pulse_frame_apply();
+        repeat ($urandom_range(
+            1, 20
+        )) begin
+          events[frame_event(name)] = 3'($urandom_range(0, 7));
+          total += int'(events[frame_event(name)]);
+          @(negedge clk);
+        end
+        events = '0;
+        pulse_frame_apply();
+        rd(offset, value);
+        check((value & fields[i].mask) >> fields[i].shift == total, $sformatf(
+              "%s reads %0d after a frame of %0d events", name, value, total));
+        check((value & ~fields[i].mask) == 0, $sformatf("%s sets no other bit", name));
       end else if (desc_field(name, 0)) begin
         desc   = '0;
         status = '0;
@@ -375,7 +450,7 @@ module tb_frc_regs_header;
               "%s reads %h from its input, expected %h", name, value, field_value));
         check((value & ~fields[i].mask) == 0, $sformatf("%s sets no other bit", name));
         desc   = '0;
-        status = '{mem_idle: 1'b1, running: 1'b0};
+        status = '{mem_idle: 1'b1, running: 1'b0, default: '0};
       end else begin
         wr(offset, field_value << fields[i].shift);
         rd(offset, value);
@@ -411,7 +486,7 @@ module tb_frc_regs_header;
       if (starts(name, "FRC_EV_")) begin
         int index = int'(header[name]);
         wr(12'(value_of("FRC_REG_STAT_CLEAR")), 32'(value_of("FRC_STAT_CLEAR_ALL_MASK")));
-        events[index] = 2'd1;
+        events[index] = 3'd1;
         @(negedge clk);
         events = '0;
         for (int i = 0; i < int'(value_of("FRC_NUM_EVENTS")); i++) begin
@@ -433,6 +508,8 @@ module tb_frc_regs_header;
     source["FRC_IRQ_SOURCE_LATE"]    = FRC_EV_SOURCE_LATE;
     source["FRC_IRQ_ESTIMATOR_LATE"] = FRC_EV_ESTIMATOR_LATE;
     source["FRC_IRQ_IDLE"]           = -1;
+    source["FRC_IRQ_CADENCE"]        = FRC_EV_CADENCE_LOCK;
+    source["FRC_IRQ_LOCK"]           = FRC_EV_SERVO_LOCK;
 
     wr(12'(value_of("FRC_REG_IRQ_ENABLE")), 32'(value_of("FRC_IRQ_ALL_MASK")));
     rd(12'(value_of("FRC_REG_IRQ_ENABLE")), value);
@@ -441,7 +518,7 @@ module tb_frc_regs_header;
     foreach (source[name]) begin
       int irq_bit = int'(value_of(name));
       if (source[name] >= 0) begin
-        events[source[name]] = 2'd1;
+        events[source[name]] = 3'd1;
         @(negedge clk);
         events = '0;
       end else begin
