@@ -1,0 +1,329 @@
+#!/usr/bin/env python3
+# ============================================================================
+# quality.py : true vectors and PSNR of the motion model
+# ============================================================================
+
+import argparse
+import glob
+import math
+import os
+import subprocess
+import sys
+import time
+import traceback
+
+import numpy as np
+from numpy.lib.stride_tricks import sliding_window_view
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.abspath(os.path.join(HERE, "..", ".."))
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+sys.path.insert(0, HERE)
+
+from checklib import Tally  # noqa: E402
+from interp import Motion, interpolate  # noqa: E402
+from motion import MotionConfig, a_shift, coarse_estimate, motion, quarter  # noqa: E402
+from scenes import PHASE_ONE, Renderer, read_entry  # noqa: E402
+
+# ----------------------------------------------------------------------------
+# Targets
+# ----------------------------------------------------------------------------
+TARGET_VECTORS = 0.97
+TARGET_PSNR = 38.0
+TARGET_MARGIN = 1.0
+
+# ----------------------------------------------------------------------------
+# Register values of every quality run
+# ----------------------------------------------------------------------------
+REGISTERS = {
+    "SEARCH":      0x00400080,
+    "COARSE_CTRL": 0x00100200,
+    "COARSE_SEED": 0x00000001,
+    "REFINE_CTRL": 0x0000010D,
+    "OCC_CTRL":    0x00040800,
+    "FADE_CTRL":   0x00061000,
+}
+
+TEXTURE_GRADIENT = 8
+LAYER_MARGIN = 4
+END_MARGIN = 2
+INPUT_RATE = 25
+
+MINTERPOLATE = ("mi_mode=mci:mc_mode=aobmc:me_mode=bidir:me=epzs:mb_size=16:"
+                "search_param=128:vsbmc=1:scd=none")
+
+tally = Tally("quality")
+
+
+# ============================================================================
+# Pixel masks
+# ============================================================================
+def window_range(plane, radius_x, radius_y):
+    padded = np.pad(plane, ((radius_y, radius_y), (radius_x, radius_x)), mode="edge")
+    view = sliding_window_view(padded, (2 * radius_y + 1, 2 * radius_x + 1))
+    return view.max(axis=(-2, -1)) - view.min(axis=(-2, -1))
+
+
+def window_sum(plane, radius_x, radius_y):
+    padded = np.pad(plane, ((radius_y, radius_y), (radius_x, radius_x)), mode="edge")
+    return sliding_window_view(padded, (2 * radius_y + 1, 2 * radius_x + 1)).sum(axis=(-2, -1))
+
+
+def weakest_gradient(luma):
+    """RMS gradient along the weaker axis of the structure tensor over 5x3
+    pixels. An edge has one strong axis only and its motion along the edge
+    cannot be seen, so only pixels with detail both ways count as textured."""
+    luma = luma.astype(np.float64)
+    padded = np.pad(luma, 1, mode="edge")
+    gx = (padded[1:-1, 2:] - padded[1:-1, :-2]) / 2
+    gy = (padded[2:, 1:-1] - padded[:-2, 1:-1]) / 2
+    count = 15
+    xx = window_sum(gx * gx, 2, 1) / count
+    yy = window_sum(gy * gy, 2, 1) / count
+    xy = window_sum(gx * gy, 2, 1) / count
+    weakest = (xx + yy) / 2 - np.sqrt(((xx - yy) / 2) ** 2 + xy * xy)
+    return np.sqrt(np.maximum(weakest, 0))
+
+
+def end_positions(vectors, k):
+    """A and B ends of every pixel along per-pixel vectors (H, W, 2)."""
+    height, width = vectors.shape[:2]
+    y, x = np.mgrid[0:height, 0:width]
+    ux, uy = vectors[..., 0], vectors[..., 1]
+    fx, fy = a_shift(k, ux), a_shift(k, uy)
+    return (x - fx, y - fy), (x + ux - fx, y + uy - fy)
+
+
+def inside(position, width, height, margin_x, margin_y):
+    x, y = position
+    return (x >= margin_x) & (x < width - margin_x) & (y >= margin_y) & (y < height - margin_y)
+
+
+def lookup(plane, position):
+    height, width = plane.shape
+    x, y = position
+    return plane[np.clip(y, 0, height - 1), np.clip(x, 0, width - 1)]
+
+
+class Truth:
+    """True vectors, layers and the scored pixels of one output frame."""
+
+    def __init__(self, renderer, steps, n, k):
+        self.frame = renderer.frame(PHASE_ONE * n + k)
+        layers = renderer.layers(PHASE_ONE * n + k)
+        height, width = layers.shape
+        self.vectors = steps[layers]
+        ends_a, ends_b = end_positions(self.vectors, k)
+
+        # both ends of the true trajectory in the picture
+        self.matched = (inside(ends_a, width, height, 0, 0)
+                        & inside(ends_b, width, height, 0, 0))
+
+        # textured, away from the borders and from layer edges at all three instants
+        textured = weakest_gradient(self.frame.luma) >= TEXTURE_GRADIENT
+        quincunx_inside = (inside(ends_a, width, height, END_MARGIN, 1)
+                           & inside(ends_b, width, height, END_MARGIN, 1))
+        settled = window_range(layers, LAYER_MARGIN, LAYER_MARGIN) == 0
+        layers_a = renderer.layers(PHASE_ONE * n)
+        layers_b = renderer.layers(PHASE_ONE * (n + 1))
+        calm_a = window_range(layers_a, END_MARGIN, END_MARGIN) == 0
+        calm_b = window_range(layers_b, END_MARGIN, END_MARGIN) == 0
+        same = ((lookup(layers_a, ends_a) == layers) & (lookup(calm_a, ends_a))
+                & (lookup(layers_b, ends_b) == layers) & (lookup(calm_b, ends_b)))
+        self.scored = textured & quincunx_inside & settled & same
+
+
+def squared_error(picture, truth, mask):
+    difference = (picture.astype(np.float64) - truth)[mask]
+    return float(np.sum(difference * difference)), int(difference.size)
+
+
+def psnr(error, count, peak):
+    if count == 0:
+        return float("nan")
+    if error == 0:
+        return float("inf")
+    return 10 * math.log10(peak * peak * count / error)
+
+
+# ============================================================================
+# minterpolate
+# ============================================================================
+def luma8(luma):
+    return np.clip((luma + 2) >> 2, 0, 255)
+
+
+def run_minterpolate(frames, factor, work, name):
+    """8-bit luma of the output frames of minterpolate at factor times the
+    input rate, up to the last input frame but one. Output frame factor * n
+    is input frame n."""
+    height, width = frames[0].luma.shape
+    source = b"".join(luma8(f.luma).astype(np.uint8).tobytes() for f in frames)
+    command = ["ffmpeg", "-nostdin", "-v", "error", "-f", "rawvideo", "-pix_fmt", "gray",
+               "-s", f"{width}x{height}", "-r", str(INPUT_RATE), "-i", "-",
+               "-vf", f"minterpolate=fps={INPUT_RATE * factor}:{MINTERPOLATE}",
+               "-f", "rawvideo", "-pix_fmt", "gray", "-"]
+    with open(os.path.join(work, f"{name}_minterpolate.txt"), "w") as handle:
+        handle.write(" ".join(command) + "\n")
+    result = subprocess.run(command, input=source, capture_output=True)
+    if result.returncode:
+        raise RuntimeError(f"minterpolate failed: {result.stderr.decode().strip()}")
+    outputs = np.frombuffer(result.stdout, dtype=np.uint8)
+    outputs = outputs.reshape(-1, height, width).astype(np.int64)
+    needed = factor * (len(frames) - 2) + 1
+    if outputs.shape[0] < needed:
+        raise RuntimeError(f"minterpolate gave {outputs.shape[0]} frames, {needed} needed")
+    for n, frame in enumerate(frames[:-1]):
+        if factor * n >= outputs.shape[0]:
+            break
+        if not np.array_equal(outputs[factor * n], luma8(frame.luma)):
+            raise RuntimeError(f"minterpolate output {factor * n} is not input {n}")
+    return outputs
+
+
+# ============================================================================
+# One clip
+# ============================================================================
+class ClipResult:
+    def __init__(self, name):
+        self.name = name
+        self.hits = 0
+        self.scored = 0
+        self.frame_psnr = []
+        self.model_error = [0.0, 0]
+        self.mi_error = [0.0, 0]
+        self.mi_frame_psnr = []
+        self.true_error = [0.0, 0]
+        self.true_frame_psnr = []
+
+
+def measure_clip(path, config, work, log):
+    scene = read_entry(path)
+    renderer = Renderer(scene, work)
+    steps = renderer.steps()
+    frames = [renderer.frame(PHASE_ONE * n) for n in range(scene.frames)]
+    factor = PHASE_ONE // math.gcd(PHASE_ONE, *scene.phases)
+    # minterpolate stops before the last input frame, so it is given the
+    # next frame of the scene as well
+    following = renderer.frame(PHASE_ONE * scene.frames)
+    mi_out = run_minterpolate(frames + [following], factor, work, scene.name)
+    result = ClipResult(scene.name)
+
+    previous = None
+    for n in range(scene.frames - 1):
+        frame_a, frame_b = frames[n], frames[n + 1]
+        quarter_a, quarter_b = quarter(frame_a.luma), quarter(frame_b.luma)
+        for k in scene.phases:
+            estimate = coarse_estimate(quarter_a, quarter_b, k, config.search_x,
+                                       config.search_y, config.thresh, config.penalty,
+                                       config.seed, prev_final=previous)
+            previous = estimate["final"]
+            vectors, fetch, fade = motion(frame_a.luma, frame_b.luma, k, previous, config)
+            output = interpolate(frame_a, frame_b, k,
+                                 Motion(scene.width, scene.height, vectors[..., 0],
+                                        vectors[..., 1], fetch, fade))
+            if n < scene.warmup:
+                continue
+
+            truth = Truth(renderer, steps, n, k)
+            hit = np.all(vectors == truth.vectors, axis=-1) & truth.scored
+            result.hits += int(hit.sum())
+            result.scored += int(truth.scored.sum())
+
+            error, count = squared_error(output.luma, truth.frame.luma, truth.matched)
+            result.model_error[0] += error
+            result.model_error[1] += count
+            result.frame_psnr.append(psnr(error, count, 1023))
+
+            # true vectors through the same arithmetic, for reference
+            ideal = interpolate(frame_a, frame_b, k,
+                                Motion(scene.width, scene.height, truth.vectors[..., 0],
+                                       truth.vectors[..., 1]))
+            error, count = squared_error(ideal.luma, truth.frame.luma, truth.matched)
+            result.true_error[0] += error
+            result.true_error[1] += count
+            result.true_frame_psnr.append(psnr(error, count, 1023))
+
+            mi_frame = mi_out[factor * n + k * factor // PHASE_ONE]
+            error, count = squared_error(mi_frame, luma8(truth.frame.luma), truth.matched)
+            result.mi_error[0] += error
+            result.mi_error[1] += count
+            result.mi_frame_psnr.append(psnr(error, count, 255))
+            log.write(f"{scene.name} n {n} k {k:2d} G {estimate['global_vec']} "
+                      f"vectors {hit.sum()}/{truth.scored.sum()} "
+                      f"psnr {result.frame_psnr[-1]:.2f} minterpolate "
+                      f"{result.mi_frame_psnr[-1]:.2f}\n")
+    return result
+
+
+def report(result):
+    name = result.name
+    if result.scored == 0:
+        tally.fail(f"{name}: no scored pixel")
+        return
+    share = result.hits / result.scored
+    tally.note(f"{name}: true vectors {100 * share:.2f}% of {result.scored} pixels, "
+               f"target {100 * TARGET_VECTORS:.0f}%")
+    tally.check(share >= TARGET_VECTORS,
+                f"{name}: true vectors {100 * share:.2f}% below {100 * TARGET_VECTORS:.0f}%")
+
+    worst = min(result.frame_psnr)
+    tally.note(f"{name}: PSNR worst frame {worst:.2f} dB, target {TARGET_PSNR:.0f} dB")
+    tally.check(worst >= TARGET_PSNR,
+                f"{name}: worst frame {worst:.2f} dB below {TARGET_PSNR:.0f} dB")
+
+    model = psnr(*result.model_error, 1023)
+    reference = psnr(*result.mi_error, 255)
+    tally.note(f"{name}: PSNR with true vectors {psnr(*result.true_error, 1023):.2f} dB, "
+               f"worst frame {min(result.true_frame_psnr):.2f} dB (reference, not a target)")
+    tally.note(f"{name}: PSNR {model:.2f} dB, minterpolate {reference:.2f} dB, "
+               f"target at least {reference - TARGET_MARGIN:.2f} dB")
+    tally.check(model >= reference - TARGET_MARGIN,
+                f"{name}: {model:.2f} dB more than {TARGET_MARGIN:.0f} dB below "
+                f"minterpolate {reference:.2f} dB")
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Picture quality of the motion model.")
+    parser.add_argument("--short", action="store_true", help="only the clips marked short")
+    parser.add_argument("--work", default=os.path.join(os.environ.get("BUILD_ROOT", "build"),
+                                                        "quality"))
+    parser.add_argument("--set", action="append", default=[], metavar="NAME=VALUE",
+                        help="register value instead of the listed one")
+    parser.add_argument("entries", nargs="*", help="clip entries, all quality clips if none")
+    options = parser.parse_args()
+
+    registers = dict(REGISTERS)
+    for setting in options.set:
+        name, _, value = setting.partition("=")
+        if name not in registers:
+            parser.error(f"{name} is not a motion register")
+        registers[name] = int(value, 0)
+
+    entries = options.entries or sorted(glob.glob(os.path.join(ROOT, "dv", "tests", "cases",
+                                                                "quality_*.clip")))
+    config = MotionConfig.from_registers(registers)
+    os.makedirs(options.work, exist_ok=True)
+    tally.note("registers " + " ".join(f"{name}={value:#010x}"
+                                       for name, value in registers.items()))
+    chosen = 0
+    with open(os.path.join(options.work, "frames.log"), "w") as log:
+        for path in entries:
+            try:
+                if options.short and not read_entry(path).short:
+                    continue
+                chosen += 1
+                start = time.time()
+                result = measure_clip(path, config, options.work, log)
+                tally.note(f"{result.name}: measured in {time.time() - start:.0f} s")
+                report(result)
+            except Exception as error:
+                traceback.print_exc(file=sys.stdout)
+                tally.fail(f"{os.path.basename(path)} cannot run: {error}")
+    if chosen == 0:
+        tally.fail("no clip entry found")
+    sys.exit(tally.finish())
+
+
+if __name__ == "__main__":
+    main()
