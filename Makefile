@@ -8,7 +8,7 @@ BUILDS     := tv gaming
 TOP        := frc_top
 export BUILD_ROOT
 
-.PHONY: all lint elab test mutants formal clean
+.PHONY: all lint elab test mutants formal lock quality clean
 
 all: lint elab test
 
@@ -47,6 +47,18 @@ mutants:
 # ----------------------------------------------------------------------------
 formal:
 	dv/formal/run.sh
+
+# ----------------------------------------------------------------------------
+# Frame lock: 2,000-frame runs of the timing units, outside make test
+# ----------------------------------------------------------------------------
+lock:
+	dv/unit/lock/run.sh full
+
+# ----------------------------------------------------------------------------
+# Picture quality of the motion model against minterpolate, outside make test
+# ----------------------------------------------------------------------------
+quality:
+	python3 dv/quality/quality.py --work $(BUILD_ROOT)/quality
 
 clean:
 	rm -rf $(BUILD_ROOT)

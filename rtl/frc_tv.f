@@ -3,9 +3,12 @@ pkg/frc_pkg.sv
 pkg/frc_mem_pkg.sv
 pkg/frc_reg_pkg.sv
 cache/frc_cache_pkg.sv
+coarse/frc_coarse_pkg.sv
 capture/frc_cap_pkg.sv
 interp/frc_interp_pkg.sv
 seq/frc_seq_pkg.sv
+median/frc_median_pkg.sv
+timing/frc_timing_pkg.sv
 common/frc_async_fifo.sv
 common/frc_fifo.sv
 common/frc_pulse_sync.sv
@@ -30,6 +33,14 @@ capture/frc_cap_stream.sv
 capture/frc_cap_tiles.sv
 capture/frc_cap_writer.sv
 capture/frc_capture.sv
+coarse/frc_coarse.sv
+coarse/frc_coarse_field.sv
+coarse/frc_coarse_fill.sv
+coarse/frc_coarse_lines.sv
+coarse/frc_coarse_median.sv
+coarse/frc_coarse_search.sv
+coarse/frc_coarse_vport.sv
+cadence/frc_cadence.sv
 interp/frc_drain.sv
 interp/frc_interp.sv
 interp/frc_interp_blend.sv
@@ -38,6 +49,12 @@ interp/frc_interp_gather.sv
 interp/frc_interp_geom.sv
 interp/frc_outbuf.sv
 interp/frc_rescue.sv
+median/frc_median_queue.sv
+median/frc_vec_window.sv
+median/frc_median_filter.sv
+median/frc_median.sv
+median/frc_occ_decide.sv
+median/frc_occlusion.sv
 memport/frc_memport.sv
 memport/frc_memport_arb.sv
 memport/frc_memport_rd.sv
@@ -50,6 +67,8 @@ seq/frc_seq_list.sv
 seq/frc_seq_sched.sv
 seq/frc_sequencer.sv
 timing/frc_frame_timer.sv
+timing/frc_lock_servo.sv
+timing/frc_vrr.sv
 timing/frc_output.sv
 timing/frc_raster.sv
 top/frc_top.sv

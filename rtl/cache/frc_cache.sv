@@ -25,7 +25,7 @@ module frc_cache
     input logic                       next_desc_valid_i,
     input logic      [MaxBuffers-1:0] buf_bank_i,
 
-    // window ports, 0 for A and 1 for B
+    // window ports: 0 and 2 for A, 1 and 3 for B
     input  logic         [NumPorts-1:0] win_req_valid_i,
     output logic         [NumPorts-1:0] win_req_ready_o,
     input  frc_win_req_t [NumPorts-1:0] win_req_i,
@@ -35,6 +35,7 @@ module frc_cache
     // prefetch guidance
     input  logic           [TileRowBits-1:0] consume_row_i,
     output logic                             cvec_req_valid_o,
+    output logic                             cvec_req_next_o,
     output frc_tile_row_t                    cvec_req_row_o,
     output frc_block_col_t                   cvec_req_col_o,
     input  logic                             cvec_rsp_valid_i,
@@ -57,9 +58,10 @@ module frc_cache
 
   localparam int unsigned PortBits = NumPorts > 1 ? $clog2(NumPorts) : 1;
 
-  // Three ports at most, so the per-cycle event increments fit two bits
-  if (NumPorts < 1 || NumPorts > 3) begin : gen_bad_ports
-    $error("frc_cache supports one to three window ports");
+  // Four ports at most: interpolator A and B, refinement A and B. The
+  // per-cycle window event increments then stay within EventIncBits.
+  if (NumPorts < 1 || NumPorts > 4) begin : gen_bad_ports
+    $error("frc_cache supports one to four window ports");
   end
 
   typedef logic [PortBits-1:0] port_t;
@@ -389,6 +391,7 @@ module frc_cache
       .next_buf_b_i    (next_desc_i.buf_b),
       .ahead_o         (next_open),
       .cvec_req_valid_o(cvec_req_valid_o),
+      .cvec_req_next_o (cvec_req_next_o),
       .cvec_req_row_o  (cvec_req_row_o),
       .cvec_req_col_o  (cvec_req_col_o),
       .cvec_rsp_valid_i(cvec_rsp_valid_i),

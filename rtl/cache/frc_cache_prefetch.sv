@@ -34,6 +34,7 @@ module frc_cache_prefetch
 
     // coarse vectors
     output logic           cvec_req_valid_o,
+    output logic           cvec_req_next_o,
     output frc_tile_row_t  cvec_req_row_o,
     output frc_block_col_t cvec_req_col_o,
     input  logic           cvec_rsp_valid_i,
@@ -264,6 +265,7 @@ module frc_cache_prefetch
   assign ahead_o = ahead_q;
 
   assign cvec_req_valid_o = walk_issue;
+  assign cvec_req_next_o = ahead_q;
   assign cvec_req_row_o = walk_row_q;
   assign cvec_req_col_o = walk_col_q;
 

@@ -7,6 +7,7 @@
 module frc_frame_timer
   import frc_pkg::*;
   import frc_reg_pkg::*;
+  import frc_timing_pkg::*;
 (
     input logic clk_i,
     // Assertions sample the reset in their disable condition.
@@ -27,6 +28,16 @@ module frc_frame_timer
     input logic frame_pulse_i,
     input logic line_pulse_i,
 
+    // vertical total of the frame accepted in this cycle, and its release
+    input  logic                    total_valid_i,
+    input  logic    [VTimeBits-1:0] total_i,
+    output logic                    release_valid_o,
+    input  logic                    release_ready_i,
+    output logic    [VTimeBits-1:0] release_total_o,
+    output logic                    accept_o,
+    output logic                    ignore_o,
+    output period_t                 period_o,
+
     output frc_time_t   now_o,
     output logic        frame_apply_o,
     output logic        frame_start_o,
@@ -36,14 +47,12 @@ module frc_frame_timer
     output frc_events_t events_o
 );
 
-  localparam int unsigned PeriodBits = 24;
   localparam int unsigned WindowLines = 64;
   localparam int unsigned WindowBits = $clog2(WindowLines);
   localparam int unsigned HalfBits = PeriodBits / 2;
   localparam int unsigned PartBits = VTimeBits + HalfBits;
   localparam int unsigned ProductBits = VTimeBits + PeriodBits;
 
-  typedef logic [PeriodBits-1:0] period_t;
   typedef logic [WindowBits-1:0] window_t;
   typedef logic [PartBits-1:0] part_t;
   typedef logic [ProductBits-1:0] product_t;
@@ -158,7 +167,14 @@ module frc_frame_timer
   frc_time_t                 stamp_q;
   frc_time_t                 length_q;
 
-  assign accept = frame_pulse_i && enable_i && !in_flight;
+  assign accept   = frame_pulse_i && enable_i && !in_flight;
+  assign accept_o = accept;
+  assign ignore_o = frame_pulse_i && !accept;
+  assign period_o = period_q;
+
+  logic [VTimeBits-1:0] frame_total;
+
+  assign frame_total = total_valid_i ? total_i : sent_q.v_total;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -179,7 +195,7 @@ module frc_frame_timer
       apply_q    <= multiply_q;
       start_q    <= apply_q;
       if (accept) begin
-        lines_q        <= sent_q.v_total;
+        lines_q        <= frame_total;
         period_taken_q <= period_q;
       end
       if (arrive_q) begin
@@ -200,6 +216,27 @@ module frc_frame_timer
   assign frame_start_o  = start_q;
   assign frame_stamp_o  = stamp_q;
   assign frame_length_o = length_q;
+
+  // ==========================================================================
+  // Frame release
+  // ==========================================================================
+  logic                 release_q;
+  logic [VTimeBits-1:0] release_total_q;
+
+  always_ff @(posedge clk_i or negedge link_rst_ni) begin
+    if (!link_rst_ni) begin
+      release_q       <= 1'b0;
+      release_total_q <= '0;
+    end else if (accept && total_valid_i) begin
+      release_q       <= 1'b1;
+      release_total_q <= total_i;
+    end else if (release_ready_i) begin
+      release_q <= 1'b0;
+    end
+  end
+
+  assign release_valid_o = release_q;
+  assign release_total_o = release_total_q;
 
   // ==========================================================================
   // Active soon
@@ -230,7 +267,7 @@ module frc_frame_timer
       end
 
       if (accept) begin
-        soon_line_q  <= sent_q.v_total - sent_q.v_active - line_t'(1);
+        soon_line_q  <= frame_total - sent_q.v_active - line_t'(1);
         line_count_q <= '0;
       end else if (line_pulse_i && (line_count_q != '1)) begin
         line_count_q <= line_count_q + line_t'(1);
@@ -263,6 +300,8 @@ module frc_frame_timer
   `FRC_ASSERT(StampHeld, !frame_apply_o |=> $stable(frame_stamp_o) && $stable(frame_length_o))
   `FRC_ASSERT_CLK(SendHeld, raster_valid_o && !raster_ready_i |=> raster_valid_o && $stable
                             (raster_o), clk_i, link_rst_ni)
+  `FRC_ASSERT_CLK(ReleaseSentOnce, accept && total_valid_i |-> !release_q || release_ready_i,
+                  clk_i, link_rst_ni)
   `FRC_ASSERT(SoonNeedsEnable, active_soon_o |-> enable_i)
   `FRC_ASSERT(SoonLowAtStart, frame_start_o && !$past(soon_reached) |-> !active_soon_o)
   `FRC_COVER(SoonAtStart, frame_start_o && active_soon_o)

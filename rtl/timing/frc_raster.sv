@@ -17,6 +17,10 @@ module frc_raster
     input logic        cfg_valid_i,
     input frc_raster_t cfg_i,
 
+    // vertical total of the current frame from the core
+    input logic                 release_valid_i,
+    input logic [VTimeBits-1:0] release_total_i,
+
     // frame and line starts to the core
     output logic frame_pulse_o,
     input  logic frame_busy_i,
@@ -71,15 +75,30 @@ module frc_raster
   logic         line_last;
   logic         frame_last;
 
+  // A release is taken only while at least two blanking lines remain under
+  // both totals, so DE and the line count never jump.
+  typedef logic [VTimeBits:0] line_sum_t;
+
+  line_sum_t release_line;
+  logic      release_take;
+
+  assign release_line = line_sum_t'(line_q) + line_sum_t'(2) + line_sum_t'(active_q.v_active);
+  assign release_take = running_q && release_valid_i &&
+      (release_line <= line_sum_t'(active_q.v_total)) &&
+      (release_line <= line_sum_t'(release_total_i));
+
   assign line_groups = active_q.h_total[HTimeBits-1:2];
-  assign line_last   = (GroupCountBits + 1)'(group_q) + 1'b1 >= (GroupCountBits + 1)'(line_groups);
-  assign frame_last  = (VTimeBits + 1)'(line_q) + 1'b1 >= (VTimeBits + 1)'(active_q.v_total);
+  assign line_last = (GroupCountBits + 1)'(group_q) + 1'b1 >= (GroupCountBits + 1)'(line_groups);
+  assign frame_last = (VTimeBits + 1)'(line_q) + 1'b1 >= (VTimeBits + 1)'(active_q.v_total);
 
   always_comb begin
     running_d = running_q;
     active_d  = active_q;
     group_d   = group_q + 1'b1;
     line_d    = line_q;
+    if (release_take) begin
+      active_d.v_total = release_total_i;
+    end
     if (!running_q) begin
       group_d = '0;
       line_d  = '0;
@@ -223,11 +242,15 @@ module frc_raster
   `FRC_ASSERT(PopOnlyValid, word_ready_o |-> word_valid_i)
   `FRC_ASSERT(DataZeroOutsideDe, !vid_de_o |-> vid_data_o == '0)
   `FRC_ASSERT(FramePulseSingle, frame_pulse_o |=> !frame_pulse_o)
-  `FRC_ASSERT(ConfigOnlyAtFrameStart, running_q && !(frame_last && line_last) |=> $stable(active_q))
+  `FRC_ASSERT(ConfigOnlyAtFrameStart,
+              running_q && !(frame_last && line_last) && !release_take |=> $stable(active_q))
+  `FRC_ASSERT(ReleaseInBlanking, release_take |=> !de && (line_q < first_active_line))
   `FRC_COVER(MissAtFirstBeat, miss && first_beat)
   `FRC_COVER(MissInFrame, miss && !first_beat)
   `FRC_COVER(FirstWordInFrame, de && !black_q && !first_beat && head_first)
   `FRC_COVER(WordDropped, discard)
+  `FRC_COVER(ReleaseTaken, release_take)
+  `FRC_COVER(ReleaseIgnored, running_q && release_valid_i && !release_take)
   `FRC_COVER(ConfigAtFrameEnd, cfg_valid_i && running_q && frame_last && line_last)
 
 endmodule

@@ -118,6 +118,8 @@ module frc_top
   frc_events_t ev_cache;
   frc_events_t ev_interp;
   frc_events_t ev_memport;
+  frc_events_t ev_cadence;
+  frc_events_t ev_coarse;
   frc_events_t events;
 
   // frame timing
@@ -135,6 +137,11 @@ module frc_top
   logic src_ready;
   logic src_discard;
   frc_source_t src;
+  logic cap_valid;
+  logic cap_ready;
+  logic cap_discard;
+  frc_source_t cap_src;
+  logic in_frame_valid;
   logic retire;
   logic inval_valid;
   logic inval_ready;
@@ -147,19 +154,25 @@ module frc_top
   frc_desc_t next_desc;
   logic next_desc_valid;
 
-  // The ready handshakes of the coarse estimator's clients have no reader
-  // until the estimator is built.
+  // The motion handshake has no reader until the refinement is built.
   /* verilator lint_off UNUSEDSIGNAL */
   logic motion_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NumRdClients-1:0] rd_req_ready;
   logic [NumRdClients-1:0] rd_rsp_valid;
   logic [NumWrClients-1:0] wr_req_ready;
   logic [NumWrClients-1:0] wr_data_ready;
   logic [NumWrClients-1:0] wr_rsp_valid;
   logic cvec_req_valid;
+  logic cvec_req_next;
   frc_tile_row_t cvec_req_row;
   frc_block_col_t cvec_req_col;
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  // coarse vector field
+  logic field_ready;
+  frc_vec_t global_vec;
+  logic rf_cvec_rsp_valid;
+  frc_cvec_t rf_cvec_rsp;
 
   // cache windows, port 0 is A and port 1 is B
   localparam int unsigned NumWinPorts = 2;
@@ -213,10 +226,10 @@ module frc_top
       .free_valid_i   (free_valid),
       .free_buf_i     (free_buf),
       .free_take_o    (free_take),
-      .src_valid_o    (src_valid),
-      .src_ready_i    (src_ready),
-      .src_discard_o  (src_discard),
-      .src_o          (src),
+      .src_valid_o    (cap_valid),
+      .src_ready_i    (cap_ready),
+      .src_discard_o  (cap_discard),
+      .src_o          (cap_src),
       .wr_req_valid_o (wr_req_valid[FRC_WR_CAPTURE]),
       .wr_req_ready_i (wr_req_ready[FRC_WR_CAPTURE]),
       .wr_req_o       (wr_req[FRC_WR_CAPTURE]),
@@ -227,6 +240,38 @@ module frc_top
       .wr_rsp_i       (wr_rsp),
       .events_o       (ev_capture)
   );
+
+  // ==========================================================================
+  // Cadence detector
+  // ==========================================================================
+  if (IsGaming) begin : gen_no_cadence
+    assign src_valid      = cap_valid;
+    assign cap_ready      = src_ready;
+    assign src_discard    = cap_discard;
+    assign src            = cap_src;
+    assign status.cadence = '0;
+    assign ev_cadence     = '0;
+  end else begin : gen_cadence
+    frc_cadence u_cadence (
+        .clk_i        (clk_core_i),
+        .rst_ni       (rst_core_n),
+        .cfg_i        (cfg),
+        .src_valid_i  (cap_valid),
+        .src_ready_o  (cap_ready),
+        .src_discard_i(cap_discard),
+        .src_i        (cap_src),
+        .src_valid_o  (src_valid),
+        .src_ready_i  (src_ready),
+        .src_discard_o(src_discard),
+        .src_o        (src),
+        .status_o     (status.cadence),
+        .events_o     (ev_cadence)
+    );
+  end
+
+  // Every frame that capture lists, before the cadence detector, times the
+  // output servo and variable refresh.
+  assign in_frame_valid = cap_valid && cap_ready && !cap_discard;
 
   // ==========================================================================
   // Sequencer
@@ -245,7 +290,7 @@ module frc_top
       .src_ready_o      (src_ready),
       .src_discard_i    (src_discard),
       .src_i            (src),
-      .field_ready_i    (1'b1),
+      .field_ready_i    (field_ready),
       .desc_o           (desc),
       .next_desc_o      (next_desc),
       .next_desc_valid_o(next_desc_valid),
@@ -261,26 +306,29 @@ module frc_top
   // Output timing
   // ==========================================================================
   frc_output u_output (
-      .clk_i         (clk_core_i),
-      .rst_ni        (rst_core_n),
-      .clk_out_i     (clk_out_i),
-      .rst_out_ni    (rst_out_n),
-      .cfg_i         (cfg),
-      .now_o         (now),
-      .frame_apply_o (frame_apply),
-      .frame_start_o (frame_start),
-      .frame_stamp_o (frame_stamp),
-      .frame_length_o(frame_length),
-      .word_valid_i  (out_valid),
-      .word_ready_o  (out_ready),
-      .word_i        (out_word),
-      .word_low_o    (out_low),
-      .active_soon_o (active_soon),
-      .vid_de_o      (vid_de_o),
-      .vid_hsync_o   (vid_hsync_o),
-      .vid_vsync_o   (vid_vsync_o),
-      .vid_data_o    (vid_data_o),
-      .events_o      (ev_output)
+      .clk_i           (clk_core_i),
+      .rst_ni          (rst_core_n),
+      .clk_out_i       (clk_out_i),
+      .rst_out_ni      (rst_out_n),
+      .cfg_i           (cfg),
+      .in_frame_valid_i(in_frame_valid),
+      .in_frame_stamp_i(cap_src.stamp),
+      .now_o           (now),
+      .frame_apply_o   (frame_apply),
+      .frame_start_o   (frame_start),
+      .frame_stamp_o   (frame_stamp),
+      .frame_length_o  (frame_length),
+      .word_valid_i    (out_valid),
+      .word_ready_o    (out_ready),
+      .word_i          (out_word),
+      .word_low_o      (out_low),
+      .active_soon_o   (active_soon),
+      .vid_de_o        (vid_de_o),
+      .vid_hsync_o     (vid_hsync_o),
+      .vid_vsync_o     (vid_vsync_o),
+      .vid_data_o      (vid_data_o),
+      .lock_status_o   (status.lock),
+      .events_o        (ev_output)
   );
 
   // ==========================================================================
@@ -304,6 +352,7 @@ module frc_top
       .win_rsp_o        (win_rsp),
       .consume_row_i    (consume_row),
       .cvec_req_valid_o (cvec_req_valid),
+      .cvec_req_next_o  (cvec_req_next),
       .cvec_req_row_o   (cvec_req_row),
       .cvec_req_col_o   (cvec_req_col),
       .cvec_rsp_valid_i (cvec_rsp_valid),
@@ -319,9 +368,51 @@ module frc_top
       .events_o         (ev_cache)
   );
 
-  // Coarse vectors are zero until the coarse estimator drives this port.
-  assign cvec_rsp_valid = cvec_req_valid;
-  assign cvec_rsp       = '0;
+  // ==========================================================================
+  // Coarse estimator
+  // ==========================================================================
+  // The refinement port is idle until the refinement is built.
+  frc_coarse u_coarse (
+      .clk_i            (clk_core_i),
+      .rst_ni           (rst_core_n),
+      .cfg_i            (cfg),
+      .frame_start_i    (frame_start),
+      .next_desc_i      (next_desc),
+      .next_desc_valid_i(next_desc_valid),
+      .field_ready_o    (field_ready),
+      .global_vec_o     (global_vec),
+      .pf_req_valid_i   (cvec_req_valid),
+      .pf_req_next_i    (cvec_req_next),
+      .pf_req_row_i     (cvec_req_row),
+      .pf_req_col_i     (cvec_req_col),
+      .pf_rsp_valid_o   (cvec_rsp_valid),
+      .pf_rsp_o         (cvec_rsp),
+      .rf_req_valid_i   (1'b0),
+      .rf_req_row_i     ('0),
+      .rf_req_col_i     ('0),
+      .rf_rsp_valid_o   (rf_cvec_rsp_valid),
+      .rf_rsp_o         (rf_cvec_rsp),
+      .rd_req_valid_o   (rd_req_valid[FRC_RD_COARSE]),
+      .rd_req_ready_i   (rd_req_ready[FRC_RD_COARSE]),
+      .rd_req_o         (rd_req[FRC_RD_COARSE]),
+      .rd_rsp_valid_i   (rd_rsp_valid[FRC_RD_COARSE]),
+      .rd_rsp_i         (rd_rsp),
+      .wr_req_valid_o   (wr_req_valid[FRC_WR_COARSE]),
+      .wr_req_ready_i   (wr_req_ready[FRC_WR_COARSE]),
+      .wr_req_o         (wr_req[FRC_WR_COARSE]),
+      .wr_data_valid_o  (wr_data_valid[FRC_WR_COARSE]),
+      .wr_data_ready_i  (wr_data_ready[FRC_WR_COARSE]),
+      .wr_data_o        (wr_data[FRC_WR_COARSE]),
+      .wr_rsp_valid_i   (wr_rsp_valid[FRC_WR_COARSE]),
+      .wr_rsp_i         (wr_rsp),
+      .events_o         (ev_coarse)
+  );
+
+  // The refinement's answers have no reader until it is built.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic rf_cvec_unused;
+  assign rf_cvec_unused = rf_cvec_rsp_valid ^ (^rf_cvec_rsp);
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // Interpolator
@@ -368,14 +459,6 @@ module frc_top
   frc_axi_b_t  axi_b;
   frc_axi_ax_t axi_ar;
   frc_axi_r_t  axi_r;
-
-  // The coarse estimator's read and write clients are idle until it exists.
-  assign rd_req_valid[FRC_RD_COARSE]  = 1'b0;
-  assign rd_req[FRC_RD_COARSE]        = '0;
-  assign wr_req_valid[FRC_WR_COARSE]  = 1'b0;
-  assign wr_req[FRC_WR_COARSE]        = '0;
-  assign wr_data_valid[FRC_WR_COARSE] = 1'b0;
-  assign wr_data[FRC_WR_COARSE]       = '0;
 
   frc_memport u_memport (
       .clk_i          (clk_core_i),
@@ -445,8 +528,10 @@ module frc_top
   // Registers
   // ==========================================================================
   // Each event index is driven by exactly one unit, so an OR merges them.
-  assign events = ev_capture | ev_sequencer | ev_output | ev_cache | ev_interp | ev_memport;
+  assign events = ev_capture | ev_sequencer | ev_output | ev_cache | ev_interp | ev_memport |
+      ev_cadence | ev_coarse;
   assign status.running = cfg.enable;
+  assign status.global_vec = global_vec;
 
   frc_regs u_regs (
       .clk_i        (clk_core_i),

@@ -151,6 +151,8 @@ module frc_raster_fv
       .rst_ni       (rst_ni),
       .cfg_valid_i  (cfg_valid),
       .cfg_i        (cfg),
+      .release_valid_i(1'b0),
+      .release_total_i('0),
       .frame_pulse_o(frame_pulse),
       .frame_busy_i (pick.frame_busy),
       .line_pulse_o (line_pulse),

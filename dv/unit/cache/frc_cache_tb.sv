@@ -57,6 +57,7 @@ module frc_cache_tb;
   frc_win_rsp_t   [   NumPorts-1:0] win_rsp;
   logic           [TileRowBits-1:0] consume_row;
   logic                             cvec_req_valid;
+  logic                             cvec_req_next;
   frc_tile_row_t                    cvec_req_row;
   frc_block_col_t                   cvec_req_col;
   logic                             cvec_rsp_valid;
@@ -89,6 +90,7 @@ module frc_cache_tb;
       .win_rsp_o        (win_rsp),
       .consume_row_i    (consume_row),
       .cvec_req_valid_o (cvec_req_valid),
+      .cvec_req_next_o  (cvec_req_next),
       .cvec_req_row_o   (cvec_req_row),
       .cvec_req_col_o   (cvec_req_col),
       .cvec_rsp_valid_i (cvec_rsp_valid),

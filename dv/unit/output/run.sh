@@ -14,6 +14,7 @@ mkdir -p "$dir"
 rtl=(
   "${RTL_ROOT:-$root/rtl}/pkg/frc_pkg.sv"
   "${RTL_ROOT:-$root/rtl}/pkg/frc_reg_pkg.sv"
+  "${RTL_ROOT:-$root/rtl}/timing/frc_timing_pkg.sv"
   "${RTL_ROOT:-$root/rtl}/common/frc_reset_sync.sv"
   "${RTL_ROOT:-$root/rtl}/common/frc_sync_2ff.sv"
   "${RTL_ROOT:-$root/rtl}/common/frc_pulse_sync.sv"
@@ -21,6 +22,8 @@ rtl=(
   "${RTL_ROOT:-$root/rtl}/common/frc_async_fifo.sv"
   "${RTL_ROOT:-$root/rtl}/timing/frc_raster.sv"
   "${RTL_ROOT:-$root/rtl}/timing/frc_frame_timer.sv"
+  "${RTL_ROOT:-$root/rtl}/timing/frc_lock_servo.sv"
+  "${RTL_ROOT:-$root/rtl}/timing/frc_vrr.sv"
   "${RTL_ROOT:-$root/rtl}/timing/frc_output.sv"
 )
 

@@ -54,44 +54,50 @@ module tb_frc_output;
   // ==========================================================================
   // Design under test
   // ==========================================================================
-  frc_cfg_t                      cfg;
-  frc_time_t                     now;
-  logic                          frame_apply;
-  logic                          frame_start;
-  frc_time_t                     frame_stamp;
-  frc_time_t                     frame_length;
-  logic                          active_soon;
-  logic                          word_valid;
-  logic                          word_ready;
-  frc_out_word_t                 word;
-  logic                          word_low;
-  logic                          vid_de;
-  logic                          vid_hsync;
-  logic                          vid_vsync;
-  logic          [GroupBits-1:0] vid_data;
-  frc_events_t                   events;
+  frc_cfg_t                         cfg;
+  frc_time_t                        now;
+  logic                             frame_apply;
+  logic                             frame_start;
+  frc_time_t                        frame_stamp;
+  frc_time_t                        frame_length;
+  logic                             active_soon;
+  logic                             word_valid;
+  logic                             word_ready;
+  frc_out_word_t                    word;
+  logic                             word_low;
+  logic                             vid_de;
+  logic                             vid_hsync;
+  logic                             vid_vsync;
+  logic             [GroupBits-1:0] vid_data;
+  frc_events_t                      events;
+  logic                             in_frame_valid;
+  frc_time_t                        in_frame_stamp;
+  frc_lock_status_t                 lock_status;
 
   frc_output dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .clk_out_i     (clk_out),
-      .rst_out_ni    (rst_out_n),
-      .cfg_i         (cfg),
-      .now_o         (now),
-      .frame_apply_o (frame_apply),
-      .frame_start_o (frame_start),
-      .frame_stamp_o (frame_stamp),
-      .frame_length_o(frame_length),
-      .active_soon_o (active_soon),
-      .word_valid_i  (word_valid),
-      .word_ready_o  (word_ready),
-      .word_i        (word),
-      .word_low_o    (word_low),
-      .vid_de_o      (vid_de),
-      .vid_hsync_o   (vid_hsync),
-      .vid_vsync_o   (vid_vsync),
-      .vid_data_o    (vid_data),
-      .events_o      (events)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .clk_out_i       (clk_out),
+      .rst_out_ni      (rst_out_n),
+      .cfg_i           (cfg),
+      .in_frame_valid_i(in_frame_valid),
+      .in_frame_stamp_i(in_frame_stamp),
+      .lock_status_o   (lock_status),
+      .now_o           (now),
+      .frame_apply_o   (frame_apply),
+      .frame_start_o   (frame_start),
+      .frame_stamp_o   (frame_stamp),
+      .frame_length_o  (frame_length),
+      .active_soon_o   (active_soon),
+      .word_valid_i    (word_valid),
+      .word_ready_o    (word_ready),
+      .word_i          (word),
+      .word_low_o      (word_low),
+      .vid_de_o        (vid_de),
+      .vid_hsync_o     (vid_hsync),
+      .vid_vsync_o     (vid_vsync),
+      .vid_data_o      (vid_data),
+      .events_o        (events)
   );
 
   // ==========================================================================
@@ -297,6 +303,39 @@ module tb_frc_output;
   end
 
   // ==========================================================================
+  // Source frames for the servo
+  // ==========================================================================
+  // A start of frame every source_period core cycles, stamped with the
+  // timebase and listed one period later.
+  bit        source_on = 1'b0;
+  int        source_period = 0;
+  int        source_count = 0;
+  frc_time_t source_stamps     [$];
+
+  initial begin
+    in_frame_valid = 1'b0;
+    in_frame_stamp = '0;
+  end
+
+  always @(posedge clk) begin
+    in_frame_valid <= 1'b0;
+    if (!rst_n || !source_on) begin
+      source_count = 0;
+      source_stamps.delete();
+    end else begin
+      source_count++;
+      if (source_count >= source_period) begin
+        source_count = 0;
+        source_stamps.push_back(now);
+        if (source_stamps.size() > 1) begin
+          in_frame_valid <= 1'b1;
+          in_frame_stamp <= source_stamps.pop_front();
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Raster checker
   // ==========================================================================
   localparam frc_pix_t BlackPix = '{c: 10'd512, y: 10'd64};
@@ -307,6 +346,8 @@ module tb_frc_output;
     logic                 hsync;
     logic                 vsync;
     logic [GroupBits-1:0] data;
+    bit                   release_seen;
+    int                   release_total;
   } sample_t;
 
   typedef struct {
@@ -449,7 +490,12 @@ module tb_frc_output;
     frame_applied   = 1'b0;
   endfunction
 
+  int frame_totals[$];
+  int frame_final_total[int];
+
   function automatic void frame_ends();
+    if (servo_on) frame_totals.push_back(int'(cur.v_total));
+    frame_final_total[start_serial-1] = int'(cur.v_total);
     if (frame_all_shown) frames_shown++;
     else frames_black++;
   endfunction
@@ -473,6 +519,29 @@ module tb_frc_output;
   endfunction
 
   // Walks the sample of one running cycle and moves the position on
+  // A release sampled at one clk_out edge met the raster in the cycle shown
+  // by the next sample, so it is judged there. It is taken while two
+  // blanking lines remain under both totals.
+  bit          release_pending = 1'b0;
+  int          release_value;
+  int unsigned releases_taken = 0;
+  int unsigned releases_ignored = 0;
+
+  function automatic void apply_release(sample_t s);
+    if (release_pending) begin
+      int lead = pos_v + 2 + int'(cur.v_active);
+      if (lead <= int'(cur.v_total) && lead <= release_value) begin
+        cur.v_total = VTimeBits'(release_value);
+        if (starts.size() != 0) starts[starts.size()-1].v_total = release_value;
+        releases_taken++;
+      end else begin
+        releases_ignored++;
+      end
+    end
+    release_pending = s.release_seen;
+    release_value   = s.release_total;
+  endfunction
+
   function automatic void step_running(sample_t s);
     if (pos_h == 0) begin
       if (cfg.enable) lines_enabled++;
@@ -484,6 +553,7 @@ module tb_frc_output;
     if (s.de) begin
       check_beat(s, (pos_h == 0) && (pos_v == int'(cur.v_total) - int'(cur.v_active)));
     end
+    apply_release(s);
     pos_h++;
     if (pos_h == int'(cur.h_total) / 4) begin
       pos_h = 0;
@@ -548,6 +618,8 @@ module tb_frc_output;
     s.hsync = vid_hsync;
     s.vsync = vid_vsync;
     s.data  = vid_data;
+    s.release_seen  = dut.release_arrive;
+    s.release_total = int'(dut.release_recv);
     if (dut.u_word_fifo.rd_valid_o && dut.u_word_fifo.rd_ready_i) begin
       pops++;
       pop_times.push_back($realtime);
@@ -605,15 +677,43 @@ module tb_frc_output;
   // ==========================================================================
   // Core side checks
   // ==========================================================================
-  frc_time_t   now_expected;
-  bit          now_known = 1'b0;
-  frc_time_t   apply_now;
-  bit          apply_seen = 1'b0;
-  int          apply_serial;
-  bit          last_known = 1'b0;
-  int          last_serial;
-  frc_time_t   last_stamp;
-  int          last_v_total;
+  frc_time_t now_expected;
+  bit        now_known = 1'b0;
+  frc_time_t apply_now;
+  bit        apply_seen = 1'b0;
+  int        apply_serial;
+  bit        last_known = 1'b0;
+  int        last_serial;
+  frc_time_t last_stamp;
+  int        last_v_total;
+
+  typedef struct {
+    int        serial;
+    frc_time_t length;
+    bit        zero_ok;
+    bit        known;
+    int        lines;
+  } length_wait_t;
+
+  length_wait_t length_waits[$];
+
+  always @(posedge clk) begin
+    // a frame cut short by a reset never ends, and its length is not judged
+    while (length_waits.size() != 0 && !frame_final_total.exists(
+        length_waits[0].serial
+    ) && length_waits[0].serial < start_serial - 2)
+    void'(length_waits.pop_front());
+    while (length_waits.size() != 0 && frame_final_total.exists(
+        length_waits[0].serial
+    )) begin
+      automatic length_wait_t w = length_waits.pop_front();
+      automatic int total = frame_final_total[w.serial];
+      check(length_ok(w.length, total, w.zero_ok, w.known), $sformatf(
+            "E(n) = %0d for V = %0d after %0d lines", w.length, total, w.lines));
+      lengths_checked++;
+    end
+    if (!rst_n) length_waits.delete();
+  end
   int unsigned applies = 0;
   int unsigned lengths_checked = 0;
   int unsigned periods_checked = 0;
@@ -621,6 +721,10 @@ module tb_frc_output;
   int unsigned lengths_nonzero = 0;
   int unsigned skips_checked = 0;
   int unsigned lows_seen = 0;
+  int          lock_events = 0;
+  int          unlock_events = 0;
+  int          loss_events = 0;
+  bit          servo_on = 1'b0;
   int unsigned highs_seen = 0;
 
   function automatic int frame_cycles_low(int v_total);
@@ -653,8 +757,23 @@ module tb_frc_output;
       now_known    = 1'b1;
 
       // events
-      cycle_check(events == frc_events_t'(frame_apply) << (EventIncBits * FRC_EV_OUT_FRAME),
-                  "events carry OUT_FRAME on frame_apply only");
+      begin
+        automatic frc_events_t timing_events = events;
+        timing_events[FRC_EV_SERVO_LOCK]   = '0;
+        timing_events[FRC_EV_SERVO_UNLOCK] = '0;
+        timing_events[FRC_EV_INPUT_LOSS]   = '0;
+        cycle_check(
+            timing_events == frc_events_t'(frame_apply) << (EventIncBits * FRC_EV_OUT_FRAME),
+            "events carry OUT_FRAME on frame_apply only");
+        cycle_check(events[FRC_EV_VRR_INSERT] == '0, "no VRR_INSERT in the television build");
+        lock_events += int'(events[FRC_EV_SERVO_LOCK]);
+        unlock_events += int'(events[FRC_EV_SERVO_UNLOCK]);
+        loss_events += int'(events[FRC_EV_INPUT_LOSS]);
+        if (!servo_on) begin
+          cycle_check(events[FRC_EV_SERVO_LOCK] == '0 && events[FRC_EV_INPUT_LOSS] == '0,
+                      "no servo event while the servo is off");
+        end
+      end
 
       // frame start follows frame apply
       cycle_check(frame_start == apply_seen, "frame_start one cycle after frame_apply");
@@ -671,14 +790,18 @@ module tb_frc_output;
         if (found) begin
           automatic bit known = match.window_known || match.lines >= 67;
           automatic bit zero_ok = !match.window_known && match.lines <= 66;
-          check(length_ok(frame_length, match.v_total, zero_ok, known), $sformatf(
-                "E(n) = %0d for V = %0d after %0d lines", frame_length, match.v_total, match.lines
-                ));
-          lengths_checked++;
+          // E(n) is judged once the frame has ended, with the total it ran
+          length_waits.push_back('{serial: match.serial, length: frame_length, zero_ok: zero_ok,
+                                 known: known, lines: match.lines});
           if (frame_length != 0) lengths_nonzero++;
           if (last_known && match.serial == last_serial + 1) begin
             automatic longint delta = longint'(frame_stamp - last_stamp);
-            automatic int     low = frame_cycles_low(last_v_total);
+            automatic
+            int
+            low = frame_cycles_low(
+                frame_final_total.exists(
+                    last_serial) ? frame_final_total[last_serial] : last_v_total
+            );
             check(delta >= low && delta <= low + 1, $sformatf(
                   "frame period %0d cycles, expected %0d or %0d", delta, low, low + 1));
             periods_checked++;
@@ -945,6 +1068,64 @@ module tb_frc_output;
     rst_out_n = 1'b1;
     wait_frames(4);
     expect_frames_shown(4, "after a long output reset");
+
+    $display("%0t: lock servo with a source at half the output rate", $time);
+    begin
+      automatic frc_cfg_t value = small_cfg(1, 22, 1, 1);
+      automatic real      line_cycles = real'(Groups) * OutPeriod / CorePeriod;
+      automatic int       frame_cycles = int'(22.0 * line_cycles);
+      automatic int       totals_before;
+      source_period             = 2 * frame_cycles + 7;
+      value.servo.enable        = 1'b1;
+      value.servo.ratio_n       = 4'd1;
+      value.servo.ratio_m       = 4'd2;
+      value.servo.trim          = 8'd2;
+      value.servo.boost         = 3'd2;
+      value.servo.kp            = 16'(longint'(0.25 * 1048576.0 / (2.0 * line_cycles)));
+      value.servo.ki            = 16'(longint'(16777216.0 / 32.0 / (2.0 * line_cycles)));
+      value.servo.offset        = 32'(source_period + 2 * frame_cycles);
+      value.servo.lock_thresh   = 16'(longint'(line_cycles));
+      value.servo.unlock_thresh = 16'(longint'(5.0 * line_cycles));
+      source_on                 = 1'b1;
+      wait_line(3);
+      set_shadow(value);
+      servo_on = 1'b1;
+      wait_frames(80);
+      check(lock_events == 1 && lock_status.locked, $sformatf(
+            "servo locked (%0d lock events)", lock_events));
+      check(releases_taken >= 70 && releases_ignored == 0, $sformatf(
+            "%0d releases taken, %0d ignored", releases_taken, releases_ignored));
+      foreach (frame_totals[i]) begin
+        check(frame_totals[i] >= 20 && frame_totals[i] <= 24, $sformatf(
+              "servo frame of %0d lines within the trim of 2", frame_totals[i]));
+      end
+      check(frame_totals.size() >= 75, $sformatf("%0d servo frames", frame_totals.size()));
+      begin
+        automatic int changed = 0;
+        foreach (frame_totals[i]) if (frame_totals[i] != 22) changed++;
+        check(changed >= 5, $sformatf("%0d servo frames off the nominal total", changed));
+        $display("%0d of %0d servo frames off the nominal total, %0d releases taken", changed,
+                 frame_totals.size(), releases_taken);
+      end
+
+      $display("%0t: the source stops", $time);
+      source_on = 1'b0;
+      wait_frames(8);
+      check(loss_events == 1, $sformatf("INPUT_LOSS counted %0d times", loss_events));
+      check(unlock_events == 1 && !lock_status.locked, "lock lost with the source");
+      totals_before = frame_totals.size();
+      wait_frames(4);
+      for (int i = totals_before; i < frame_totals.size(); i++) begin
+        check(frame_totals[i] == 22, $sformatf("free-running frame of %0d lines", frame_totals[i]));
+      end
+
+      $display("%0t: servo off", $time);
+      wait_line(3);
+      set_shadow(small_cfg(1, 22, 1, 1));
+      wait_frames(3);
+      servo_on = 1'b0;
+      wait_frames(3);
+    end
 
     wait_frames(2);
     check(lengths_checked >= 40, $sformatf("%0d frame lengths checked", lengths_checked));

@@ -1,0 +1,90 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh : frame lock and variable refresh of the timing units
+# ============================================================================
+# Usage: dv/unit/lock/run.sh [short|full]
+set -uo pipefail
+
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../../.." && pwd)
+rtl=${RTL_ROOT:-$root/rtl}
+dir="${BUILD_ROOT:-$root/build}/lock"
+set_name=${1:-short}
+mkdir -p "$dir"
+
+sources=(
+  "$rtl/pkg/frc_pkg.sv"
+  "$rtl/pkg/frc_reg_pkg.sv"
+  "$rtl/timing/frc_timing_pkg.sv"
+  "$rtl/common/frc_reset_sync.sv"
+  "$rtl/common/frc_sync_2ff.sv"
+  "$rtl/common/frc_pulse_sync.sv"
+  "$rtl/common/frc_reqack_sync.sv"
+  "$rtl/common/frc_async_fifo.sv"
+  "$rtl/timing/frc_raster.sv"
+  "$rtl/timing/frc_frame_timer.sv"
+  "$rtl/timing/frc_lock_servo.sv"
+  "$rtl/timing/frc_vrr.sv"
+  "$rtl/timing/frc_output.sv"
+  "$here/tb_frc_lock.sv"
+)
+
+# ----------------------------------------------------------------------------
+# Builds
+# ----------------------------------------------------------------------------
+build() {
+  local name=$1; shift
+  verilator -j 2 --binary --timing --assert --timescale 1ns/1fs --no-sched-zero-delay -O2 -Wno-lint -Wno-style "$@" \
+    --top-module tb_frc_lock -I"$rtl/common" --Mdir "$dir/$name" -o sim \
+    "${sources[@]}" >"$dir/$name.log" 2>&1
+}
+
+if ! build tv || ! build gaming +define+FRC_GAMING; then
+  cat "$dir/tv.log" "$dir/gaming.log" 2>/dev/null | grep -E "Error|error" | head -20
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+# ----------------------------------------------------------------------------
+# Runs: name, build, arguments
+# ----------------------------------------------------------------------------
+runs=()
+if [[ $set_name == full ]]; then
+  seed=3
+  for conv in "60_120 1 2 76" "24_120 1 5 76" "50_100 1 2 92" "50_75 2 3 76"; do
+    set -- $conv
+    for ppm in 100 -100; do
+      runs+=("$1_$ppm tv +MODE=run +N=$2 +M=$3 +HTOTAL=$4 +PPM=$ppm +FRAMES=2000 +SEED=$seed")
+      seed=$((seed + 1))
+    done
+  done
+  runs+=("loss tv +MODE=loss +N=1 +M=2 +PPM=100 +FRAMES=200 +SEED=$seed")
+  runs+=("vrr gaming +MODE=vrr +PPM=100 +FRAMES=2000 +SEED=$((seed + 1))")
+else
+  runs+=("60_120_100 tv +MODE=run +N=1 +M=2 +PPM=100 +FRAMES=300 +SEED=3")
+  runs+=("50_75_-100 tv +MODE=run +N=2 +M=3 +PPM=-100 +FRAMES=300 +SEED=4")
+  runs+=("loss tv +MODE=loss +N=1 +M=2 +PPM=-100 +FRAMES=100 +SEED=5")
+  runs+=("vrr gaming +MODE=vrr +PPM=100 +FRAMES=300 +SEED=6")
+fi
+
+passed=0
+failed=0
+for line in "${runs[@]}"; do
+  set -- $line
+  name=$1; build_name=$2; shift 2
+  log="$dir/run_$name.log"
+  "$dir/$build_name/sim" "$@" +verilator+seed+1 +verilator+quiet >"$log" 2>&1
+  summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -n 1)
+  grep -E '^figure' "$log" | sed "s/^figure /$name: /"
+  if [[ -n $summary && $summary == *" 0 failed" ]]; then
+    passed=$((passed + 1))
+    echo "PASS $name ($summary)"
+  else
+    failed=$((failed + 1))
+    echo "FAIL $name (${summary:-stopped before its summary})"
+    grep -E 'FAIL|Error|Assertion' "$log" | head -n 10
+  fi
+done
+
+echo "$passed passed, $failed failed"
+[[ $failed -eq 0 ]]

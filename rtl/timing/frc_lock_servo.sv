@@ -1,0 +1,474 @@
+// ============================================================================
+// frc_lock_servo.sv : frame lock PI servo and line accumulator
+// ============================================================================
+
+`include "frc_assert.svh"
+
+module frc_lock_servo
+  import frc_pkg::*;
+  import frc_reg_pkg::*;
+  import frc_timing_pkg::*;
+(
+    input logic clk_i,
+    // Assertions sample the reset in their disable condition.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input logic           run_i,
+    // The variable refresh fields and VRR belong to the gaming build.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input frc_servo_cfg_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input vtotal_t        v_total_i,
+
+    // source frames as listed
+    input logic      in_valid_i,
+    input frc_time_t in_stamp_i,
+
+    // frame starts from the frame timer
+    input  logic      accept_i,
+    input  logic      start_i,
+    input  frc_time_t stamp_i,
+    input  frc_time_t length_i,
+    input  period_t   period_i,
+    output logic      total_valid_o,
+    output vtotal_t   total_o,
+
+    output frc_lock_status_t lock_status_o,
+    output logic             lock_event_o,
+    output logic             unlock_event_o,
+    output logic             loss_event_o
+);
+
+  localparam int unsigned LossBits = RatioBits + 2;
+  localparam int unsigned CountBits = $clog2(QueueDepth + 1);
+  localparam int unsigned StageCount = 9;
+  localparam int unsigned HalfProd = GainBits + ClampBits / 2;
+  localparam int unsigned LeadProd = LeadBits + PeriodBits / 2;
+
+  typedef logic [RatioBits-1:0] ratio_t;
+  typedef logic [LossBits-1:0] loss_t;
+  typedef logic [CountBits-1:0] count_t;
+  typedef logic signed [TimeBits-1:0] stime_t;
+  typedef logic signed [ClampBits-1:0] clamp_t;
+  typedef logic signed [LeadBits-1:0] lead_t;
+  typedef logic signed [HalfProd:0] half_prod_t;
+  typedef logic signed [LeadProd:0] lead_prod_t;
+
+  localparam stime_t ClampMax = stime_t'((1 << (ClampBits - 1)) - 1);
+  localparam stime_t ErrorMax = stime_t'(32'h7FFF_FFFF);
+  localparam acc_t LeadMax = acc_t'((1 << (LeadBits - 1)) - 1) <<< LeadShift;
+
+  // ==========================================================================
+  // Restart
+  // ==========================================================================
+  logic   restart;
+  logic   loss;
+  ratio_t ratio_n;
+  ratio_t ratio_m;
+
+  assign ratio_n = (cfg_i.ratio_n == '0) ? ratio_t'(1) : cfg_i.ratio_n;
+  assign ratio_m = (cfg_i.ratio_m == '0) ? ratio_t'(1) : cfg_i.ratio_m;
+  assign restart = !run_i || loss;
+
+  // ==========================================================================
+  // Input loss
+  // ==========================================================================
+  // Frame starts are counted from the last listed source. The count stops
+  // once the loss is declared, so it is counted once.
+  loss_t since_q;
+  logic  lost_q;
+  loss_t loss_limit;
+
+  assign loss_limit = loss_t'({ratio_m, 1'b0}) + loss_t'(2);
+  assign loss = run_i && accept_i && !lost_q && (since_q + loss_t'(1) >= loss_limit);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_q <= '0;
+      lost_q  <= 1'b0;
+    end else if (!run_i || in_valid_i) begin
+      since_q <= '0;
+      lost_q  <= 1'b0;
+    end else if (accept_i && !lost_q) begin
+      since_q <= since_q + loss_t'(1);
+      lost_q  <= loss;
+    end
+  end
+
+  // ==========================================================================
+  // References and target queue
+  // ==========================================================================
+  ratio_t    ref_count_q;
+  logic      push_q;
+  frc_time_t push_target_q;
+  frc_time_t queue_q       [QueueDepth];
+  count_t    queue_count_q;
+  logic      pop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_count_q   <= '0;
+      push_q        <= 1'b0;
+      push_target_q <= '0;
+    end else if (restart) begin
+      ref_count_q <= '0;
+      push_q      <= 1'b0;
+    end else begin
+      push_q <= 1'b0;
+      if (in_valid_i) begin
+        push_q        <= (ref_count_q == '0);
+        push_target_q <= in_stamp_i + TimeBits'(signed'(cfg_i.offset));
+        ref_count_q   <= (ref_count_q + ratio_t'(1) >= ratio_n) ? '0 : ref_count_q + ratio_t'(1);
+      end
+    end
+  end
+
+  // A full queue drops the new target.
+  logic [$clog2(QueueDepth)-1:0] push_slot;
+
+  assign push_slot = $clog2(QueueDepth)'(queue_count_q - count_t'(pop));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_count_q <= '0;
+      for (int i = 0; i < QueueDepth; i++) begin
+        queue_q[i] <= '0;
+      end
+    end else if (restart) begin
+      queue_count_q <= '0;
+    end else begin
+      if (pop) begin
+        for (int i = 0; i < QueueDepth - 1; i++) begin
+          queue_q[i] <= queue_q[i+1];
+        end
+      end
+      if (push_q && (queue_count_q != count_t'(QueueDepth) || pop)) begin
+        queue_q[push_slot] <= push_target_q;
+        queue_count_q <= queue_count_q + count_t'(1) - count_t'(pop);
+      end else if (pop) begin
+        queue_count_q <= queue_count_q - count_t'(1);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Line accumulator
+  // ==========================================================================
+  // The remainder is the low FracBits of F + c taken as signed, so the step
+  // is the rounded line count and needs no adder of its own.
+  frac_t frac_q;
+  acc_t  corr_q;
+  acc_t  integ_q;
+  acc_t  sum_q;
+  acc_t  sum_hold_q;
+  step_t step_q;
+  frac_t frac_next_q;
+  acc_t  lead_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_q       <= '0;
+      sum_hold_q  <= '0;
+      step_q      <= '0;
+      frac_next_q <= '0;
+    end else begin
+      sum_q       <= acc_t'(frac_q) + corr_q;
+      sum_hold_q  <= sum_q;
+      step_q      <= step_t'((sum_q - acc_t'(frac_t'(sum_q[FracBits-1:0]))) >>> FracBits);
+      frac_next_q <= frac_t'(sum_q[FracBits-1:0]);
+    end
+  end
+
+  // The lead is the part of the frame's correction beyond the integrator,
+  // with the remainder, in lines. It is added to the error so the filter
+  // sees the start after the committed frame.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frac_q <= '0;
+      lead_q <= '0;
+    end else if (restart) begin
+      frac_q <= '0;
+      lead_q <= '0;
+    end else if (accept_i) begin
+      frac_q <= frac_next_q;
+      lead_q <= sum_hold_q + integ_q;
+    end
+  end
+
+  // The clamp matters only when TRIM is lowered with a larger correction held.
+  step_t trim_step;
+  step_t step_used;
+
+  assign trim_step = step_t'({1'b0, cfg_i.trim});
+
+  always_comb begin
+    step_used = step_q;
+    if (restart) begin
+      step_used = '0;
+    end else if (step_q > trim_step) begin
+      step_used = trim_step;
+    end else if (step_q < -trim_step) begin
+      step_used = -trim_step;
+    end
+  end
+
+  assign total_valid_o = run_i;
+  assign total_o       = v_total_i + vtotal_t'(step_used);
+
+  // ==========================================================================
+  // Measurement pipeline
+  // ==========================================================================
+  // One measurement at most per frame start, a stage per cycle:
+  //   0 error against the head target     5 gain products summed
+  //   1 window and lead products         6 integrator
+  //   2 lead                              7 filter output
+  //   3 clamp                             8 correction and lock
+  //   4 gain partial products
+  logic       [StageCount-1:0] stage_q;
+  stime_t                      diff_q;
+  stime_t                      half_q;
+  lead_t                       lead_base_q;
+  lead_prod_t                  comp_low_q;
+  lead_prod_t                  comp_high_q;
+  stime_t                      comp_q;
+  stime_t                      error_q;
+  clamp_t                      clamped_q;
+  logic       [ ClampBits-1:0] magnitude_q;
+  half_prod_t                  kp_low_q;
+  half_prod_t                  kp_high_q;
+  half_prod_t                  ki_low_q;
+  half_prod_t                  ki_high_q;
+  acc_t                        prop_q;
+  acc_t                        integ_step_q;
+  acc_t                        integ_try_q;
+  acc_t                        filter_try_q;
+  acc_t                        filter_keep_q;
+  logic       [ BoostBits-1:0] boost;
+  acc_t                        limit;
+  logic                        late;
+  logic                        in_window;
+
+  assign boost = lock_status_o.locked ? '0 : cfg_i.boost;
+  assign limit = acc_t'({cfg_i.trim, FracBits'(0)});
+  assign late = diff_q > half_q;
+  assign in_window = !late && (diff_q >= -half_q);
+  assign pop = stage_q[1] && (late || in_window);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_q <= '0;
+    end else if (restart) begin
+      stage_q <= '0;
+    end else begin
+      stage_q    <= stage_q << 1;
+      stage_q[0] <= start_i && (queue_count_q != '0);
+      if (stage_q[1] && !in_window) begin
+        stage_q[2] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      diff_q        <= '0;
+      half_q        <= '0;
+      lead_base_q   <= '0;
+      comp_low_q    <= '0;
+      comp_high_q   <= '0;
+      comp_q        <= '0;
+      error_q       <= '0;
+      clamped_q     <= '0;
+      magnitude_q   <= '0;
+      kp_low_q      <= '0;
+      kp_high_q     <= '0;
+      ki_low_q      <= '0;
+      ki_high_q     <= '0;
+      prop_q        <= '0;
+      integ_step_q  <= '0;
+      integ_try_q   <= '0;
+      filter_try_q  <= '0;
+      filter_keep_q <= '0;
+    end else begin
+      // error against the head target
+      if (start_i) begin
+        diff_q <= stime_t'(stamp_i - queue_q[0]);
+        half_q <= stime_t'(length_i >> 1);
+        if (lead_q > LeadMax) begin
+          lead_base_q <= lead_t'(LeadMax >>> LeadShift);
+        end else if (lead_q < -LeadMax) begin
+          lead_base_q <= lead_t'(-LeadMax >>> LeadShift);
+        end else begin
+          lead_base_q <= lead_t'(lead_q >>> LeadShift);
+        end
+      end
+
+      // lead in core cycles
+      if (stage_q[0]) begin
+        comp_low_q <= lead_prod_t'(lead_base_q) * lead_prod_t'({1'b0, period_i[PeriodBits/2-1:0]});
+        comp_high_q <= lead_prod_t'(lead_base_q) *
+            lead_prod_t'({1'b0, period_i[PeriodBits-1:PeriodBits/2]});
+      end
+      if (stage_q[1]) begin
+        comp_q <= ((stime_t'(comp_high_q) <<< (PeriodBits / 2)) + stime_t'(comp_low_q)) >>>
+            (FracBits - LeadShift + WindowShift);
+      end
+
+      // clamp
+      if (stage_q[2]) begin
+        error_q <= diff_q + comp_q;
+        if (diff_q + comp_q > ClampMax) begin
+          clamped_q <= clamp_t'(ClampMax);
+        end else if (diff_q + comp_q < -ClampMax) begin
+          clamped_q <= clamp_t'(-ClampMax);
+        end else begin
+          clamped_q <= clamp_t'(diff_q + comp_q);
+        end
+      end
+
+      // gain products in halves
+      if (stage_q[3]) begin
+        magnitude_q <= clamped_q[ClampBits-1] ? ClampBits'(-clamped_q) : ClampBits'(clamped_q);
+        kp_low_q <= half_prod_t'({1'b0, cfg_i.kp}) *
+            half_prod_t'({1'b0, clamped_q[ClampBits/2-1:0]});
+        kp_high_q <= half_prod_t'({1'b0, cfg_i.kp}) *
+            half_prod_t'(signed'(clamped_q[ClampBits-1:ClampBits/2]));
+        ki_low_q <= half_prod_t'({1'b0, cfg_i.ki}) *
+            half_prod_t'({1'b0, clamped_q[ClampBits/2-1:0]});
+        ki_high_q <= half_prod_t'({1'b0, cfg_i.ki}) *
+            half_prod_t'(signed'(clamped_q[ClampBits-1:ClampBits/2]));
+      end
+      if (stage_q[4]) begin
+        prop_q <= ((acc_t'(kp_high_q) <<< (ClampBits / 2)) + acc_t'(kp_low_q)) <<<
+            (KpShift + int'(boost));
+        integ_step_q <= ((acc_t'(ki_high_q) <<< (ClampBits / 2)) + acc_t'(ki_low_q)) <<<
+            int'(boost);
+      end
+
+      // filter
+      if (stage_q[5]) begin
+        integ_try_q <= integ_q + integ_step_q;
+      end
+      if (stage_q[6]) begin
+        filter_try_q  <= prop_q + integ_try_q;
+        filter_keep_q <= prop_q + integ_q;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Correction and integrator
+  // ==========================================================================
+  logic try_fits;
+  acc_t keep_clamped;
+
+  // The integrator also waits while the error is beyond the unlock
+  // threshold, so a slew leaves no frequency error behind.
+  assign try_fits = (filter_try_q <= limit) && (filter_try_q >= -limit) &&
+      (magnitude_q <= ClampBits'(cfg_i.unlock_thresh));
+
+  always_comb begin
+    keep_clamped = filter_keep_q;
+    if (filter_keep_q > limit) begin
+      keep_clamped = limit;
+    end else if (filter_keep_q < -limit) begin
+      keep_clamped = -limit;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      integ_q <= '0;
+      corr_q  <= '0;
+    end else if (restart) begin
+      integ_q <= '0;
+      corr_q  <= '0;
+    end else if (stage_q[7]) begin
+      if (try_fits) begin
+        integ_q <= integ_try_q;
+        corr_q  <= -filter_try_q;
+      end else begin
+        corr_q <= -keep_clamped;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Lock
+  // ==========================================================================
+  typedef logic [$clog2(LockCount + 1)-1:0] lock_count_t;
+
+  lock_count_t        run_count_q;
+  logic               locked_q;
+  logic        [31:0] error_out_q;
+  logic               near;
+  logic               far;
+  logic               lock_event_q;
+  logic               unlock_event_q;
+
+  assign near = magnitude_q <= ClampBits'(cfg_i.lock_thresh) && (error_q == stime_t'(clamped_q));
+  assign far  = !(magnitude_q <= ClampBits'(cfg_i.unlock_thresh)) || (error_q != stime_t'(clamped_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_count_q    <= '0;
+      locked_q       <= 1'b0;
+      error_out_q    <= '0;
+      lock_event_q   <= 1'b0;
+      unlock_event_q <= 1'b0;
+    end else begin
+      lock_event_q   <= 1'b0;
+      unlock_event_q <= 1'b0;
+      if (restart) begin
+        run_count_q    <= '0;
+        locked_q       <= 1'b0;
+        error_out_q    <= '0;
+        unlock_event_q <= locked_q;
+      end else if (stage_q[7]) begin
+        if (error_q > ErrorMax) begin
+          error_out_q <= 32'h7FFF_FFFF;
+        end else if (error_q < -ErrorMax - stime_t'(1)) begin
+          error_out_q <= 32'h8000_0000;
+        end else begin
+          error_out_q <= error_q[31:0];
+        end
+        if (!locked_q) begin
+          if (near) begin
+            run_count_q <= run_count_q + lock_count_t'(1);
+            if (run_count_q + lock_count_t'(1) >= lock_count_t'(LockCount)) begin
+              locked_q     <= 1'b1;
+              lock_event_q <= 1'b1;
+              run_count_q  <= '0;
+            end
+          end else begin
+            run_count_q <= '0;
+          end
+        end else if (far) begin
+          locked_q       <= 1'b0;
+          unlock_event_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign lock_status_o.locked = locked_q;
+  assign lock_status_o.error  = error_out_q;
+  assign lock_event_o         = lock_event_q;
+  assign unlock_event_o       = unlock_event_q;
+  assign loss_event_o         = loss;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  `FRC_ASSERT(StepWithinTrim, (step_used <= trim_step) && (step_used >= -trim_step))
+  `FRC_ASSERT(QueueBound, queue_count_q <= count_t'(QueueDepth))
+  `FRC_ASSERT(OneMeasurement, start_i |-> (stage_q[6:0] == '0))
+  `FRC_ASSERT(PopNeedsEntry, pop |-> queue_count_q != '0)
+  `FRC_COVER(Locked, lock_event_o)
+  `FRC_COVER(Unlocked, unlock_event_o)
+  `FRC_COVER(Lost, loss_event_o)
+  `FRC_COVER(IntegratorHeld, stage_q[7] && !try_fits)
+  `FRC_COVER(LateTarget, pop && late)
+
+endmodule
