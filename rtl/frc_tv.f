@@ -8,6 +8,7 @@ capture/frc_cap_pkg.sv
 interp/frc_interp_pkg.sv
 seq/frc_seq_pkg.sv
 median/frc_median_pkg.sv
+refine/frc_refine_pkg.sv
 timing/frc_timing_pkg.sv
 common/frc_async_fifo.sv
 common/frc_fifo.sv
@@ -49,6 +50,11 @@ interp/frc_interp_gather.sv
 interp/frc_interp_geom.sv
 interp/frc_outbuf.sv
 interp/frc_rescue.sv
+refine/frc_refine.sv
+refine/frc_refine_fill.sv
+refine/frc_refine_loop.sv
+refine/frc_refine_prep.sv
+refine/frc_refine_walk.sv
 median/frc_median_queue.sv
 median/frc_vec_window.sv
 median/frc_median_filter.sv

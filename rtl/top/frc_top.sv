@@ -120,6 +120,8 @@ module frc_top
   frc_events_t ev_memport;
   frc_events_t ev_cadence;
   frc_events_t ev_coarse;
+  frc_events_t ev_refine;
+  frc_events_t ev_occlusion;
   frc_events_t events;
 
   // frame timing
@@ -154,10 +156,6 @@ module frc_top
   frc_desc_t next_desc;
   logic next_desc_valid;
 
-  // The motion handshake has no reader until the refinement is built.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic motion_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [NumRdClients-1:0] rd_req_ready;
   logic [NumRdClients-1:0] rd_rsp_valid;
   logic [NumWrClients-1:0] wr_req_ready;
@@ -171,11 +169,15 @@ module frc_top
   // coarse vector field
   logic field_ready;
   frc_vec_t global_vec;
+  logic rf_cvec_req_valid;
+  frc_tile_row_t rf_cvec_req_row;
+  frc_block_col_t rf_cvec_req_col;
   logic rf_cvec_rsp_valid;
   frc_cvec_t rf_cvec_rsp;
 
-  // cache windows, port 0 is A and port 1 is B
-  localparam int unsigned NumWinPorts = 2;
+  // cache windows: 0 and 1 are A and B of the interpolator, 2 and 3 those
+  // of the refinement
+  localparam int unsigned NumWinPorts = 4;
   logic [NumWinPorts-1:0] win_req_valid;
   logic [NumWinPorts-1:0] win_req_ready;
   frc_win_req_t [NumWinPorts-1:0] win_req;
@@ -187,8 +189,15 @@ module frc_top
   logic cvec_rsp_valid;
   frc_cvec_t cvec_rsp;
 
-  // motion into the interpolator
+  // motion path
+  logic refine_valid;
+  logic refine_ready;
+  frc_refine_out_t refine_out;
+  logic median_valid;
+  logic median_ready;
+  frc_vec_group_t median_out;
   logic motion_valid;
+  logic motion_ready;
   frc_group_motion_t motion;
 
   // output words to clk_out
@@ -387,9 +396,9 @@ module frc_top
       .pf_req_col_i     (cvec_req_col),
       .pf_rsp_valid_o   (cvec_rsp_valid),
       .pf_rsp_o         (cvec_rsp),
-      .rf_req_valid_i   (1'b0),
-      .rf_req_row_i     ('0),
-      .rf_req_col_i     ('0),
+      .rf_req_valid_i   (rf_cvec_req_valid),
+      .rf_req_row_i     (rf_cvec_req_row),
+      .rf_req_col_i     (rf_cvec_req_col),
       .rf_rsp_valid_o   (rf_cvec_rsp_valid),
       .rf_rsp_o         (rf_cvec_rsp),
       .rd_req_valid_o   (rd_req_valid[FRC_RD_COARSE]),
@@ -408,11 +417,59 @@ module frc_top
       .events_o         (ev_coarse)
   );
 
-  // The refinement's answers have no reader until it is built.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic rf_cvec_unused;
-  assign rf_cvec_unused = rf_cvec_rsp_valid ^ (^rf_cvec_rsp);
-  /* verilator lint_on UNUSEDSIGNAL */
+  // ==========================================================================
+  // Refinement, vector median and occlusion
+  // ==========================================================================
+  frc_refine u_refine (
+      .clk_i           (clk_core_i),
+      .rst_ni          (rst_core_n),
+      .cfg_i           (cfg),
+      .frame_start_i   (frame_start),
+      .desc_i          (desc),
+      .cvec_req_valid_o(rf_cvec_req_valid),
+      .cvec_req_row_o  (rf_cvec_req_row),
+      .cvec_req_col_o  (rf_cvec_req_col),
+      .cvec_rsp_valid_i(rf_cvec_rsp_valid),
+      .cvec_rsp_i      (rf_cvec_rsp),
+      .win_req_valid_o (win_req_valid[3:2]),
+      .win_req_ready_i (win_req_ready[3:2]),
+      .win_req_o       (win_req[3:2]),
+      .win_rsp_valid_i (win_rsp_valid[3:2]),
+      .win_rsp_i       (win_rsp[3:2]),
+      .out_valid_o     (refine_valid),
+      .out_ready_i     (refine_ready),
+      .out_o           (refine_out),
+      .events_o        (ev_refine)
+  );
+
+  frc_median u_median (
+      .clk_i        (clk_core_i),
+      .rst_ni       (rst_core_n),
+      .cfg_i        (cfg),
+      .frame_start_i(frame_start),
+      .desc_i       (desc),
+      .in_valid_i   (refine_valid),
+      .in_ready_o   (refine_ready),
+      .in_i         (refine_out),
+      .out_valid_o  (median_valid),
+      .out_ready_i  (median_ready),
+      .out_o        (median_out)
+  );
+
+  frc_occlusion u_occlusion (
+      .clk_i         (clk_core_i),
+      .rst_ni        (rst_core_n),
+      .cfg_i         (cfg),
+      .frame_start_i (frame_start),
+      .desc_i        (desc),
+      .in_valid_i    (median_valid),
+      .in_ready_o    (median_ready),
+      .in_i          (median_out),
+      .motion_valid_o(motion_valid),
+      .motion_ready_i(motion_ready),
+      .motion_o      (motion),
+      .events_o      (ev_occlusion)
+  );
 
   // ==========================================================================
   // Interpolator
@@ -426,11 +483,11 @@ module frc_top
       .motion_valid_i (motion_valid),
       .motion_ready_o (motion_ready),
       .motion_i       (motion),
-      .win_req_valid_o(win_req_valid),
-      .win_req_ready_i(win_req_ready),
-      .win_req_o      (win_req),
-      .win_rsp_valid_i(win_rsp_valid),
-      .win_rsp_i      (win_rsp),
+      .win_req_valid_o(win_req_valid[1:0]),
+      .win_req_ready_i(win_req_ready[1:0]),
+      .win_req_o      (win_req[1:0]),
+      .win_rsp_valid_i(win_rsp_valid[1:0]),
+      .win_rsp_i      (win_rsp[1:0]),
       .consume_row_o  (consume_row),
       .rd_req_valid_o (rd_req_valid[FRC_RD_RESCUE]),
       .rd_req_ready_i (rd_req_ready[FRC_RD_RESCUE]),
@@ -446,10 +503,6 @@ module frc_top
       .events_o       (ev_interp)
   );
 
-  // Vectors are zero and fetch is bidirectional until the estimators drive
-  // this port.
-  assign motion_valid = 1'b1;
-  assign motion       = '0;
 
   // ==========================================================================
   // Memory port
@@ -529,7 +582,7 @@ module frc_top
   // ==========================================================================
   // Each event index is driven by exactly one unit, so an OR merges them.
   assign events = ev_capture | ev_sequencer | ev_output | ev_cache | ev_interp | ev_memport |
-      ev_cadence | ev_coarse;
+      ev_cadence | ev_coarse | ev_refine | ev_occlusion;
   assign status.running = cfg.enable;
   assign status.global_vec = global_vec;
 

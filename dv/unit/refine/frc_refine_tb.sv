@@ -1,0 +1,448 @@
+// ============================================================================
+// frc_refine_tb.sv : refinement unit testbench
+// ============================================================================
+
+`include "frc_assert.svh"
+
+module frc_refine_tb;
+
+  import frc_pkg::*;
+  import frc_reg_pkg::*;
+
+  localparam int MaxPix = 3840 * 64;
+  localparam int MaxBlk = 480 * 8;
+  localparam int MaxTiles = 120 * 8;
+  localparam int MaxSeq = 8;
+  localparam int HitLatency = 6;
+  localparam int CvecLimit = 8;
+  localparam int BufA = 1;
+  localparam int BufB = 2;
+
+  // ==========================================================================
+  // Clock and reset
+  // ==========================================================================
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cycle = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // ==========================================================================
+  // Case
+  // ==========================================================================
+  string               case_dir;
+  int                  width = 64;
+  int                  height = 16;
+  int                  k = 8;
+  int                  search_x = 128;
+  int                  search_y = 64;
+  int                  k_weight = 0;
+  int                  center = 0;
+  int                  ready_pct = 100;
+  int                  stall_pct = 0;
+  int                  cvec_lat_max = 8;
+  int                  win_extra_max = 0;
+  int                  max_cycles = 2000000;
+  int                  paper = 0;
+  int                  seq_kind             [MaxSeq];
+  int                  seq_arg              [MaxSeq];
+  int                  seq_count = 0;
+  bit                  err_tile             [     2] [MaxTiles];
+  logic  [PixBits-1:0] img_a                [MaxPix];
+  logic  [PixBits-1:0] img_b                [MaxPix];
+  logic  [       15:0] field                [MaxBlk];
+  int                  failures = 0;
+  int                  dump;
+
+  // Sequence kinds
+  localparam int SeqFull = 0;
+  localparam int SeqCopy = 1;
+  localparam int SeqAbort = 2;
+  localparam int SeqReset = 3;
+  localparam int SeqStill = 4;
+
+  task automatic fail(string msg);
+    failures++;
+    if (failures < 20) $display("FAIL %0d: %s", cycle, msg);
+  endtask
+
+  task automatic read_case();
+    int    fd;
+    int    n;
+    int    value;
+    int    side;
+    int    tx;
+    int    ty;
+    string key;
+
+    fd = $fopen({case_dir, "/case.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/case.txt", case_dir);
+    while (!$feof(
+        fd
+    )) begin
+      n = $fscanf(fd, "%s", key);
+      if (n != 1) break;
+      if (key == "err") begin
+        n = $fscanf(fd, "%d %d %d", side, tx, ty);
+        err_tile[side][ty*120+tx] = 1'b1;
+      end else if (key == "seq") begin
+        n = $fscanf(fd, "%d %d", seq_kind[seq_count], seq_arg[seq_count]);
+        seq_count++;
+      end else begin
+        n = $fscanf(fd, "%d", value);
+        if (n != 1) $fatal(1, "bad value for %s", key);
+        case (key)
+          "width":         width = value;
+          "height":        height = value;
+          "k":             k = value;
+          "search_x":      search_x = value;
+          "search_y":      search_y = value;
+          "k_weight":      k_weight = value;
+          "center":        center = value;
+          "ready_pct":     ready_pct = value;
+          "stall_pct":     stall_pct = value;
+          "cvec_lat_max":  cvec_lat_max = value;
+          "win_extra_max": win_extra_max = value;
+          "max_cycles":    max_cycles = value;
+          "paper":         paper = value;
+          default:         $fatal(1, "unknown key %s", key);
+        endcase
+      end
+    end
+    $fclose(fd);
+    $readmemh({case_dir, "/ya.hex"}, img_a, 0, width * height - 1);
+    $readmemh({case_dir, "/yb.hex"}, img_b, 0, width * height - 1);
+    $readmemh({case_dir, "/field.hex"}, field, 0, (width / 8) * (height / 8) - 1);
+  endtask
+
+  // ==========================================================================
+  // Device under test
+  // ==========================================================================
+  frc_cfg_t              cfg;
+  logic                  frame_start = 1'b0;
+  frc_desc_t             desc;
+  logic                  cvec_req_valid;
+  frc_tile_row_t         cvec_req_row;
+  frc_block_col_t        cvec_req_col;
+  logic                  cvec_rsp_valid = 1'b0;
+  frc_cvec_t             cvec_rsp = '0;
+  logic            [1:0] win_req_valid;
+  logic            [1:0] win_req_ready = '0;
+  frc_win_req_t    [1:0] win_req;
+  logic            [1:0] win_rsp_valid = '0;
+  frc_win_rsp_t    [1:0] win_rsp = '0;
+  logic                  out_valid;
+  logic                  out_ready = 1'b0;
+  frc_refine_out_t       out;
+  frc_events_t           events;
+
+  frc_refine dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .cfg_i           (cfg),
+      .frame_start_i   (frame_start),
+      .desc_i          (desc),
+      .cvec_req_valid_o(cvec_req_valid),
+      .cvec_req_row_o  (cvec_req_row),
+      .cvec_req_col_o  (cvec_req_col),
+      .cvec_rsp_valid_i(cvec_rsp_valid),
+      .cvec_rsp_i      (cvec_rsp),
+      .win_req_valid_o (win_req_valid),
+      .win_req_ready_i (win_req_ready),
+      .win_req_o       (win_req),
+      .win_rsp_valid_i (win_rsp_valid),
+      .win_rsp_i       (win_rsp),
+      .out_valid_o     (out_valid),
+      .out_ready_i     (out_ready),
+      .out_o           (out),
+      .events_o        (events)
+  );
+
+  // ==========================================================================
+  // Coarse-vector responder
+  // ==========================================================================
+  // Answers in request order after a random latency, one a cycle.
+  typedef struct {
+    longint due;
+    int     row;
+    int     col;
+  } cvec_pend_t;
+
+  cvec_pend_t cvec_queue        [$];
+  longint     cvec_last_due = 0;
+  int         cvec_count = 0;
+
+  always @(posedge clk) begin
+    cvec_rsp_valid <= 1'b0;
+    if (!rst_n) begin
+      cvec_queue.delete();
+    end else begin
+      if (cvec_req_valid) begin
+        cvec_pend_t pend;
+        longint due;
+        due = cycle + 1 + longint'($urandom_range(cvec_lat_max, 0));
+        if (due <= cvec_last_due) due = cvec_last_due + 1;
+        cvec_last_due = due;
+        cvec_count++;
+        pend.due = due;
+        pend.row = int'(cvec_req_row);
+        pend.col = int'(cvec_req_col);
+        if (pend.row >= height / 8 || pend.col >= width / 8)
+          fail("coarse vector request outside the grid");
+        cvec_queue.push_back(pend);
+        if (cvec_queue.size() > CvecLimit) fail("more than 8 coarse-vector requests outstanding");
+      end
+      if (cvec_queue.size() > 0 && cvec_queue[0].due <= cycle) begin
+        cvec_pend_t pend;
+        pend = cvec_queue.pop_front();
+        cvec_rsp_valid <= 1'b1;
+        cvec_rsp       <= frc_cvec_t'(field[pend.row*(width/8)+pend.col]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Cache model
+  // ==========================================================================
+  typedef struct {
+    longint       due;
+    frc_win_req_t req;
+  } win_pend_t;
+
+  win_pend_t win_queue[2][$];
+  longint    win_last_due[2] = '{0, 0};
+  longint    win_count[2] = '{0, 0};
+
+  function automatic frc_win_rsp_t answer(int side, frc_win_req_t req);
+    frc_win_rsp_t rsp;
+    int x;
+    int y;
+    x   = int'(req.x);
+    y   = int'(req.y);
+    rsp = '0;
+    for (int r = 0; r < WinHeight; r++) begin
+      for (int c = 0; c < WinWidth; c++) begin
+        rsp.pix[r][c].y = side == 0 ? img_a[(y+r)*width+x+c] : img_b[(y+r)*width+x+c];
+        rsp.pix[r][c].c = 10'd512;
+        if (err_tile[side][((y+r)/8)*120+(x+c)/32]) rsp.err = 1'b1;
+      end
+    end
+    return rsp;
+  endfunction
+
+  for (genvar side = 0; side < 2; side++) begin : gen_cache
+    always @(posedge clk) begin
+      win_rsp_valid[side] <= 1'b0;
+      if (!rst_n) begin
+        win_queue[side].delete();
+        win_req_ready[side] <= 1'b0;
+      end else begin
+        if (win_req_valid[side] && win_req_ready[side]) begin
+          win_pend_t pend;
+          longint due;
+          frc_win_req_t req;
+          req = win_req[side];
+          if (int'(req.buf_idx) != (side == 0 ? BufA : BufB))
+            fail("window request for the wrong buffer");
+          if (req.x[0] || int'(req.x) + WinWidth > width || int'(req.y) + WinHeight > height)
+            fail($sformatf("window request outside the picture (%0d, %0d)", req.x, req.y));
+          due = cycle + HitLatency - 1 + longint'($urandom_range(win_extra_max, 0));
+          if (due <= win_last_due[side]) due = win_last_due[side] + 1;
+          win_last_due[side] = due;
+          pend.due = due;
+          pend.req = req;
+          win_queue[side].push_back(pend);
+          win_count[side]++;
+        end
+        if (win_queue[side].size() > 0 && win_queue[side][0].due <= cycle) begin
+          win_pend_t pend;
+          pend = win_queue[side].pop_front();
+          win_rsp_valid[side] <= 1'b1;
+          win_rsp[side]       <= answer(side, pend.req);
+        end
+        win_req_ready[side] <= $urandom_range(99, 0) >= stall_pct;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Output sink and contract checks
+  // ==========================================================================
+  int     frame_idx = -1;
+  int     frame_kind = SeqFull;
+  int     group_y = -1;
+  int     group_cols = 0;
+  bit     seen_col             [3840];
+  longint words = 0;
+  longint first_out = 0;
+  longint last_out = 0;
+  int     err_events = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      out_ready <= $urandom_range(99, 0) < ready_pct;
+      for (int ev = 0; ev < NumEvents; ev++) begin
+        if (ev != FRC_EV_REFINE_RRESP_ERR && events[ev] != '0)
+          fail("event other than REFINE_RRESP_ERR");
+      end
+      err_events += int'(events[FRC_EV_REFINE_RRESP_ERR]);
+      if (out_valid && out_ready) begin
+        int x;
+        int y;
+        string line;
+        x = int'(out.x);
+        y = int'(out.y);
+        if (frame_kind == SeqCopy || frame_kind == SeqStill)
+          fail("output in a frame that is not interpolated");
+        if (y % 4 != 0 || y + 4 > height || x >= width)
+          fail($sformatf("output outside the picture (%0d, %0d)", x, y));
+        if (y != group_y) begin
+          if (group_y >= 0 && group_cols != width)
+            fail($sformatf("group %0d left with %0d columns", group_y, group_cols));
+          if (y < group_y) fail("groups out of order");
+          group_y    = y;
+          group_cols = 0;
+          for (int c = 0; c < 3840; c++) seen_col[c] = 1'b0;
+        end
+        if (x < width) begin
+          if (seen_col[x]) fail($sformatf("column %0d of group %0d twice", x, y));
+          seen_col[x] = 1'b1;
+        end
+        group_cols++;
+        if (words == 0) first_out = cycle;
+        last_out = cycle;
+        words++;
+        line = $sformatf("P %0d %0d %0d", frame_idx, x, y);
+        for (int lane = 0; lane < RefineLanes; lane++) begin
+          frc_rvec_t pix;
+          int        vx;
+          int        vy;
+          pix  = out.pix[lane];
+          vx   = int'(pix.vec.x);
+          vy   = int'(pix.vec.y);
+          line = {line, $sformatf(" %0d %0d %0d %0d", vx, vy, pix.bme, pix.reliable)};
+        end
+        $fdisplay(dump, "%s", line);
+      end
+    end else begin
+      out_ready <= 1'b0;
+    end
+  end
+
+  `FRC_ASSERT_CLK(OutStable, out_valid && !out_ready |=> out_valid && $stable(out) || frame_start,
+                  clk, rst_n)
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+  longint frame_begin;
+
+  task automatic start_frame(int kind);
+    if (frame_idx >= 0) begin
+      $fdisplay(dump, "E %0d %0d", frame_idx, err_events);
+    end
+    @(posedge clk);
+    frame_idx++;
+    frame_kind  = kind;
+    group_y     = -1;
+    group_cols  = 0;
+    words       = 0;
+    err_events  = 0;
+    frame_begin = cycle;
+    frame_start <= 1'b1;
+    @(posedge clk);
+    frame_start <= 1'b0;
+    desc        <= '0;
+    desc.has_a  <= 1'b1;
+    desc.has_b  <= 1'b1;
+    desc.copy   <= kind == SeqCopy;
+    desc.k      <= kind == SeqStill ? '0 : frc_phase_t'(k);
+    desc.buf_a  <= frc_buf_t'(BufA);
+    desc.buf_b  <= frc_buf_t'(BufB);
+    $fdisplay(dump, "F %0d %0d", frame_idx, kind);
+  endtask
+
+  task automatic run_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic run_full();
+    longint limit;
+    limit = cycle + longint'(max_cycles);
+    while (words < longint'(width / 4 * height) && cycle < limit) @(posedge clk);
+    run_cycles(4);
+    if (words != longint'(width / 4 * height)) begin
+      fail($sformatf("frame %0d delivered %0d of %0d words", frame_idx, words, width / 4 * height));
+    end else begin
+      real rate;
+      rate = real'(width * height) / real'(last_out - frame_begin + 1);
+      $display("rate: %0d pixels in %0d cycles from the frame start, %0.3f pixels per clock",
+               width * height, last_out - frame_begin + 1, rate);
+      $fdisplay(dump, "R %0d %0d %0d", frame_idx, last_out - frame_begin + 1,
+                first_out - frame_begin);
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("CASE=%s", case_dir)) $fatal(1, "no +CASE");
+    read_case();
+    dump                     = $fopen({case_dir, "/out.txt"}, "w");
+
+    cfg                      = '0;
+    cfg.enable               = 1'b1;
+    cfg.width                = frc_coord_t'(width);
+    cfg.height               = frc_coord_t'(height);
+    cfg.search.x             = 8'(search_x);
+    cfg.search.y             = 7'(search_y);
+    cfg.refine.k             = 7'(k_weight);
+    cfg.refine.center_coarse = center[0];
+    desc                     = '0;
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    for (int s = 0; s < seq_count; s++) begin
+      case (seq_kind[s])
+        SeqFull: begin
+          start_frame(SeqFull);
+          run_full();
+        end
+        SeqCopy, SeqStill: begin
+          longint win_before;
+          int     cvec_before;
+          start_frame(seq_kind[s]);
+          win_before  = win_count[0] + win_count[1];
+          cvec_before = cvec_count;
+          run_cycles(seq_arg[s]);
+          // A request held on a port across the frame start may still be taken.
+          if (win_count[0] + win_count[1] - win_before > 2 || cvec_count != cvec_before)
+            fail("requests in a frame that is not interpolated");
+        end
+        SeqAbort: begin
+          start_frame(SeqAbort);
+          run_cycles(seq_arg[s]);
+        end
+        SeqReset: begin
+          start_frame(SeqAbort);
+          run_cycles(seq_arg[s]);
+          rst_n <= 1'b0;
+          run_cycles(3);
+          rst_n <= 1'b1;
+          run_cycles(3);
+        end
+        default: $fatal(1, "bad sequence kind");
+      endcase
+    end
+    $fdisplay(dump, "E %0d %0d", frame_idx, err_events);
+    $fclose(dump);
+    $display("testbench: %0d failures", failures);
+    $display("%0d passed, %0d failed", failures == 0 ? 1 : 0, failures == 0 ? 0 : 1);
+    $finish;
+  end
+
+endmodule

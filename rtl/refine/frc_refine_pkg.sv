@@ -1,0 +1,140 @@
+// ============================================================================
+// frc_refine_pkg.sv : refinement internal types and sizes
+// ============================================================================
+
+package frc_refine_pkg;
+
+  import frc_pkg::*;
+
+  // Constants serve several refinement units, so each leaves some unused.
+  /* verilator lint_off UNUSEDPARAM */
+
+  // ==========================================================================
+  // Candidates and the search box
+  // ==========================================================================
+  localparam int unsigned Offsets = 2 * RefineReach + 1;
+  localparam int unsigned OffsetBits = 5;
+  localparam int unsigned Cands = 12;
+  localparam int unsigned CandBits = 4;
+  localparam int unsigned NeighCands = 9;
+  localparam int unsigned CandC = 9;
+  localparam int unsigned QuinSamples = 8;
+
+  // Squares of a vector component, their sums, the weight and the index
+  localparam int unsigned SquareBits = 17;
+  localparam int unsigned DistBits = 18;
+  localparam int unsigned KBits = 7;
+  localparam int unsigned WeightBits = 26;
+  localparam int unsigned WciBits = BmeBits + WeightBits;
+
+  localparam logic [BmeBits-1:0] BmeUnmatched = '1;
+
+  typedef logic [OffsetBits-1:0] frc_offset_t;
+  typedef logic [CandBits-1:0] frc_cand_t;
+  typedef logic [SquareBits-1:0] frc_square_t;
+
+  // ==========================================================================
+  // Segment windows
+  // ==========================================================================
+  // Each segment keeps a ring of eight chunks of 8 columns and a ring of 32
+  // rows per frame, addressed by picture column mod 64 and line mod 32.
+  localparam int unsigned ChunkWidth = 8;
+  localparam int unsigned ChunkSlots = 8;
+  localparam int unsigned SlotBits = 3;
+  localparam int unsigned RingCols = ChunkWidth * ChunkSlots;
+  localparam int unsigned RingColBits = 6;
+  localparam int unsigned RingRows = 32;
+  localparam int unsigned RingRowBits = 5;
+  localparam int unsigned MaxChunks = 5;
+  localparam int unsigned ChunkBits = 10;
+  localparam int unsigned LineBits = 13;
+  localparam int unsigned PairBits = 4;
+  localparam int unsigned MaxPairs = 11;
+
+  typedef logic [RingColBits-1:0] frc_ring_col_t;
+  typedef logic [RingRowBits-1:0] frc_ring_row_t;
+  typedef logic [SlotBits-1:0] frc_slot_t;
+  typedef logic signed [ChunkBits-1:0] frc_chunk_t;
+  typedef logic signed [LineBits-1:0] frc_line_t;
+  typedef logic [ChunkSlots-1:0] frc_slot_mask_t;
+  typedef logic [RingRows-1:0] frc_row_mask_t;
+
+  typedef frc_sample_t [ChunkWidth-1:0] frc_chunk_data_t;
+
+  // ==========================================================================
+  // Block steps
+  // ==========================================================================
+  // A step is one block of every segment for the four lines of a group.
+  // Four steps are held at once: the one being issued and those being
+  // filled ahead of it.
+  localparam int unsigned Steps = 4;
+  localparam int unsigned StepBits = 2;
+  localparam int unsigned SegBits = 2;
+  localparam int unsigned RowGroupBits = 10;
+  localparam int unsigned PixelBits = 3;
+  localparam int unsigned IssueBits = 5;
+
+  typedef logic [StepBits-1:0] frc_step_t;
+  typedef logic [SegBits-1:0] frc_seg_t;
+  typedef logic [RowGroupBits-1:0] frc_row_group_t;
+
+  // Coarse vectors of a block: C, the left and right neighbours and the
+  // vertical one, each already replaced by C when outside the grid
+  typedef struct packed {
+    frc_cvec_t c;
+    frc_cvec_t left;
+    frc_cvec_t right;
+    frc_cvec_t vert;
+  } frc_refine_nb_t;
+
+  typedef struct packed {
+    frc_row_group_t group;
+    frc_block_col_t bx;
+    logic           first;
+    frc_refine_nb_t nb;
+  } frc_refine_blk_t;
+
+  // Lines and chunks that one frame's window must hold for a block
+  typedef struct packed {
+    frc_chunk_t          chunk_lo;
+    logic [2:0]          chunk_last;
+    frc_line_t           line_lo;
+    frc_line_t           line_hi;
+    logic [PairBits-1:0] pairs;
+  } frc_reach_t;
+
+  // Per-offset tables of one component. Ring positions are those of the
+  // first pixel of the block in its first line.
+  typedef struct packed {
+    logic [Offsets-1:0][RingColBits-1:0] ring_a;
+    logic [Offsets-1:0][RingColBits-1:0] ring_b;
+    frc_square_t [Offsets-1:0]           distance;
+    frc_square_t [Offsets-1:0]           mag;
+  } frc_refine_tab_t;
+
+  // Everything the loop and the fills need of one block
+  typedef struct packed {
+    frc_vec_t          coarse;
+    frc_vec_t          base;
+    frc_offset_t       top_x;
+    frc_offset_t       top_y;
+    frc_offset_t [3:0] cand_x;
+    frc_offset_t [3:0] cand_y;
+    logic              reliable;
+    logic              first;
+    frc_coord_t        x;
+    frc_coord_t        y;
+    frc_refine_tab_t   tab_x;
+    frc_refine_tab_t   tab_y;
+    frc_reach_t [1:0]  reach;
+  } frc_refine_desc_t;
+
+  // Index of C, left, right and vertical in cand_x and cand_y
+  localparam int unsigned NbC = 3;
+  localparam int unsigned NbLeft = 2;
+  localparam int unsigned NbRight = 1;
+  localparam int unsigned NbVert = 0;
+
+  /* verilator lint_on UNUSEDPARAM */
+
+endpackage

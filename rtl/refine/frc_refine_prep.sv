@@ -1,0 +1,261 @@
+// ============================================================================
+// frc_refine_prep.sv : search box, offset tables and window reach
+// ============================================================================
+
+`include "frc_assert.svh"
+
+module frc_refine_prep
+  import frc_pkg::*;
+  import frc_refine_pkg::*;
+(
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic             flush_i,
+    input frc_phase_t       k_i,
+    input logic       [7:0] search_x_i,
+    input logic       [6:0] search_y_i,
+    input logic             center_coarse_i,
+
+    input  logic            blk_valid_i,
+    output logic            blk_ready_o,
+    input  frc_refine_blk_t blk_i,
+
+    output logic             desc_valid_o,
+    input  logic             desc_ready_i,
+    output frc_refine_desc_t desc_o
+);
+
+  localparam int unsigned WideBits = 14;
+
+  typedef logic signed [WideBits-1:0] wide_t;
+
+  localparam wide_t Reach = wide_t'(RefineReach);
+  localparam wide_t BlockEnd = wide_t'(BlockSize + 1);
+  localparam wide_t LineEnd = wide_t'(RefineLanes);
+  localparam wide_t QuinReachX = wide_t'(2);
+  localparam wide_t QuinReachY = wide_t'(1);
+
+  // ==========================================================================
+  // Arithmetic helpers
+  // ==========================================================================
+  function automatic wide_t max_w(wide_t a, wide_t b);
+    return a > b ? a : b;
+  endfunction
+
+  function automatic wide_t min_w(wide_t a, wide_t b);
+    return a < b ? a : b;
+  endfunction
+
+  // f(u) = (k * u) >>> 4
+  function automatic wide_t shift_a(frc_phase_t k, wide_t u);
+    wide_t product;
+    product = u * wide_t'({1'b0, k});
+    return product >>> PhaseBits;
+  endfunction
+
+  function automatic frc_square_t square(wide_t v);
+    logic [WideBits-1:0] magnitude;
+    magnitude = v < 0 ? WideBits'(-v) : WideBits'(v);
+    return SquareBits'(magnitude * magnitude);
+  endfunction
+
+  // ==========================================================================
+  // Stage 1: box and candidate offsets
+  // ==========================================================================
+  typedef struct packed {
+    frc_row_group_t    group;
+    frc_block_col_t    bx;
+    logic              first;
+    frc_vec_t          coarse;
+    frc_vec_t          base;
+    frc_offset_t       top_x;
+    frc_offset_t       top_y;
+    frc_offset_t [3:0] cand_x;
+    frc_offset_t [3:0] cand_y;
+    logic              reliable;
+  } box_t;
+
+  logic  box_valid_q;
+  box_t  box_q;
+  box_t  box;
+  logic  box_ready;
+  wide_t limit_x;
+  wide_t limit_y;
+
+  assign limit_x = search_x_i > 8'(VecRangeX) ? wide_t'(VecRangeX) : wide_t'(search_x_i);
+  assign limit_y = search_y_i > 7'(VecRangeY) ? wide_t'(VecRangeY) : wide_t'(search_y_i);
+
+  always_comb begin
+    wide_t     cx;
+    wide_t     cy;
+    wide_t     lo_x;
+    wide_t     hi_x;
+    wide_t     lo_y;
+    wide_t     hi_y;
+    wide_t     base_x;
+    wide_t     base_y;
+    frc_cvec_t nb     [4];
+
+    cx           = wide_t'(blk_i.nb.c.x) <<< 1;
+    cy           = wide_t'(blk_i.nb.c.y) <<< 1;
+    lo_x         = max_w(cx - Reach, -limit_x);
+    hi_x         = min_w(cx + Reach, limit_x);
+    lo_y         = max_w(cy - Reach, -limit_y);
+    hi_y         = min_w(cy + Reach, limit_y);
+
+    // An empty box clamps every candidate to its upper end.
+    base_x       = min_w(lo_x, hi_x);
+    base_y       = min_w(lo_y, hi_y);
+
+    nb[NbC]      = blk_i.nb.c;
+    nb[NbLeft]   = blk_i.nb.left;
+    nb[NbRight]  = blk_i.nb.right;
+    nb[NbVert]   = blk_i.nb.vert;
+
+    box.group    = blk_i.group;
+    box.bx       = blk_i.bx;
+    box.first    = blk_i.first;
+    box.coarse.x = VecXBits'(cx);
+    box.coarse.y = VecYBits'(cy);
+    box.base.x   = VecXBits'(base_x);
+    box.base.y   = VecYBits'(base_y);
+    box.top_x    = OffsetBits'(hi_x - base_x);
+    box.top_y    = OffsetBits'(hi_y - base_y);
+    box.reliable = blk_i.nb.c.reliable;
+    for (int n = 0; n < 4; n++) begin
+      wide_t vx;
+      wide_t vy;
+      vx = min_w(max_w(wide_t'(nb[n].x) <<< 1, lo_x), hi_x);
+      vy = min_w(max_w(wide_t'(nb[n].y) <<< 1, lo_y), hi_y);
+      box.cand_x[n] = OffsetBits'(vx - base_x);
+      box.cand_y[n] = OffsetBits'(vy - base_y);
+    end
+  end
+
+  assign blk_ready_o = !box_valid_q || box_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      box_valid_q <= 1'b0;
+      box_q       <= '0;
+    end else if (flush_i) begin
+      box_valid_q <= 1'b0;
+    end else if (blk_ready_o) begin
+      box_valid_q <= blk_valid_i;
+      if (blk_valid_i) begin
+        box_q <= box;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2: tables and reach
+  // ==========================================================================
+  frc_refine_desc_t desc;
+
+  always_comb begin
+    wide_t x0;
+    wide_t y0;
+    wide_t base_x;
+    wide_t base_y;
+    wide_t centre_x;
+    wide_t centre_y;
+    wide_t fx[Offsets];
+    wide_t fy[Offsets];
+    wide_t gx[Offsets];
+    wide_t gy[Offsets];
+    wide_t col_lo[2];
+    wide_t col_hi[2];
+    wide_t line_lo[2];
+    wide_t line_hi[2];
+
+    x0            = wide_t'({box_q.bx, 3'b000});
+    y0            = wide_t'({box_q.group, 2'b00});
+    base_x        = wide_t'(box_q.base.x);
+    base_y        = wide_t'(box_q.base.y);
+    centre_x      = center_coarse_i ? wide_t'(box_q.coarse.x) : '0;
+    centre_y      = center_coarse_i ? wide_t'(box_q.coarse.y) : '0;
+
+    desc.coarse   = box_q.coarse;
+    desc.base     = box_q.base;
+    desc.top_x    = box_q.top_x;
+    desc.top_y    = box_q.top_y;
+    desc.cand_x   = box_q.cand_x;
+    desc.cand_y   = box_q.cand_y;
+    desc.reliable = box_q.reliable;
+    desc.first    = box_q.first;
+    desc.x        = CoordBits'(x0);
+    desc.y        = CoordBits'(y0);
+
+    for (int o = 0; o < Offsets; o++) begin
+      wide_t ux;
+      wide_t uy;
+      ux    = base_x + wide_t'(o);
+      uy    = base_y + wide_t'(o);
+      fx[o] = shift_a(k_i, ux);
+      fy[o] = shift_a(k_i, uy);
+      gx[o] = ux - fx[o];
+      gy[o] = uy - fy[o];
+      desc.tab_x.ring_a[o] = RingColBits'(x0 - fx[o]);
+      desc.tab_x.ring_b[o] = RingColBits'(x0 + gx[o]);
+      desc.tab_y.ring_a[o] = RingColBits'(y0 - fy[o]);
+      desc.tab_y.ring_b[o] = RingColBits'(y0 + gy[o]);
+      desc.tab_x.distance[o]   = square(ux - centre_x);
+      desc.tab_y.distance[o]   = square(uy - centre_y);
+      desc.tab_x.mag[o]    = square(ux);
+      desc.tab_y.mag[o]    = square(uy);
+    end
+
+    // The quincunx reaches two columns and one line beyond the block.
+    col_lo[0]  = x0 - fx[box_q.top_x] - QuinReachX;
+    col_hi[0]  = x0 + BlockEnd - fx[0];
+    col_lo[1]  = x0 + gx[0] - QuinReachX;
+    col_hi[1]  = x0 + BlockEnd + gx[box_q.top_x];
+    line_lo[0] = y0 - fy[box_q.top_y] - QuinReachY;
+    line_hi[0] = y0 + LineEnd - fy[0];
+    line_lo[1] = y0 + gy[0] - QuinReachY;
+    line_hi[1] = y0 + LineEnd + gy[box_q.top_y];
+
+    for (int side = 0; side < 2; side++) begin
+      wide_t chunk_lo;
+      wide_t chunk_hi;
+      chunk_lo                    = col_lo[side] >>> 3;
+      chunk_hi                    = col_hi[side] >>> 3;
+      desc.reach[side].chunk_lo   = ChunkBits'(chunk_lo);
+      desc.reach[side].chunk_last = 3'(chunk_hi - chunk_lo);
+      desc.reach[side].line_lo    = LineBits'(line_lo[side]);
+      desc.reach[side].line_hi    = LineBits'(line_hi[side]);
+      desc.reach[side].pairs      = PairBits'((line_hi[side] - line_lo[side] + wide_t'(2)) >>> 1);
+    end
+  end
+
+  assign box_ready = !desc_valid_o || desc_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_valid_o <= 1'b0;
+      desc_o       <= '0;
+    end else if (flush_i) begin
+      desc_valid_o <= 1'b0;
+    end else if (box_ready) begin
+      desc_valid_o <= box_valid_q;
+      if (box_valid_q) begin
+        desc_o <= desc;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  logic desc_held;
+
+  assign desc_held = desc_valid_o && !desc_ready_i && !flush_i;
+
+  `FRC_ASSERT(ReachChunksA, desc_valid_o |-> desc_o.reach[0].chunk_last < 3'(MaxChunks))
+  `FRC_ASSERT(ReachChunksB, desc_valid_o |-> desc_o.reach[1].chunk_last < 3'(MaxChunks))
+  `FRC_ASSERT(ReachPairsA, desc_valid_o |-> desc_o.reach[0].pairs <= PairBits'(MaxPairs))
+  `FRC_ASSERT(ReachPairsB, desc_valid_o |-> desc_o.reach[1].pairs <= PairBits'(MaxPairs))
+  `FRC_ASSERT(DescStable, desc_held |=> desc_valid_o && $stable(desc_o) || flush_i)
+
+endmodule
