@@ -344,7 +344,7 @@
 #define FRC_VRR_LIMITS_RESET                  0x00000000u
 #define FRC_RESCUE_RESET                      0x00000002u
 #define FRC_MEM_QOS_RESET                     0x00044E8Fu
-#define FRC_MEM_LIMIT_RESET                   0x00040814u
+#define FRC_MEM_LIMIT_RESET                   0x00041014u
 #define FRC_SEARCH_RESET                      0x00400080u
 #define FRC_COARSE_CTRL_RESET                 0x00000FFFu
 #define FRC_COARSE_SEED_RESET                 0x00000001u

@@ -195,7 +195,26 @@ module frc_cap_signature
     );
   end
 
-  assign prev_data = bank_data[prev_bank_q];
+  // The read data of a macro is valid only in the cycle after the read, and
+  // the odd tile of a pair can come many cycles later, so it is held here.
+  logic      prev_valid_q;
+  sig_pair_t prev_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_valid_q <= 1'b0;
+    end else begin
+      prev_valid_q <= prev_read;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (prev_valid_q) begin
+      prev_held_q <= bank_data[prev_bank_q];
+    end
+  end
+
+  assign prev_data = prev_valid_q ? bank_data[prev_bank_q] : prev_held_q;
 
   // ==========================================================================
   // Difference sum

@@ -26,28 +26,40 @@ module frc_ram_1p #(
   localparam int unsigned KindWidth[NumKinds] = '{256, 256, 39, 32, 64};
   localparam int unsigned KindDepth[NumKinds] = '{256, 64, 2048, 256, 128};
 
+  // The kind that needs the fewest macros wins, and a tie goes to the one
+  // that wastes fewer bits.
   function automatic int unsigned pick_kind();
     int unsigned best;
+    int unsigned best_count;
     int unsigned best_bits;
+    int unsigned count;
     int unsigned bits;
-    best      = 0;
-    best_bits = 0;
+    best       = 0;
+    best_count = 0;
+    best_bits  = 0;
     for (int unsigned kind = 0; kind < NumKinds; kind++) begin
-      bits = ((Width + KindWidth[kind] - 1) / KindWidth[kind]) * KindWidth[kind] *
-          ((Depth + KindDepth[kind] - 1) / KindDepth[kind]) * KindDepth[kind];
-      if (kind == 0 || bits < best_bits) begin
-        best      = kind;
-        best_bits = bits;
+      count = ((Width + KindWidth[kind] - 1) / KindWidth[kind]) *
+          ((Depth + KindDepth[kind] - 1) / KindDepth[kind]);
+      bits = count * KindWidth[kind] * KindDepth[kind];
+      if (kind == 0 || count < best_count || (count == best_count && bits < best_bits)) begin
+        best       = kind;
+        best_count = count;
+        best_bits  = bits;
       end
     end
     return best;
   endfunction
 
+  // The flow keeps arrays up to 4096 bits in flops, which hold their data.
+  localparam bit MacroSized = Width * Depth > 4096;
+
 `ifdef FRC_ASAP7_MACROS
-  localparam bit UseMacros = Width * Depth > 4096;
+  localparam bit MacroLibrary = 1'b1;
 `else
-  localparam bit UseMacros = 1'b0;
+  localparam bit MacroLibrary = 1'b0;
 `endif
+
+  localparam bit UseMacros = MacroLibrary && MacroSized;
 
   if (!UseMacros) begin : gen_model
 
@@ -66,15 +78,29 @@ module frc_ram_1p #(
       end
     end
 
+`ifdef FRC_RAM_READ_ONCE
+    // The platform's models of the macros drive unknown read data in every
+    // cycle after one without a read. This build of the model inverts the
+    // data of a macro-sized array then, so a unit that relies on held data
+    // fails its tests.
+    logic read_q;
+
+    always_ff @(posedge clk_i) begin
+      read_q <= req_i && !we_i;
+    end
+
+    assign rdata_o = (read_q || !MacroSized) ? rdata_q : ~rdata_q;
+`else
     assign rdata_o = rdata_q;
+`endif
 
   end else begin : gen_macros
 
     // ========================================================================
     // ASAP7 macro tiling
     // ========================================================================
-    // The macro with the fewest wasted bits is chosen, then tiled in width
-    // and depth. Unused columns are written with zeros.
+    // The chosen macro is tiled in width and depth. Unused columns are
+    // written with zeros.
     localparam int unsigned Kind = pick_kind();
     localparam int unsigned MacroWidth = KindWidth[Kind];
     localparam int unsigned MacroDepth = KindDepth[Kind];
@@ -94,7 +120,7 @@ module frc_ram_1p #(
     assign row        = RowBits'(addr_i >> MacroAddrBits);
     assign wdata_wide = WideBits'(wdata_i);
 
-    // The output row select moves only on a read, so rdata_o holds.
+    // The output row select follows the last read.
     always_ff @(posedge clk_i) begin
       if (req_i && !we_i) begin
         row_q <= row;

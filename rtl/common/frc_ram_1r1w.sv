@@ -26,28 +26,40 @@ module frc_ram_1r1w #(
   localparam int unsigned KindWidth[NumKinds] = '{64, 64, 46};
   localparam int unsigned KindDepth[NumKinds] = '{128, 64, 32};
 
+  // The kind that needs the fewest macros wins, and a tie goes to the one
+  // that wastes fewer bits.
   function automatic int unsigned pick_kind();
     int unsigned best;
+    int unsigned best_count;
     int unsigned best_bits;
+    int unsigned count;
     int unsigned bits;
-    best      = 0;
-    best_bits = 0;
+    best       = 0;
+    best_count = 0;
+    best_bits  = 0;
     for (int unsigned kind = 0; kind < NumKinds; kind++) begin
-      bits = ((Width + KindWidth[kind] - 1) / KindWidth[kind]) * KindWidth[kind] *
-          ((Depth + KindDepth[kind] - 1) / KindDepth[kind]) * KindDepth[kind];
-      if (kind == 0 || bits < best_bits) begin
-        best      = kind;
-        best_bits = bits;
+      count = ((Width + KindWidth[kind] - 1) / KindWidth[kind]) *
+          ((Depth + KindDepth[kind] - 1) / KindDepth[kind]);
+      bits = count * KindWidth[kind] * KindDepth[kind];
+      if (kind == 0 || count < best_count || (count == best_count && bits < best_bits)) begin
+        best       = kind;
+        best_count = count;
+        best_bits  = bits;
       end
     end
     return best;
   endfunction
 
+  // The flow keeps arrays up to 4096 bits in flops, which hold their data.
+  localparam bit MacroSized = Width * Depth > 4096;
+
 `ifdef FRC_ASAP7_MACROS
-  localparam bit UseMacros = Width * Depth > 4096;
+  localparam bit MacroLibrary = 1'b1;
 `else
-  localparam bit UseMacros = 1'b0;
+  localparam bit MacroLibrary = 1'b0;
 `endif
+
+  localparam bit UseMacros = MacroLibrary && MacroSized;
 
   if (!UseMacros) begin : gen_model
 
@@ -66,7 +78,21 @@ module frc_ram_1r1w #(
       end
     end
 
+`ifdef FRC_RAM_READ_ONCE
+    // The platform's models of the macros drive unknown read data in every
+    // cycle after one without a read. This build of the model inverts the
+    // data of a macro-sized array then, so a unit that relies on held data
+    // fails its tests.
+    logic read_q;
+
+    always_ff @(posedge clk_i) begin
+      read_q <= rd_en_i;
+    end
+
+    assign rd_data_o = (read_q || !MacroSized) ? rd_data_q : ~rd_data_q;
+`else
     assign rd_data_o = rd_data_q;
+`endif
 
   end else begin : gen_macros
 

@@ -6,6 +6,7 @@
 
 module frc_drain
   import frc_pkg::*;
+  import frc_reg_pkg::*;
   import frc_interp_pkg::*;
 (
     input logic clk_i,
@@ -49,11 +50,15 @@ module frc_drain
     output logic            done_o,
     output logic            idle_o,
 
-    output logic underflow_o,
-    output logic hard_underflow_o
+    output logic                    underflow_o,
+    output logic [EventIncBits-1:0] hard_underflow_o
 );
 
   localparam frc_pix_t BlackPix = '{c: BlackChroma, y: BlackLuma};
+  localparam int unsigned FrameGroupBits = GroupIdxBits + CoordBits;
+  localparam int unsigned CountStep = (1 << EventIncBits) - 1;
+
+  typedef logic [FrameGroupBits-1:0] frame_groups_t;
 
   // ==========================================================================
   // Position
@@ -74,6 +79,38 @@ module frc_drain
   assign seg        = frc_seg_t'(group_q >> BankBits);
   assign last_group = group_q == line_groups_i - frc_group_idx_t'(1);
   assign last_line  = line_q == height_i - frc_line_t'(1);
+
+  // ==========================================================================
+  // Given-up frame count
+  // ==========================================================================
+  // A given-up frame sends no word and the raster shows it black, so every
+  // one of its groups is counted as a hard underflow, up to the event width
+  // per cycle. The drain stays busy until the count is out, so the frame
+  // retires only after it.
+  frame_groups_t frame_groups_q;
+  frame_groups_t count_left_q;
+  frame_groups_t count_step;
+  logic          counting;
+
+  assign counting = count_left_q != '0;
+  assign count_step = (count_left_q > frame_groups_t'(CountStep)) ? frame_groups_t'(CountStep) :
+      count_left_q;
+
+  always_ff @(posedge clk_i) begin
+    if (begin_i) begin
+      frame_groups_q <= frame_groups_t'(line_groups_i) * frame_groups_t'(height_i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_left_q <= '0;
+    end else if (give_up) begin
+      count_left_q <= frame_groups_q;
+    end else begin
+      count_left_q <= count_left_q - count_step;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -281,8 +318,8 @@ module frc_drain
   //
   // A first word that is not out when late_i rises could reach the FIFO after
   // the first active beat and would then be shown a frame late, taking the
-  // frames behind it along. The frame is given up instead and the raster
-  // shows it black.
+  // frames behind it along. The frame is given up instead, the raster shows
+  // it black and its groups are counted above.
   logic            low_q;
   logic            armed_q;
   logic            urgent;
@@ -339,9 +376,10 @@ module frc_drain
     end
   end
 
-  assign idle_o           = !out_valid_o;
-  assign underflow_o      = send && !black_i && (kind == FRC_GK_COSITED);
-  assign hard_underflow_o = send && !black_i && (kind == FRC_GK_EMPTY);
+  assign idle_o = !out_valid_o && !counting;
+  assign underflow_o = send && !black_i && (kind == FRC_GK_COSITED);
+  assign hard_underflow_o = counting ? EventIncBits'(count_step) :
+      EventIncBits'(send && !black_i && (kind == FRC_GK_EMPTY));
 
   frc_fifo #(
       .Width($bits(frc_out_word_t)),
@@ -385,9 +423,11 @@ module frc_drain
   `FRC_ASSERT(NextSegment, nxt_valid_q && cur_valid_q |-> nxt_q.addr == nxt_addr)
   `FRC_ASSERT(NoFirstWordWhenLate, send && !sent_any_q |-> !late_i)
   `FRC_ASSERT(GiveUpBeforeFirstWord, give_up |-> (line_q == '0) && (group_q == '0))
+  `FRC_ASSERT(NoSendWhileCounting, counting |-> !send && !sent_any_q)
+  `FRC_ASSERT(GiveUpCountsFrame, give_up |-> frame_groups_q != '0)
   `FRC_COVER(GiveUp, give_up)
   `FRC_COVER(UrgentFromSoon, send && soon_i && low_q && !armed_q && !settled)
   `FRC_COVER(Underflow, underflow_o)
-  `FRC_COVER(HardUnderflow, hard_underflow_o)
+  `FRC_COVER(HardUnderflow, hard_underflow_o != '0)
 
 endmodule

@@ -50,6 +50,7 @@ module frc_interp
     input  logic          active_soon_i,
 
     output logic        retire_o,
+    output logic        replay_o,
     output frc_events_t events_o
 );
 
@@ -69,6 +70,11 @@ module frc_interp
   // buffers may be freed at the retire, and the cache prefetcher follows the
   // descriptor until that start, so an earlier retire could let a stale tile
   // be refilled under a freed buffer.
+  //
+  // An output reset loses the words in the crossing, and the core ignores
+  // the first frame start after the raster restarts, so the descriptor does
+  // not change. The frame is then replayed from its first word with the
+  // parameters it already holds, and it retires only once.
   typedef enum logic [1:0] {
     ST_IDLE  = 2'd0,
     ST_SETUP = 2'd1,
@@ -84,6 +90,10 @@ module frc_interp
   logic                           begin_q;
   logic                           discard_q;
   logic                           retire_q;
+  logic                           replay_q;
+  logic                           link_down_q;
+  logic                           link_lost;
+  logic                           restart_frame;
   logic                           quiet;
   logic                           drain_done;
   logic                           start_frame;
@@ -116,9 +126,14 @@ module frc_interp
     end
   end
 
-  assign start_frame  = (state_q == ST_IDLE) && (pending_q == PendBits'(1)) && !frame_start_i;
-  assign skip_frame   = (state_q == ST_IDLE) && (pending_q > PendBits'(1));
-  assign finish_frame = (state_q == ST_FLUSH) && quiet && discard_q;
+  assign start_frame   = (state_q == ST_IDLE) && (pending_q == PendBits'(1)) && !frame_start_i;
+  assign skip_frame    = (state_q == ST_IDLE) && (pending_q > PendBits'(1));
+  assign finish_frame  = (state_q == ST_FLUSH) && quiet && discard_q;
+  assign restart_frame = finish_frame && replay_q && (pending_q == '0) && !frame_start_i;
+
+  // The word crossing is ready with fewer than 16 words in it except while
+  // an output reset flushes it.
+  assign link_lost = !out_ready_i && out_low_i && !link_down_q && (state_q != ST_IDLE);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -128,9 +143,12 @@ module frc_interp
       begin_q      <= 1'b0;
       discard_q    <= 1'b0;
       retire_q     <= 1'b0;
+      replay_q     <= 1'b0;
+      link_down_q  <= 1'b1;
     end else begin
-      begin_q  <= 1'b0;
-      retire_q <= skip_frame || finish_frame;
+      begin_q     <= 1'b0;
+      retire_q    <= skip_frame || (finish_frame && !restart_frame);
+      link_down_q <= !out_ready_i && out_low_i;
 
       if (frame_start_i && !start_frame && !skip_frame && (pending_q != '1)) begin
         pending_q <= pending_q + PendBits'(1);
@@ -148,28 +166,39 @@ module frc_interp
         end
         ST_SETUP: begin
           setup_step_q <= 1'b1;
-          if (frame_start_i) begin
+          if (frame_start_i || link_lost) begin
             state_q   <= ST_FLUSH;
             discard_q <= 1'b1;
+            replay_q  <= link_lost;
           end else if (setup_step_q) begin
             state_q <= ST_RUN;
             begin_q <= 1'b1;
           end
         end
         ST_RUN: begin
-          if (frame_start_i) begin
+          if (frame_start_i || link_lost) begin
             state_q   <= ST_FLUSH;
             discard_q <= 1'b1;
+            replay_q  <= link_lost;
           end else if (drain_done && !begin_q) begin
             state_q <= ST_FLUSH;
           end
         end
         default: begin
-          if (frame_start_i) begin
+          if (frame_start_i || link_lost) begin
             discard_q <= 1'b1;
           end
-          if (finish_frame) begin
-            state_q <= ST_IDLE;
+          if (link_lost) begin
+            replay_q <= 1'b1;
+          end
+          if (restart_frame) begin
+            state_q      <= ST_SETUP;
+            setup_step_q <= 1'b0;
+            discard_q    <= 1'b0;
+            replay_q     <= 1'b0;
+          end else if (finish_frame) begin
+            state_q  <= ST_IDLE;
+            replay_q <= 1'b0;
           end
         end
       endcase
@@ -233,7 +262,7 @@ module frc_interp
       soon_cycles_q <= '0;
     end else begin
       soon_q <= active_soon_i;
-      if (frame_start_i) begin
+      if (frame_start_i || link_lost) begin
         soon_cycles_q <= '0;
       end else if (soon_q && !late) begin
         soon_cycles_q <= soon_cycles_q + SoonCountBits'(1);
@@ -249,6 +278,9 @@ module frc_interp
   assign run      = (state_q == ST_RUN) && !begin_q;
   assign black    = mode_q == FRC_FRAME_BLACK;
   assign retire_o = retire_q;
+
+  // The motion path restarts the frame with the interpolator
+  assign replay_o = restart_frame;
 
   // ==========================================================================
   // Units
@@ -334,27 +366,27 @@ module frc_interp
       .out_o      (group)
   );
 
-  frc_rescue_wr_t  [BeatGroups-1:0] rescue_wr;
-  frc_rescue_row_t                  rescue_row;
-  frc_buf_entry_t  [  NumBanks-1:0] rd_entry;
-  frc_bank_wr_t    [  NumBanks-1:0] bank_wr;
-  frc_flag_set_t                    norm_set;
-  frc_flag_set_t                    hole_set;
-  logic                             rd_en;
-  frc_buf_addr_t                    rd_addr;
-  frc_slot_t                        flag_slot;
-  frc_seg_t                         flag_seg;
-  logic                             norm_flag;
-  logic                             hole_flag;
-  logic                             hole_valid;
-  logic                             hole_ready;
-  frc_hole_req_t                    hole;
-  logic                             late_write;
-  logic                             group_done;
-  logic                             underflow;
-  logic                             hard_underflow;
-  logic                             rescue_read;
-  logic                             rescue_err;
+  frc_rescue_wr_t  [  BeatGroups-1:0] rescue_wr;
+  frc_rescue_row_t                    rescue_row;
+  frc_buf_entry_t  [    NumBanks-1:0] rd_entry;
+  frc_bank_wr_t    [    NumBanks-1:0] bank_wr;
+  frc_flag_set_t                      norm_set;
+  frc_flag_set_t                      hole_set;
+  logic                               rd_en;
+  frc_buf_addr_t                      rd_addr;
+  frc_slot_t                          flag_slot;
+  frc_seg_t                           flag_seg;
+  logic                               norm_flag;
+  logic                               hole_flag;
+  logic                               hole_valid;
+  logic                               hole_ready;
+  frc_hole_req_t                      hole;
+  logic                               late_write;
+  logic                               group_done;
+  logic                               underflow;
+  logic            [EventIncBits-1:0] hard_underflow;
+  logic                               rescue_read;
+  logic                               rescue_err;
 
   frc_outbuf #(
       .WrDepth(WrDepth)
@@ -472,7 +504,7 @@ module frc_interp
     end else begin
       events_o                          <= '0;
       events_o[FRC_EV_UNDERFLOW]        <= EventIncBits'(underflow);
-      events_o[FRC_EV_HARD_UNDERFLOW]   <= EventIncBits'(hard_underflow);
+      events_o[FRC_EV_HARD_UNDERFLOW]   <= hard_underflow;
       events_o[FRC_EV_LATE_WRITE]       <= EventIncBits'(late_write);
       events_o[FRC_EV_RESCUE_READ]      <= EventIncBits'(rescue_read);
       events_o[FRC_EV_RESCUE_RRESP_ERR] <= EventIncBits'(rescue_err);
@@ -512,8 +544,10 @@ module frc_interp
   `FRC_ASSERT(EmptyAtBegin, begin_q |-> (blending_q == '0) && !group_valid && !taps_valid)
   `FRC_ASSERT(GroupsInFrame, group_valid |-> (state_q == ST_RUN) || (state_q == ST_FLUSH))
   `FRC_ASSERT(RescueInFrame, rd_rsp_valid_i |-> (state_q == ST_RUN) || (state_q == ST_FLUSH))
-  `FRC_ASSERT(LateHeld, late && !frame_start_i |=> late)
+  `FRC_ASSERT(LateHeld, late && !frame_start_i && !link_lost |=> late)
+  `FRC_ASSERT(ReplayInFlush, replay_q |-> state_q == ST_FLUSH)
   `FRC_COVER(AbortRun, (state_q == ST_RUN) && frame_start_i)
+  `FRC_COVER(Replay, restart_frame)
   `FRC_COVER(SkipFrame, skip_frame)
 
 endmodule

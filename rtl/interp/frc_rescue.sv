@@ -118,8 +118,16 @@ module frc_rescue
   assign buffer_last = drain_line_q + frc_line_t'(NumSlots - 1);
 
   // Next band
+  //
+  // A read costs a full memory latency whatever its length, so a band waits
+  // until the rest of its half tile row fits in the buffer, and its reads
+  // then cover up to four rows in ten beats. A band that waits starts two
+  // line periods or more before the drain reaches it.
+  localparam int unsigned HalfTileRows = TileHeight / 2;
+
   frc_line_t start_line;
   frc_line_t start_last;
+  frc_line_t start_half_last;
   logic      start_ok;
 
   always_comb begin
@@ -134,7 +142,11 @@ module frc_rescue
     if (start_last > height_i - frc_line_t'(1)) begin
       start_last = height_i - frc_line_t'(1);
     end
-    start_ok = (start_line < height_i) && (start_line <= buffer_last);
+    start_half_last = start_line | frc_line_t'(HalfTileRows - 1);
+    if (start_half_last > height_i - frc_line_t'(1)) begin
+      start_half_last = height_i - frc_line_t'(1);
+    end
+    start_ok = (start_line < height_i) && (start_half_last <= buffer_last);
   end
 
   // Rows of the current column

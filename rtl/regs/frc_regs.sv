@@ -128,7 +128,7 @@ module frc_regs
       qos_coarse_rd: 4'd4,
       qos_coarse_wr: 4'd4,
       limit_cache: 6'd20,
-      limit_rescue: 6'd8,
+      limit_rescue: 6'd16,
       limit_coarse: 6'd4
   };
 

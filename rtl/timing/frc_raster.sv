@@ -198,7 +198,7 @@ module frc_raster
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       black_q <= 1'b0;
-      seek_q  <= 1'b0;
+      seek_q  <= 1'b1;
     end else begin
       black_q <= black_d;
       seek_q  <= seek_d;

@@ -190,6 +190,8 @@ module frc_top
   frc_cvec_t cvec_rsp;
 
   // motion path
+  logic motion_replay;
+  logic motion_start;
   logic refine_valid;
   logic refine_ready;
   frc_refine_out_t refine_out;
@@ -420,11 +422,15 @@ module frc_top
   // ==========================================================================
   // Refinement, vector median and occlusion
   // ==========================================================================
+  // After an output reset the interpolator replays the frame it shows, with
+  // the same descriptor, and the motion of that frame starts again with it.
+  assign motion_start = frame_start || motion_replay;
+
   frc_refine u_refine (
       .clk_i           (clk_core_i),
       .rst_ni          (rst_core_n),
       .cfg_i           (cfg),
-      .frame_start_i   (frame_start),
+      .frame_start_i   (motion_start),
       .desc_i          (desc),
       .cvec_req_valid_o(rf_cvec_req_valid),
       .cvec_req_row_o  (rf_cvec_req_row),
@@ -446,7 +452,7 @@ module frc_top
       .clk_i        (clk_core_i),
       .rst_ni       (rst_core_n),
       .cfg_i        (cfg),
-      .frame_start_i(frame_start),
+      .frame_start_i(motion_start),
       .desc_i       (desc),
       .in_valid_i   (refine_valid),
       .in_ready_o   (refine_ready),
@@ -460,7 +466,7 @@ module frc_top
       .clk_i         (clk_core_i),
       .rst_ni        (rst_core_n),
       .cfg_i         (cfg),
-      .frame_start_i (frame_start),
+      .frame_start_i (motion_start),
       .desc_i        (desc),
       .in_valid_i    (median_valid),
       .in_ready_o    (median_ready),
@@ -500,6 +506,7 @@ module frc_top
       .active_soon_i  (active_soon),
       .out_o          (out_word),
       .retire_o       (retire),
+      .replay_o       (motion_replay),
       .events_o       (ev_interp)
   );
 

@@ -15,7 +15,6 @@ module frc_interp_tb;
   localparam int MaxFrames = 16;
   localparam int LowWords = 16;
   localparam longint FbBase = 64'h100;
-  localparam longint FbStride = 64'h40;
 
   // ==========================================================================
   // Clock and reset
@@ -123,6 +122,7 @@ module frc_interp_tb;
   int            width = 128;
   int            height = 32;
   int            mark = 2;
+  longint        fb_stride = 64'h40;
 
   // output side: strict sinks never raise urgency, the raster mode models
   // the output FIFO and the panel's line timing
@@ -144,6 +144,7 @@ module frc_interp_tb;
   int            mem_lat_min = 20;
   int            mem_lat_max = 60;
   int            mem_ready_pct = 80;
+  int            mem_rsp_pct = 90;
   int            mem_err_pct = 0;
   bit            mem_err_partial = 1'b0;
   int            mem_max_reads = 16;
@@ -151,6 +152,10 @@ module frc_interp_tb;
   longint        mem_stall_end = -1;
 
   int            motion_pct = 85;
+
+  // An output reset flushes the word crossing, which then refuses words
+  // while it holds none.
+  bit            link_down = 1'b0;
   int            burst_tenths = 0;
 
   // ==========================================================================
@@ -172,7 +177,7 @@ module frc_interp_tb;
     for (int buffer = 0; buffer < NumBuffers; buffer++) begin
       for (int ty = 0; ty < rows; ty++) begin
         for (int tx = 0; tx < cols; tx++) begin
-          base = tile_address(FbBase, FbStride, buffer, width, tx, ty);
+          base = tile_address(FbBase, fb_stride, buffer, width, tx, ty);
           for (int row = 0; row < 8; row++) begin
             for (int pixel = 0; pixel < 32; pixel++) begin
               row_bits[20*pixel+:20] = pictures[buffer].at(32 * tx + pixel, 8 * ty + row);
@@ -306,8 +311,10 @@ module frc_interp_tb;
     return result;
   endfunction
 
+  // A replayed frame takes its motion again from the first group. The
+  // source follows the interpolator's restart, as a motion unit must.
   always @(posedge clk) begin
-    if (frame_start) begin
+    if (frame_start || dut.restart_frame) begin
       motion_group = 0;
       motion_valid <= 1'b0;
     end else begin
@@ -421,13 +428,18 @@ module frc_interp_tb;
       rescue_reads++;
       if (read.err) rescue_errors++;
     end
-    rd_req_ready <= rng.chance(mem_ready_pct) && (mem_reads.size() + 1 < mem_max_reads);
+    // The limit counts the read offered in the cycle the ready is seen.
+    rd_req_ready <= rng.chance(mem_ready_pct) && (mem_reads.size() < mem_max_reads);
     rd_rsp_valid <= 1'b0;
     ready_count = 0;
     foreach (mem_reads[i]) begin
       if (mem_reads[i].due <= cycle) ready_count++;
     end
-    if (ready_count > 0 && !in_window(mem_stall_start, mem_stall_end) && rng.chance(90)) begin
+    if (ready_count > 0 && !in_window(
+            mem_stall_start, mem_stall_end
+        ) && rng.chance(
+            mem_rsp_pct
+        )) begin
       pick = rng.range(0, ready_count - 1);
       foreach (mem_reads[i]) begin
         if (mem_reads[i].due <= cycle) begin
@@ -551,8 +563,8 @@ module frc_interp_tb;
       out_ready <= seen_level + 1 < fifo_depth;
       out_low   <= seen_level < LowWords;
     end else begin
-      out_ready <= rng.chance(ready_pct);
-      out_low   <= 1'b0;
+      out_ready <= rng.chance(ready_pct) && !link_down;
+      out_low   <= link_down;
     end
   end
 
@@ -569,8 +581,17 @@ module frc_interp_tb;
   int soon_rescue_reads = 0;
   int soon_low_cycles = 0;
 
+  // After an output reset the core holds active_soon low until the next
+  // frame start is applied.
+  bit soon_blocked = 1'b0;
+
   always @(posedge clk) begin
     if (frame_start) begin
+      soon_blocked = 1'b0;
+    end else if (link_down) begin
+      soon_blocked = 1'b1;
+    end
+    if (frame_start || soon_blocked) begin
       active_soon <= 1'b0;
     end else if (raster_mode) begin
       if (raster_line(cycle - SoonDelay) == blank_lines - 1) active_soon <= 1'b1;
@@ -610,6 +631,7 @@ module frc_interp_tb;
   int            out_pos = 0;
   bit            expect_first = 1'b1;
   int            identified = -1;
+  int            replays = 0;
   bit            debug = 1'b0;
   int            debug_level;
 
@@ -671,6 +693,8 @@ module frc_interp_tb;
     return 1'b0;
   endfunction
 
+  int replays_allowed = 0;
+  int given_up_groups = 0;
   bit allow_cosited = 1'b0;
   bit allow_black = 1'b0;
   bit allow_cosited_bad_only = 1'b0;
@@ -689,6 +713,12 @@ module frc_interp_tb;
         candidate = -1;
         for (int i = identified + 1; i < started; i++) begin
           if (start_cycle[i] < cycle) candidate = i;
+        end
+        // After a lost link the frame shown starts again from its first word.
+        if (candidate < 0 && replays_allowed > replays && identified >= 0) begin
+          candidate = identified;
+          results[candidate] = '{default: 0};
+          replays++;
         end
         if (candidate < 0) begin
           note("first word without a started frame");
@@ -874,8 +904,12 @@ module frc_interp_tb;
       black += results[i].black;
       ambiguous += results[i].ambiguous;
     end
-    check(ev_total[FRC_EV_HARD_UNDERFLOW] == black, $sformatf(
-          "HARD_UNDERFLOW %0d equals black groups %0d", ev_total[FRC_EV_HARD_UNDERFLOW], black));
+    check(ev_total[FRC_EV_HARD_UNDERFLOW] == black + given_up_groups, $sformatf(
+          "HARD_UNDERFLOW %0d equals black groups %0d and given-up groups %0d",
+          ev_total[FRC_EV_HARD_UNDERFLOW],
+          black,
+          given_up_groups
+          ));
     check(
         ev_total[FRC_EV_UNDERFLOW] >= cosited && ev_total[FRC_EV_UNDERFLOW] <= cosited + ambiguous,
         $sformatf(
@@ -1183,6 +1217,8 @@ module frc_interp_tb;
     allow_black   = 1'b1;
     raster_frames(4);
     expected_misses = 1;
+    // The given-up frame shows black and counts every group.
+    given_up_groups = group_count * height;
     fork
       run_raster();
       begin
@@ -1291,6 +1327,23 @@ module frc_interp_tb;
       width  = 3840;
       height = 16;
     end
+    // A 3840-wide raster at 120 Hz has a line period of 1481.5 core cycles.
+    // The memory answers every rescue read after 250 cycles without stalls,
+    // and the reader may keep as many reads in flight as it has tags.
+    if (test_name == "wide_stall") begin
+      width         = 3840;
+      height        = 96;
+      raster_mode   = 1'b1;
+      blank_lines   = 8;
+      line_period   = 1481;
+      mem_lat_min   = 250;
+      mem_lat_max   = 250;
+      mem_ready_pct = 100;
+      mem_rsp_pct   = 100;
+      mem_max_reads = 16;
+      mark          = 2;
+      fb_stride     = 64'h100;
+    end
     if (test_name == "wide_rescue") begin
       raster_mode   = 1'b1;
       blank_lines   = 6;
@@ -1300,6 +1353,7 @@ module frc_interp_tb;
       mem_max_reads = 8;
       mark          = 4;
     end
+    void'($value$plusargs("MEM_READS=%d", mem_max_reads));
     group_count = width / 4;
     random_pictures();
 
@@ -1314,7 +1368,7 @@ module frc_interp_tb;
     cfg.width       = frc_coord_t'(width);
     cfg.height      = frc_coord_t'(height);
     cfg.fb_base     = 28'(FbBase);
-    cfg.fb_stride   = 20'(FbStride);
+    cfg.fb_stride   = 20'(fb_stride);
     cfg.rescue_mark = 3'(mark);
     desc            = '0;
 
@@ -1477,6 +1531,67 @@ module frc_interp_tb;
         check(results[0].cosited > group_count * 4, "co-sited rows across the width");
         check(results[0].black * 20 < results[0].cosited, $sformatf(
               "rescue supplies 95%% of underflowed groups (%0d black)", results[0].black));
+      end
+      "replay": begin
+        frc_frame_spec spec;
+        int retired_before;
+        replays_allowed = 1;
+        for (int i = 0; i < 3; i++) begin
+          spec = add_frame(1'b1, 1'b1, i == 2, 4 + 2 * i, i % 2, 2 + i % 2);
+          uniform_field(spec, 2 * i - 3, 1 - i, 0, 0);
+        end
+        start_frame(0);
+        wait_frame_words(0, frames_done_timeout);
+        start_frame(1);
+        while (results[1].words < group_count * height / 2) @(posedge clk);
+        retired_before = retired;
+        link_down = 1'b1;
+        repeat (60) @(posedge clk);
+        link_down = 1'b0;
+        wait_frame_words(1, frames_done_timeout);
+        check(replays == 1, $sformatf("frame 1 replayed from its first word (%0d)", replays));
+        check(retired == retired_before, "a replay sends no retire pulse");
+        start_frame(2);
+        wait_frame_words(2, frames_done_timeout);
+        wait_retired(num_frames, 20000);
+        for (int i = 0; i < num_frames; i++) check_frame(i, 1'b1);
+        check_counts();
+      end
+      "wide_stall": begin
+        frc_frame_spec spec;
+        int stalled_lines;
+        allow_cosited = 1'b1;
+        allow_black = 1'b1;
+        spec = add_frame(1'b1, 1'b1, 1'b0, 8, 0, 1);
+        uniform_field(spec, -90, 5, 0, 0);
+        spec = add_frame(1'b1, 1'b1, 1'b1, 0, 3, 0);
+        fork
+          run_raster();
+          begin
+            while (raster_origin < 0) @(posedge clk);
+            burst_start = frame_line_cycle(0, 2);
+            burst_end   = frame_line_cycle(0, 2 + 72);
+          end
+        join
+        for (int i = 0; i < num_frames; i++) check_frame(i, 1'b0);
+        check_counts();
+        stalled_lines = results[0].cosited / group_count;
+        check(
+            stalled_lines >= 64, $sformatf(
+            "at least 64 lines without interpolated data (%0d co-sited groups)", results[0].cosited
+            ));
+        check(results[0].black == 0 && ev_total[FRC_EV_HARD_UNDERFLOW] == 0, $sformatf(
+              "every group co-sited, none black (%0d black, %0d hard underflows)",
+              results[0].black,
+              ev_total[FRC_EV_HARD_UNDERFLOW]
+              ));
+        check(results[1].interp == group_count * height, "copy frame after the stall whole");
+        for (int frame = 0; frame < num_frames; frame++) begin
+          check(raster_aligned[frame] && !raster_missed[frame], $sformatf(
+                "raster frame %0d shown whole", frame));
+        end
+        $display("wide_stall: %0d co-sited, %0d black, %0d rescue reads, %0d beats",
+                 results[0].cosited, results[0].black, rescue_reads, rescue_beats);
       end
       default: begin
         note($sformatf("unknown test %s", test_name));

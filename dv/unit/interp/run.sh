@@ -10,13 +10,13 @@ root="$(cd "$here/../../.." && pwd)"
 build="${BUILD_ROOT:-$root/build}/unit_interp"
 tests=("$@")
 if [ ${#tests[@]} -eq 0 ]; then
-  tests=(zero uniform pan perpixel fade copy_black black abort abort_quick abort_trickle cache_err throughput
+  tests=(zero uniform pan perpixel fade copy_black black abort abort_quick abort_trickle replay cache_err throughput
          lead_ok lead_over rescue_stall rescue_err rescue_err_partial cache_err_raster random
-         wide wide_rescue soon_late soon_missed rescue_soon)
+         wide wide_rescue wide_stall soon_late soon_missed rescue_soon)
 fi
 
 mkdir -p "$build"
-verilator --binary --timing --assert -O2 -j 0 \
+verilator --binary --timing --assert -O2 -j "${VERILATOR_JOBS:-0}" \
   -Wno-fatal -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
   -I"${RTL_ROOT:-$root/rtl}/common" \
   --top-module frc_interp_tb -Mdir "$build/obj" -o frc_interp_tb \

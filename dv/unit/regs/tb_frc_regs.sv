@@ -125,7 +125,7 @@ module tb_frc_regs;
     add("VRR_LIMITS", 'h078, ACC_RW, 32'h0FFF_0FFF, 32'h0FFF_0FFF, 0);
     add("RESCUE", 'h070, ACC_RW, 32'h7, 32'h7, 2);
     add("MEM_QOS", 'h080, ACC_RW, 32'h000F_FFFF, 0, 32'h0004_4E8F);
-    add("MEM_LIMIT", 'h084, ACC_RW, 32'h003F_3F3F, 0, 32'h0004_0814);
+    add("MEM_LIMIT", 'h084, ACC_RW, 32'h003F_3F3F, 0, 32'h0004_1014);
     add("SEARCH", 'h088, ACC_RW, 32'h007F_00FF, 32'h007F_00FF, 32'h0040_0080);
     add("COARSE_CTRL", 'h08C, ACC_RW, 32'h00FF_0FFF, 32'h00FF_0FFF, 32'h0000_0FFF);
     add("COARSE_SEED", 'h090, ACC_RW, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 1);
@@ -634,7 +634,7 @@ module tb_frc_regs;
     wr(12'h084, 32'h0001_0203);
     check(cfg.limit_cache == 3 && cfg.limit_rescue == 2 && cfg.limit_coarse == 1,
           "memory limits are not shadowed");
-    wr(12'h084, 32'h0004_0814);
+    wr(12'h084, 32'h0004_1014);
 
     // a write in the cycle of the frame start is part of the copy
     wr(ACtrl, 32'h1);
