@@ -8,7 +8,7 @@ BUILDS     := tv gaming
 TOP        := frc_top
 export BUILD_ROOT
 
-.PHONY: all lint elab test mutants formal lock quality clean
+.PHONY: all lint elab test mutants formal lock quality throughput synth pnr clean
 
 all: lint elab test
 
@@ -59,6 +59,21 @@ lock:
 # ----------------------------------------------------------------------------
 quality:
 	python3 dv/quality/quality.py --work $(BUILD_ROOT)/quality
+
+# ----------------------------------------------------------------------------
+# Long throughput run at 3840x256, outside make test
+# ----------------------------------------------------------------------------
+throughput:
+	dv/tb/run.sh top_throughput_long
+
+# ----------------------------------------------------------------------------
+# Full-size synthesis and pre-placement timing on ASAP7, outside make test
+# ----------------------------------------------------------------------------
+synth:
+	syn/synth.sh
+
+pnr:
+	syn/pnr.sh $(PNR_UNITS)
 
 clean:
 	rm -rf $(BUILD_ROOT)

@@ -1,0 +1,68 @@
+# ============================================================================
+# config.mk : OpenROAD flow configuration for Bingol-FRC
+# ============================================================================
+
+FRC_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# ----------------------------------------------------------------------------
+# Build and sources
+# ----------------------------------------------------------------------------
+# FRC_UNIT names a core-domain unit to run alone, for example frc_memport.
+export FRC_BUILD       ?= tv
+export FRC_UNIT        ?=
+export PLATFORM         = asap7
+
+ifeq ($(FRC_UNIT),)
+export DESIGN_NAME      = frc_top
+export DESIGN_NICKNAME  = frc_$(FRC_BUILD)
+else
+export DESIGN_NAME      = $(FRC_UNIT)
+export DESIGN_NICKNAME  = frc_$(FRC_BUILD)_$(FRC_UNIT)
+endif
+
+FRC_FILE_LIST          := $(shell cat $(FRC_ROOT)/rtl/frc_$(FRC_BUILD).f)
+
+export VERILOG_FILES        = $(addprefix $(FRC_ROOT)/rtl/,$(filter %.sv,$(FRC_FILE_LIST))) \
+                              $(FRC_ROOT)/rtl/common/frc_asap7_macros.sv
+export VERILOG_INCLUDE_DIRS = $(FRC_ROOT)/rtl/common
+export VERILOG_DEFINES      = -D FRC_ASAP7_MACROS \
+                              $(patsubst +define+%,-D %,$(filter +define+%,$(FRC_FILE_LIST)))
+export SDC_FILE             = $(FRC_ROOT)/syn/frc.sdc
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+
+# ----------------------------------------------------------------------------
+# Corners
+# ----------------------------------------------------------------------------
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ----------------------------------------------------------------------------
+# Memory macros
+# ----------------------------------------------------------------------------
+FRC_MACROS = fakeram7_256x256 \
+             fakeram7_64x256 \
+             fakeram7_2048x39 \
+             fakeram7_256x32 \
+             fakeram7_128x64 \
+             fakeregfile_128x64 \
+             fakeregfile_64x64 \
+             fakeregfile_32x46
+
+export ADDITIONAL_LEFS = $(foreach macro,$(FRC_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(FRC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# ----------------------------------------------------------------------------
+# Floorplan and placement
+# ----------------------------------------------------------------------------
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.55
+export MACRO_PLACE_HALO  = 2 2

@@ -1,0 +1,95 @@
+# ============================================================================
+# frc.sdc : clocks and port delays of Bingol-FRC
+# ============================================================================
+
+# Units are those of the ASAP7 libraries (ps, fF). The same file constrains
+# the top level and a single core-domain unit, whose clock port is clk_i.
+
+# ----------------------------------------------------------------------------
+# Clocks
+# ----------------------------------------------------------------------------
+set frc_build tv
+if {[info exists ::env(FRC_BUILD)]} {
+  set frc_build $::env(FRC_BUILD)
+}
+
+set core_period 2500.0
+set out_period  3367.0
+if {$frc_build eq "gaming"} {
+  set in_period 3367.0
+} else {
+  set in_period 6734.0
+}
+
+set frc_is_top [expr {[llength [get_ports -quiet clk_core_i]] > 0}]
+
+if {$frc_is_top} {
+  create_clock -name clk_core -period $core_period [get_ports clk_core_i]
+  create_clock -name clk_in   -period $in_period   [get_ports clk_in_i]
+  create_clock -name clk_out  -period $out_period  [get_ports clk_out_i]
+} else {
+  create_clock -name clk_core -period $core_period [get_ports clk_i]
+}
+
+set_clock_uncertainty -setup 50 [all_clocks]
+set_clock_uncertainty -hold  10 [all_clocks]
+
+# Every crossing between the three clocks goes through frc_sync_2ff,
+# frc_pulse_sync, frc_reqack_sync or the Gray-coded frc_async_fifo, so no
+# path between them is timed.
+if {$frc_is_top} {
+  set_clock_groups -asynchronous \
+      -group [get_clocks clk_core] \
+      -group [get_clocks clk_in] \
+      -group [get_clocks clk_out]
+}
+
+# ----------------------------------------------------------------------------
+# Port environment
+# ----------------------------------------------------------------------------
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 4.0 [all_outputs]
+
+# ----------------------------------------------------------------------------
+# Port delays
+# ----------------------------------------------------------------------------
+# Maximum delays leave 60 % of the cycle inside the block on every port. An
+# input changes no earlier than 5 % of the cycle after the edge, and an
+# output may change right after it, because the neighbour's hold is met on
+# its own side of the clock tree.
+proc frc_port_delays {clock period inputs outputs} {
+  if {[llength $inputs] > 0} {
+    set_input_delay -max [expr {0.40 * $period}] -clock $clock $inputs
+    set_input_delay -min [expr {0.05 * $period}] -clock $clock $inputs
+  }
+  if {[llength $outputs] > 0} {
+    set_output_delay -max [expr {0.40 * $period}] -clock $clock $outputs
+    set_output_delay -min 0.0 -clock $clock $outputs
+  }
+}
+
+if {$frc_is_top} {
+  frc_port_delays clk_in $in_period \
+      [get_ports {s_axis_t*_i rst_in_ni}] \
+      [get_ports {s_axis_tready_o}]
+
+  frc_port_delays clk_out $out_period \
+      [get_ports {rst_out_ni}] \
+      [get_ports {vid_*}]
+
+  frc_port_delays clk_core $core_period \
+      [get_ports {m_axi_*_i p*_i rst_core_ni}] \
+      [get_ports {m_axi_*_o prdata_o pready_o pslverr_o irq_o}]
+} else {
+  frc_port_delays clk_core $core_period [all_inputs -no_clocks] [all_outputs]
+}
+
+# ----------------------------------------------------------------------------
+# Exceptions
+# ----------------------------------------------------------------------------
+# The reset inputs of the top level only reach the asynchronous pins of
+# frc_reset_sync, whose release is synchronous to its own clock. A unit's
+# reset port stands for the output of such a synchronizer and is timed.
+if {$frc_is_top} {
+  set_false_path -from [get_ports {rst_in_ni rst_core_ni rst_out_ni}]
+}

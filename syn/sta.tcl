@@ -1,0 +1,87 @@
+# ============================================================================
+# sta.tcl : pre-placement timing of the synthesized netlist
+# ============================================================================
+
+# Inputs come from the environment, set by syn/synth.sh.
+set netlist  $::env(FRC_NETLIST)
+set sdc_file $::env(FRC_SDC)
+set wc_libs  $::env(FRC_WC_LIBS)
+set bc_libs  $::env(FRC_BC_LIBS)
+set clocks   {clk_core clk_in clk_out}
+
+# ----------------------------------------------------------------------------
+# Design
+# ----------------------------------------------------------------------------
+define_corners WC BC
+foreach lib $wc_libs {
+  read_liberty -corner WC $lib
+}
+foreach lib $bc_libs {
+  read_liberty -corner BC $lib
+}
+read_verilog $netlist
+link_design frc_top
+read_sdc $sdc_file
+
+# Reset trees are not buffered before placement, so recovery and removal
+# checks are left out and only data pins are timed.
+set sta_recovery_removal_checks_enabled 0
+
+# ----------------------------------------------------------------------------
+# Worst path per clock and corner
+# ----------------------------------------------------------------------------
+proc frc_pin_name {pin} {
+  if {$pin eq "NULL" || $pin eq ""} {
+    return "-"
+  }
+  return [get_full_name $pin]
+}
+
+foreach corner {WC BC} {
+  foreach check {max min} {
+    foreach clock $clocks {
+      set paths [find_timing_paths -path_delay $check -corner $corner \
+                     -to [get_clocks $clock] -group_path_count 1 \
+                     -endpoint_path_count 1]
+      if {[llength $paths] == 0} {
+        puts "FRC_PATH corner=$corner check=$check clock=$clock slack=none"
+        continue
+      }
+      set path [lindex $paths 0]
+      set slack [get_property $path slack]
+      set start [frc_pin_name [get_property $path startpoint]]
+      set end [frc_pin_name [get_property $path endpoint]]
+      puts [format "FRC_PATH corner=%s check=%s clock=%s slack=%.1f start=%s end=%s" \
+                $corner $check $clock $slack $start $end]
+      if {$check eq "max"} {
+        report_checks -path_delay max -corner $corner -to [get_clocks $clock] \
+            -group_path_count 1 -format full -digits 1 -fields {fanout}
+      }
+    }
+  }
+}
+
+# ----------------------------------------------------------------------------
+# Worst endpoints of the core clock
+# ----------------------------------------------------------------------------
+foreach path [find_timing_paths -path_delay max -corner WC -to [get_clocks clk_core] \
+                  -group_path_count 20 -endpoint_path_count 1] {
+  puts [format "FRC_WORST slack=%.1f start=%s end=%s" [get_property $path slack] \
+            [frc_pin_name [get_property $path startpoint]] \
+            [frc_pin_name [get_property $path endpoint]]]
+}
+
+# ----------------------------------------------------------------------------
+# Failing setup endpoints
+# ----------------------------------------------------------------------------
+foreach clock $clocks {
+  set paths [find_timing_paths -path_delay max -corner WC -to [get_clocks $clock] \
+                 -group_path_count 100000 -endpoint_path_count 1 -slack_max 0]
+  puts [format "FRC_FAILING clock=%s endpoints=%d" $clock [llength $paths]]
+}
+
+# ----------------------------------------------------------------------------
+# Constraint coverage
+# ----------------------------------------------------------------------------
+check_setup -verbose -unconstrained_endpoints -multiple_clock -no_clock -loops
+puts "FRC_STA_DONE"
