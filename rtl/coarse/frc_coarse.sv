@@ -467,6 +467,7 @@ module frc_coarse
       .rst_ni         (rst_ni),
       .start_i        (start_q),
       .run_i          (run),
+      .hold_i         (cfg_i.stop),
       .bw_i           (bw_q),
       .bh_i           (bh_q),
       .words_i        (words_q),

@@ -15,6 +15,7 @@ module frc_coarse_field
     // field
     input logic                           start_i,
     input logic                           run_i,
+    input logic                           hold_i,
     input frc_block_col_t                 bw_i,
     input frc_brow_t                      bh_i,
     input logic           [RowWordBits:0] words_i,
@@ -183,7 +184,9 @@ module frc_coarse_field
   assign wrow        = wseq_q < frc_seq_t'(bh_i) ? frc_brow_t'(wseq_q)
                                                  : frc_brow_t'(rows_total - wseq_q - 1'b1);
   assign wpage = wseq_q < frc_seq_t'(bh_i) ? pass1_page_i : final_page_i;
-  assign burst_begin = !burst_q && run_i && !start_i && wseq_q < committed_q;
+  // No burst begins while the memory port is stopped, so a stopped block
+  // stays idle until software clears the stop.
+  assign burst_begin = !burst_q && run_i && !hold_i && !start_i && wseq_q < committed_q;
   assign all_read = {1'b0, writer_word_q} == words_i;
   assign writer_read = burst_q && !all_read && !s_rd_i
       && 32'(fifo_count) + 32'(read_pending_q) < FifoDepth;

@@ -59,13 +59,22 @@ module frc_output
   // ==========================================================================
   // Either reset flushes the crossings, so the core side of the raster link
   // restarts with them.
+  logic link_rst_sync_n;
+
+  // The joint reset is ANDed in again, as in the crossings, so the link is
+  // in reset at once even when its synchronizer starts out released, as
+  // from a random initial state in simulation.
+  /* verilator lint_off SYNCASYNCNET */
   logic link_rst_n;
+  /* verilator lint_on SYNCASYNCNET */
 
   frc_reset_sync u_link_rst (
       .clk_i (clk_i),
       .rst_ni(rst_ni && rst_out_ni),
-      .rst_no(link_rst_n)
+      .rst_no(link_rst_sync_n)
   );
+
+  assign link_rst_n = link_rst_sync_n && rst_ni && rst_out_ni;
 
   // ==========================================================================
   // Crossings
