@@ -3,6 +3,7 @@
 # ============================================================================
 
 from checklib import run_checker
+from estimation import COARSE_READ_CLIENT, FieldLayout
 from runlog import Timeline, build_sessions, last_capture
 
 # A frame is certainly in flight from its scheduling deadline after S(n-1)
@@ -36,7 +37,8 @@ def check(run, options, tally):
         if region is not None and burst.response == 0:
             writes.setdefault(region[0], []).append(burst.cycle)
 
-    read_slack = 4 * int(float(run.info.get("dram_latency", 250))) + 1024
+    read_slack = (4 * int(float(run.info.get("dram_latency", 250))) + 1024
+                  + int(run.info.get("dram_coarse_slow", 0)))
     read_windows = {}
     for epoch, records in run.epochs().items():
         low, high = timeline.offset(epoch)
@@ -47,6 +49,12 @@ def check(run, options, tally):
                 continue
             label = f"epoch {epoch} seq {seq}"
             buffers = [descriptor.buffer_a] + ([descriptor.buffer_b] if descriptor.has_b else [])
+            # A copy of B made by the estimator-late rule keeps the reference
+            # on the A it was scheduled with, the A of the frame before.
+            before = records.get(seq - 1)
+            if (descriptor.estimator_late and not descriptor.has_b and before is not None
+                    and before.descriptor.has_a):
+                buffers.append(before.descriptor.buffer_a)
             scheduled = descriptor.start + high + SCHEDULE_LIMIT
             next_start = timeline.frame_start(epoch, seq + 1)
             retired = next_start + low - RETIRE_MARGIN
@@ -70,10 +78,28 @@ def check(run, options, tally):
                     (descriptor.start + low, next_start + high + read_slack))
 
     # reads only from buffers that a frame in flight names
+    # Reads after the last logged frame start may be for a frame whose
+    # descriptor the run ended before logging.
+    unlogged = {}
+    for epoch, records in run.epochs().items():
+        low, _ = timeline.offset(epoch)
+        last = timeline.frame_start(epoch, max(records))
+        if last is not None:
+            unlogged[epoch] = last + low
+    fields = FieldLayout(run.registers, run.width, run.height)
     wrong = 0
+    late = 0
     for burst in read_bursts(run):
+        if burst.cycle >= unlogged.get(run.epoch_of(burst.cycle), 1 << 62):
+            late += 1
+            continue
         region = layout.region_of(burst.address)
-        if region is None:
+        if region is None and burst.ident >> 4 == COARSE_READ_CLIENT:
+            if fields.locate(burst.address) is None:
+                wrong += 1
+                tally.fail(f"coarse read at cycle {burst.cycle} from {burst.address:#x} is "
+                           f"neither a quarter line nor a field row")
+        elif region is None:
             wrong += 1
             tally.fail(f"read at cycle {burst.cycle} from {burst.address:#x} outside every buffer")
         elif not any(start <= burst.cycle <= end for start, end in read_windows.get(region[0], [])):
@@ -82,6 +108,8 @@ def check(run, options, tally):
                        f"flight names")
     if not wrong:
         tally.passed += 1
+    if late:
+        tally.note(f"{late} reads after the last logged frame start not checked")
 
 
 if __name__ == "__main__":

@@ -6,7 +6,7 @@ import itertools
 import math
 from dataclasses import replace
 
-from capture import frame_difference, quarter_copy, tile_signatures
+from cadence import detect, film_time, source_differences
 from checklib import run_checker
 from runlog import Timeline, build_sessions, STAMP_SYNC_MAX
 from schedule import (Source, at_or_before, descriptor_differences, expected_length,
@@ -25,22 +25,9 @@ UNKNOWN_LIMIT = 12
 # ============================================================================
 # Source frames as the sequencer saw them
 # ============================================================================
-def model_differences(run, sessions):
-    signatures = {}
-    differences = {}
-    complete = sorted((s for s in sessions if s.complete(run.layout) and s.source is not None),
-                      key=lambda s: (s.epoch, s.source))
-    for session in complete:
-        record = run.sources[session.source]
-        frame = run.clip[record.clip_frame % len(run.clip)]
-        signatures[(session.epoch, session.source)] = tile_signatures(quarter_copy(frame))
-    for (epoch, source), current in signatures.items():
-        previous = signatures.get((epoch, source - 1))
-        differences[(epoch, source)] = frame_difference(current, previous)
-    return differences
-
-
 class Candidate:
+    known = False
+
     def __init__(self, source, buffer, completion, stamp_low, stamp_high, difference):
         self.source = source
         self.buffer = buffer
@@ -68,7 +55,34 @@ def candidates_of(run, sessions, timeline, epoch, differences, known_stamps):
         found.append(Candidate(session.source, session.buffer, session.last_cycle,
                                stamp_low, stamp_high,
                                differences[(epoch, session.source)]))
-    return sorted(found, key=lambda c: c.source)
+        found[-1].known = stamp is not None
+    return film_frames(run, sorted(found, key=lambda c: c.source))
+
+
+def film_frames(run, found):
+    """The frames that the cadence detector lists, with film times. Repeats
+    are left out, and position 3 of 3:2 takes the midpoint time."""
+    if not found:
+        return found
+    by_source = {c.source: c for c in found}
+    order = range(found[0].source, found[-1].source + 1)
+    handovers = detect(run.registers, [(source, by_source[source].difference
+                                        if source in by_source else None)
+                                       for source in order])
+    if handovers is None:
+        return found
+    listed = []
+    previous = None
+    for source in order:
+        candidate = by_source.get(source)
+        handover = handovers[source]
+        if candidate is not None and not handover.discard:
+            if handover.midpoint and not candidate.known and previous is not None:
+                candidate.stamp_low = film_time(candidate.stamp_low, previous.stamp_low)
+                candidate.stamp_high = film_time(candidate.stamp_high, previous.stamp_high)
+            listed.append(candidate)
+        previous = candidate
+    return listed
 
 
 def worlds(candidates, instant, schedule_low, schedule_high, floor):
@@ -120,6 +134,25 @@ def in_source_space(descriptor, epoch, timeline):
     return mapped
 
 
+def scheduled_interpolated(descriptor):
+    return (descriptor.has_a and descriptor.has_b and not descriptor.copy
+            and descriptor.k > 0)
+
+
+def estimator_late(expected, kept, shown_with_phase):
+    """The descriptor shown when the field of an interpolated frame was not
+    ready at its frame start. kept is the pair of the kept field, if any."""
+    late = replace(expected, estimator_late=True)
+    if kept is not None and kept == (expected.frame_a, expected.frame_b):
+        return late
+    if expected.frame_a not in shown_with_phase:
+        return replace(late, k=0, copy=True)
+    b = expected.source_b
+    return replace(late, k=0, copy=True, has_b=False, source_a=b, source_b=None,
+                   buffer_a=b.buffer, frame_a=b.frame, t_a=b.stamp,
+                   num=wrap_time(expected.t - b.stamp), buffer_b=0, frame_b=0, t_b=0, den=0)
+
+
 def describe(expected, observed, names):
     return ", ".join(f"{name} {getattr(observed, name)} expected {getattr(expected, name)}"
                      for name in names)
@@ -137,14 +170,17 @@ def check(run, options, tally):
     vertical_total = registers["V_TOTAL"] & 0xFFF
     line_cycles = (registers["H_TOTAL"] & 0x1FFF) // 4 * run.clk_out_ps / run.clk_core_ps
     period = run.out_frame_cycles()
-    lengths = {expected_length(vertical_total, p)
+    totals = range(vertical_total - options.vary_vtotal, vertical_total + options.vary_vtotal
+                   + 1) if options.vary_vtotal else [vertical_total]
+    lengths = {expected_length(total, p) for total in totals
                for p in range(math.floor(64 * line_cycles) - 2, math.ceil(64 * line_cycles) + 3)}
+    tolerance = PERIOD_TOLERANCE + options.vary_vtotal * line_cycles
 
     sessions, _ = build_sessions(run)
     timeline = Timeline(run, sessions)
     for problem in timeline.problems:
         tally.fail(problem)
-    differences = model_differences(run, sessions)
+    differences = source_differences(run, sessions)
 
     kinds = {"black": 0, "copy": 0, "interpolated": 0}
     for epoch, records in run.epochs().items():
@@ -160,6 +196,8 @@ def check(run, options, tally):
 
         length_seen = False
         floor = None
+        kept = None
+        shown_with_phase = set()
         for seq in sorted(records):
             descriptor = records[seq].descriptor
             label = f"epoch {epoch} seq {seq}"
@@ -184,7 +222,7 @@ def check(run, options, tally):
                             f"P64 near {64 * line_cycles:.1f}")
             if seq - 1 in records and seq - 1 >= 1:
                 step = signed_time(descriptor.start - records[seq - 1].descriptor.start)
-                tally.check(abs(step - period) <= PERIOD_TOLERANCE,
+                tally.check(abs(step - period) <= tolerance,
                             f"{label}: S(n) - S(n-1) is {step} cycles, raster gives {period:.1f}")
 
             # fields that follow from the others
@@ -197,8 +235,6 @@ def check(run, options, tally):
                 identities.append("copy flag disagrees with k")
             if descriptor.has_b and not descriptor.has_a:
                 identities.append("B without A")
-            if descriptor.estimator_late:
-                identities.append("estimator late without an estimator")
             tally.check(not identities, f"{label}: {', '.join(identities)}")
 
             # pair, phase and special cases
@@ -221,6 +257,8 @@ def check(run, options, tally):
             best = None
             for listed in options:
                 expected = schedule_frame(descriptor.t, listed, previous, divisor, cut_threshold)
+                if observed.estimator_late and scheduled_interpolated(expected):
+                    expected = estimator_late(expected, kept, shown_with_phase)
                 names = descriptor_differences(expected, observed)
                 if best is None or len(names) < len(best[1]):
                     best = (expected, names)
@@ -236,10 +274,20 @@ def check(run, options, tally):
                 tally.passed += 1
             if observed.has_a:
                 floor = observed.frame_a
+            if observed.has_a and observed.k > 0:
+                shown_with_phase.add(observed.frame_a)
+            if scheduled_interpolated(observed) or observed.estimator_late:
+                kept = None if observed.estimator_late else (observed.frame_a, observed.frame_b)
 
     tally.note(f"{kinds['black']} black, {kinds['copy']} copy and "
                f"{kinds['interpolated']} interpolated frames")
 
 
+def options(parser):
+    parser.add_argument("--vary-vtotal", type=int, default=0, metavar="LINES",
+                        help="the raster may show frames up to LINES longer or shorter "
+                             "than V_TOTAL")
+
+
 if __name__ == "__main__":
-    run_checker("check_phase", check)
+    run_checker("check_phase", check, options)

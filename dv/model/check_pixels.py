@@ -5,8 +5,9 @@
 import numpy as np
 
 from checklib import run_checker
+from estimation import Estimation, interpolated, period_bounds, with_reset_value
 from interp import expected_output
-from runlog import Timeline, build_sessions
+from runlog import Timeline, build_sessions, last_capture
 from schedule import signed_time
 from video import BLACK_CHROMA, BLACK_LUMA, black_frame
 
@@ -54,6 +55,10 @@ def find_frame(run, timeline, cycle):
     if shown is None:
         return epoch, None
     start = timeline.frame_start(epoch, shown)
+    following = timeline.starts.get(epoch, {}).get(shown + 1)
+    if following is not None:
+        # Frame lengths vary under the servo and variable refresh.
+        return (epoch, shown) if signed_time(following - instant) > 0 else (epoch, None)
     if signed_time(instant - start) > 1.5 * run.out_frame_cycles():
         return epoch, None
     return epoch, shown
@@ -67,6 +72,12 @@ def check(run, options, tally):
         tally.fail(problem)
     clip = run.clip
     width, height = run.width, run.height
+    estimation = Estimation(run, sessions, timeline)
+    estimation.run_chain()
+    for problem in estimation.problems:
+        tally.fail(problem)
+    shifted = 0
+    skipped = 0
 
     compared = {"black": 0, "copy": 0, "interpolated": 0}
     underflow_groups = 0
@@ -89,7 +100,13 @@ def check(run, options, tally):
 
         descriptor = records[seq].descriptor
         label += f" (seq {seq})"
+        if options.skip_read_errors and read_error_in_frame(run, sessions, timeline, epoch,
+                                                            seq, descriptor):
+            skipped += 1
+            tally.note(f"{label}: a fill read had an error response, not compared")
+            continue
         frames = []
+        clip_indexes = []
         for present, number in ((descriptor.has_a, descriptor.frame_a),
                                 (descriptor.has_b and not descriptor.copy, descriptor.frame_b)):
             source = timeline.source_of(epoch, number) if present else None
@@ -99,9 +116,21 @@ def check(run, options, tally):
                 break
             frames.append(clip[run.sources[source].clip_frame % len(clip)]
                           if source is not None else None)
+            clip_indexes.append(run.sources[source].clip_frame % len(clip)
+                                if source is not None else None)
         if frames is None:
             continue
-        expected = expected_output(descriptor, frames[0], frames[1], width, height)
+        motion = None
+        if interpolated(descriptor):
+            estimate = estimation.frames.get((epoch, seq))
+            if estimate is None or estimate.motion is None:
+                tally.fail(f"{label}: no motion was modelled for this frame")
+                continue
+            motion = estimate.motion
+            if (options.shift is not None and descriptor.k == 8
+                    and clip_indexes[1] == clip_indexes[0] + 1):
+                shifted += check_shift(tally, label, observed, frames[0], options)
+        expected = expected_output(descriptor, frames[0], frames[1], width, height, motion)
         kind = ("black" if not descriptor.has_a
                 else "copy" if descriptor.copy else f"interpolated k={descriptor.k}")
         compared[kind.split()[0]] += 1
@@ -125,11 +154,85 @@ def check(run, options, tally):
                f"{compared['interpolated']} interpolated frames")
     if options.allow_underflow:
         tally.note(f"{underflow_groups} groups accepted as underflow")
+    if options.shift is not None:
+        tally.check(shifted > 0, "no interpolated frame at k = 8 for the shift check")
+    if options.skip_read_errors:
+        tally.check(skipped > 0, "no frame met a fill read error")
+
+    # The case must be one in which each named register changes the motion.
+    for name in options.registers_matter or ():
+        other = Estimation(run, sessions, timeline, registers=with_reset_value(run, name))
+        other.run_chain()
+        changed = False
+        for key, frame in estimation.frames.items():
+            twin = other.frames.get(key)
+            if frame.motion is None or twin is None or twin.motion is None:
+                continue
+            changed |= not all(np.array_equal(getattr(frame.motion, part),
+                                              getattr(twin.motion, part))
+                               for part in ("vector_x", "vector_y", "fetch", "fade"))
+        tally.check(changed, f"{name} at its reset value gives the same motion, so the case "
+                             f"does not show its effect")
+
+
+def read_error_in_frame(run, sessions, timeline, epoch, seq, descriptor):
+    """True when a buffer of the frame had a fill with an error response
+    since it was captured, up to the end of the frame. A bad line stays in
+    the cache, and the refinement leaves the pixels that reach it unmatched,
+    which the model does not follow."""
+    span = period_bounds(run, timeline, epoch, seq)
+    if span is None:
+        return True
+    buffers = [descriptor.buffer_a] + ([descriptor.buffer_b] if descriptor.has_b else [])
+    for buffer in buffers:
+        capture = last_capture(sessions, run.layout, buffer, span[0])
+        since = capture.last_cycle if capture is not None else 0
+        for beat in run.reads:
+            if not beat.response or beat.ident >> 5 or not since <= beat.cycle < span[1]:
+                continue
+            region = run.layout.region_of(beat.address)
+            if region is not None and region[0] == buffer:
+                return True
+    return False
+
+
+# ============================================================================
+# Shifted original
+# ============================================================================
+def check_shift(tally, label, observed, frame_a, options):
+    """An even pan by (sx, sy) per frame shows A moved by half the step at
+    k = 8, in luma, and in chroma when sx is a multiple of 4. The model is
+    not used."""
+    step_x, step_y = options.shift
+    margin = options.shift_margin
+    height, width = frame_a.luma.shape
+    half_x, half_y = step_x // 2, step_y // 2
+    rows = slice(margin, height - margin)
+    columns = slice(margin, width - margin)
+    source_rows = slice(margin - half_y, height - margin - half_y)
+    source_columns = slice(margin - half_x, width - margin - half_x)
+    planes = ["luma"] + (["chroma"] if step_x % 4 == 0 else [])
+    for plane in planes:
+        got = getattr(observed, plane)[rows, columns]
+        want = getattr(frame_a, plane)[source_rows, source_columns]
+        differ = int((got != want).sum())
+        tally.check(differ == 0, f"{label}: {plane} is not A moved by ({half_x}, {half_y}) "
+                                 f"inside a margin of {margin}, {differ} samples differ")
+    return 1
 
 
 def options(parser):
     parser.add_argument("--allow-underflow", action="store_true",
                         help="accept groups that carry the co-sited pixels of A or black")
+    parser.add_argument("--shift", type=int, nargs=2, metavar=("X", "Y"),
+                        help="even pan step per source frame, checked at k = 8 without "
+                             "the model")
+    parser.add_argument("--registers-matter", nargs="+", metavar="NAME",
+                        help="registers whose programmed value must change the motion")
+    parser.add_argument("--skip-read-errors", action="store_true",
+                        help="leave out frames that met a fill read error")
+    parser.add_argument("--shift-margin", type=int, default=16,
+                        help="pixels at each border left out of the shift check")
 
 
 if __name__ == "__main__":

@@ -67,6 +67,108 @@ def pan_clip(width, height, count, step_x, step_y, seed):
     return frames
 
 
+def ramp_clip(width, height, count, step_x, step_y, seed, ramp):
+    """A pan that speeds up evenly over ramp frames to (step_x, step_y) per
+    frame and then holds that speed. The texture is smoothed over 9 pixels so
+    that the estimator can follow the speed as it grows."""
+    generator = np.random.default_rng(seed)
+    speeds = [(step_x * min(index, ramp) // ramp, step_y * min(index, ramp) // ramp)
+              for index in range(count)]
+    places = np.cumsum(speeds, axis=0)
+    span_x, span_y = abs(int(places[-1][0])), abs(int(places[-1][1]))
+    luma, cb, cr = (smooth(plane) for plane in
+                    random_texture(generator, height + span_y, width + span_x))
+    frames = []
+    for place_x, place_y in places:
+        left = span_x - place_x if step_x > 0 else -place_x
+        top = span_y - place_y if step_y > 0 else -place_y
+        window = np.s_[top:top + height, left:left + width]
+        chroma = np.empty((height, width), dtype=np.int64)
+        chroma[:, 0::2] = cb[window][:, 0::2]
+        chroma[:, 1::2] = cr[window][:, 0::2]
+        frames.append(Frame(luma[window], chroma))
+    return frames
+
+
+def smooth(plane, radius=4):
+    """Box filter over 2 * radius + 1 samples each way, stretched back to the
+    video range."""
+    size = 2 * radius + 1
+    total = np.cumsum(np.pad(plane, radius, mode="edge"), axis=0)
+    total = np.vstack([total[size - 1:size], total[size:] - total[:-size]])
+    total = np.cumsum(total, axis=1)
+    total = np.hstack([total[:, size - 1:size], total[:, size:] - total[:, :-size]])
+    mean = total / (size * size)
+    spread = mean.std() or 1.0
+    return np.clip(np.rint((mean - mean.mean()) * 300 / spread + 500), 64, 940).astype(np.int64)
+
+
+def crossing_clip(width, height, count, step, seed):
+    """Two textured squares cross over a still textured background, one
+    moving right and the lower one left, so each covers and uncovers."""
+    generator = np.random.default_rng(seed)
+    background, cb, cr = random_texture(generator, height, width)
+    size = height // 2
+    objects = [random_texture(generator, size, size) for _ in range(2)]
+    frames = []
+    for index in range(count):
+        luma = background.copy()
+        chroma = np.empty((height, width), dtype=np.int64)
+        chroma[:, 0::2] = cb[:, 0::2]
+        chroma[:, 1::2] = cr[:, 0::2]
+        places = ((width // 4 - size // 2 + step * index, height // 4 - size // 4),
+                  (3 * width // 4 - size // 2 - step * index, height // 4 + size // 4))
+        for (left, top), (object_luma, object_cb, object_cr) in zip(places, objects):
+            for row in range(size):
+                y = top + row
+                if not 0 <= y < height:
+                    continue
+                for column in range(size):
+                    x = left + column
+                    if 0 <= x < width:
+                        luma[y, x] = object_luma[row, column]
+                        chroma[y, x] = (object_cb if x % 2 == 0 else object_cr)[row, column]
+        frames.append(Frame(luma, chroma))
+    return frames
+
+
+def cut_clip(width, height, count, step_x, step_y, seed, cut):
+    """A dark pan that cuts to a bright one at frame cut. The brightness step
+    keeps the frame difference of the cut well above that of the pan."""
+    first = pan_clip(width, height, count, step_x, step_y, seed)
+    second = pan_clip(width, height, count, step_x, step_y, seed + 1)
+    dark = [Frame(64 + (f.luma - 64) // 3, f.chroma) for f in first[:cut]]
+    bright = [Frame(600 + (f.luma - 64) // 3, f.chroma) for f in second[cut:count]]
+    return dark + bright
+
+
+def film_clip(width, height, count, step_x, step_y, seed, pattern):
+    """Film frames of a pan, each repeated as the digits of pattern say in
+    turn (32 for 3:2, 22 for 2:2). A digit 0 drops a film frame and a digit
+    above 3 holds one longer, which breaks the cadence there."""
+    repeats = [int(digit) for digit in str(pattern)]
+    film = pan_clip(width, height, count, step_x, step_y, seed)
+    frames = []
+    index = 0
+    while len(frames) < count:
+        frames.extend([film[index % len(film)]] * repeats[index % len(repeats)])
+        index += 1
+    return frames[:count]
+
+
+def paper_clip(width, height, count):
+    """The two-object example of Castagno, Haavisto and Ramponi, frames A
+    and B in turn. A black object with a shade on its trailing edge moves 3
+    pixels right and a white one, as bright as the background, 2 left."""
+    frames = []
+    for shade, black in ((3, range(4, 12)), (6, range(7, 10))):
+        row = np.full(width, 1000)
+        row[shade] = 500
+        row[list(black)] = 0
+        frames.append(Frame(np.tile(row, (height, 1)), np.full((height, width), 512)))
+    return [frames[index % 2] for index in range(count)]
+
+
 def noise_clip(width, height, count, seed):
     generator = np.random.default_rng(seed)
     frames = []
@@ -102,6 +204,11 @@ GENERATORS = {
     "line": (line_clip, 2, 4),
     "pan": (pan_clip, 3, 3),
     "noise": (noise_clip, 1, 1),
+    "cross": (crossing_clip, 2, 2),
+    "cut": (cut_clip, 4, 4),
+    "film": (film_clip, 4, 4),
+    "paper": (paper_clip, 0, 0),
+    "ramp": (ramp_clip, 4, 4),
 }
 
 

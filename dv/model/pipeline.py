@@ -8,9 +8,12 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+from cadence import Detector, detector_active, film_time
 from capture import (Layout, capture_bursts, quarter_copy, tile_signatures,
                      frame_difference, BEAT_BYTES)
-from interp import expected_output
+from estimation import FieldLayout, interpolated
+from interp import Motion, expected_output
+from motion import MotionConfig, coarse_estimate, field_words, motion
 from schedule import (Descriptor, OwnershipTrace, Source, expected_length,
                       schedule_frame, source_instant, step_divisor, with_times,
                       frame_is_older)
@@ -112,6 +115,14 @@ class Pipeline:
         self.previous_completed = None
         self.scheduled = {}
         self.result.captured = {}
+        self.prev_final = None
+        self.prev_slot = None
+        registers = self.config.registers
+        self.detector = None
+        if detector_active(registers):
+            self.detector = Detector(registers.get("CAD_THRESH", 0),
+                                     registers.get("CAD_CTRL", 4) & 0xF)
+        self.previous_stamp = None
 
     def delay(self, setting):
         fixed, lowest, highest = setting
@@ -224,6 +235,8 @@ class Pipeline:
         self.check(self.trace.discard(buffer), cycle)
         self.buffer_state[buffer] = "FREE"
         self.previous_completed = None
+        if self.detector is not None:
+            self.detector.discarded()
 
     def on_list(self, cycle, source, signatures, source_index):
         consecutive = (self.previous_completed is not None
@@ -232,11 +245,26 @@ class Pipeline:
                                       self.previous_signatures if consecutive else None)
         self.previous_signatures = signatures
         self.previous_completed = source.frame
-        source = Source(source.frame, source.buffer, source.stamp, difference)
+        stamp = source.stamp
+        if self.detector is not None:
+            # repeats are freed, and position 3 of 3:2 takes the midpoint time
+            handover = self.detector.frame(difference)
+            previous_stamp, self.previous_stamp = self.previous_stamp, source.stamp
+            self.result.captured[source.frame] = source_index
+            if handover.discard:
+                self.on_discard_repeat(cycle, source.buffer)
+                return
+            if handover.midpoint:
+                stamp = film_time(source.stamp, previous_stamp)
+        source = Source(source.frame, source.buffer, stamp, difference)
         self.check(self.trace.list(source.buffer), cycle)
         self.buffer_state[source.buffer] = "LISTED"
         self.listed.append(source)
         self.result.captured[source.frame] = source_index
+
+    def on_discard_repeat(self, cycle, buffer):
+        self.check(self.trace.discard(buffer), cycle)
+        self.buffer_state[buffer] = "FREE"
 
     # output frames
     def on_frame_start(self, cycle, seq):
@@ -314,7 +342,11 @@ class Pipeline:
             frame_a = config.clip[self.result.captured[descriptor.frame_a] % len(config.clip)]
         if descriptor.has_b:
             frame_b = config.clip[self.result.captured[descriptor.frame_b] % len(config.clip)]
-        picture = expected_output(descriptor, frame_a, frame_b, config.width, config.height)
+        frame_motion = None
+        if interpolated(descriptor):
+            frame_motion = self.estimate(cycle, descriptor, frame_a, frame_b)
+        picture = expected_output(descriptor, frame_a, frame_b, config.width, config.height,
+                                  frame_motion)
         blank_lines = config.registers["V_TOTAL"] - config.height
         first_de_ps = cycle * config.clk_core_ps + blank_lines * (
             config.registers["H_TOTAL"] // 4) * config.clk_out_ps
@@ -332,6 +364,33 @@ class Pipeline:
                         address = self.layout.tile_address(buffer, column, row)
                         self.result.reads.append((read_cycle, address, self.memory[address]))
                         read_cycle += 2
+
+
+    # motion
+    def estimate(self, cycle, descriptor, frame_a, frame_b):
+        """Field of an interpolated frame, written in the period before its
+        frame start, and the motion that the frame is shown with."""
+        config = self.config
+        settings = MotionConfig.from_registers(config.registers)
+        result = coarse_estimate(quarter_copy(frame_a), quarter_copy(frame_b), descriptor.k,
+                                 settings.search_x, settings.search_y, settings.thresh,
+                                 settings.penalty, settings.seed, self.prev_final)
+        slot = 1 if self.prev_slot in (None, 2) else 2
+        geometry = FieldLayout(config.registers, config.width, config.height)
+        write_cycle = cycle - 4 * geometry.blocks_h - 200
+        for pass_slot, field in ((0, result["pass1"]), (slot, result["final"])):
+            words = field_words(field)
+            for row in range(geometry.blocks_h):
+                data = words[row].astype("<u2").tobytes().ljust(geometry.row_bytes, b"\0")
+                address = geometry.slot_base(pass_slot) + 1024 * row
+                self.result.writes.append((write_cycle, 0x10 | row % 16, address, data))
+                write_cycle += 2
+        self.prev_final = result["final"]
+        self.prev_slot = slot
+        vectors, fetch, fade = motion(frame_a.luma, frame_b.luma, descriptor.k,
+                                      result["final"], settings)
+        return Motion(config.width, config.height, vectors[..., 0], vectors[..., 1],
+                      fetch, fade)
 
 
 # ============================================================================

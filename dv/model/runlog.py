@@ -5,6 +5,7 @@
 import os
 from dataclasses import dataclass, field
 
+from cadence import run_handovers
 from capture import Layout
 from schedule import Descriptor, wrap_time
 from video import read_clip
@@ -15,6 +16,7 @@ SHADOWED_REGISTERS = ("PIC_SIZE", "NUM_BUF", "FB_BASE", "FB_STRIDE", "QTR_BASE",
 POSITION_DROP = 12
 STAMP_SYNC_MAX = 8
 DESC_SNAPSHOT_CYCLES = 64
+COARSE_WRITE_CLIENT = 0b01
 
 
 class RunError(Exception):
@@ -318,6 +320,8 @@ def build_sessions(run):
     sessions = []
     stray = []
     for burst in run.writes:
+        if burst.ident >> 4 == COARSE_WRITE_CLIENT:
+            continue
         kind = layout.burst_of(burst.address)
         if kind is None:
             stray.append(burst)
@@ -427,6 +431,8 @@ class Timeline:
 
     def _align(self):
         run = self.run
+        # Film times at position 3 of 3:2 lie between two starts of frame.
+        handovers = run_handovers(run, self.sessions) or {}
         for epoch, records in run.epochs().items():
             low, high = -(1 << 62), 1 << 62
             starts = {}
@@ -446,6 +452,9 @@ class Timeline:
                                               (d.frame_b, d.t_b, d.has_b)):
                     source = self.frame_source.get((epoch, frame)) if present else None
                     if source is None or source not in run.sources:
+                        continue
+                    handover = handovers.get((epoch, source))
+                    if handover is not None and handover.midpoint:
                         continue
                     base = run.sources[source].sof_core - stamp
                     low = max(low, base - 1)

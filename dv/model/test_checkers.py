@@ -14,14 +14,14 @@ from dataclasses import replace
 import numpy as np
 
 from checklib import Tally
-from make_clip import flat_clip, noise_clip, pan_clip
+from make_clip import film_clip, flat_clip, noise_clip, pan_clip
 from pipeline import PipelineConfig, array_registers, run_pipeline, write_run
 from runlog import Run
 from schedule import quantize, wrap_time
 from video import read_clip, write_clip
 
 HERE = os.path.dirname(os.path.abspath(__file__))
-CHECKERS = ("check_capture", "check_phase", "check_pixels", "check_ownership")
+CHECKERS = ("check_capture", "check_phase", "check_fields", "check_pixels", "check_ownership")
 
 tally = Tally("test_checkers")
 
@@ -263,6 +263,85 @@ def test_faults(work):
     expect(run_dir, "check_capture", False, "an empty write log")
 
 
+def field_write_lines(lines):
+    return [i for i, line in enumerate(lines)
+            if line.startswith("W") and int(line.split()[2], 16) >> 4 == 1]
+
+
+def test_fields(work):
+    clean = os.path.join(work, "fields")
+    baseline(clean, pan_clip(128, 32, 6, 4, 2, seed=23))
+    expect(clean, "check_fields", True, "a consistent run with vector fields")
+
+    # one vector of a final field
+    run_dir = fresh(clean, os.path.join(work, "field_word"))
+    def flip(lines):
+        target = field_write_lines(lines)[-3]
+        words = lines[target].split()
+        data = bytearray(bytes.fromhex(words[5])[::-1])
+        data[0] ^= 0x01
+        words[5] = bytes(data[::-1]).hex()
+        lines[target] = " ".join(words) + "\n"
+        return lines
+    edit_lines(os.path.join(run_dir, "axi_wr.log"), flip)
+    expect(run_dir, "check_fields", False, "a wrong vector in a field")
+
+    # a missing row
+    run_dir = fresh(clean, os.path.join(work, "field_row"))
+    def lose(lines):
+        target = field_write_lines(lines)[-1]
+        address = lines[target].split()[3]
+        return [line for line in lines if not (line.split()[3] == address
+                                               and line.startswith(("W", "B"))
+                                               and int(line.split()[2], 16) >> 4 == 1)]
+    edit_lines(os.path.join(run_dir, "axi_wr.log"), lose)
+    expect(run_dir, "check_fields", False, "a field row never written")
+
+    # an interpolated frame must show motion, not zero vectors
+    run = Run(clean)
+    tally.check(any(r.descriptor.has_a and not r.descriptor.copy for r in run.descriptors),
+                "the field run has no interpolated frame")
+
+
+def test_film(work):
+    """3:2 film through the cadence detector: repeats are never listed and
+    the film times of position 3 lie between two starts of frame."""
+    clean = os.path.join(work, "film")
+    settings = dict(SEQ_LATENCY=20000, SEQ_CTRL=3, H_TOTAL=160, V_TOTAL=40, NUM_BUF=8,
+                    CTRL=0x9, CAD_CTRL=1, CAD_THRESH=64)
+    config = PipelineConfig(clip=film_clip(128, 32, 30, 2, 1, 31, 32),
+                            registers=array_registers(128, 32, **settings),
+                            source_frames=30, output_frames=44, in_htotal=40, in_vtotal=42)
+    result = run_pipeline(config)
+    tally.check(not result.trace_errors, f"film run: {result.trace_errors[:1]}")
+    write_run(clean, result)
+    for name in CHECKERS:
+        expect(clean, name, True, "a 3:2 film run")
+    run = Run(clean)
+    named = {r.descriptor.frame_a for r in run.descriptors if r.descriptor.has_a}
+    tally.check(len(named) >= 6, f"the film run names only {len(named)} frames")
+
+    # the film time of a frame moved to its own start of frame
+    run_dir = fresh(clean, os.path.join(work, "film_time"))
+    stamps = {}
+    for record in run.descriptors:
+        d = record.descriptor
+        if d.has_a:
+            stamps[d.frame_a] = d.t_a
+    frames = sorted(stamps)
+    gaps = [stamps[b] - stamps[a] for a, b in zip(frames, frames[1:])]
+    short = min(range(len(gaps)), key=lambda i: gaps[i])
+    target = frames[short + 1]
+    def move(lines):
+        for row in descriptor_lines(lines):
+            words = lines[row].split()
+            if int(words[4], 16) & 0xFFFF == target and int(words[3], 16) & 1:
+                lines[row] = set_field(lines[row], 8, f"{stamps[target] + 500:x}")
+        return lines
+    edit_lines(os.path.join(run_dir, "desc.log"), move)
+    expect(run_dir, "check_phase", False, "a film time that is not the midpoint")
+
+
 def test_scene_cuts(work):
     clean = os.path.join(work, "cuts")
     clip = flat_clip(128, 32, 3, 100, 500, 520) + noise_clip(128, 32, 1, seed=5) \
@@ -326,7 +405,8 @@ def main():
     parser.add_argument("--work", default=os.path.join("build", "model", "test_checkers"))
     options = parser.parse_args()
     os.makedirs(options.work, exist_ok=True)
-    for test in (test_faults, test_scene_cuts, test_rough_timing, test_core_reset):
+    for test in (test_faults, test_fields, test_film, test_scene_cuts, test_rough_timing,
+                 test_core_reset):
         try:
             test(options.work)
         except Exception as error:

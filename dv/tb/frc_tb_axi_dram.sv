@@ -110,6 +110,9 @@ module frc_tb_axi_dram
   bit                                  check_clients = 1'b0;
   logic              [           31:0] mem_qos = 32'h0004_4E8F;
   int unsigned                         max_writes = 32;
+  int unsigned                         coarse_slow = 0;
+  longint unsigned                     slow_period = 0;
+  longint unsigned                     slow_length = 0;
   frc_tb_err_range_t                   werr_ranges             [$];
   frc_tb_err_range_t                   rerr_ranges             [$];
 
@@ -143,6 +146,8 @@ module frc_tb_axi_dram
   int unsigned                         reads_peak = 0;
   int unsigned                         aw_accepted = 0;
   int unsigned                         ar_accepted = 0;
+  int unsigned                         coarse_reads = 0;
+  int unsigned                         raw_hazards = 0;
 
   // Pending handshakes, checked for stability at the next edge
   bit                                  aw_wait = 1'b0;
@@ -185,6 +190,9 @@ module frc_tb_axi_dram
     unique_read_ids   = frc_tb_arg_int("+DRAM_UNIQUE_RID", unique_read_ids);
     interleave        = frc_tb_arg_int("+DRAM_INTERLEAVE", interleave);
     w_before_aw_ok    = frc_tb_arg_int("+DRAM_W_BEFORE_AW", w_before_aw_ok);
+    coarse_slow       = frc_tb_arg_int("+DRAM_COARSE_SLOW", coarse_slow);
+    slow_period       = frc_tb_arg_int("+DRAM_SLOW_PERIOD", 0);
+    slow_length       = frc_tb_arg_int("+DRAM_SLOW_LENGTH", 0);
     if ($test$plusargs("DRAM_STALL=")) begin
       aw_stall_permille = frc_tb_arg_int("+DRAM_STALL", 0);
       w_stall_permille  = aw_stall_permille;
@@ -251,6 +259,13 @@ module frc_tb_axi_dram
 
   function automatic void poke(longint unsigned addr, frc_data_t data);
     mem[addr>>5] = data;
+  endfunction
+
+  function automatic int unsigned coarse_reads_outstanding();
+    int unsigned count;
+    count = (r_current != null && r_current.id[5:4] == 2'b10);
+    foreach (r_q[i]) count += (r_q[i].id[5:4] == 2'b10);
+    return count;
   endfunction
 
   function automatic int unsigned reads_outstanding();
@@ -378,6 +393,29 @@ module frc_tb_axi_dram
     if (ax.qos != qos) fail($sformatf("ARQOS %h for ARID %h, expected %h", ax.qos, ax.id, qos));
   endfunction
 
+  // A coarse read of bytes that a write still waiting for its B response
+  // covers would see the old contents, which the model returns.
+  function automatic bit overlaps(frc_tb_burst burst, longint unsigned low,
+                                  longint unsigned high);
+    return burst != null && burst.addr <= high && burst.beat_addr(burst.beats) - 1 >= low;
+  endfunction
+
+  function automatic void check_coarse_order(frc_axi_ax_t ax);
+    longint unsigned low;
+    longint unsigned high;
+    bit              early;
+    low   = ax.addr;
+    high  = ax.addr + ((longint'(ax.len) + 1) << ax.size) - 1;
+    early = overlaps(b_current, low, high);
+    foreach (aw_q[i]) early |= overlaps(aw_q[i], low, high);
+    foreach (b_q[i]) early |= overlaps(b_q[i], low, high);
+    coarse_reads++;
+    if (early) begin
+      raw_hazards++;
+      fail($sformatf("coarse read at %h overtakes a write without its B response", ax.addr));
+    end
+  endfunction
+
   // ==========================================================================
   // Channel handling
   // ==========================================================================
@@ -468,6 +506,7 @@ module frc_tb_axi_dram
         fail($sformatf("ARID %h already outstanding", ax.id));
     end
     if (check_clients) check_read_client(ax);
+    if (ax.id[5:4] == 2'b10) check_coarse_order(ax);
     if (reads_outstanding() + 1 > max_reads)
       fail($sformatf("more than %0d reads outstanding", max_reads));
     burst             = new();
@@ -478,6 +517,8 @@ module frc_tb_axi_dram
     burst.beats       = ax.len + 1;
     burst.order       = order_q++;
     burst.ready_cycle = cycle_q + read_latency + rng.range(0, read_jitter);
+    if (ax.id[5:4] == 2'b10 && slow_period != 0 && cycle_q % slow_period < slow_length)
+      burst.ready_cycle += coarse_slow;
     last_byte         = burst.beat_addr(burst.beats) - 1;
     burst.resp        = range_resp(1'b0, burst.addr, last_byte);
 

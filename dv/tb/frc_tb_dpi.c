@@ -45,6 +45,71 @@ static const struct {
   FRC_TB_REG(RESCUE)
   FRC_TB_REG(MEM_QOS)
   FRC_TB_REG(MEM_LIMIT)
+  /* Registers of the estimators, cadence and lock. One the header lacks
+     is missing here too, so the header check reports it. */
+#ifdef FRC_REG_SERVO_CTRL
+  FRC_TB_REG(SERVO_CTRL)
+#endif
+#ifdef FRC_REG_SERVO_GAIN
+  FRC_TB_REG(SERVO_GAIN)
+#endif
+#ifdef FRC_REG_SERVO_OFFSET
+  FRC_TB_REG(SERVO_OFFSET)
+#endif
+#ifdef FRC_REG_LOCK_THRESH
+  FRC_TB_REG(LOCK_THRESH)
+#endif
+#ifdef FRC_REG_VRR_LIMITS
+  FRC_TB_REG(VRR_LIMITS)
+#endif
+#ifdef FRC_REG_SEARCH
+  FRC_TB_REG(SEARCH)
+#endif
+#ifdef FRC_REG_COARSE_CTRL
+  FRC_TB_REG(COARSE_CTRL)
+#endif
+#ifdef FRC_REG_COARSE_SEED
+  FRC_TB_REG(COARSE_SEED)
+#endif
+#ifdef FRC_REG_REFINE_CTRL
+  FRC_TB_REG(REFINE_CTRL)
+#endif
+#ifdef FRC_REG_OCC_CTRL
+  FRC_TB_REG(OCC_CTRL)
+#endif
+#ifdef FRC_REG_FADE_CTRL
+  FRC_TB_REG(FADE_CTRL)
+#endif
+#ifdef FRC_REG_CAD_CTRL
+  FRC_TB_REG(CAD_CTRL)
+#endif
+#ifdef FRC_REG_CAD_THRESH
+  FRC_TB_REG(CAD_THRESH)
+#endif
+#ifdef FRC_REG_GLOBAL_VEC
+  FRC_TB_REG(GLOBAL_VEC)
+#endif
+#ifdef FRC_REG_CAD_STATUS
+  FRC_TB_REG(CAD_STATUS)
+#endif
+#ifdef FRC_REG_LOCK_STATUS
+  FRC_TB_REG(LOCK_STATUS)
+#endif
+#ifdef FRC_REG_LOCK_ERROR
+  FRC_TB_REG(LOCK_ERROR)
+#endif
+#ifdef FRC_REG_FRAME_UNREL
+  FRC_TB_REG(FRAME_UNREL)
+#endif
+#ifdef FRC_REG_FRAME_PREV
+  FRC_TB_REG(FRAME_PREV)
+#endif
+#ifdef FRC_REG_FRAME_NEXT
+  FRC_TB_REG(FRAME_NEXT)
+#endif
+#ifdef FRC_REG_FRAME_FADE
+  FRC_TB_REG(FRAME_FADE)
+#endif
   FRC_TB_REG(DESC_SEQ)
   FRC_TB_REG(DESC_FLAGS)
   FRC_TB_REG(DESC_FRAMES)

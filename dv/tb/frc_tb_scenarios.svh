@@ -32,11 +32,12 @@ int unsigned        cfg_cut_thresh;
 int unsigned        cfg_rescue;
 int unsigned        cfg_irq_enable;
 int unsigned        cfg_out_frames;
+logic        [31:0] cfg_ctrl = 32'h1;
 bit                 cfg_enabled_once = 1'b0;
 logic        [31:0] enable_values           [string];
 
 // Shadowed registers, as the checkers read them from run_info.txt
-localparam int NumShadowed = 17;
+localparam int NumShadowed = 30;
 localparam string ShadowedRegs[NumShadowed] = '{
     "CTRL",
     "PIC_SIZE",
@@ -54,7 +55,57 @@ localparam string ShadowedRegs[NumShadowed] = '{
     "V_TOTAL",
     "V_SYNC",
     "SYNC_POL",
-    "RESCUE"
+    "RESCUE",
+    "SEARCH",
+    "COARSE_CTRL",
+    "COARSE_SEED",
+    "REFINE_CTRL",
+    "OCC_CTRL",
+    "FADE_CTRL",
+    "CAD_CTRL",
+    "CAD_THRESH",
+    "SERVO_CTRL",
+    "SERVO_GAIN",
+    "SERVO_OFFSET",
+    "LOCK_THRESH",
+    "VRR_LIMITS"
+};
+
+// Registers a case may set with +REG_<name>=<hex>, written before the enable
+localparam int NumCaseRegs = 13;
+localparam string CaseRegs[NumCaseRegs] = '{
+    "SEARCH",
+    "COARSE_CTRL",
+    "COARSE_SEED",
+    "REFINE_CTRL",
+    "OCC_CTRL",
+    "FADE_CTRL",
+    "CAD_CTRL",
+    "CAD_THRESH",
+    "SERVO_CTRL",
+    "SERVO_GAIN",
+    "SERVO_OFFSET",
+    "LOCK_THRESH",
+    "VRR_LIMITS"
+};
+
+// Interrupts that a case expects raised by its end, as a decimal mask
+logic [31:0] expect_irq = frc_tb_arg_int("+EXPECT_IRQ", 0);
+
+logic [31:0] case_values[NumCaseRegs];
+bit          case_given [NumCaseRegs];
+
+// Read-only status, logged after every new descriptor
+localparam int NumStatusRegs = 8;
+localparam string StatusRegs[NumStatusRegs] = '{
+    "GLOBAL_VEC",
+    "CAD_STATUS",
+    "LOCK_STATUS",
+    "LOCK_ERROR",
+    "FRAME_UNREL",
+    "FRAME_PREV",
+    "FRAME_NEXT",
+    "FRAME_FADE"
 };
 
 bit                 video_ready = 1'b0;
@@ -194,6 +245,7 @@ class frc_tb_scenario_lib;
     cfg_rescue = frc_tb_arg_int("+RESCUE_MARK", 2);
     cfg_irq_enable = frc_tb_arg_int("+IRQ_ENABLE", cfg_irq_enable);
     cfg_out_frames = frc_tb_arg_int("+OUT_FRAMES", 24);
+    cfg_ctrl = {28'h0, 1'(frc_tb_arg_int("+FILM", 0)), 3'b001};
 
     clip = frc_tb_arg_str("+CLIP", out_path("clip.yuv"));
     check(u_src.load_clip(clip, cfg_width, cfg_height, cfg_frames) == cfg_frames, $sformatf(
@@ -209,13 +261,33 @@ class frc_tb_scenario_lib;
     info("in_htotal", $sformatf("%0d", cfg_in_h_total));
     info("in_vtotal", $sformatf("%0d", cfg_in_v_total));
     info("dram_latency", $sformatf("%0d", u_dram.read_latency));
+    info("dram_coarse_slow", $sformatf("%0d", u_dram.coarse_slow));
     configure_panel();
+    add_motion_errors();
     u_apb.zero_wait      = 1'b1;
     u_dram.expect_cache  = 4'b0011;
     u_dram.expect_prot   = 3'b000;
     u_dram.mem_qos       = 32'h0004_4E8F;
     u_dram.check_clients = 1'b1;
   endtask
+
+  // Error responses on one quarter line of every buffer (every read) and
+  // on one row of field slot 1 (first write)
+  function automatic void add_motion_errors();
+    int unsigned line;
+    longint unsigned row_base;
+    line = frc_tb_arg_int("+RERR_QUARTER_LINE", 32'hFFFF_FFFF);
+    if (line != 32'hFFFF_FFFF)
+      for (int unsigned i = 0; i < cfg_num_buf; i++)
+        u_dram.add_error_range(1'b0, quarter_base(i) + 2048 * line,
+                               quarter_base(i) + 2048 * line + 2047,
+                               (i % 2 == 0) ? FRC_RESP_SLVERR : FRC_RESP_DECERR);
+    line = frc_tb_arg_int("+WERR_FIELD_ROW", 32'hFFFF_FFFF);
+    if (line != 32'hFFFF_FFFF) begin
+      row_base = (longint'(cfg_field_base) + 68) * PageBytes + 1024 * line;
+      u_dram.add_error_range(1'b1, row_base, row_base + 1023, FRC_RESP_SLVERR, 1);
+    end
+  endfunction
 
   // The panel counts lines from the first DE, so the frame start and its
   // vertical sync come HEIGHT lines later.
@@ -226,8 +298,10 @@ class frc_tb_scenario_lib;
     u_panel.h_sync_end      = (cfg_h_sync_end + GroupPixels - 1) / GroupPixels;
     u_panel.v_active        = cfg_height;
     u_panel.v_total         = cfg_v_total;
-    u_panel.v_total_min     = cfg_v_total - frc_tb_arg_int("+VTOTAL_TRIM", 0);
-    u_panel.v_total_max     = cfg_v_total + frc_tb_arg_int("+VTOTAL_TRIM", 0);
+    u_panel.v_total_min     = frc_tb_arg_int("+PANEL_VMIN",
+                                             cfg_v_total - frc_tb_arg_int("+VTOTAL_TRIM", 0));
+    u_panel.v_total_max     = frc_tb_arg_int("+PANEL_VMAX",
+                                             cfg_v_total + frc_tb_arg_int("+VTOTAL_TRIM", 0));
     u_panel.v_sync_start    = cfg_height + cfg_v_sync_start;
     u_panel.v_sync_end      = cfg_height + cfg_v_sync_end;
     u_panel.v_sync_x        = 0;
@@ -248,10 +322,23 @@ class frc_tb_scenario_lib;
     value = data;
   endtask
 
+  function automatic void read_case_regs();
+    string text;
+    foreach (CaseRegs[i]) begin
+      text = frc_tb_arg_str({"+REG_", CaseRegs[i]}, "");
+      case_given[i] = 1'b0;
+      if (text == "") continue;
+      case_given[i] = $sscanf(text, "%h", case_values[i]) == 1;
+      if (!case_given[i])
+        check(1'b0, $sformatf("+REG_%s=%s is not a hex value", CaseRegs[i], text));
+    end
+  endfunction
+
   // Registers first, then the shadowed values in force at enable, then
   // CTRL.ENABLE itself
   task automatic program_block(bit enable = 1'b1);
-    logic [31:0] value;
+    logic  [31:0] value;
+    string        name;
     u_apb.expect_reg("ID", IdValue);
     write_reg("PIC_SIZE", {4'h0, 12'(cfg_height), 4'h0, 12'(cfg_width)});
     write_reg("NUM_BUF", 32'(cfg_num_buf));
@@ -270,16 +357,23 @@ class frc_tb_scenario_lib;
     write_reg("SYNC_POL", 32'(cfg_sync_pol));
     write_reg("RESCUE", 32'(cfg_rescue));
     write_reg("IRQ_ENABLE", 32'(cfg_irq_enable));
+    // A name taken straight from the array into a waiting class task is freed
+    // twice by the simulator, so it is copied first.
+    read_case_regs();
+    for (int i = 0; i < NumCaseRegs; i++) begin
+      name = CaseRegs[i];
+      if (case_given[i]) write_reg(name, case_values[i]);
+    end
     if (!enable) return;
     if (!cfg_enabled_once) begin
       foreach (ShadowedRegs[i]) begin
         u_apb.read_reg(ShadowedRegs[i], value);
-        if (ShadowedRegs[i] == "CTRL") value[0] = 1'b1;
+        if (ShadowedRegs[i] == "CTRL") value = cfg_ctrl;
         info({"reg_", ShadowedRegs[i]}, $sformatf("%h", value));
         enable_values[ShadowedRegs[i]] = value;
       end
     end
-    write_reg("CTRL", 32'h1);
+    write_reg("CTRL", cfg_ctrl);
     cfg_enabled_once = 1'b1;
     if (!u_panel.enabled) begin
       u_panel.resync();
@@ -461,6 +555,40 @@ class frc_tb_scenario_lib;
     check_output_counts(frc_tb_arg_int("+ALLOW_UNDERFLOW", 0));
     check_irq(FRC_IRQ_OUT_FRAME, 1'b1, "OUT_FRAME");
     check_irq(FRC_IRQ_IN_FRAME, 1'b1, "IN_FRAME");
+    for (int i = 0; i < NumIrqs; i++)
+      if (expect_irq[i]) check_irq(i, 1'b1, "raised as the case expects");
+  endtask
+
+  // ==========================================================================
+  // Throughput
+  // ==========================================================================
+  // The counters are cleared once the fields have settled and read after a
+  // window of output frames. Both ends of the window go into run_info.txt.
+  task automatic test_throughput();
+    logic        [31:0] seq;
+    int unsigned        value;
+    frc_event_e         index;
+    start_run();
+    wait_out_frames(frc_tb_arg_int("+WARM_FRAMES", 6));
+    u_apb.read_reg("DESC_SEQ", seq);
+    write_reg("STAT_CLEAR", 32'h1);
+    info("window_start", $sformatf("%0d %0d", core_cycles, seq));
+    wait_out_frames(cfg_out_frames);
+    for (int i = 0; i < NumEvents; i++) begin
+      index = frc_event_e'(i);
+      read_stat(index, value);
+      info({"stat_", index.name()}, $sformatf("%0d", value));
+    end
+    u_apb.read_reg("DESC_SEQ", seq);
+    info("window_end", $sformatf("%0d %0d", core_cycles, seq));
+    end_run();
+
+    // The counters restarted in the window, so only the frames are counted
+    // here and check_throughput judges the window.
+    check(desc_gaps == 0, $sformatf("%0d descriptors missed by the poller", desc_gaps));
+    check(u_panel.complete_frames >= cfg_out_frames, $sformatf(
+          "%0d complete output frames, at least %0d expected", u_panel.complete_frames,
+          cfg_out_frames));
   endtask
 
   // ==========================================================================
@@ -612,7 +740,10 @@ class frc_tb_scenario_lib;
 
     // Asserted with reads outstanding, released while a stream line is on
     // the wire
-    while (u_dram.reads_outstanding() == 0) @(posedge clk_core);
+    // A case may ask for the reset in the middle of a field estimate.
+    if (frc_tb_arg_int("+RESET_ON_COARSE", 0) != 0)
+      while (u_dram.coarse_reads_outstanding() == 0) @(posedge clk_core);
+    else while (u_dram.reads_outstanding() == 0) @(posedge clk_core);
     #(clk_core_ps / 3.0);
     rst_core_n  = 1'b0;
     reset_start = $realtime;
@@ -740,7 +871,7 @@ class frc_tb_scenario_lib;
 
     // Reset values, unlisted bits and byte strobes of the writable registers
     rw_regs.push_back('{"CTRL", 32'h0, 32'h0000_000E});
-    rw_regs.push_back('{"IRQ_ENABLE", 32'h0, 32'h0000_07FF});
+    rw_regs.push_back('{"IRQ_ENABLE", 32'h0, 32'h0000_1FFF});
     rw_regs.push_back('{"NUM_BUF", 32'd4, 32'h0000_001F});
     rw_regs.push_back('{"FB_BASE", 32'h0, 32'h0FFF_FFFF});
     rw_regs.push_back('{"FB_STRIDE", 32'h0, 32'h000F_FFFF});
@@ -757,8 +888,21 @@ class frc_tb_scenario_lib;
     rw_regs.push_back('{"SYNC_POL", 32'h3, 32'h0000_0003});
     rw_regs.push_back('{"RESCUE", 32'd2, 32'h0000_0007});
     rw_regs.push_back('{"MEM_QOS", 32'h0004_4E8F, 32'h000F_FFFF});
-    rw_regs.push_back('{"MEM_LIMIT", 32'h0004_0814, 32'h003F_3F3F});
+    rw_regs.push_back('{"MEM_LIMIT", 32'h0004_1014, 32'h003F_3F3F});
     rw_regs.push_back('{"PIC_SIZE", IsGaming ? 32'h05A0_0A00 : 32'h0870_0F00, 32'h0FFF_0FFF});
+    rw_regs.push_back('{"SERVO_CTRL", 32'h0, 32'h00FF_7FF3});
+    rw_regs.push_back('{"SERVO_GAIN", 32'h0, 32'hFFFF_FFFF});
+    rw_regs.push_back('{"SERVO_OFFSET", 32'h0, 32'hFFFF_FFFF});
+    rw_regs.push_back('{"LOCK_THRESH", 32'h0, 32'hFFFF_FFFF});
+    rw_regs.push_back('{"VRR_LIMITS", 32'h0, 32'h0FFF_0FFF});
+    rw_regs.push_back('{"SEARCH", 32'h0040_0080, 32'h007F_00FF});
+    rw_regs.push_back('{"COARSE_CTRL", 32'h0000_0FFF, 32'h00FF_0FFF});
+    rw_regs.push_back('{"COARSE_SEED", 32'h1, 32'hFFFF_FFFF});
+    rw_regs.push_back('{"REFINE_CTRL", 32'h0, 32'h0000_017F});
+    rw_regs.push_back('{"OCC_CTRL", 32'h0000_1FFF, 32'h07FF_1FFF});
+    rw_regs.push_back('{"FADE_CTRL", 32'h0000_1FFF, 32'h1F0F_1FFF});
+    rw_regs.push_back('{"CAD_CTRL", 32'h4, 32'h0000_000F});
+    rw_regs.push_back('{"CAD_THRESH", 32'h0, 32'hFFFF_FFFF});
     foreach (rw_regs[i]) begin
       u_apb.expect_reg(rw_regs[i].name, rw_regs[i].reset);
       u_apb.write_reg(rw_regs[i].name, 32'hA5A5_5A5A & ~32'h1);
@@ -780,7 +924,15 @@ class frc_tb_scenario_lib;
           "DESC_FLAGS",
           "DESC_FRAMES",
           "DESC_S_LO",
-          "DESC_DEN_HI"
+          "DESC_DEN_HI",
+          "GLOBAL_VEC",
+          "CAD_STATUS",
+          "LOCK_STATUS",
+          "LOCK_ERROR",
+          "FRAME_UNREL",
+          "FRAME_PREV",
+          "FRAME_NEXT",
+          "FRAME_FADE"
       };
       foreach (read_only[i]) begin
         u_apb.read_reg(read_only[i], original);
@@ -790,7 +942,12 @@ class frc_tb_scenario_lib;
       u_apb.read(stat_addr(FRC_EV_OUT_FRAME), original);
       u_apb.write(stat_addr(FRC_EV_OUT_FRAME), 32'h55, 1'b1);
       u_apb.read(stat_addr(FRC_EV_IN_EXTRA_LINES), original);
+      u_apb.read(stat_addr(frc_event_e'(NumEvents - 1)), original);
+      u_apb.write(stat_addr(frc_event_e'(NumEvents - 1)), 32'h55, 1'b1);
     end
+
+    // Status of the estimators, cadence and lock is zero after reset
+    foreach (StatusRegs[i]) u_apb.expect_reg(StatusRegs[i], 32'h0);
 
     // Unlisted addresses
     begin
@@ -798,13 +955,15 @@ class frc_tb_scenario_lib;
           12'h00C,
           12'h03C,
           12'h04C,
-          12'h064,
-          12'h074,
-          12'h088,
+          12'h07C,
+          12'h0A8,
+          12'h0BC,
+          12'h0E0,
+          12'h0FC,
           12'h10C,
           12'h148,
           12'h1FC,
-          12'h274,
+          12'h2B0,
           12'h2FC,
           12'hFFC,
           12'h005,
@@ -857,6 +1016,7 @@ class frc_tb_scenario_lib;
       "reset_core":    test_reset_core();
       "stop_idle":     test_stop_idle();
       "registers":     test_registers();
+      "throughput":    test_throughput();
       default:         known = 1'b0;
     endcase
     check(tready_errors == 0, $sformatf("TREADY low outside reset %0d times", tready_errors));
@@ -872,6 +1032,64 @@ initial begin
     if (follow_desc) scenario_lib.follow_descriptor();
   end
 end
+
+// ==========================================================================
+// Source rate steps
+// ==========================================================================
+// A game that slows down: source frames SRC_SLOW_FROM to SRC_SLOW_TO take
+// SRC_SLOW_VTOTAL lines each.
+int unsigned slow_from = frc_tb_arg_int("+SRC_SLOW_FROM", 0);
+int unsigned slow_to = frc_tb_arg_int("+SRC_SLOW_TO", 0);
+int unsigned normal_vtotal;
+
+initial begin
+  if (slow_to > slow_from) begin
+    wait (cfg_enabled_once);
+    normal_vtotal = u_src.v_total;
+    while (u_src.frames_sent < slow_from) @(u_src.frame_done);
+    u_src.v_total = frc_tb_arg_int("+SRC_SLOW_VTOTAL", normal_vtotal);
+    info("src_slow_from", $sformatf("%0d %0d", slow_from, core_cycles));
+    while (u_src.frames_sent < slow_to) @(u_src.frame_done);
+    u_src.v_total = normal_vtotal;
+    info("src_slow_to", $sformatf("%0d %0d", slow_to, core_cycles));
+  end
+end
+
+// ==========================================================================
+// Status log
+// ==========================================================================
+// The status registers are read once after every new descriptor, so each
+// line holds the counts of the frame period that just ended.
+int status_fd = 0;
+bit log_status = frc_tb_arg_int("+STATUS_LOG", 1) != 0;
+
+`ifndef FRC_TB_SELFTEST
+logic            [31:0] status_seq;
+logic            [31:0] status_values[NumStatusRegs];
+longint unsigned        status_cycle;
+
+initial begin
+  forever begin
+    @(u_apb.desc_changed);
+    if (!log_status) continue;
+    if (status_fd == 0) begin
+      status_fd = $fopen(out_path("status.log"), "w");
+      if (status_fd == 0) continue;
+      $fwrite(status_fd, "# core_cycle desc_seq");
+      foreach (StatusRegs[i]) $fwrite(status_fd, " %s", StatusRegs[i]);
+      $fwrite(status_fd, "\n");
+    end
+    status_seq   = u_apb.desc_seq;
+    status_cycle = core_cycles;
+    foreach (StatusRegs[i]) u_apb.read_reg(StatusRegs[i], status_values[i]);
+    if (u_apb.aborted) continue;
+    $fwrite(status_fd, "%0d %0d", status_cycle, status_seq);
+    foreach (status_values[i]) $fwrite(status_fd, " %h", status_values[i]);
+    $fwrite(status_fd, "\n");
+    $fflush(status_fd);
+  end
+end
+`endif
 
 task automatic run_scenario(string name, output bit known);
   scenario_lib.run(name, known);

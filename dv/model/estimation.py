@@ -1,0 +1,265 @@
+# ============================================================================
+# estimation.py : vector fields and motion of a testbench run
+# ============================================================================
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from capture import QUARTER_LINE_BYTES
+from interp import Motion
+from motion import MotionConfig, coarse_estimate, global_vector, motion
+from runlog import RunError, last_capture
+
+FIELD_SLOT_PAGES = 68
+FIELD_ROW_BYTES = 1024
+PAGE_BYTES = 4096
+BLOCK = 8
+COARSE_WRITE_CLIENT = 0b01
+COARSE_READ_CLIENT = 0b10
+
+
+RESET_VALUES = {"SEARCH": 0x400080, "COARSE_CTRL": 0xFFF, "COARSE_SEED": 1, "REFINE_CTRL": 0,
+                "OCC_CTRL": 0x1FFF, "FADE_CTRL": 0x1FFF}
+
+
+def with_reset_value(run, name):
+    """The run's registers with one of them back at its reset value."""
+    registers = dict(run.registers)
+    registers[name] = RESET_VALUES[name]
+    return registers
+
+
+def interpolated(descriptor):
+    return (descriptor.has_a and descriptor.has_b and not descriptor.copy
+            and descriptor.k > 0)
+
+
+# ============================================================================
+# Field slots in memory
+# ============================================================================
+class FieldLayout:
+    def __init__(self, registers, width, height):
+        self.base = (registers.get("FIELD_BASE", 0) & 0xFFFFFFF) * PAGE_BYTES
+        self.blocks_w = width // BLOCK
+        self.blocks_h = height // BLOCK
+        self.row_beats = -(-self.blocks_w // 16)
+        self.row_bytes = 32 * self.row_beats
+
+    def slot_base(self, slot):
+        return self.base + slot * FIELD_SLOT_PAGES * PAGE_BYTES
+
+    def locate(self, address):
+        """(slot, row) of a row burst address, or None."""
+        offset = address - self.base
+        if offset < 0 or offset >= 3 * FIELD_SLOT_PAGES * PAGE_BYTES:
+            return None
+        slot, within = divmod(offset, FIELD_SLOT_PAGES * PAGE_BYTES)
+        row, rest = divmod(within, FIELD_ROW_BYTES)
+        if rest or row >= self.blocks_h:
+            return None
+        return slot, row
+
+    def decode(self, data):
+        words = np.frombuffer(data[:2 * self.blocks_w], dtype="<u2")
+        return words.astype(np.uint16)
+
+
+@dataclass
+class FieldWrites:
+    """Row bursts of the coarse estimator in one output frame period."""
+    rows: dict = field(default_factory=dict)
+    errors: int = 0
+    bursts: int = 0
+    problems: list = field(default_factory=list)
+    last_cycle: int = 0
+
+
+# ============================================================================
+# Frame periods in testbench cycles
+# ============================================================================
+def period_bounds(run, timeline, epoch, seq):
+    """Testbench cycles of S(seq) and S(seq + 1), or None."""
+    start = timeline.frame_start(epoch, seq)
+    end = timeline.frame_start(epoch, seq + 1)
+    if start is None or end is None:
+        return None
+    low, high = timeline.offset(epoch)
+    middle = (low + high) // 2
+    return start + middle, end + middle
+
+
+def coarse_writes_by_period(run, timeline, geometry):
+    """{(epoch, seq): FieldWrites} for the writes whose B response came in
+    the period of frame seq, which estimate the field of frame seq + 1."""
+    periods = {}
+    bounds = []
+    for epoch, records in run.epochs().items():
+        for seq in range(0, max(records) + 2):
+            span = period_bounds(run, timeline, epoch, seq)
+            if span is not None:
+                bounds.append((span[0], span[1], epoch, seq))
+    for burst in run.writes:
+        if burst.ident >> 4 != COARSE_WRITE_CLIENT:
+            continue
+        epoch = run.epoch_of(burst.cycle)
+        owner = [(e, s) for start, end, e, s in bounds
+                 if e == epoch and start <= burst.cycle < end]
+        key = owner[0] if owner else (epoch, None)
+        writes = periods.setdefault(key, FieldWrites())
+        writes.bursts += 1
+        writes.last_cycle = max(writes.last_cycle, burst.cycle)
+        place = geometry.locate(burst.address)
+        if place is None:
+            writes.problems.append(f"write at cycle {burst.cycle} to {burst.address:#x} is "
+                                   f"not a field row")
+            continue
+        if burst.response:
+            writes.errors += 1
+            continue
+        if burst.problems or len(burst.data) != geometry.row_bytes:
+            writes.problems.append(f"row {place} at cycle {burst.cycle}: {len(burst.data)} "
+                                   f"bytes, {geometry.row_bytes} expected "
+                                   f"{' '.join(burst.problems)}")
+            continue
+        tail = burst.data[2 * geometry.blocks_w:]
+        if any(tail):
+            writes.problems.append(f"row {place} at cycle {burst.cycle}: bytes after the "
+                                   f"last block are not zero")
+        writes.rows[place] = geometry.decode(burst.data)
+    return periods
+
+
+def coarse_read_errors(run, timeline, epoch, seq, buffers):
+    """Quarter lines of each named buffer whose coarse read had an error
+    response in the period of frame seq."""
+    span = period_bounds(run, timeline, epoch, seq)
+    bad = {buffer: set() for buffer in buffers}
+    if span is None:
+        return bad
+    layout = run.layout
+    for beat in run.reads:
+        if beat.ident >> 4 != COARSE_READ_CLIENT or not beat.response:
+            continue
+        if not span[0] <= beat.cycle < span[1]:
+            continue
+        region = layout.region_of(beat.address)
+        if region is None or region[1] != "quarter" or region[0] not in bad:
+            continue
+        line = (beat.address - layout.quarter_base(region[0])) // QUARTER_LINE_BYTES
+        bad[region[0]].add(line)
+    return bad
+
+
+# ============================================================================
+# Model chain over the output frames
+# ============================================================================
+@dataclass
+class FrameEstimate:
+    seq: int
+    epoch: int
+    estimated: dict = None
+    slot: int = None
+    ready: bool = False
+    field_used: np.ndarray = None
+    global_vec: tuple = (0, 0)
+    motion: Motion = None
+    counts: dict = None
+
+
+class Estimation:
+    """Follows the coarse fields, the kept field and the motion of every
+    logged output frame. Interpolated frames without the estimator-late
+    flag had their field ready at their frame start. A field abandoned by
+    a frame start is taken as no final field."""
+
+    def __init__(self, run, sessions, timeline, with_motion=True, registers=None):
+        self.run = run
+        self.sessions = sessions
+        self.timeline = timeline
+        self.with_motion = with_motion
+        self.config = MotionConfig.from_registers(registers or run.registers)
+        self.problems = []
+        self.frames = {}
+        self._quarters = {}
+
+    def quarter_of(self, epoch, buffer, frame, cycle):
+        key = (epoch, buffer, frame)
+        if key in self._quarters:
+            return self._quarters[key]
+        run = self.run
+        layout = run.layout
+        session = last_capture(self.sessions, layout, buffer, cycle)
+        if session is None:
+            raise RunError(f"buffer {buffer} holds no complete capture for frame {frame}")
+        lines = []
+        for line in range(layout.quarter_lines):
+            burst = session.bursts.get(layout.quarter_address(buffer, line))
+            if burst is None:
+                raise RunError(f"quarter line {line} of buffer {buffer} was not captured")
+            lines.append(np.frombuffer(burst.data[:run.width // 2], dtype=np.uint8))
+        picture = np.stack(lines).astype(np.int64)
+        self._quarters[key] = picture
+        return picture
+
+    def luma_of(self, epoch, frame):
+        source = self.timeline.source_of(epoch, frame)
+        if source is None or source not in self.run.sources:
+            raise RunError(f"frame {frame} of epoch {epoch} has no capture")
+        clip = self.run.clip
+        return clip[self.run.sources[source].clip_frame % len(clip)].luma
+
+    def estimate(self, epoch, record, bad):
+        d = record.descriptor
+        cfg = self.config
+        qa = self.quarter_of(epoch, d.buffer_a, d.frame_a, record.cycle)
+        qb = self.quarter_of(epoch, d.buffer_b, d.frame_b, record.cycle)
+        return coarse_estimate(qa, qb, d.k, cfg.search_x, cfg.search_y, cfg.thresh,
+                               cfg.penalty, cfg.seed, self.prev_final,
+                               sorted(bad.get(d.buffer_a, ())),
+                               sorted(bad.get(d.buffer_b, ())))
+
+    def run_chain(self):
+        for epoch, records in sorted(self.run.epochs().items()):
+            self.prev_final = None
+            self.prev_slot = None
+            current = None
+            for seq in range(0, max(records) + 1):
+                record = records.get(seq)
+                if record is None:
+                    if seq:
+                        self.problems.append(f"epoch {epoch} seq {seq}: descriptor not "
+                                             f"logged, the field chain stops here")
+                    break
+                d = record.descriptor
+                frame = FrameEstimate(seq, epoch)
+                frame.global_vec = global_vector(self.prev_final)
+                if d.estimator_late:
+                    frame.slot = 1 if self.prev_slot in (None, 2) else 2
+                if interpolated(d) and not d.estimator_late:
+                    bad = coarse_read_errors(self.run, self.timeline, epoch, seq - 1,
+                                             (d.buffer_a, d.buffer_b))
+                    frame.estimated = self.estimate(epoch, record, bad)
+                    frame.slot = 1 if self.prev_slot in (None, 2) else 2
+                    frame.ready = True
+                    self.prev_final = frame.estimated["final"]
+                    self.prev_slot = frame.slot
+                    current = frame.estimated["final"]
+                if interpolated(d):
+                    if current is None:
+                        current = np.zeros((self.run.height // BLOCK,
+                                            self.run.width // BLOCK, 3), dtype=np.int64)
+                        current[..., 2] = 1
+                    frame.field_used = current
+                    if self.with_motion:
+                        self.add_motion(epoch, frame, d)
+                self.frames[(epoch, seq)] = frame
+
+    def add_motion(self, epoch, frame, d):
+        width, height = self.run.width, self.run.height
+        luma_a = self.luma_of(epoch, d.frame_a)
+        luma_b = self.luma_of(epoch, d.frame_b)
+        vectors, fetch, fade = motion(luma_a, luma_b, d.k, frame.field_used, self.config)
+        frame.motion = Motion(width, height, vectors[..., 0], vectors[..., 1], fetch, fade)
+        frame.counts = {"prev": int((fetch == 1).sum()), "next": int((fetch == 2).sum()),
+                        "fade": int((fade > 0).sum())}
