@@ -69,7 +69,7 @@ PY
   fi
   local cmd
   cmd=$(command_of "$test") || { echo "$id NOTEST $test"; return; }
-  ( cd "$top" && RTL_ROOT=$work/rtl BUILD_ROOT=$work/build timeout -k 30 "${MUTANT_TIMEOUT:-900}" \
+  ( cd "$top" && RTL_ROOT=$work/rtl BUILD_ROOT=$work/build FRC_STOP_ON_FAIL=1 timeout -k 30 "${MUTANT_TIMEOUT:-900}" \
       bash -c "$cmd" ) >"$work/test.log" 2>&1
   local rc=$?
   # A kill counts only when the same test passes on the unchanged design.
