@@ -10,8 +10,8 @@ Findings
 The block plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second reading of the plan added the cases
 marked R2. Each row gives the failing case, its severity, the change made and
-the test or run that covers it. A cover entry in italics names a unit that is
-not built yet, and its test is part of the test plan only.
+the test or run that covers it. Where the covering test fails today, the entry
+says so, and the README lists it among the known issues.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -30,8 +30,9 @@ not built yet, and its test is part of the test plan only.
      - High
      - Cache of 4 ways x 512 sets (2,048 tiles). The working-set formula is in
        the specification.
-     - ``unit_cache`` (pan4k: hit rate and refetches at unit level). The
-       top-level pan needs the estimators.
+     - ``unit_cache`` (pan4k: hit rate and refetches at unit level) and
+       ``top_throughput`` (fills, refetches and hit rate of a full-range pan
+       at 3840x128). ``top_throughput`` fails, see the README.
    * - DR-02
      - Prefetch reservations for row r+1 fill every way of a set while row r
        still misses. The demand miss waits for row r to finish, which it
@@ -46,37 +47,44 @@ not built yet, and its test is part of the test plan only.
        the interpolator falls to about 2 pixels per clock.
      - High
      - Bank from row index, tile-column parity and the buffer's bank bit.
-     - ``unit_cache`` (perf4k, pan4k). The top-level pan needs the estimators.
+     - ``unit_cache`` (perf4k, pan4k), ``unit_refine`` (perf_pan4k) and
+       ``top_throughput``, which fails today.
    * - DR-04
      - The DRAM budget averaged copy frames in, and fetching co-sited pixels for
        every frame needed 13.3 GB/s against a 12.8 GB/s port.
      - High
      - Co-sited pixels are fetched only by the rescue path. The budget is per
        interpolated frame.
-     - Beat counters in ``unit_memport``. The 4K per-stream figures are not
-       measured yet.
+     - Beat counters in ``unit_memport``, and the per-client beats of
+       ``top_throughput`` scaled to a 4K frame (not valid while that test
+       fails).
    * - DR-05
      - The refinement's left-neighbour loop adds to about 12 ns against four
        cycles.
      - High
      - Register windows, per-block floor table, weights beside the SAD, flat
        all-pairs compare.
-     - *Refinement timing in make synth (not built yet)*
+     - The stage split is in the specification and ``unit_refine`` checks
+       the loop bit for bit. ``make synth`` has not yet timed the
+       refinement.
    * - DR-06
      - A core-only reset in mid-burst leaves the interconnect with half a write
        burst and outstanding reads that land in reused IDs.
      - High
      - rst_core_ni is the AXI ARESETn, and a stop bit with an idle status lets
        software quiesce first.
-     - ``unit_memport``, ``top_reset_core``, ``top_stop_idle``
+     - ``unit_memport``, ``unit_coarse`` (memory model that orders a field
+       read behind its write) and every ``top_motion_*`` run (DRAM model that
+       returns stale data to a read that overtakes an unanswered write), ``top_reset_core``, ``top_stop_idle``
    * - DR-07
      - A one-sided reset of a crossing leaves a shifted output FIFO, a false
        start of frame or a false output frame start.
      - High
      - Every crossing flushes both halves until both sides are out of reset.
        The raster realigns at a frame boundary.
-     - ``unit_common``, ``unit_output``, ``top_reset_in``, ``top_reset_core``,
-       ``top_reset_out`` (a known failure, see the README)
+     - ``unit_common``, ``unit_output``, ``unit_interp`` (replay),
+       ``top_reset_in``, ``top_reset_core``, ``top_reset_out`` (a known
+       failure, see the README)
    * - DR-08
      - Underflow fallback depended on a pre-fill through the cache, so an error
        on the same path left a stale line in the slot.
@@ -109,14 +117,16 @@ not built yet, and its test is part of the test plan only.
      - Medium
      - Reuse the pair's newest complete field, or copy A before any k > 0 frame
        of the pair and B after. The displayed instant never decreases.
-     - ``unit_seq_phase``
+     - ``unit_seq_phase``, ``top_motion_late`` (slow memory, all three
+       outcomes checked by ``check_phase``)
    * - DR-13
      - A 2560x1440 240 Hz input carries 885 Mpx/s, more than 594 Mpx/s at
        148.5 MHz and four pixels a clock.
      - Medium
      - The gaming build runs clk_in at 297 MHz.
-     - Gaming-build ``make lint elab`` and ``top_gaming_240``. Timing at
-       297 MHz is not run.
+     - Gaming-build ``make lint elab``, ``top_gaming_240`` and
+       ``top_vrr_240``. The gaming build has not been synthesized, so timing
+       at 297 MHz is not run.
    * - R2-1
      - A late interpolator misses on a tile of a buffer that was freed when
        the frame's last group drained, refetches it, and the stale line later
@@ -137,15 +147,17 @@ not built yet, and its test is part of the test plan only.
      - Medium
      - A bank bit per buffer, set at first scheduling opposite to its partner
        and held until the buffer is freed.
-     - ``unit_seq_bufmgr``, ``unit_cache``
+     - ``unit_seq_bufmgr``, ``unit_cache``. The cadence detector frees
+       repeated copies at hand-off and never unlists a frame from the middle
+       of the list (``unit_cadence``, ``top_film_*``).
    * - R2-4
      - A rescue reader with four 80-byte reads outstanding delivers about 0.5
        pixels per clock against 2.6 needed, so underflows show black.
      - High
      - Several rows of a tile in one burst, and a rescue limit of 8 with 20 for
        the cache by default.
-     - ``unit_interp`` (wide_rescue). Some black groups remain in long
-       stalls, see the README.
+     - ``unit_interp`` (wide_stall: 3840 wide, 72 stalled lines, no black
+       group with a rescue limit of 16)
    * - R2-5
      - A gaming panel with a 30 frames per second game needs a latency of
        about 37 ms, which at 240 frames per second spans nine source frames,
@@ -153,4 +165,5 @@ not built yet, and its test is part of the test plan only.
      - Medium
      - The gaming build has 16 buffers, and the specification gives the
        minimum latency and buffer count.
-     - *Variable-refresh test (gaming scheduling not built yet)*
+     - ``top_vrr_below_min`` and ``top_vrr_drop`` follow the rule. Both
+       fail today, see the README.

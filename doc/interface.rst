@@ -32,10 +32,15 @@ and holds up to 8 frame buffers. The gaming-monitor build is sized for
 gaming build is selected by the macro ``FRC_GAMING`` in its file list. The
 programmed picture may be smaller than the build's maximum.
 
-The motion estimators, the vector median, the occlusion unit, the cadence
-detector and the lock servo are not part of this release. The interpolator
-receives zero vectors with bidirectional fetch and no fade, and the output
-vertical total is the programmed one.
+Motion is estimated in two levels. A coarse estimator runs a two-pass 3D
+recursive search on the quarter-resolution copies one output frame ahead and
+writes a vector field to memory. While the frame is shown, a refinement finds
+a vector for every pixel around the coarse vectors, a vector median filters
+the field, and an occlusion unit chooses the fetch mode and fade of every
+pixel for the interpolator. In the television build a cadence detector hands
+the sequencer the unique frames of 3:2 and 2:2 film, and a servo locks the
+output raster to the input. In the gaming build the output frame length
+follows the source between the panel's limits.
 
 Ports
 =====
@@ -96,15 +101,16 @@ Output raster
 -------------
 
 The raster counts pixels ``h`` from 0 to ``H_TOTAL - 1`` in steps of four and
-lines ``v`` from 0 to ``V_TOTAL - 1``. A frame begins with its vertical
-blanking. Lines ``v < V_TOTAL - HEIGHT`` are blanking lines and the following
-``HEIGHT`` lines are active. Within an active line the first ``WIDTH`` pixels
-are active. The signals are defined in the following table.
+lines ``v`` from 0 to ``V(n) - 1``, where ``V(n)`` is the vertical total of
+frame n. A frame begins with its vertical blanking. Lines
+``v < V(n) - HEIGHT`` are blanking lines and the following ``HEIGHT`` lines
+are active. Within an active line the first ``WIDTH`` pixels are active. The
+signals are defined in the following table.
 
 ==========  ==================================================================
 Signal      Asserted when
 ==========  ==================================================================
-DE          ``v >= V_TOTAL - HEIGHT`` and ``h < WIDTH``
+DE          ``v >= V(n) - HEIGHT`` and ``h < WIDTH``
 HSYNC       ``H_SYNC_START <= h < H_SYNC_END``
 VSYNC       ``V_SYNC_START <= v < V_SYNC_END``, for whole lines
 ==========  ==================================================================
@@ -112,16 +118,30 @@ VSYNC       ``V_SYNC_START <= v < V_SYNC_END``, for whole lines
 Sync signals are driven at the level given by ``SYNC_POL`` while asserted and
 at the opposite level otherwise. The output frame start S(n) is the clk_out
 cycle in which ``h = 0`` and ``v = 0``, which is the end of the last active
-line of the frame before. All raster registers, including the vertical total,
-take effect at a frame start.
+line of the frame before. All raster registers take effect at a frame start.
 
 The raster is configured by ``H_TOTAL``, ``H_SYNC``, ``V_TOTAL``, ``V_SYNC``,
 ``SYNC_POL``, ``PIC_SIZE`` and ``CTRL.ENABLE``. The core sends the active
 values of these registers to the output domain whenever they change while the
-active ``CTRL.ENABLE`` is set, and once more when it is cleared. The raster
-keeps the last configuration it has received and takes it at every frame
-start. Values that become active at S(n) are therefore used by the raster from
-S(n+1) on.
+active ``CTRL.ENABLE`` is set, and once more when it is cleared. The vertical
+total sent is ``V_TOTAL``, except in variable refresh, where it is
+``VRR_LIMITS.V_MAX``. The raster keeps the last configuration it has received
+and takes it at every frame start. Values that become active at S(n) are
+therefore used by the raster from S(n+1) on.
+
+While the lock servo or variable refresh runs, the core also sends a frame
+release for every frame start that it does not ignore (section "Output frame
+start"). The release carries the vertical total of that frame and is sent
+within 8 core cycles after the frame start arrives in the core, through a
+request/acknowledge bundle of its own. A release is not a configuration, so
+it never makes the core ignore a frame start. The raster
+takes a release that arrives in line v of frame n as ``V(n)`` when
+``v + 2 <= V - HEIGHT`` holds both for the total it is using and for the
+released total, so the frame is still at least two lines ahead of its first
+active line. A release that arrives later, or while the raster is stopped, is
+ignored. A frame without a release keeps the vertical total of its
+configuration. A release changes neither VSYNC nor any other line of the
+blanking before ``v``.
 
 A stopped raster starts within 16 cycles of ``clk_out_i`` after
 ``CTRL.ENABLE`` becomes active, at ``h = 0``, ``v = 0``. When the
@@ -142,6 +162,10 @@ Rule                                                   Reason
 ``WIDTH < H_TOTAL`` and ``HEIGHT < V_TOTAL``           Every frame has blanking
 ``H_SYNC_START <= H_SYNC_END <= H_TOTAL``              Sync inside the line
 ``V_SYNC_START <= V_SYNC_END <= V_TOTAL``              Sync inside the frame
+``V_TOTAL - TRIM - HEIGHT >= 4`` while the servo       Every release arrives in time
+runs, ``V_MIN - HEIGHT >= 4`` in variable refresh
+``V_SYNC_END <= V - HEIGHT`` for every total V         Sync inside the blanking
+the servo or variable refresh can command
 =====================================================  ==============================
 
 Output words
@@ -156,7 +180,10 @@ word, and at every later active beat it must be a word that is not marked
 first. When the FIFO is empty at an active beat, or the head breaks this
 rule, that beat and the rest of the frame are black. The raster then drops
 words, one per ``clk_out_i`` cycle, until a first word is at the head. That
-word is kept for the first active beat of a later frame.
+word is kept for the first active beat of a later frame. The raster also
+drops words in this way from the end of an output reset until the first
+word at the head, because words that were queued ahead of the crossing
+during the reset belong to a frame that is started again.
 
 Note that a first word that reaches the FIFO after the first active beat of
 its frame would be shown one frame late, and the frames after it would stay
@@ -177,7 +204,9 @@ The interpolator sends the first word of a frame within four core cycles after
 then reaches the FIFO ahead of the first active beat on every raster line of
 at least 20 core cycles, which holds for the shortest allowed line
 (``H_TOTAL = 64``) at a 297 MHz ``clk_out_i``. A frame that is given up shows
-black and leaves no word behind, so the next frame starts aligned.
+black, leaves no word behind and counts every one of its groups in
+``HARD_UNDERFLOW``, so the next frame starts aligned and no black group goes
+uncounted.
 
 Frame Memory Layout
 ===================
@@ -414,6 +443,245 @@ reset, and discards the open frame as a format error. A core reset clears
 every frame in flight and creates no hand-off or event. The input domain then
 waits for a start of frame.
 
+Cadence Detector
+================
+
+The television build places a cadence detector between the hand-off of
+capture and the source input of the sequencer. When ``CTRL.FILM`` is set it
+recognises 3:2 and 2:2 pulldown from the frame differences of capture, and
+while it is locked it passes on only the unique film frames, each with a film
+time, so the sequencer interpolates between film frames instead of between
+repeated copies. Every repeated copy is handed over with ``src_discard`` set,
+so its buffer returns to FREE at once and the frame is never listed. No
+listed frame is therefore ever removed from the middle of the source list,
+and the bank rule of the cache, which assumes that A and B are neighbours in
+the list, still holds. The gaming build has no detector and connects capture
+to the sequencer directly.
+
+Unit interface
+--------------
+
+The signals of the detector are listed in the following table. Every signal
+is on the core clock, and both handshakes follow the rules of the section
+"Hand-off".
+
+======================  ====  ==================================================
+Signal                  Dir   Description
+======================  ====  ==================================================
+cfg_i                   in    Active configuration: ``CTRL.ENABLE``,
+                              ``CTRL.FILM``, ``CAD_CTRL``, ``CAD_THRESH``
+src_valid_i             in    Capture offers a frame
+src_ready_o             out   The detector takes it
+src_discard_i           in    Capture discarded the frame
+src_i                   in    Buffer, frame number, stamp and difference
+src_valid_o             out   A frame is offered to the sequencer
+src_ready_i             in    The sequencer takes it
+src_discard_o           out   The frame is to be freed, not listed
+src_o                   out   Buffer, frame number, time and difference
+status_o                out   Cadence, lock and position, read in ``CAD_STATUS``
+events_o                out   ``CADENCE_LOCK``, ``CADENCE_RELEASE`` and
+                              ``CADENCE_REPEAT``
+======================  ====  ==================================================
+
+The detector is active while the active ``CTRL.ENABLE`` and ``CTRL.FILM``
+are both set. While it is inactive it holds no cadence, shows video in
+``CAD_STATUS`` and passes the hand-off through unchanged in the same cycle,
+so the sequencer sees exactly what capture sends. Both bits are shadowed, so
+the detector becomes active or inactive at an output frame start.
+
+Frame classes
+-------------
+
+Every frame that capture hands over without ``src_discard`` is classified by
+its frame difference d, with ``C = CAD_THRESH`` as given in the following
+table. The product ``4 * C`` is formed without overflow.
+
+===========  =================================================================
+Class        Condition
+===========  =================================================================
+Break        ``d = 2^32 - 1`` (no previous frame), or ``C < d <= 4 * C``
+Repeat       ``d <= C``, and d is not ``2^32 - 1``
+New          ``d > 4 * C``, and d is not ``2^32 - 1``
+===========  =================================================================
+
+The band between C and 4C keeps frames that are neither clearly repeated
+nor clearly new out of any pattern. With ``C = 0`` the band is empty, and
+only an exact repeat (d = 0) is a repeat.
+
+Patterns and positions
+----------------------
+
+Repeat is written R and new is written N. The window of a frame is the class
+of that frame and of the four frames classified before it, oldest first. A
+frame follows a cadence when every frame in its window is a repeat or new
+and the window is one of that cadence's rows in the following table. The
+position is the place of the frame within the cadence period.
+
+=========  ========  ================  ==========================================
+Cadence    Position  Window            Frame
+=========  ========  ================  ==========================================
+3:2        0         R R N R N         First copy of a film frame shown three times
+3:2        1         R N R N R         Second copy, a repeat
+3:2        2         N R N R R         Third copy, a repeat
+3:2        3         R N R R N         First copy of a film frame shown twice
+3:2        4         N R R N R         Second copy, a repeat
+2:2        0         N R N R N         First copy of a film frame
+2:2        1         R N R N R         Second copy, a repeat
+=========  ========  ================  ==========================================
+
+The window ``R N R N R`` belongs to both cadences. It cannot appear twice in
+a row in either one, so no stream follows both cadences for two consecutive
+frames.
+
+The run of a cadence is the number of consecutive frames, ending with the
+latest, that follow it. A break, a frame that capture discards, or an
+inactive detector clears the window, so the next five classified frames are
+needed before any frame follows a cadence again.
+
+Lock and release
+----------------
+
+With N the value of ``CAD_CTRL.LOCK_PERIODS``, where 0 is taken as 1, the
+detector locks to 3:2 at the frame whose 3:2 run reaches 5N, and to 2:2 at the
+frame whose 2:2 run reaches 2N. From the first frame of the pattern this is
+5N + 4 frames for 3:2 and 2N + 4 frames for 2:2. The frame that completes the
+lock is already handled as a locked frame. A frame that arrives while the
+detector is locked keeps the lock when it follows the locked cadence.
+
+The lock is released, and ``CADENCE_RELEASE`` is counted, at the first frame
+that does not follow the locked cadence. This is a break, a frame whose class
+is not the one its position calls for (an edit that drops a copy or repeats
+one), or a frame that capture discards. That frame is already handled as in
+video, so the release takes effect within the frame at which the cadence
+breaks. The lock is also released when the detector becomes inactive. A frame
+that releases the lock cannot lock again, so the earliest new lock is at the
+next frame. A cadence that resumes at another position locks again once its
+run has reached the count.
+
+Still video, in which every frame is a repeat, and noise or moving video, in
+which every frame is new, never form a window of the table and never lock.
+Note that a still scene within film also shows only repeats, so it releases
+the lock, which is taken again N periods after motion returns.
+
+Frames seen by the sequencer
+----------------------------
+
+While the detector is unlocked, or inactive, every frame reaches the
+sequencer as capture sent it. While it is locked each frame is handed over
+as given in the following table, where s is the stamp of the frame and
+``s_prev`` the stamp of the frame classified before it.
+
+=========  ========  ==================  =====================================
+Cadence    Position  ``src_discard_o``   Time in ``src_o.stamp``
+=========  ========  ==================  =====================================
+3:2        0         0                   s
+3:2        3         0                   ``s_prev + ((s - s_prev) >> 1)``
+2:2        0         0                   s
+Either     repeat    1                   s, not used
+=========  ========  ==================  =====================================
+
+Time arithmetic is modulo 2^48 and the shift is logical on the 48-bit
+difference. The film time at position 3 is the midpoint between the third
+copy of the film frame before and the first copy of this one, so with a
+steady input period P the film times of 3:2 are 2.5P apart and those of 2:2
+are 2P apart. Every film time is at or before the frame's own stamp and after
+the time of the frame listed before it, so the times of the source list never
+go backwards, and neither a lock nor a release makes the displayed instant go
+back. The sequencer then forms the exact phase between film times, quantized
+as in the section "Pair and phase".
+
+The buffer, frame number and difference pass unchanged. The difference of a
+unique frame is taken against its last repeat, which is the content of the
+previous unique frame, so it still serves the scene-cut rule. Frame numbers
+of the listed frames skip the numbers of the discarded repeats. A frame that
+capture discards is passed on with ``src_discard_o`` set.
+
+Note that capture counts ``IN_FRAME`` at its own hand-off, so a repeat that
+the detector discards is still counted there. ``CADENCE_REPEAT`` counts the
+repeats that the detector discards, and the number of frames listed while
+locked is ``IN_FRAME`` less ``CADENCE_REPEAT``.
+
+While locked, a unique frame is listed up to three input periods after the
+film time of the frame before it in 3:2, and two in 2:2, instead of one. So
+``SEQ_LATENCY`` must cover three input periods plus the capture time for
+film, or B is missing and the frame is a copy (``SOURCE_LATE``).
+
+Timing
+------
+
+While the detector is active it takes one frame at a time. The cycles of a
+frame are given in the following table, counted from the cycle of the
+handshake with capture.
+
+==========  ===================================================================
+Cycle       Event
+==========  ===================================================================
+0           Handshake with capture, ``src_ready_o`` falls after it
+3           ``status_o`` shows the frame, ``events_o`` pulses for one cycle
+4           ``src_valid_o`` rises, and holds until the sequencer takes the frame
+==========  ===================================================================
+
+``src_ready_o`` rises again in the cycle after the sequencer's handshake.
+The sequencer's rule on which frames a schedule considers (section "Schedule
+timing") applies to the detector's handshake, which comes at least four
+cycles after that of capture.
+
+The path changes between the pass-through and the pipeline only in a cycle
+in which no frame is in the detector and ``src_valid_i`` is low, so a
+handshake in progress always completes on the path on which it began. Frames
+that arrive after the detector becomes inactive but before the path has
+changed are handled as in video, and frames that pass through before the
+path has changed to the pipeline are not classified. A release that is caused
+by the detector becoming inactive is counted in the cycle after the active
+copy changes. New values of ``CAD_CTRL`` and ``CAD_THRESH`` apply from the
+next frame classified.
+
+A core reset clears the detector to video and unlocked, with the window
+empty.
+
+Events
+------
+
+The events of the detector are listed in the following table. Each is
+counted once, in cycle 3 of the frame concerned.
+
+==================  ==========================================================
+Event               Counted for
+==================  ==========================================================
+CADENCE_LOCK        The frame that completes a lock
+CADENCE_RELEASE     The frame that releases the lock, or the release by an
+                    inactive detector
+CADENCE_REPEAT      Every repeat that the detector hands over with
+                    ``src_discard_o`` set
+==================  ==========================================================
+
+The interrupt ``CADENCE`` (bit 11) is raised by ``CADENCE_LOCK`` and
+``CADENCE_RELEASE``.
+
+Registers
+---------
+
+The detector is programmed and observed through the registers in the
+following table. ``CAD_CTRL`` and ``CAD_THRESH`` are shadowed.
+
+==============  ==============  ================================================
+Register        Field           Meaning
+==============  ==============  ================================================
+CTRL            FILM            Detector active while ``CTRL.ENABLE`` is set
+CAD_CTRL        LOCK_PERIODS    N, whole cadence periods to lock, 0 taken as 1
+CAD_THRESH      VALUE           C, the highest frame difference of a repeat
+CAD_STATUS      CADENCE         0 video, 1 3:2, 2 2:2
+CAD_STATUS      LOCKED          The detector is locked to CADENCE
+CAD_STATUS      POSITION        Position of the last frame classified
+==============  ==============  ================================================
+
+``CAD_STATUS`` describes the last frame classified. While locked, CADENCE is
+the locked cadence and POSITION the frame's position in it. While unlocked,
+CADENCE and POSITION name the cadence that the frame follows, 3:2 when it
+follows both and the 3:2 run is at least the 2:2 run, and otherwise 2:2, or
+video with position 0 when it follows neither. A break, a discarded frame, a
+core reset or an inactive detector shows video, position 0 and unlocked.
+
 Frame Schedule and Phase
 ========================
 
@@ -457,9 +725,11 @@ while ``CTRL.ENABLE`` is clear.
 The expected length of frame n is ``E(n) = (V(n) * P64) >> 6``. ``P64`` is
 the value held in the core cycle in which S(n) arrives, so a window that ends
 in that cycle is not included. ``V(n)`` is the vertical total with which the
-raster shows frame n. Because a frame start is ignored while a configuration
-is on its way, this is always the vertical total of the last configuration
-sent before S(n) arrives.
+raster shows frame n. It is the total of the release sent for frame n when
+the lock servo or variable refresh sent one, and otherwise the vertical total
+of the last configuration sent before S(n) arrives. Because a frame start is
+ignored while a configuration is on its way, the raster always uses that
+total for a frame without a release.
 
 Pair and phase
 --------------
@@ -550,6 +820,251 @@ build holds 16.
 Each buffer carries a bank bit for the cache. The bit is set when the buffer
 is first scheduled, to the opposite of its partner in the pair, and is held
 until the buffer returns to FREE.
+
+Frame Lock
+==========
+
+In the television build the lock servo adjusts the vertical total of every
+output frame so that the output raster follows the input. Once per
+conversion cycle of ``N`` input frames and ``M`` output frames it measures
+how far the nearest output frame start lies from the start of frame of a
+reference input frame plus ``SERVO_OFFSET``. A PI filter turns the error into
+a correction in lines per frame, and a fractional line accumulator hands the
+correction to the raster one whole line at a time, so the output rate is
+exactly M/N times the input rate in the long run. The vertical total of each
+frame is ``V(n) = V_TOTAL + step(n)`` with ``|step(n)| <= TRIM``, and it is
+sent to the raster in the frame release of frame n.
+
+The servo runs while the active ``CTRL.ENABLE`` and ``SERVO_CTRL.ENABLE`` are
+both set. In the gaming build it never runs and ``LOCK_STATUS`` reads zero.
+
+Servo registers
+---------------
+
+The servo fields are listed in the following table. All are shadowed and take
+effect at a frame start. Times are core cycles.
+
+=====================  =============  ====================================================
+Field                  Bits           Meaning
+=====================  =============  ====================================================
+SERVO_CTRL.ENABLE      0x064 [0]      Servo on (television build)
+SERVO_CTRL.VRR         0x064 [1]      Variable refresh on (gaming build)
+SERVO_CTRL.N           0x064 [7:4]    Input frames per conversion cycle, 0 is taken as 1
+SERVO_CTRL.M           0x064 [11:8]   Output frames per conversion cycle, 0 is taken as 1
+SERVO_CTRL.BOOST       0x064 [14:12]  Gain shift while unlocked, 0 to 7
+SERVO_CTRL.TRIM        0x064 [23:16]  Largest ``|V(n) - V_TOTAL|`` in lines
+SERVO_GAIN.KP          0x068 [15:0]   Proportional gain, unsigned, in 2^-20 lines per
+                                      frame per core cycle of error
+SERVO_GAIN.KI          0x068 [31:16]  Integral gain, unsigned, in 2^-24 lines per frame
+                                      per core cycle of error
+SERVO_OFFSET           0x06C [31:0]   Offset O from a reference start of frame to its
+                                      aligned output frame start, signed
+LOCK_THRESH.LOCK       0x074 [15:0]   Lock threshold in core cycles
+LOCK_THRESH.UNLOCK     0x074 [31:16]  Unlock threshold in core cycles
+=====================  =============  ====================================================
+
+The status registers are listed in the following table.
+
+=====================  ==================================================
+Register               Meaning
+=====================  ==================================================
+LOCK_STATUS [0]        LOCKED, the servo is locked
+LOCK_ERROR [31:0]      Error e of the last measurement, signed, saturated
+                       to 32 bits. Zero after a core reset and whenever
+                       the servo stops.
+=====================  ==================================================
+
+Typical gains follow from the line period ``lp = P64 / 64`` in core cycles.
+A loop gain g per measurement is ``KP = g * 2^20 / (M * lp)``, and the
+integral gain h is ``KI = h * 2^24 / (M * lp)``. The unit tests use
+``g = 1/2``, ``h = 1/16`` and ``BOOST = 1``, which makes the unlocked loop
+deadbeat (g = 1), with ``LOCK_THRESH.LOCK`` one line and
+``LOCK_THRESH.UNLOCK`` five lines, both rounded down to core cycles.
+
+References and measurement
+--------------------------
+
+Every source frame listed by capture (before cadence processing) counts as
+input. The first frame listed after the servo starts is a reference, and then
+every N-th listed frame. A reference with stamp t gives the target
+``X = t + O`` (modulo 2^48), which joins a queue of 4 targets. A reference
+that finds the queue full is dropped.
+
+At every output frame start n that the core does not ignore, the oldest
+target X in the queue is compared with ``S(n)``. With ``d = S(n) - X`` taken as
+a signed 48-bit number, the target is handled as given in the following table.
+
+================================  ============================================
+Condition                         Action
+================================  ============================================
+``d < -floor(E(n) / 2)``          Kept for a later frame start
+``|d| <= floor(E(n) / 2)``        Measured against S(n) and removed
+``d > floor(E(n) / 2)``           Removed without a measurement (the target
+                                  was listed too late)
+================================  ============================================
+
+``SERVO_OFFSET`` must therefore exceed the time from a reference's start of
+frame to its listing by at least half an output frame, or no target is ever
+measured.
+
+The error of a measurement is that of the start after frame n, predicted
+from the vertical total already committed for frame n. It adds to d the
+remainder F and the part of the correction c beyond the integrator I, both as
+they were when ``V(n)`` was formed (section "PI filter and accumulator"), so
+the filter sees neither the quantization to whole lines nor a frame it can no
+longer change.
+
+.. code-block:: text
+
+   a    = F + c                                    (as V(n) was formed)
+   lead = clamp(a + I, -(2^23 - 1) * 2^12, (2^23 - 1) * 2^12) >>> 12
+   e    = d + ((lead * P64) >>> 18)                (signed, arithmetic shifts)
+
+In steady state c equals -I, so e is then the error of the unquantized start
+of frame n.
+
+PI filter and accumulator
+-------------------------
+
+Each measurement updates the integrator I and the correction c, both in
+2^-24 lines per frame, with ``b = BOOST`` while unlocked and ``b = 0`` while
+locked, and ``ec`` the error clamped to ``[-(2^23 - 1), 2^23 - 1]``.
+
+.. code-block:: text
+
+   P  = (KP * ec * 16) << b
+   I' = I + ((KI * ec) << b)
+   u  = P + I'
+   if |u| <= TRIM * 2^24 and |ec| <= UNLOCK:  I = I',  c = -u
+   else:  I unchanged,  c = -clamp(P + I, -TRIM * 2^24, TRIM * 2^24)
+
+A positive error means the output is late, so c is then negative. The
+integrator waits while the error is beyond ``LOCK_THRESH.UNLOCK``, so a slew
+across a large phase error leaves no frequency error behind. Lock is judged
+with the new measurement, and b is taken from the lock state before it.
+
+At every output frame start n that the core does not ignore, the servo forms
+the vertical total of the frame from the correction of the last measurement
+made before S(n) arrived. The remainder F starts at zero.
+
+.. code-block:: text
+
+   a       = F + c
+   step(n) = floor((a + 2^23) / 2^24)              (nearest line, a tie rounds up)
+   F       = a - step(n) * 2^24
+   V(n)    = V_TOTAL + step(n)
+
+Because ``|c| <= TRIM * 2^24`` and F stays in ``[-2^23, 2^23)``, step(n) never
+exceeds TRIM in magnitude. A frame start that the core ignores has no release
+and does not change F.
+
+Lock
+----
+
+The servo is locked after 3 consecutive measurements with
+``|e| <= LOCK_THRESH.LOCK``. While locked, one measurement with
+``|e| > LOCK_THRESH.UNLOCK`` unlocks it and restarts the count.
+``SERVO_LOCK`` is counted when LOCKED rises and ``SERVO_UNLOCK`` when it
+falls, whatever the reason. The ``LOCK`` interrupt is raised by either event
+and by ``INPUT_LOSS``.
+
+Input loss and restart
+----------------------
+
+The input is lost when more than ``2 * M + 1`` output frame starts that the
+core does not ignore pass without a listed source frame. ``INPUT_LOSS`` is
+then counted once, and the servo restarts. A restart clears the lock, the
+count of consecutive measurements, I, c, F, the target queue and
+``LOCK_ERROR``, so the raster runs at ``V_TOTAL`` from the next frame start on.
+The next listed frame is a reference. The servo also restarts, without
+``INPUT_LOSS``, when it stops running and after a reset of either domain.
+Because c only changes by measurement and ``|step(n)| <= TRIM`` always holds,
+no restart and no change of the input rate makes a frame longer or shorter
+than the bound.
+
+Lock target
+-----------
+
+The servo is measured with the timing units alone (frame timer, servo,
+raster and their crossings), a core clock of 400 MHz and an output clock of
+297 MHz offset by +100 or -100 ppm from nominal. The raster is 64 by 432
+active pixels in 76 by 450, which keeps the blanking proportions of the
+3840x2160 raster in 4400 by 2250, with ``TRIM = 14``. For 50 to 100 the line
+is 92 pixels, as the 5280-pixel line of a 100 Hz raster. Input starts of
+frame come every ``M / N`` nominal output frame periods from a random initial
+phase. Each is stamped with a uniform jitter of plus or minus half an output
+line and listed one input period and 40 ns after it. ``SERVO_OFFSET`` is one
+input period plus two nominal output frames.
+
+The targets are that the servo locks within 16 input frames, counted as the
+input starts of frame from the servo start to ``SERVO_LOCK``, and that from
+then on, over 2,000 output frames, no frame slips and every output frame
+start ``S(n)`` lies within one output line of its ideal instant. The ideal
+instants are ``t0 + O + j * T_in * N / M`` for every integer j, with ``t0`` the
+unjittered start of frame of the first reference, ``T_in`` the nominal input
+period and O the offset. A slip is a frame start whose nearest ideal instant
+is not the one after that of the frame start before.
+
+Variable Refresh
+================
+
+In the gaming build the output frame length follows the source. Variable
+refresh runs while the active ``CTRL.ENABLE`` and ``SERVO_CTRL.VRR`` are both
+set, and the lock servo is never present in this build. Each frame start
+aligns, where the panel limits allow, with a listed source frame plus the
+latency L (``SEQ_LATENCY``), so such a frame is shown as a copy at its own
+time. The vertical total of every frame is commanded between ``V_MIN`` and
+``V_MAX`` and sent in the frame release. The raster configuration carries
+``V_MAX``, so a frame that misses its release runs at ``V_MAX``.
+
+The limits are given by ``VRR_LIMITS``, in lines, as listed in the
+following table.
+
+=====================  ==========  ==================================================
+Field                  Bits        Meaning
+=====================  ==========  ==================================================
+VRR_LIMITS.V_MIN       [11:0]      Shortest frame, ``HEIGHT + 4 <= V_MIN``
+VRR_LIMITS.V_MAX       [27:16]     Longest frame, ``V_MIN <= V_MAX``
+=====================  ==========  ==================================================
+
+Commanded length
+----------------
+
+Every listed source frame with stamp t gives the target ``X = t + L``, which
+joins a queue of 16 targets. A target that finds the queue full is dropped.
+The vertical total of frame n is decided from the predicted start ``Sp =
+S(n-1) + E(n-1)`` of the frame, with ``Emin = (V_MIN * P64) >> 6`` and ``Emax
+= (V_MAX * P64) >> 6``, and ``D = X - Sp`` taken as a signed 48-bit number for
+every queued target. The rules of the following table are tried in order.
+
+=========================================  ==================================================
+Condition                                  V(n)
+=========================================  ==================================================
+Frame n-1 was ignored, frame n is the      ``V_MAX``
+first after the start, or ``P64`` is zero
+The oldest target has ``D <= Emin``        ``V_MIN``. Every target with ``D <= Emin`` is
+                                           removed.
+The oldest target has ``D <= Emax``        ``floor((128 * D + P64) / (2 * P64))`` clamped to
+                                           ``[V_MIN, V_MAX]``. The target is removed.
+Otherwise                                  ``V_MAX``, and ``VRR_INSERT`` is counted
+=========================================  ==================================================
+
+A target listed at least 64 core cycles before S(n) arrives in the core is
+considered for frame n. One listed later is considered for frame n or waits
+for frame n+1. With the rounding of the rule, a frame start that follows a
+commanded target lies within half a line of it, apart from the error of
+``E(n-1)`` in the prediction. The unit test allows 0.75 lines. A frame start of V_MAX under the last rule lies
+between two sources, and the sequencer gives it the interpolated phase of
+its own T.
+
+For a new source to be known when its frame is commanded, the latency must
+cover the longest source interval, the capture time and ``V_MAX`` lines, in
+addition to the rule of the section "Buffer Ownership".
+
+``INPUT_LOSS`` is counted once when 8 frame starts that the core does not
+ignore pass without a listed source frame. ``VRR_INSERT`` is not counted from
+then until the next source frame is listed. ``E(n)`` is ``(V(n) * P64) >> 6``
+with the commanded ``V(n)``, as in every build.
 
 Sequencer
 =========
@@ -756,6 +1271,740 @@ Frames already started keep their references until they are retired. Every
 buffer therefore returns to FREE once the started frames are retired and the
 cache has acknowledged the invalidations.
 
+Motion Estimation
+=================
+
+Motion is estimated in two levels for every interpolated frame, which is a
+frame with A and B that is not a copy and has k above zero. The coarse
+estimator finds one vector per block of 8x8 pixels on the quarter-resolution
+copies one output frame ahead and writes it to a vector field in memory. While
+the frame is shown, the refinement finds one vector per pixel at full
+resolution around the coarse vectors, the vector median filters that field,
+and the occlusion unit chooses the fetch mode and fade of every pixel. The
+interpolator takes the result in raster order. Copy and black frames are not
+estimated.
+
+Vectors are integers. A coarse vector is in quarter-resolution pixels and is
+doubled for use at full resolution. For a vector component u and the phase k
+of the frame, the displacement of the A end is ``f(u) = (k * u) >>> 4``
+(floor), so the A end of a match at position p is ``p - f(u)`` and the B end
+is ``p + u - f(u)``. Both ends lie on original samples.
+
+Search range
+------------
+
+``SEARCH.X`` and ``SEARCH.Y`` give the search range in full-resolution pixels,
+at most 128 and 64. Larger values are taken as 128 and 64. The vertical range
+may be zero. The coarse range is ``rx = SEARCH.X >> 1`` and
+``ry = SEARCH.Y >> 1`` quarter pixels, and every coarse candidate is clamped
+componentwise to ``[-rx, rx]`` and ``[-ry, ry]``.
+
+Coarse search
+-------------
+
+The quarter picture is ``QW = WIDTH / 2`` by ``QH = HEIGHT / 2`` samples and
+holds ``BW = WIDTH / 8`` by ``BH = HEIGHT / 8`` blocks of 4x4 samples, so a
+block row is one tile row. Samples outside the quarter picture take the value
+of the nearest edge sample. For block (bx, by) and candidate U the match cost
+is the sum of absolute differences
+
+.. code-block:: text
+
+   SAD(U) = sum over i, j in 0..3 of
+            | qA(4bx + i - f(ux), 4by + j - f(uy))
+            - qB(4bx + i + ux - f(ux), 4by + j + uy - f(uy)) |
+
+with k of the frame being estimated. The estimator makes two passes over the
+blocks. Pass 1 scans the rows from top to bottom and each row from left to
+right. Pass 2 scans from bottom to top and from right to left. Every block
+evaluates the eight candidates of the following table in the order given,
+where V1 is the result of pass 1, V2 that of pass 2 and Vt the previous final
+field.
+
+=====  ==========  ===================  ===================
+Order  Candidate   Pass 1               Pass 2
+=====  ==========  ===================  ===================
+0      Zero        (0, 0)               (0, 0)
+1      Global      G                    G
+2      Temporal 1  Vt(bx, by)           V1(bx, by)
+3      Temporal 2  Vt(bx+1, by+1)       V1(bx-1, by-1)
+4      Spatial 2   V1(bx+1, by-1)       V2(bx-1, by+1)
+5      Random 1    S1 + D1              S1 + D1
+6      Random 2    S1 + D2              S1 + D2
+7      Spatial 1   S1 = V1(bx-1, by)    S1 = V2(bx+1, by)
+=====  ==========  ===================  ===================
+
+A candidate taken from a block outside the grid is the zero vector, and so
+are the temporal candidates and G when there is no previous final field. Every
+candidate is clamped to the search range before it is matched. The cost of a
+candidate is its SAD, with ``COARSE_CTRL.PENALTY`` added for the two random
+updates, saturating at 4095. The block takes the candidate with the smallest
+cost, and of equal costs the one earlier in the order. Its vector is reliable
+when that cost is at most ``COARSE_CTRL.THRESH``.
+
+The random updates come from a 32-bit xorshift generator. It is loaded with
+``COARSE_SEED`` (1 when the register is zero) at the start of pass 1 of every
+field and steps once before each block of either pass, so pass 2 continues
+the sequence of pass 1. One step is
+
+.. code-block:: text
+
+   s ^= s << 13;  s ^= s >> 17;  s ^= s << 5          (32-bit, logical shifts)
+
+and the updates of the block are taken from the stepped state s with the
+table ``D = (-3, -2, -1, 0, 0, 1, 2, 3)``.
+
+.. code-block:: text
+
+   D1 = (D[s[2:0]], D[s[5:3]])       D2 = (D[s[8:6]], D[s[11:9]])
+
+The global vector G of a field is the componentwise lower median of the
+previous final field, the value of rank ``floor((BW * BH - 1) / 2)`` among
+its x components in ascending order, and the same for y. The previous final
+field is the last final field whose every write was answered without error,
+whatever frame used it. A core reset or a cleared ``CTRL.ENABLE`` forgets it.
+``GLOBAL_VEC`` shows G of the last field started, doubled to full-resolution
+pixels.
+
+A quarter line whose read returns SLVERR or DECERR is unmatched for the rest
+of the pass. Every candidate whose A or B block touches an unmatched line,
+after clamping to the picture, has cost 4095. ``COARSE_RRESP_ERR`` counts each
+read with an error response.
+
+Vector fields
+-------------
+
+Fields are kept in three slots of 68 pages from ``FIELD_BASE``. Slot s starts
+at ``(FIELD_BASE + 68 * s) * 4096``. Slot 0 holds pass 1. A final field (pass
+2) is written to slot 1 or slot 2, whichever does not hold the previous final
+field, and to slot 1 when there is none. Block row by of a slot starts at
+byte ``1024 * by``, and block bx is the 16-bit little-endian word at byte
+``2 * bx`` of the row, with the fields in the following table.
+
+=====  =========================================================
+Bits   Field
+=====  =========================================================
+7:0    x, signed quarter-resolution pixels
+14:8   y, signed quarter-resolution pixels
+15     reliable
+=====  =========================================================
+
+Every row of a pass is written as one burst of ``ceil(BW / 16)`` beats with
+full strobes, and the bytes after the last block of the row are zero. A row
+is read back only after the write response of its burst, which the memory
+port orders (section "Read-after-write ordering"). ``COARSE_FIELD`` counts
+every final field whose last write response arrived without error, and
+``COARSE_UNRELIABLE`` counts the unreliable blocks of every final field as
+pass 2 finds them.
+
+Estimation schedule
+-------------------
+
+The field of frame n+1 is estimated during the period of frame n. The
+estimator samples ``next_desc`` when ``next_desc_valid`` rises and, when the
+frame scheduled next is interpolated, reads the quarter copies of its A and
+B, runs both passes and writes the field. ``field_ready`` rises in the cycle
+after the last write response of the final field has arrived, when none of
+the field's writes had an error response, and falls at the next frame start.
+A frame start that arrives before the field is complete abandons it. Reads
+and writes already issued complete, no further request is made for it, and
+the next estimation starts with the next schedule. A write with an error
+response makes the field not ready and is counted once per field in
+``COARSE_WRESP_ERR``. The sequencer then applies the estimator-late rule.
+
+Both passes of a 3840x2160 field take at most 90% of a 120 Hz output frame,
+3.0 million core cycles, and those of a 2560x1440 field at most 1.5 million.
+
+Coarse-vector ports
+-------------------
+
+The estimator answers coarse-vector requests of the cache's prefetcher and of
+the refinement, each on its own port. A request names a block row and column
+and, on the prefetcher's port, whether it is for the frame being shown or for
+the frame scheduled next. Requests are never refused. The requester keeps at
+most 8 requests unanswered, and every request is answered exactly once, in
+request order, including requests made before a frame start. The answer is
+the field entry, taken from the fields in the following table.
+
+=====================================  =================================================
+Request                                Field
+=====================================  =================================================
+Frame being shown                      The current field
+Frame scheduled next, field_ready      The field of that frame
+high when the request is answered
+Frame scheduled next, otherwise        The zero vector, reliable
+=====================================  =================================================
+
+At every frame start with ``field_ready`` high the field just completed
+becomes the current field. At a frame start with ``field_ready`` low the
+current field is kept, which is the field that the estimator-late rule reuses.
+Before the first field is complete the current field answers the zero vector,
+reliable.
+
+Coarse estimator operation
+--------------------------
+
+The coarse estimator keeps 68 quarter lines of A and 68 of B on chip. A block
+row by reads lines ``4by - 30`` to ``4by + 33`` of each, clamped to the
+picture, and the next four lines in scan order are read while the row is
+searched. A block row starts when every line it reads has arrived for A and
+B, its temporal rows have arrived, the results of the block row before it are
+in the row buffer and the row buffer has room. Its blocks then follow each
+other without a gap, eight cycles each, in the candidate order of the section
+"Coarse search". About ten cycles pass between the last candidate of one
+block row and the first of the next.
+
+Memory reads
+~~~~~~~~~~~~
+
+Every read is one burst with its own tag, and each tag has one burst
+outstanding. The tags are given in the following table.
+
+==========  ==================================================================
+Tags        Reads
+==========  ==================================================================
+0 to 11     Quarter lines, one line of one frame per burst
+12, 13      Field rows for the temporal candidates
+14          Field rows for the prefetcher's port
+15          Field rows for the refinement's port
+==========  ==================================================================
+
+Pass 1 reads the quarter lines from line 0 downwards, line y of A before line
+y of B. Line y is requested after line y - 1 once y is at most
+``max(0, 4by - 30) + 67``, where by is the block row being searched (0 before
+the first). Pass 2 finds the last 68 lines of the picture in place and reads
+upwards from line ``QH - 69``. Line y is requested after line y + 1 once y is
+at least ``min(QH - 1, 4by + 33) - 67``. A line that is still on chip is not
+read again.
+
+Pass 1 reads the rows of the previous final field and pass 2 the rows of pass
+1, each at most three block rows ahead of the row being searched. A row of
+pass 1 is read back only after the write request of the last row of pass 1
+was accepted in an earlier cycle, which the memory port orders behind the
+writes. Without a previous final field pass 1 reads no field rows.
+
+The read requests share one request register. When it is empty, or its
+request is accepted in that cycle, it is loaded by the following priority:
+refinement port, prefetcher port, field rows, quarter lines.
+
+Memory writes
+~~~~~~~~~~~~~
+
+Each block row of a pass is written as one burst when its last block is
+known, in scan order, with tags 0 to 15 in turn. The request and the data of a
+burst are presented independently from the cycle in which the burst begins.
+
+Field start and abandon
+~~~~~~~~~~~~~~~~~~~~~~~
+
+When ``next_desc_valid`` rises for an interpolated frame, ``GLOBAL_VEC`` takes
+its new value three cycles later and the first read request of the field is
+presented five cycles later. The field waits longer while reads or writes of
+an abandoned field are unanswered, or while the median of the last final
+field is being formed, which ends at most 131 cycles after that field's last
+block. ``GLOBAL_VEC`` is twice the median of the previous final field before
+clamping, or zero without one.
+
+A frame start abandons a field whose ``field_ready`` is low in the cycle of
+the frame start, including a field whose last write response arrives in that
+cycle. From that cycle on no request is made for the field. A request already
+presented is held until it is accepted, and a write burst that has begun is
+finished with all its data. An abandoned field never becomes the previous
+final field.
+
+While ``CTRL.ENABLE`` is low the estimator abandons its field, forgets the
+previous final field and the current field, and takes no schedule.
+``GLOBAL_VEC`` keeps its value until the next field begins.
+
+Errors
+~~~~~~
+
+``COARSE_RRESP_ERR`` counts every read of the estimator whose beats include
+a SLVERR or DECERR response, quarter lines and field rows alike, in the cycle
+after its last beat. The vectors of a field row read with an error are taken
+as zero for the temporal candidates, and a port answers them as the zero
+vector, not reliable.
+
+A field with a write error runs both passes to their end and does not become
+ready. ``COARSE_WRESP_ERR`` counts the first error response of each field,
+also when it arrives after the field was abandoned. ``COARSE_UNRELIABLE``
+counts the unreliable blocks of pass 2 as they are found, also in a field
+that is later abandoned or has a write error.
+
+Coarse-vector port timing
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each port queues up to 8 requests and takes them in order. A request is
+looked up no earlier than the cycle after it is made, and the field of its
+answer is the one in force in the cycle of the lookup, two cycles before the
+answer. The current field changes at the end of the cycle of a frame start,
+so requests made in or after that cycle are answered from the new field.
+
+Each port keeps the last four field rows it has read. A request whose row is
+present is answered two cycles after its lookup, one answer per cycle. A
+request whose row is absent waits while the row is read as one burst. The
+rows of a slot are dropped when a new field starts writing that slot.
+
+Estimation time
+~~~~~~~~~~~~~~~
+
+The following table gives the measured time from the rise of
+``next_desc_valid`` to the rise of ``field_ready``, with a memory latency of
+250 cycles, scaled from the measured height to the full height.
+
+=====================  ================  =========================================
+Picture                Cycles measured   Scaled to the full height
+=====================  ================  =========================================
+3840x128               128,358           2.17 million for 3840x2160
+2560x128, gaming       86,127            0.97 million for 2560x1440
+=====================  ================  =========================================
+
+Refinement
+----------
+
+The refinement finds one vector per pixel of every interpolated frame, with
+A, B and k of the frame being shown. ``Y_A`` and ``Y_B`` are the luma samples
+of A and B, and a sample outside the picture takes the value of the nearest
+edge sample. For pixel (x, y) in block (bx, by) = (x >> 3, y >> 3) the coarse
+vectors of the current field are used doubled, as shown in the following
+table. A neighbour block outside the grid is replaced by block (bx, by).
+
+======  ===================================================================
+Vector  Block
+======  ===================================================================
+C       (bx, by)
+H       (bx - 1, by) when ``x mod 8 < 4``, otherwise (bx + 1, by)
+V       (bx, by - 1) when ``y mod 8 < 4``, otherwise (bx, by + 1)
+======  ===================================================================
+
+Each line is split into four segments of ``WIDTH / 4`` pixels. L is the
+result of pixel (x - 1, y), and C for the first pixel of each segment. The
+twelve candidates are given in the following table.
+
+=======  =========================================================
+Index    Candidate
+=======  =========================================================
+0 to 8   L + (dx, dy), with dy = floor(i / 3) - 1, dx = (i mod 3) - 1
+9        C
+10       H
+11       V
+=======  =========================================================
+
+Every candidate is clamped componentwise, x to
+``[max(Cx - 8, -SX), min(Cx + 8, SX)]`` and y to
+``[max(Cy - 8, -SY), min(Cy + 8, SY)]``, with SX and SY the search range in
+full-resolution pixels. The block matching error of candidate U is taken on
+the quincunx Q of the 5x3 block, the eight offsets with odd ``dx + dy``.
+
+.. code-block:: text
+
+   Q      = (-1,0) (1,0) (-2,-1) (0,-1) (2,-1) (-2,1) (0,1) (2,1)
+   BME(U) = sum over (dx, dy) in Q of
+            | Y_A(x - f(ux) + dx, y - f(uy) + dy)
+            - Y_B(x + ux - f(ux) + dx, y + uy - f(uy) + dy) |
+   WCI(U) = BME(U) * (256 + K * ((ux - px)^2 + (uy - py)^2))
+
+K is ``REFINE_CTRL.K`` in 1/256 from 0 to 64, and the penalty centre P is the
+zero vector, or C when ``REFINE_CTRL.CENTER`` is set. The pixel takes the
+candidate with the smallest WCI. Of equal WCI it takes the one with the
+smallest ``ux^2 + uy^2``, and then the one with the lowest index. It leaves
+with that vector, its BME and the reliable flag of C.
+
+The reference paper's weighting ``BME * (1 + K * |U|^2)`` is this index
+divided by 256, so its K = 0.05 is programmed as 13.
+
+Refinement unit
+---------------
+
+The refinement runs four lanes on four consecutive lines of a block row. The
+lines of a frame are taken in groups of four, lines 4g to 4g + 3 for group g,
+so every block row is covered by two groups. Each line is split into four
+segments of ``WIDTH / 4`` pixels, and the lanes take the segments in turn,
+one pixel per cycle. A segment therefore issues its next pixel four cycles
+after the last one, which is the length of the loop from the result L of a
+pixel to the candidates of its right neighbour.
+
+The unit works through the frame in steps. A step is one block of every
+segment for the four lines of a group, and the steps of a group are taken
+from the left block of each segment to the right. Every segment keeps its
+own window of A and of B in registers. A window holds a ring of eight chunks
+of 8 columns and 32 lines and is filled through the cache ahead of use, so
+that it covers every sample that a candidate inside the block's search box
+can reach. Up to four steps are held at once, the one being issued and the
+three behind it being filled.
+
+Unit interface
+~~~~~~~~~~~~~~
+
+The ports of the unit are given in the following table. Every signal is on
+the core clock.
+
+=======================  ====  ==========================================================
+Signal                   Dir   Description
+=======================  ====  ==========================================================
+cfg_i                    in    Picture, ``SEARCH`` and ``REFINE_CTRL``
+frame_start_i            in    Frame start, aborts the frame in progress
+desc_i                   in    Descriptor of the frame shown, valid from the next cycle
+cvec_req_valid_o         out   Coarse-vector request, at most 8 unanswered
+cvec_req_row_o, _col_o   out   Block row and column of the request
+cvec_rsp_valid_i, _i     in    Answer, in request order
+win_req_valid_o[1:0]     out   Window request, 0 for A and 1 for B, held until ready
+win_req_ready_i[1:0]     in    Cache takes the request
+win_req_o[1:0]           out   Buffer and top-left sample of the window
+win_rsp_valid_i[1:0]     in    Window answer, in request order per port
+win_rsp_i[1:0]           in    Window samples and ``err``
+out_valid_o              out   Refined vectors of one column of a group
+out_ready_i              in    The vector median takes them
+out_o                    out   x, y = 4g and the result of pixel (x, y + l) in lane l
+events_o                 out   ``REFINE_RRESP_ERR`` only
+=======================  ====  ==========================================================
+
+Operation
+~~~~~~~~~
+
+The unit samples the descriptor, ``WIDTH``, ``HEIGHT``, ``SEARCH`` and
+``REFINE_CTRL`` in the cycle after ``frame_start_i`` and keeps them for the
+frame. Only an interpolated frame (has A, has B, not a copy, k above zero) is
+refined. Any other frame makes no request and delivers nothing.
+
+The output carries the groups in increasing order. Within a group every
+column is delivered exactly once, and columns come in step order, that is by
+block, then by pixel within the block, then by segment. ``out_valid_o`` is
+low in the cycle of ``frame_start_i``, and nothing of a frame is delivered
+after its frame start. Requests still unanswered at a frame start are
+answered normally and their answers are dropped. A window request that is
+waiting for ``win_req_ready_i`` stays valid across the frame start until the
+cache takes it.
+
+``SEARCH.X`` above 128 and ``SEARCH.Y`` above 64 are taken as 128 and 64.
+``REFINE_CTRL.K`` is used as programmed, values above 64 included. When the
+search box of a component is empty (the coarse vector lies more than 8
+outside the search range), every candidate takes the upper end of the box,
+``min(Cx + 8, SX)`` for x and ``min(Cy + 8, SY)`` for y. The coarse estimator
+never produces such vectors, but a field can meet a new ``SEARCH`` value
+after a register change.
+
+Coarse vectors
+~~~~~~~~~~~~~~
+
+For each step the unit asks for the vectors of its blocks in segment order.
+For block b of a segment the requests are the left neighbour, C and the
+right neighbour when b is the first block of the segment, and the right
+neighbour only otherwise, followed by the vertical neighbour. A neighbour
+outside the grid is not requested. The unit keeps at most 8 requests
+unanswered, counting answers it has received but not yet used.
+
+Window fills
+~~~~~~~~~~~~
+
+For block (bx, by) and group g the reach of each frame is the rectangle of
+samples that a candidate in the search box can read. With ``lo`` and ``hi``
+the ends of the box of a component (``lo = hi`` for an empty box), x0 = 8 bx,
+y0 = 4 g, ``f(u) = (k * u) >>> 4`` and ``g(u) = u - f(u)``, the reach is given
+in the following table.
+
+=====  =======================================  =======================================
+Frame  Columns                                  Lines
+=====  =======================================  =======================================
+A      x0 - f(hi_x) - 2 to x0 + 9 - f(lo_x)     y0 - f(hi_y) - 1 to y0 + 4 - f(lo_y)
+B      x0 + g(lo_x) - 2 to x0 + 9 + g(hi_x)     y0 + g(lo_y) - 1 to y0 + 4 + g(hi_y)
+=====  =======================================  =======================================
+
+The columns are widened to whole chunks of 8 columns (chunk c holds columns
+8c to 8c + 7), and the lines to an even count from the first line. A chunk is
+read as windows at ``x = clamp(8c, 0, WIDTH - 8)`` and
+``y = clamp(line, 0, HEIGHT - 2)``, one window for every pair of lines, and
+the samples outside the picture take the value of the nearest edge sample.
+A chunk already held for the same segment with every line of the reach is
+used again without a read. A reach spans at most 5 chunks and 11 pairs of
+lines.
+
+Read errors
+~~~~~~~~~~~
+
+Every line of a chunk that was read in a window answered with ``err`` is
+marked bad, and the mark stays until the chunk is read again. A pixel is
+unmatched when the reach of its block and group, in A or in B, contains a
+bad line. All 32 pixels of that block and group are then unmatched. An
+unmatched pixel leaves with C clamped to its search box, BME 8191 and the
+reliable flag of C, and that vector is the L of the next pixel of its line.
+
+Because a window covers two lines, a line is marked bad when its own tile or
+the tile of the other line of its pair had a read error. For a checker this
+gives the following bound, where the reach is taken with its chunks and
+clamped into the picture.
+
+* The pixels of a block and group are unmatched when the reach touches a
+  tile with a read error.
+* They are not unmatched when the reach, widened by one line above and one
+  below, touches no such tile.
+* Every pixel that is not unmatched matches the refinement of section
+  "Refinement", except the pixels of its line and segment to the right of an
+  unmatched pixel, whose L differs.
+
+``REFINE_RRESP_ERR`` steps by the number of unmatched pixels in the output
+word, in the cycle in which ``out_valid_o`` and ``out_ready_i`` are high.
+
+Pipeline
+~~~~~~~~
+
+A pixel passes the stages in the following table, one cycle each. Stages 1
+to 4 form the loop of a segment, so L leaves stage 4 in the cycle before the
+next pixel of the segment enters stage 1.
+
+=====  ===========  =============================================================
+Stage  Name         Work
+=====  ===========  =============================================================
+0      Issue        Choose segment and pixel, take an output credit
+1      Address      Clamp L + (dx, dy), look up f, ring positions and squares
+                    for the 17 offsets of the box from the block's tables
+2      Read         Read the 8 + 8 samples of the 12 candidates from the window
+                    registers, absolute differences, weight
+                    ``256 + K * ((ux - px)^2 + (uy - py)^2)`` and length
+3      Match        BME and the weighted index as one sum of eight products
+4      Select       All 66 pairs of candidates compared at once on WCI and
+                    length, the winner taken by a one-hot select
+5      Output       Result into the 8-entry output queue
+=====  ===========  =============================================================
+
+The tables are formed per block while the block waits to be filled, so the
+loop has no multiplier of a vector by k and no square.
+
+Throughput
+~~~~~~~~~~
+
+The peak is four pixels per cycle, one step every 32 cycles. Each port reads
+one window a cycle, and the fill of a step spends one compare cycle per
+segment and one cycle per window on each port. In a uniform pan every block
+needs one new chunk per frame and segment, that is ``ceil(lines / 2)``
+windows, so the fills keep pace while a chunk needs at most 7 windows.
+
+In the full-range pan (128, 64) the box is clipped to 9 values in each
+component, the reach has 10 lines in A and in B, and the unit delivers 3.92
+pixels per cycle (3840x32, k = 8, 6-cycle hits). With a full box of 17
+values the reach has 6 + k lines in A and 22 - k lines in B, so a pan with
+small vectors at k = 1 or k = 15 needs 11 windows a chunk on one port and is
+limited by the fills to 2.53 pixels per cycle (3840x16, vector (6, 2),
+k = 1). One port per frame bounds such a pan at about 3.05 pixels per cycle
+even without the compare cycles. Coarse fields that change from block to
+block make most chunks miss, and on the small pictures of the unit tests the
+rate is then 0.6 to 0.9 pixels per cycle.
+
+Two-object example
+------------------
+
+The refinement is checked against the two-object example of "A Method for
+Motion Adaptive Frame Rate Up-Conversion" (Castagno, Haavisto and Ramponi,
+section 3.1). A black object with a one-pixel shade on its trailing edge moves
+three pixels to the right, and a white object in front of it, as bright as the
+background, moves two pixels to the left. The paper's levels 0, 10 and 20 are
+multiplied by 50, so black, shade and white are 0, 500 and 1000 in 10 bits.
+Every line of the picture is the same, so the motion is horizontal only.
+
+The luma of A and B is given in the following table, by column. Chroma is 512
+everywhere.
+
+=======  ===========  =========  ==================
+Frame    Shade (500)  Black (0)  White (1000)
+=======  ===========  =========  ==================
+A        3            4 to 11    0 to 2, 12 to 127
+B        6            7 to 9     0 to 5, 10 to 127
+=======  ===========  =========  ==================
+
+The registers and inputs of the example are listed in the following table.
+
+=========================  ============  =============================================
+Value                      Setting       Note
+=========================  ============  =============================================
+``PIC_SIZE``               0x00100080    128x16 pixels
+``SEARCH``                 0x00000008    X = 8, Y = 0, so every vector has y = 0
+``REFINE_CTRL``            0x0000000D    K = 13 (the paper's 0.05), CENTER = 0
+k                          8             Half way between A and B
+Current field              (c, 0)        Every block, reliable, with c = 0 or c = 1
+=========================  ============  =============================================
+
+Paper position p is column p of every line, so positions 0 to 16 lie in the
+first segment and the first pixel takes L = C. The refined vectors and their
+BME on every line are given in the following table for both fields. The
+columns from 17 to 127 have zero BME and the zero vector, except that with
+c = 1 the first pixel of each later segment (columns 32, 64 and 96) takes
+(1, 0).
+
+========  =================  =========  =================  =========
+Position  Vector x (c = 0)   BME        Vector x (c = 1)   BME
+========  =================  =========  =================  =========
+0         0                  0          1                  0
+1         0                  1000       2                  0
+2         0                  2500       3                  0
+3         1                  3000       3                  0
+4         2                  1500       3                  0
+5         3                  0          3                  0
+6         2                  1500       2                  1500
+7         0                  2500       1                  3000
+8         0                  3000       0                  3000
+9         -1                 1000       -1                 1000
+10        -2                 0          -2                 0
+11        -2                 0          -2                 0
+12        -2                 0          -2                 0
+13        -1                 0          -1                 0
+14        0                  0          0                  0
+15        0                  0          0                  0
+16        0                  0          0                  0
+========  =================  =========  =================  =========
+
+At position 8 with c = 0, L is the zero vector and the three candidates
+(-1, 0), (0, 0) and (1, 0) have the same BME of 3000, so the pixel takes the
+one nearest zero. With c = 1 the same happens at position 7, where (1, 0),
+(2, 0) and (3, 0) all have BME 3000 and (1, 0) is taken, as in the paper.
+With c = 0 the three candidates at position 7 tie in the same way, but C adds
+(0, 0) with BME 2500, which is taken instead. In both cases the search locks
+onto the white object from position 9 and reaches (-2, 0) with zero BME at
+position 10, as in the paper.
+
+Interpolated along the refined vectors of c = 0 without the median, the luma
+at positions 3 to 6 is 875, 750, 250 and 0, the paper's 17.5, 15, 5 and 0.
+Note that the vectors do not change for any K from 0 to 64, because three
+equal BME values give equal WCI and the rule for equal WCI already takes the
+shortest vector.
+
+Vector median
+-------------
+
+The median replaces each component of every refined vector by the median of
+that component over the 3x3 neighbourhood, the fifth of the nine values in
+ascending order. Positions outside the picture take the vector of the nearest
+edge pixel. The BME and the reliable flag of the centre pixel pass unchanged.
+
+Occlusion and fade
+------------------
+
+The occlusion unit takes the filtered field F and forms the divergence over
+the 3x3 neighbourhood, with positions outside the picture replaced by the
+nearest edge pixel.
+
+.. code-block:: text
+
+   D = sum over j in -1..1 of (Fx(x+1, y+j) - Fx(x-1, y+j))
+     + sum over i in -1..1 of (Fy(x+i, y+1) - Fy(x+i, y-1))
+
+With R the BME of the pixel, its fetch mode and fade are given in the
+following table and formula. A field that converges (D negative) is being
+covered, so the background there is found in A only.
+
+=========================================================  ==============
+Condition                                                  Fetch
+=========================================================  ==============
+``R > OCC_CTRL.BME`` and ``D < -OCC_CTRL.DIV``             Previous only
+``R > OCC_CTRL.BME`` and ``D > OCC_CTRL.DIV``              Next only
+Otherwise                                                  Bidirectional
+=========================================================  ==============
+
+.. code-block:: text
+
+   f = min(16, (R - FADE_CTRL.BME) >> FADE_CTRL.SHIFT)   when R > FADE_CTRL.BME, else 0
+   f = max(f, min(16, FADE_CTRL.UNRELIABLE))             when the pixel's block is unreliable
+
+The interpolator receives F(x, y), the fetch mode and f for every pixel, four
+pixels per group in raster order. ``OCC_PREV`` and ``OCC_NEXT`` count the
+pixels with each single-sided fetch and ``FADE`` the pixels with f above
+zero. ``FRAME_UNREL``, ``FRAME_PREV``, ``FRAME_NEXT`` and ``FRAME_FADE``
+hold the counts of ``COARSE_UNRELIABLE``, ``OCC_PREV``, ``OCC_NEXT`` and
+``FADE`` over the last complete output frame period, from one frame start to
+the next.
+
+Motion path timing
+------------------
+
+The refinement, the median and the occlusion unit start with every frame
+start and produce the motion of the frame being shown when it is
+interpolated, and nothing otherwise. A frame start aborts the motion of the
+frame before it. The motion of a frame is complete, one group for every group
+of every active line, so the interpolator can take motion for a group it
+skips. The refinement runs four lanes on four consecutive lines of a block
+row, each lane taking its four segments in turn, one pixel per cycle, so the
+path peaks at four pixels per core cycle.
+
+Vector median and occlusion ports
+---------------------------------
+
+The vector median and the occlusion unit sit between the refinement and the
+interpolator. The median takes the refined field in bands of four lines and
+gives the filtered field in raster order, and the occlusion unit turns the
+filtered field into the motion that the interpolator takes. Both move four
+pixels per core cycle and hold their lines in RAMs behind the RAM wrappers.
+
+Frames
+~~~~~~
+
+Both units take ``WIDTH`` and ``HEIGHT`` from the active configuration in the
+cycle of ``frame_start``, and the occlusion unit also takes ``OCC_CTRL`` and
+``FADE_CTRL`` then. The descriptor is taken in the cycle after. A frame
+carries motion when it has A and B, is not a copy and has k above zero. In
+any other frame both units keep ``in_ready`` low and deliver nothing.
+Configuration changes after the frame start do not affect the frame.
+
+A frame start drops everything of the frame before it: input accepted in the
+cycle of the frame start, groups in flight and groups waiting at the output.
+A transfer on an output in the cycle of the frame start still belongs to the
+frame before, and from the next cycle on no group of that frame is offered.
+After a core reset both units are idle until the next frame start.
+
+Median ports
+~~~~~~~~~~~~
+
+The fields of the median's ports are used as given in the following table.
+
+===================  =========================================================
+Field                Use
+===================  =========================================================
+``in_i.x``           Column of the four lanes, any order within a band
+``in_i.y``           First line of the band, ``4g`` for band g in order
+``in_i.pix[l]``      Pixel (x, y + l) with its vector, BME and reliable flag
+``out_o.x``          First column of the group, a multiple of 4
+``out_o.y``          Line of the group
+``out_o.pix[p]``     Pixel (x + p, y), the filtered vector with the BME and
+                     reliable flag of the same pixel of the input
+===================  =========================================================
+
+Line y leaves once line y + 1 is complete, or once line y is complete when it
+is the last line, so the first group of a frame leaves after band 0 and the
+last five lines after the last band. The refined lines are kept in a ring of
+eleven line slots. Band b is accepted only once the median has started on
+output line ``4b - 6``, so a stall of the output reaches ``in_ready`` of the
+median after at most about one and a half bands, and a band never waits for
+the output while the output keeps pace. No input is accepted after the last
+band of the frame.
+
+Occlusion ports
+~~~~~~~~~~~~~~~
+
+The occlusion unit takes groups in raster order and counts lines and groups
+itself. ``in_i.x`` and ``in_i.y`` must match that order and are checked by
+assertions only. No input is accepted after the last line of the frame. Line
+y of motion leaves as line y + 1 arrives, and the last line leaves after the
+last input group without further input. The motion group holds pixels x to
+x + 3 of its line in ``motion_o[0]`` to ``motion_o[3]``.
+
+The pixel counts of ``OCC_PREV``, ``OCC_NEXT`` and ``FADE`` are given on
+``events_o`` in the cycle after the interpolator takes the group, as
+increments of 0 to 4. Groups that a frame start drops are not counted. A core
+reset in the cycle after a transfer loses that transfer's counts.
+
+Line buffers
+~~~~~~~~~~~~
+
+The line buffers are listed in the following table for the television build.
+
+==========  ===========================  ===========  ===========
+Unit        RAMs                         Word         Bits
+==========  ===========================  ===========  ===========
+Median      44 single-port, 960 words    31 bits      1,309,440
+Occlusion   2 one-read one-write,        124 and 68   184,320
+            960 words                    bits
+==========  ===========================  ===========  ===========
+
+The gaming build uses 640 words per RAM.
+
 Interpolation
 =============
 
@@ -826,6 +2075,12 @@ Empty          Neither                           Black                          
 An interpolator write replaces co-sited data. A rescue read never replaces
 interpolated data.
 
+Black is sent without a count only in a black frame, whose descriptor has A
+clear. In a copy or interpolated frame every group that is shown without
+interpolated data is counted: a co-sited group in ``UNDERFLOW`` and a black
+group in ``HARD_UNDERFLOW``. This holds for groups drained urgently and for
+the groups of a frame that is given up.
+
 Drain
 ~~~~~
 
@@ -853,11 +2108,14 @@ table.
 
 A frame whose first word has not been sent four core cycles after
 ``active_soon`` rose is given up. This happens when the frame begins late,
-for example behind the flush of the frame before it. The drain then sends no
-word of that frame, the frame ends at once and retires at the next frame
-start, and no underflow is counted for its groups. The raster misses its first
-active beat and shows the frame black. The next frame begins at its own frame
-start and is not affected.
+for example behind the flush of the frame before it or when the vertical
+blanking is shorter than the fills of its first rows. The drain then sends no
+word of that frame and counts each of its ``WIDTH / 4 * HEIGHT`` groups in
+``HARD_UNDERFLOW``, seven per core cycle. The frame ends at once, but it
+retires at the next frame start only after the count is complete, which takes
+at most 296,229 core cycles at 3840x2160. The raster misses its first active
+beat and shows the frame black. The next frame begins at its own frame start
+and is not affected.
 
 Late writes
 ~~~~~~~~~~~
@@ -890,10 +2148,17 @@ works through a band of lines. A band starts at the first line the
 interpolator has not finished, or at the drain's line if that is later, or
 after the previous band. It ends at the last line of the same tile row, at the
 drain's line plus five or at the last line of the picture, whichever comes
-first. The reader makes one read per tile column of the band, starting at the
-column of the first group still needed and wrapping to column 0, so the
-drain's own line is read first. Each read covers the rows of its tile from the
-first row still needed to the end of the band. The reader stops issuing when the lead reaches the mark. In the vertical
+first. A band is started only when the last line of its half tile row (lines
+``4j`` to ``4j + 3``) is at most the drain's line plus five, so that a read
+covers the rest of a half tile row in one burst of up to ten beats. Every
+read costs a whole memory latency however short it is, and this rule keeps
+the rows per read high. A band that waits starts two line periods or more
+before the drain reaches its first line. The reader makes one read per tile
+column of the band, starting at the column of the first group still needed
+and wrapping to column 0, so the drain's own line is read first. Each read
+covers the rows of its tile from the first row still needed to the end of the
+band.
+The reader stops issuing when the lead reaches the mark. In the vertical
 blanking of a frame the lead only shows how far the interpolator has got, so
 no rescue read (band or hole) is started before ``active_soon`` is high. This
 leaves the memory to the cache fills of the first rows while the frame starts.
@@ -938,16 +2203,23 @@ and the rescue reader have delivered it. When the lead first falls below the
 mark, the drain needs the first group the interpolator has not written after
 at least ``RESCUE.MARK - 1`` line periods, and a rescue read that takes longer
 than that leaves groups black. While the interpolator stays stalled the reader
-keeps pace with the drain when
+keeps pace with the drain when every tile column of a band arrives before the
+drain reaches it:
 
 .. code-block:: text
 
-   N * 8 * R / lambda >= (WIDTH / 4) / T_line
+   lambda + c * lambda / N  <=  D * T_line + c * T_line / (WIDTH / 32)
 
-with N the reads in flight, R the rows per read, lambda the read latency and
-T_line the output line period, both in core cycles. At 3840 wide and 120 Hz,
-with the default limit of 8 reads and a latency of 270 cycles, reads of three
-rows or more keep pace.
+for every column c of the band, with N the reads in flight, lambda the read
+latency, T_line the output line period, both in core cycles, and D the line
+periods between the start of the band and the drain's arrival at its first
+line (at least ``RESCUE.MARK - 1`` for the first band and 2 for the others).
+A 3840-wide picture at 120 Hz needs 9,600 bytes of rescue data per line
+period of 1,481.5 core cycles, about 6.5 bytes per cycle. With the default
+limit of 16 reads, a latency of 250 to 290 cycles and the default mark of 2,
+every column arrives in time, so an interpolator that delivers nothing for
+any number of lines shows every group co-sited and none black. A limit of
+8 reads falls about one column short at the end of each band.
 
 Miss-burst bound
 ----------------
@@ -1001,6 +2273,25 @@ left. When several frame starts are waiting, all but the newest retire
 without starting, and the newest begins with the descriptor then on ``desc``.
 The drain and the window requests of a new frame start four core cycles after
 the retire pulse of the frame before.
+
+An output reset flushes the word crossing, so the words of the running frame
+that were in it are lost, and the core ignores the first frame start after
+the raster restarts, so the descriptor on ``desc`` does not change. The
+interpolator sees the reset as a word crossing that is not ready while it
+holds fewer than 16 words, which does not happen otherwise. It then aborts
+the frame it holds, whether running or finished, and once nothing of it is
+left it begins the same frame again from its first word, with the descriptor
+and configuration it latched, four core cycles later. No retire pulse is
+sent for the replay, and ``active_soon`` stays low until the next frame start
+is applied, so the replayed frame is not given up. The motion input starts
+again from the first group of the frame, and the refinement, the vector
+median and the occlusion unit restart with the replay as they do at a frame
+start. Words of the frame that were queued ahead of the crossing reach it
+once it is live again, and the raster, which starts every frame after its
+reset by dropping words up to a first word, discards them. The first word of
+the replay then waits for the first active beat of the restarted raster. When
+a frame start arrives during the replay's flush, the frame retires instead
+and the new frame begins as usual.
 
 Interpolator counters
 ---------------------
@@ -1409,7 +2700,9 @@ beat is queued, no AW or W is presented, no write awaits its B response and no
 response is being delivered to a client. It has this meaning whether
 ``CTRL.STOP`` is set or not. Note that a write burst queued in the port while
 ``CTRL.STOP`` is set keeps IDLE low until STOP is cleared, so the write clients
-must stop producing bursts before software waits for IDLE.
+must stop producing bursts before software waits for IDLE. The coarse
+estimator begins no field write burst while ``CTRL.STOP`` is set, and capture
+stops when its source stops.
 
 Memory port counters
 --------------------
@@ -1461,7 +2754,7 @@ the cycle in which its transfer completes.
 
 Only the word addresses of the register map are decoded, so an address with
 ``PADDR[1:0]`` not zero is unmapped, and so are ``0x10C`` and every counter
-address above ``0x270``. Bits that the map does not list read as zero and
+address above ``0x2AC``. Bits that the map does not list read as zero and
 ignore writes. ``STAT_CLEAR`` reads as zero without an error. ``PSTRB``
 applies to every writable register, ``IRQ_RAW`` and ``STAT_CLEAR`` included,
 so ``STAT_CLEAR`` acts only when byte 0 is strobed.
@@ -1520,10 +2813,31 @@ Offset   Name             Type  Fields                                          
 0x058    V_TOTAL          S     [11:0] lines per frame                              2250
 0x05C    V_SYNC           S     [11:0] START, [27:16] END                           8, 18
 0x060    SYNC_POL         S     [0] HSYNC high, [1] VSYNC high                      0x3
-0x070    RESCUE           S     [2:0] MARK, lead in lines                           2
+0x064    SERVO_CTRL       S     [0] ENABLE, [1] VRR, [7:4] N, [11:8] M,             0
+                                [14:12] BOOST, [23:16] TRIM
+0x068    SERVO_GAIN       S     [15:0] KP, [31:16] KI                               0
+0x06C    SERVO_OFFSET     S     [31:0] CYCLES, offset in core cycles, signed        0
+0x074    LOCK_THRESH      S     [15:0] LOCK, [31:16] UNLOCK, core cycles            0
+0x078    VRR_LIMITS       S     [11:0] V_MIN, [27:16] V_MAX, lines                  0
 0x080    MEM_QOS          RW    [3:0] capture, [7:4] cache, [11:8] rescue,          0x44E8F
                                 [15:12] coarse read, [19:16] coarse write
-0x084    MEM_LIMIT        RW    [5:0] cache, [13:8] rescue, [21:16] coarse          0x040814
+0x084    MEM_LIMIT        RW    [5:0] cache, [13:8] rescue, [21:16] coarse          0x041014
+0x088    SEARCH           S     [7:0] X, [22:16] Y, full-resolution pixels          0x400080
+0x08C    COARSE_CTRL      S     [11:0] THRESH, [23:16] PENALTY                      0xFFF
+0x090    COARSE_SEED      S     [31:0] VALUE, seed of the random updates            1
+0x094    REFINE_CTRL      S     [6:0] K, [8] CENTER                                 0
+0x098    OCC_CTRL         S     [12:0] BME, [26:16] DIV                             0x1FFF
+0x09C    FADE_CTRL        S     [12:0] BME, [19:16] SHIFT, [28:24] UNRELIABLE       0x1FFF
+0x0A0    CAD_CTRL         S     [3:0] LOCK_PERIODS                                  4
+0x0A4    CAD_THRESH       S     [31:0] VALUE, highest difference of a repeat        0
+0x0C0    GLOBAL_VEC       RO    [8:0] X, [23:16] Y, signed, full-resolution pixels  0
+0x0C4    CAD_STATUS       RO    [1:0] CADENCE, [4] LOCKED, [11:8] POSITION          0
+0x0C8    LOCK_STATUS      RO    [0] LOCKED                                          0
+0x0CC    LOCK_ERROR       RO    [31:0] CYCLES, last servo error, signed             0
+0x0D0    FRAME_UNREL      RO    [31:0] COUNT, unreliable blocks                     0
+0x0D4    FRAME_PREV       RO    [31:0] COUNT, previous-only pixels                  0
+0x0D8    FRAME_NEXT       RO    [31:0] COUNT, next-only pixels                      0
+0x0DC    FRAME_FADE       RO    [31:0] COUNT, faded pixels                          0
 0x100    DESC_SEQ         RO    [31:0] output frame number                          0
 0x104    DESC_FLAGS       RO    [0] has A, [1] has B, [2] copy, [3] source late,    0
                                 [4] estimator late, [5] scene cut, [11:8] k,
@@ -1541,6 +2855,24 @@ Offset   Name             Type  Fields                                          
 
 The ``_HI`` word of a 48-bit value holds bits 47:32 in its low half.
 
+The register block stores every shadowed field as written and delivers it to
+its unit. Limits, such as those of ``SEARCH``, are applied by the unit that
+uses the field. ``SEARCH`` resets to the full range of 128 and 64 pixels,
+``COARSE_CTRL``, ``OCC_CTRL`` and ``FADE_CTRL`` reset to values that mark
+every block reliable and no pixel occluded or faded, and ``CAD_CTRL`` resets
+to four cadence periods. ``GLOBAL_VEC`` holds each component as a two's
+complement field without sign extension.
+
+``FRAME_UNREL``, ``FRAME_PREV``, ``FRAME_NEXT`` and ``FRAME_FADE`` count the
+events ``COARSE_UNRELIABLE``, ``OCC_PREV``, ``OCC_NEXT`` and ``FADE`` over
+one output frame period. A period begins in the core cycle in which a frame
+start reaches the units and ends in the cycle before the next one, which is
+the cycle of the shadow copy. The four registers are loaded at the end of
+that cycle, also when ``CTRL.HOLD`` holds the copy back, and keep their
+values until the end of the next period. A frame start that the core ignores
+does not end a period. The registers read zero after a core reset and are
+not cleared by ``STAT_CLEAR``.
+
 Interrupts and counters
 -----------------------
 
@@ -1555,14 +2887,18 @@ Bit  Name              Raised in a cycle with
 1    OUT_FRAME         an ``OUT_FRAME`` event
 2    FORMAT_ERR        an ``IN_DROP_FORMAT`` event
 3    DROP              an ``IN_DROP_NOBUF`` or ``IN_DROP_OVERFLOW`` event
-4    WRESP_ERR         an ``IN_DROP_WRESP`` event
-5    RRESP_ERR         a ``CACHE_RRESP_ERR`` or ``RESCUE_RRESP_ERR`` event
+4    WRESP_ERR         an ``IN_DROP_WRESP`` or ``COARSE_WRESP_ERR`` event
+5    RRESP_ERR         a ``CACHE_RRESP_ERR``, ``RESCUE_RRESP_ERR``,
+                       ``COARSE_RRESP_ERR`` or ``REFINE_RRESP_ERR`` event
 6    UNDERFLOW         an ``UNDERFLOW`` event
 7    HARD_UNDERFLOW    a ``HARD_UNDERFLOW`` event
 8    SOURCE_LATE       a ``SOURCE_LATE`` event
 9    ESTIMATOR_LATE    an ``ESTIMATOR_LATE`` event
 10   IDLE              ``STATUS.IDLE`` and ``CTRL.STOP`` both set, when
                        they were not both set in the cycle before
+11   CADENCE           a ``CADENCE_LOCK`` or ``CADENCE_RELEASE`` event
+12   LOCK              a ``SERVO_LOCK``, ``SERVO_UNLOCK`` or ``INPUT_LOSS``
+                       event
 ===  ================  ==================================================
 
 Setting ``CTRL.STOP`` while the block is idle therefore raises ``IDLE`` as
@@ -1570,7 +2906,8 @@ well. A bit that is raised in the cycle of a write that clears it stays set.
 ``irq_o`` leaves a register and changes in the same cycle as
 ``IRQ_STATUS``.
 
-A counter adds the events of every core cycle. Writing 1 to bit 0 of
+A counter adds the events of every core cycle, and a unit adds at most 7 to
+one counter in a cycle. Writing 1 to bit 0 of
 ``STAT_CLEAR`` restarts every counter from the events of the same cycle, so
 no event is lost.
 
@@ -1609,6 +2946,23 @@ Index  Name                  Counts
 26     INTERP_GROUPS         Groups the interpolator produced
 27     CACHE_REFETCH         Fills of a tile already filled in the same frame
 28     IN_EXTRA_LINES        Beats ignored after the end of a frame
+29     COARSE_RRESP_ERR      Quarter-line reads of the coarse estimator with a
+                             read response error
+30     COARSE_WRESP_ERR      Fields with a write response error, once per field
+31     COARSE_FIELD          Final fields whose last write response arrived
+                             without error
+32     COARSE_UNRELIABLE     Unreliable blocks of every final field
+33     REFINE_RRESP_ERR      Reads of the refinement with a read response error
+34     OCC_PREV              Pixels fetched from the previous frame only
+35     OCC_NEXT              Pixels fetched from the next frame only
+36     FADE                  Pixels with a fade above zero
+37     CADENCE_LOCK          Locks of the cadence detector
+38     CADENCE_RELEASE       Releases of the cadence detector
+39     CADENCE_REPEAT        Repeated copies discarded by the cadence detector
+40     SERVO_LOCK            Servo lock declared
+41     SERVO_UNLOCK          Servo lock lost, for any reason
+42     INPUT_LOSS            Input lost while the servo or variable refresh ran
+43     VRR_INSERT            Frames commanded at V_MAX between two sources
 =====  ====================  =====================================================
 
 Register header
@@ -1629,6 +2983,7 @@ Macro                                    Value
 ``FRC_IRQ_<name>``                       Bit number of the interrupt
 ``FRC_EV_<name>``                        Index of the counter
 ``FRC_STEP_<name>``                      Code of ``SEQ_CTRL.STEP``
+``FRC_CADENCE_<name>``                   Code of ``CAD_STATUS.CADENCE``
 =======================================  ==========================================
 
 Clock Domain Crossings
@@ -1722,7 +3077,9 @@ rst_core_ni    Every register, buffer, count and frame in flight is cleared.
                block is disabled, and the raster keeps the configuration it
                had until software sets ``CTRL.ENABLE`` again. The new
                configuration then takes effect at the next frame start of the
-               raster.
+               raster. The servo and variable refresh restart and
+               send no release, so the raster runs at the vertical total of
+               its configuration.
 rst_out_ni     The raster stops at once and creates no frame start. DE, HSYNC,
                VSYNC and the data are low, whatever the programmed polarity,
                until the raster starts again. The word FIFO and the crossings
@@ -1731,7 +3088,11 @@ rst_out_ni     The raster stops at once and creates no frame start. DE, HSYNC,
                again if ``CTRL.ENABLE`` is set, and the raster starts from it at
                ``h = 0``, ``v = 0``. The first frame start after this start is
                ignored, and the core begins its next output frame at the
-               second.
+               second. The release crossing is flushed, and the
+               servo and variable refresh restart without ``INPUT_LOSS``.
+               The interpolator replays the frame it holds from its first
+               word (section "Frame retirement"), so the raster frame that
+               starts the restart shows that frame whole.
 =============  ==============================================================
 
 For a core reset that must leave the interconnect running, software sets
