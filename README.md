@@ -33,9 +33,8 @@ variable refresh, reference cache, coarse estimator, refinement, vector
 median, occlusion, interpolator, memory port and registers. The motion path
 runs end to end at the top level, where the vector fields written to memory
 match the model bit for bit. The interpolated pixels at the top level do not
-yet match the model in most cases, because the motion path does not deliver
-its vectors in time there and the output falls back to co-sited pixels (see
-the known issues). The requirements' quality targets are mostly missed, and
+match the model, because the refinement does not deliver its vectors in time
+there and the output falls back to co-sited pixels (see the known issues). The requirements' quality targets are mostly missed, and
 one lock run misses the lock-time target.
 
 ## Features
@@ -104,12 +103,13 @@ the make target that ran it.
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
 | Coarse estimator, both passes of a field, 250-cycle memory | 2.17 M cycles for 3840x2160 (128,358 at 3840x128, scaled), 0.97 M for 2560x1440 | 3.0 M, 1.5 M | `make test`, `unit_coarse` (perf4k, perf_gaming) |
-| Coarse estimator at the top level, first read to last field write, full-range pan | 3.26 M cycles for 3840x2160 (193,175 at 3840x128, scaled) | 3.0 M | `make test`, `top_throughput` |
+| Coarse estimator at the top level, first read to last field write, full-range pan | 3.32 M cycles for 3840x2160 (196,694 at 3840x128, scaled) | 3.0 M | `make test`, `top_throughput` |
 | Refinement rate, full-range pan (128, 64), 3840x32, k = 8, 6-cycle hits | 3.920 pixels per clock | 3.2 | `make test`, `unit_refine` (perf_pan4k) |
 | Refinement rate, small pan (6, 2), k = 1, 3840x16 | 2.534 pixels per clock | 3.2 | `make test`, `unit_refine` (perf_small_k1) |
 | Median and occlusion rate | 4.000 pixels per clock each | 4 | `make test`, `unit_median` |
 | Interpolator rate, uniform vectors, 6-cycle cache hit | 3.908 pixels per clock | 3.2 | `make test`, `unit_interp` (throughput) |
-| Interpolator rate at the top level, full-range pan at 3840x128, 250-cycle memory | not measured with refined vectors (see known issues) | 3.2 | `make test`, `top_throughput` |
+| Interpolator rate at the top level, full-range pan at 3840x128, 250-cycle memory | 0 groups interpolated in the three measured frames, the refinement delivers no vector in time | 3.2 | `make test`, `top_throughput` |
+| Memory traffic at the top level, same pan, scaled to 3840x2160 at 120 Hz | 6.15 GB/s (cache 1.65, rescue 2.48, coarse read 0.59, capture 1.37, coarse write 0.06), hit rate 0.9990, 57 refetches, with the output on the rescue path | 7.3 GB/s | `make test`, `top_throughput` |
 | Rescue reads, 3840 wide, interpolator stalled for 72 lines, 250-cycle memory | 0 black groups, every group co-sited | 0 black | `make test`, `unit_interp` (wide_stall) |
 | Lock time, 60 to 120, 24 to 120, 50 to 100 at +100 and -100 ppm | 5 to 12 input frames | 16 | `make lock` |
 | Lock time, 50 to 75 | 16 input frames at +100 ppm, 17 at -100 ppm | 16 | `make lock` |
@@ -118,7 +118,7 @@ the make target that ran it.
 | True vectors after the median, model | 91.2% to 100% per clip, 4 of 11 clips below target | 97% | `make quality` |
 | PSNR of interpolated frames against rendered truth, model | 26.8 to 66.7 dB worst frame, 7 of 11 clips below target | 38 dB | `make quality` |
 | PSNR against minterpolate | within 1 dB or better on every clip | within 1 dB | `make quality` |
-| Mutants killed or proved equivalent | see known issues for the survivors | 30 | `make mutants` |
+| Mutants killed, proved equivalent or waived | 30 drawn: 27 killed, 2 proved equivalent by eqy, 1 waived (M19, it only adds field-row reads) | 30 | `make mutants` |
 | Proofs: cache fill lands only in the set and way recorded for its tag, allocator never takes a pending line and lets a demand miss progress, memory port limits and routing, raster counters in bounds, sequencer ownership and monotonic displayed instant | 19 of 19 passed, unbounded (k-induction or pdr) | | `make formal` |
 
 Full-size synthesis of the television build (`make synth`) ran on the design
@@ -133,14 +133,14 @@ gaming build, have not been synthesized.
 
 | Issue | Reason or state |
 |---|---|
-| Interpolated pixels at the top level fall back to co-sited pixels | In `top_motion_*`, `top_film_*`, `top_conv_50_75` and `top_throughput` the motion path delivers few vectors before the drain needs them, so most groups of an interpolated frame are shown co-sited (counted in `UNDERFLOW`) and the frames do not match the model. The cause is not found yet. The units each match the model bit for bit at unit level, and the vector fields match at the top level. These tests are listed in `dv/known_failures.txt`. |
+| Interpolated pixels at the top level fall back to co-sited pixels | The refinement's window fills are too slow at the top level. In `top_motion_pan_odd` it completes about 140 of the 256 steps a frame needs (0.17 columns per core cycle against at least 0.31), so most groups of every interpolated frame are shown co-sited (counted in `UNDERFLOW`) and the frames do not match the model. Counters placed in a copy of the design show the issue stage waiting for fills 77% of the time. When the vertical coarse vector changes between blocks, a chunk already held for a live step must be read again with new lines, and the fill waits for every step using it to retire. Misses on the B window port are served one at a time. Nothing hangs, and each unit matches the model bit for bit at unit level. Every `top_motion_*` case except `top_motion_paper`, every `top_film_*` case, `top_throughput`, and the earlier passing `top_conv_50_75` and `top_conv_50_62p5` fail for this reason and are listed in `dv/known_failures.txt`. |
 | Small rasters and the coarse estimator | On the 296-pixel rasters of the older top-level cases a field takes longer than an output frame, so every frame there is a copy under the estimator-late rule, and `top_conv_60_120` no longer exercises interpolation. |
 | Refinement rate with varying coarse vectors | Window fills limit the refinement to 0.6 to 0.9 pixels per clock when the coarse vector changes from block to block, and to 2.5 for small pans at phases near 0 or 1. |
-| Coarse estimator at the top level | 3.26 M cycles per 4K field in the top-level pan against 3.0 M. |
+| Coarse estimator at the top level | 3.32 M cycles per 4K field in the top-level pan against 3.0 M, because each block row waits for a memory latency before it starts. |
 | Quality targets missed | The model misses 97% true vectors on 4 of 11 clips (best 91.2% on the (-127, 63) pan) and 38 dB on 7 of 11 clips. Interpolating along the true vectors gives 28 to 34 dB on the same clips, so the bilinear sum bounds the PSNR of detailed textures. `quality_short` fails and is listed. |
-| Lock targets | 50 to 75 at -100 ppm locks in 17 input frames against 16, and the loss-and-relock run reaches 1.004 lines. Both runs are in `make lock`. With one input line of jitter instead of half, 60 to 120 reaches 1.061 lines in the timing-unit model. |
+| Lock targets | 50 to 75 at -100 ppm locks in 17 input frames against 16, and the loss-and-relock run reaches 1.004 lines. Both runs are in `make lock`, which ends 8 passed, 2 failed. Those runs use half an input line of jitter each way. With a whole input line at the top level, `top_lock_plus100` places a frame start 1.35 lines from its ideal instant against 1, and is listed. |
 | `top_reset_out` | After an output reset the interpolator replays the frame it holds, but the schedule of the frame after it was formed before the reset, so `check_phase` still flags that frame's interval. |
-| Variable refresh at the top level | `top_vrr_below_min` stops on an assertion of the variable-refresh queue, and `top_vrr_240` underflows because every frame runs at the minimum total and is late for the estimator. |
+| Variable refresh at the top level | `top_vrr_240`, `top_vrr_drop`, `top_vrr_jitter` and `top_vrr_below_min` fail on pixels, with frames at the minimum total that are late for the estimator and interpolated frames that the refinement does not reach in time. `top_vrr_below_min` also finds coarse writes outside every logged frame period and an output frame without a logged descriptor, which are not analysed yet. |
 | Read errors | After a tile fill read error the interpolator falls back to co-sited pixels for later frames too (`top_motion_fill_rresp`), and a coarse quarter-line error causes underflow in one frame (`top_motion_coarse_rresp`). |
 | Timing | The drain's read address fails timing by 1.9 ns before placement. The estimators, median and occlusion have not been synthesized. `make pnr` has not been run. |
 | Coverage | Coverage is not collected. |
