@@ -102,14 +102,14 @@ module frc_memport_rd
   // ==========================================================================
   // Arbitration
   // ==========================================================================
-  // Granted reads wait in a two-entry AR queue. Its room is a registered
-  // count, so ARREADY, which arrives late in the cycle, stays out of the
-  // arbitration and the client handshakes.
   count_t [NumRdClients-1:0] count_q;
   count_t                    total_q;
+  logic                      ar_valid_q;
   logic                      slot_free;
   logic   [NumRdClients-1:0] eligible;
   logic   [NumRdClients-1:0] grant;
+
+  assign slot_free = !ar_valid_q || ar_ready_i;
 
   always_comb begin
     for (int unsigned c = 0; c < NumRdClients; c++) begin
@@ -133,12 +133,13 @@ module frc_memport_rd
   assign rd_req_ready_o = grant;
 
   // ==========================================================================
-  // AR queue
+  // AR register
   // ==========================================================================
   frc_axi_ax_t ar_d;
+  frc_axi_ax_t ar_q;
 
   always_comb begin
-    ar_d       = '0;
+    ar_d       = ar_q;
     ar_d.size  = SizeBeat;
     ar_d.burst = BurstIncr;
     ar_d.lock  = 1'b0;
@@ -158,23 +159,22 @@ module frc_memport_rd
     end
   end
 
-  frc_fifo #(
-      .Width($bits(frc_axi_ax_t)),
-      .Depth(2)
-  ) u_ar (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (grant != '0),
-      .in_ready_o (slot_free),
-      .in_data_i  (ar_d),
-      .out_valid_o(ar_valid_o),
-      .out_ready_i(ar_ready_i),
-      .out_data_o (ar_o),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // The room flag is enough for the arbiter.
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+      ar_q       <= '0;
+    end else begin
+      if (grant != '0) begin
+        ar_valid_q <= 1'b1;
+        ar_q       <= ar_d;
+      end else if (ar_ready_i) begin
+        ar_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign ar_valid_o = ar_valid_q;
+  assign ar_o       = ar_q;
 
   // ==========================================================================
   // R routing
