@@ -274,16 +274,11 @@ module frc_coarse_search
 
   always_ff @(posedge clk_i) begin
     if (cand_valid_q) begin
-      p1_q.index <= cand_q.index;
-      p1_q.vec   <= cand_q.vec;
-      p1_q.seq   <= cand_q.seq;
-      p1_q.pass2 <= cand_q.pass2;
-      p1_q.row   <= cand_q.row;
-      p1_q.col   <= cand_q.col;
-      x_q[0]     <= block_x - fx;
-      y_q[0]     <= block_y - fy;
-      x_q[1]     <= block_x + frc_qpos_t'(cand_q.vec.x) - fx;
-      y_q[1]     <= block_y + frc_qpos_t'(cand_q.vec.y) - fy;
+      p1_q   <= cand_q;
+      x_q[0] <= block_x - fx;
+      y_q[0] <= block_y - fy;
+      x_q[1] <= block_x + frc_qpos_t'(cand_q.vec.x) - fx;
+      y_q[1] <= block_y + frc_qpos_t'(cand_q.vec.y) - fy;
     end
   end
 
@@ -356,12 +351,7 @@ module frc_coarse_search
 
   always_ff @(posedge clk_i) begin
     if (p1_valid_q) begin
-      p2_q.index <= p1_q.index;
-      p2_q.vec   <= p1_q.vec;
-      p2_q.seq   <= p1_q.seq;
-      p2_q.pass2 <= p1_q.pass2;
-      p2_q.row   <= p1_q.row;
-      p2_q.col   <= p1_q.col;
+      p2_q       <= p1_q;
       group_q    <= group;
       bank_q     <= bank;
       word_q     <= word;
@@ -416,12 +406,7 @@ module frc_coarse_search
 
   always_ff @(posedge clk_i) begin
     if (p2_valid_q) begin
-      p3_q.index  <= p2_q.index;
-      p3_q.vec    <= p2_q.vec;
-      p3_q.seq    <= p2_q.seq;
-      p3_q.pass2  <= p2_q.pass2;
-      p3_q.row    <= p2_q.row;
-      p3_q.col    <= p2_q.col;
+      p3_q <= p2_q;
       unmatched_q <= unmatched;
     end
   end
@@ -443,12 +428,7 @@ module frc_coarse_search
 
   always_ff @(posedge clk_i) begin
     if (p3_valid_q) begin
-      p4_q.index     <= p3_q.index;
-      p4_q.vec       <= p3_q.vec;
-      p4_q.seq       <= p3_q.seq;
-      p4_q.pass2     <= p3_q.pass2;
-      p4_q.row       <= p3_q.row;
-      p4_q.col       <= p3_q.col;
+      p4_q <= p3_q;
       p4_unmatched_q <= unmatched_q;
     end
   end
@@ -486,12 +466,7 @@ module frc_coarse_search
 
   always_ff @(posedge clk_i) begin
     if (p4_valid_q) begin
-      p5_q.index     <= p4_q.index;
-      p5_q.vec       <= p4_q.vec;
-      p5_q.seq       <= p4_q.seq;
-      p5_q.pass2     <= p4_q.pass2;
-      p5_q.row       <= p4_q.row;
-      p5_q.col       <= p4_q.col;
+      p5_q           <= p4_q;
       p5_unmatched_q <= p4_unmatched_q;
       partial_q      <= partial;
     end
