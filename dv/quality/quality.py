@@ -22,7 +22,8 @@ sys.path.insert(0, HERE)
 
 from checklib import Tally  # noqa: E402
 from interp import Motion, interpolate  # noqa: E402
-from motion import MotionConfig, a_shift, coarse_estimate, motion, quarter  # noqa: E402
+from motion import (REFINE_REACH, MotionConfig, a_shift, coarse_estimate, median,  # noqa: E402
+                    motion, quarter, refine)
 from scenes import PHASE_ONE, Renderer, read_entry  # noqa: E402
 
 # ----------------------------------------------------------------------------
@@ -48,6 +49,11 @@ TEXTURE_GRADIENT = 8
 LAYER_MARGIN = 4
 END_MARGIN = 2
 INPUT_RATE = 25
+
+# diagnosis of the misses and of the truth
+NEAR = 8
+FIT_LOW = -2
+FIT_HIGH = 3
 
 MINTERPOLATE = ("mi_mode=mci:mc_mode=aobmc:me_mode=bidir:me=epzs:mb_size=16:"
                 "search_param=128:vsbmc=1:scd=none")
@@ -109,8 +115,9 @@ class Truth:
     """True vectors, layers and the scored pixels of one output frame."""
 
     def __init__(self, renderer, steps, n, k):
+        self.k = k
         self.frame = renderer.frame(PHASE_ONE * n + k)
-        layers = renderer.layers(PHASE_ONE * n + k)
+        self.layers = layers = renderer.layers(PHASE_ONE * n + k)
         height, width = layers.shape
         self.vectors = steps[layers]
         ends_a, ends_b = end_positions(self.vectors, k)
@@ -144,6 +151,75 @@ def psnr(error, count, peak):
     if error == 0:
         return float("inf")
     return 10 * math.log10(peak * peak * count / error)
+
+
+# ============================================================================
+# Diagnosis
+# ============================================================================
+class Diagnosis:
+    """Where the scored pixels lose the true vector, and how closely a linear
+    filter on A reaches the truth."""
+
+    def __init__(self):
+        self.scored = 0
+        self.reach = 0
+        self.refined = 0
+        self.filtered = 0
+        self.lost = {"coarse": 0, "refinement": 0, "median": 0}
+        self.near_layer = 0
+        self.near_border = 0
+        self.fit_error = [0.0, 0]
+        self.fit_offset = 0.0
+
+    def add_vectors(self, truth, field, raw, filtered, layers, width, height):
+        scored = truth.scored
+        y, x = np.mgrid[0:height, 0:width]
+        coarse = 2 * field[y >> 3, x >> 3, :2]
+        reach = np.all(np.abs(coarse - truth.vectors) <= REFINE_REACH, axis=-1)
+        refined = np.all(raw == truth.vectors, axis=-1)
+        hit = np.all(filtered == truth.vectors, axis=-1)
+        miss = scored & ~hit
+        self.scored += int(scored.sum())
+        self.reach += int((scored & reach).sum())
+        self.refined += int((scored & refined).sum())
+        self.filtered += int((scored & hit).sum())
+        self.lost["coarse"] += int((miss & ~reach).sum())
+        self.lost["refinement"] += int((miss & reach & ~refined).sum())
+        self.lost["median"] += int((miss & reach & refined).sum())
+        self.near_layer += int((miss & (window_range(layers, NEAR, NEAR) != 0)).sum())
+        ends_a, ends_b = end_positions(truth.vectors, truth.k)
+        deep = inside(ends_a, width, height, NEAR, NEAR) & inside(ends_b, width, height, NEAR, NEAR)
+        self.near_border += int((miss & ~deep).sum())
+
+    def add_fit(self, luma_a, truth):
+        """Fits one filter of 6x6 samples of A around the A end of the true
+        trajectory for each sub-pixel offset, on the even lines of the scored
+        pixels, and applies it to the odd lines."""
+        height, width = luma_a.shape
+        y, x = np.mgrid[0:height, 0:width]
+        end_x = PHASE_ONE * x - truth.k * truth.vectors[..., 0]
+        end_y = PHASE_ONE * y - truth.k * truth.vectors[..., 1]
+        offsets = np.arange(FIT_LOW, FIT_HIGH + 1)
+        tap_y, tap_x = (axis.ravel() for axis in np.meshgrid(offsets, offsets, indexing="ij"))
+        target = truth.frame.luma.astype(np.float64)
+        fractions = np.stack([end_x & 15, end_y & 15], axis=-1)
+        for fraction in np.unique(fractions[truth.scored], axis=0):
+            chosen = truth.scored & np.all(fractions == fraction, axis=-1)
+            rows = np.clip((end_y[chosen] >> 4)[:, None] + tap_y, 0, height - 1)
+            columns = np.clip((end_x[chosen] >> 4)[:, None] + tap_x, 0, width - 1)
+            samples = luma_a[rows, columns].astype(np.float64)
+            train = y[chosen] % 2 == 0
+            if train.sum() < 4 * tap_x.size or (~train).sum() == 0:
+                continue
+            weights = np.linalg.lstsq(samples[train], target[chosen][train], rcond=None)[0]
+            error = samples[~train] @ weights - target[chosen][~train]
+            self.fit_error[0] += float(np.sum(error * error))
+            self.fit_error[1] += int(error.size)
+
+            # the filter's centre of mass must sit at the sub-pixel offset
+            centre = np.array([weights @ tap_x, weights @ tap_y]) / weights.sum()
+            self.fit_offset = max(self.fit_offset,
+                                  float(np.abs(centre - fraction / PHASE_ONE).max()))
 
 
 # ============================================================================
@@ -195,9 +271,10 @@ class ClipResult:
         self.mi_frame_psnr = []
         self.true_error = [0.0, 0]
         self.true_frame_psnr = []
+        self.diagnosis = None
 
 
-def measure_clip(path, config, work, log):
+def measure_clip(path, config, work, log, diagnose=False):
     scene = read_entry(path)
     renderer = Renderer(scene, work)
     steps = renderer.steps()
@@ -208,6 +285,8 @@ def measure_clip(path, config, work, log):
     following = renderer.frame(PHASE_ONE * scene.frames)
     mi_out = run_minterpolate(frames + [following], factor, work, scene.name)
     result = ClipResult(scene.name)
+    if diagnose:
+        result.diagnosis = Diagnosis()
 
     previous = None
     for n in range(scene.frames - 1):
@@ -243,6 +322,16 @@ def measure_clip(path, config, work, log):
             result.true_error[0] += error
             result.true_error[1] += count
             result.true_frame_psnr.append(psnr(error, count, 1023))
+
+            if diagnose:
+                raw = refine(frame_a.luma, frame_b.luma, k, previous, config.search_x,
+                             config.search_y, config.k_weight, config.center)[0]
+                tally.check(np.array_equal(median(raw), vectors),
+                            f"{scene.name} n {n} k {k}: median of the refinement differs "
+                            "from the motion path")
+                result.diagnosis.add_vectors(truth, previous, raw, vectors, truth.layers,
+                                             scene.width, scene.height)
+                result.diagnosis.add_fit(frame_a.luma, truth)
 
             mi_frame = mi_out[factor * n + k * factor // PHASE_ONE]
             error, count = squared_error(mi_frame, luma8(truth.frame.luma), truth.matched)
@@ -281,6 +370,25 @@ def report(result):
     tally.check(model >= reference - TARGET_MARGIN,
                 f"{name}: {model:.2f} dB more than {TARGET_MARGIN:.0f} dB below "
                 f"minterpolate {reference:.2f} dB")
+    if result.diagnosis:
+        report_diagnosis(name, result.diagnosis)
+
+
+def report_diagnosis(name, diagnosis):
+    def share(count):
+        return f"{100 * count / diagnosis.scored:.2f}%"
+
+    tally.note(f"{name}: coarse vector within {REFINE_REACH} of the true vector "
+               f"{share(diagnosis.reach)}, refinement true {share(diagnosis.refined)}, "
+               f"median true {share(diagnosis.filtered)}")
+    lost = diagnosis.lost
+    tally.note(f"{name}: misses {diagnosis.scored - diagnosis.filtered}, coarse out of reach "
+               f"{lost['coarse']}, refinement {lost['refinement']}, median {lost['median']}, "
+               f"within {NEAR} pixels of a layer edge {diagnosis.near_layer}, "
+               f"an end within {NEAR} pixels of the border {diagnosis.near_border}")
+    tally.note(f"{name}: truth from A by a fitted 6x6 filter "
+               f"{psnr(*diagnosis.fit_error, 1023):.2f} dB, centre off the true end by at most "
+               f"{diagnosis.fit_offset:.3f} pixels")
 
 
 def main():
@@ -288,6 +396,8 @@ def main():
     parser.add_argument("--short", action="store_true", help="only the clips marked short")
     parser.add_argument("--work", default=os.path.join(os.environ.get("BUILD_ROOT", "build"),
                                                         "quality"))
+    parser.add_argument("--diagnose", action="store_true",
+                        help="also split the misses by stage and fit the truth from A")
     parser.add_argument("--set", action="append", default=[], metavar="NAME=VALUE",
                         help="register value instead of the listed one")
     parser.add_argument("entries", nargs="*", help="clip entries, all quality clips if none")
@@ -314,7 +424,7 @@ def main():
                     continue
                 chosen += 1
                 start = time.time()
-                result = measure_clip(path, config, options.work, log)
+                result = measure_clip(path, config, options.work, log, options.diagnose)
                 tally.note(f"{result.name}: measured in {time.time() - start:.0f} s")
                 report(result)
             except Exception as error:
