@@ -22,8 +22,8 @@ sys.path.insert(0, HERE)
 
 from checklib import Tally  # noqa: E402
 from interp import Motion, interpolate  # noqa: E402
-from motion import (REFINE_REACH, MotionConfig, a_shift, coarse_estimate, median,  # noqa: E402
-                    motion, quarter, refine)
+from motion import (BLOCK, REFINE_REACH, CoarseMatcher, MotionConfig,  # noqa: E402
+                    a_shift, coarse_estimate, coarse_range, median, motion, quarter, refine)
 from scenes import PHASE_ONE, Renderer, read_entry  # noqa: E402
 
 # ----------------------------------------------------------------------------
@@ -54,6 +54,8 @@ INPUT_RATE = 25
 NEAR = 8
 FIT_LOW = -2
 FIT_HIGH = 3
+EXACT_PSNR = 150
+MATCH_CHUNK = 16
 
 MINTERPOLATE = ("mi_mode=mci:mc_mode=aobmc:me_mode=bidir:me=epzs:mb_size=16:"
                 "search_param=128:vsbmc=1:scd=none")
@@ -170,11 +172,14 @@ class Diagnosis:
         self.near_border = 0
         self.fit_error = [0.0, 0]
         self.fit_offset = 0.0
+        self.blocks = 0
+        self.zero_blocks = 0
+        self.sad = {"chosen": [], "true": [], "best": []}
 
     def add_vectors(self, truth, field, raw, filtered, layers, width, height):
         scored = truth.scored
         y, x = np.mgrid[0:height, 0:width]
-        coarse = 2 * field[y >> 3, x >> 3, :2]
+        coarse = 2 * field[y // BLOCK, x // BLOCK, :2]
         reach = np.all(np.abs(coarse - truth.vectors) <= REFINE_REACH, axis=-1)
         refined = np.all(raw == truth.vectors, axis=-1)
         hit = np.all(filtered == truth.vectors, axis=-1)
@@ -191,6 +196,36 @@ class Diagnosis:
         deep = inside(ends_a, width, height, NEAR, NEAR) & inside(ends_b, width, height, NEAR, NEAR)
         self.near_border += int((miss & ~deep).sum())
 
+    def add_blocks(self, quarter_a, quarter_b, truth, field, config):
+        """SAD of the blocks whose scored centre pixel lies out of the
+        refinement's reach, for the chosen vector, the best quarter vector
+        within one quarter sample of the true motion, and the best vector of
+        the whole range."""
+        centre = BLOCK // 2
+        true = truth.vectors[centre::BLOCK, centre::BLOCK]
+        scored = truth.scored[centre::BLOCK, centre::BLOCK]
+        chosen = field[..., :2]
+        lost = scored & np.any(np.abs(2 * chosen - true) > REFINE_REACH, axis=-1)
+        block_y, block_x = np.nonzero(lost)
+        if block_x.size == 0:
+            return
+        self.blocks += int(block_x.size)
+        self.zero_blocks += int(np.all(chosen[lost] == 0, axis=-1).sum())
+
+        range_x, range_y = coarse_range(config.search_x, config.search_y)
+        matcher = CoarseMatcher(quarter_a, quarter_b, truth.k, range_x, range_y, (), ())
+        grid = np.stack(np.meshgrid(np.arange(-range_x, range_x + 1),
+                                    np.arange(-range_y, range_y + 1)), axis=-1).reshape(-1, 2)
+        for first in range(0, block_x.size, MATCH_CHUNK):
+            part = np.s_[first:first + MATCH_CHUNK]
+            bx, by = block_x[part], block_y[part]
+            count = bx.size
+            self.sad["chosen"] += list(matcher.sad(bx, by, chosen[by, bx][:, None, :])[:, 0])
+            cost = matcher.sad(bx, by, np.broadcast_to(grid, (count,) + grid.shape))
+            self.sad["best"] += list(cost.min(axis=1))
+            near = np.all(np.abs(2 * grid[None] - true[by, bx][:, None, :]) <= 2, axis=-1)
+            self.sad["true"] += list(np.where(near, cost, np.iinfo(np.int64).max).min(axis=1))
+
     def add_fit(self, luma_a, truth):
         """Fits one filter of 6x6 samples of A around the A end of the true
         trajectory for each sub-pixel offset, on the even lines of the scored
@@ -202,11 +237,11 @@ class Diagnosis:
         offsets = np.arange(FIT_LOW, FIT_HIGH + 1)
         tap_y, tap_x = (axis.ravel() for axis in np.meshgrid(offsets, offsets, indexing="ij"))
         target = truth.frame.luma.astype(np.float64)
-        fractions = np.stack([end_x & 15, end_y & 15], axis=-1)
+        fractions = np.stack([end_x % PHASE_ONE, end_y % PHASE_ONE], axis=-1)
         for fraction in np.unique(fractions[truth.scored], axis=0):
             chosen = truth.scored & np.all(fractions == fraction, axis=-1)
-            rows = np.clip((end_y[chosen] >> 4)[:, None] + tap_y, 0, height - 1)
-            columns = np.clip((end_x[chosen] >> 4)[:, None] + tap_x, 0, width - 1)
+            rows = np.clip((end_y[chosen] // PHASE_ONE)[:, None] + tap_y, 0, height - 1)
+            columns = np.clip((end_x[chosen] // PHASE_ONE)[:, None] + tap_x, 0, width - 1)
             samples = luma_a[rows, columns].astype(np.float64)
             train = y[chosen] % 2 == 0
             if train.sum() < 4 * tap_x.size or (~train).sum() == 0:
@@ -332,6 +367,7 @@ def measure_clip(path, config, work, log, diagnose=False):
                 result.diagnosis.add_vectors(truth, previous, raw, vectors, truth.layers,
                                              scene.width, scene.height)
                 result.diagnosis.add_fit(frame_a.luma, truth)
+                result.diagnosis.add_blocks(quarter_a, quarter_b, truth, previous, config)
 
             mi_frame = mi_out[factor * n + k * factor // PHASE_ONE]
             error, count = squared_error(mi_frame, luma8(truth.frame.luma), truth.matched)
@@ -386,9 +422,15 @@ def report_diagnosis(name, diagnosis):
                f"{lost['coarse']}, refinement {lost['refinement']}, median {lost['median']}, "
                f"within {NEAR} pixels of a layer edge {diagnosis.near_layer}, "
                f"an end within {NEAR} pixels of the border {diagnosis.near_border}")
-    tally.note(f"{name}: truth from A by a fitted 6x6 filter "
-               f"{psnr(*diagnosis.fit_error, 1023):.2f} dB, centre off the true end by at most "
-               f"{diagnosis.fit_offset:.3f} pixels")
+    if diagnosis.blocks:
+        medians = {key: int(np.median(values)) for key, values in diagnosis.sad.items()}
+        tally.note(f"{name}: {diagnosis.blocks} blocks out of reach, {diagnosis.zero_blocks} "
+                   f"of them zero, median SAD {medians['chosen']} chosen, {medians['true']} "
+                   f"near the true motion, {medians['best']} best in the range")
+    fit = psnr(*diagnosis.fit_error, 1023)
+    fit_text = "exact" if fit > EXACT_PSNR else f"{fit:.2f} dB"
+    tally.note(f"{name}: truth from A by a fitted 6x6 filter {fit_text}, centre off the true "
+               f"end by at most {diagnosis.fit_offset:.3f} pixels")
 
 
 def main():
