@@ -10,8 +10,8 @@ Measurement
 The picture quality of the motion path is measured on the NumPy model, not
 on the RTL. Every output frame of a clip goes through the quarter copy, the
 coarse estimate with the previous final field, the refinement, the vector
-median, the occlusion unit and the pixel arithmetic of section "Pixel
-arithmetic". The same clips are converted by the minterpolate filter of
+median, the occlusion unit and the pixel arithmetic of the interface
+specification (section "Pixel arithmetic"). The same clips are converted by the minterpolate filter of
 ffmpeg, and both results are compared with the scene rendered at the output
 instant. ``make quality`` runs every clip, and the test ``quality_short``
 runs the two clips marked short within the time of ``make test``.
@@ -147,9 +147,10 @@ PSNR over the scored frames             At least that of minterpolate less
 ======================================  =====================================
 
 The PSNR of the same frames interpolated along the true vectors by the same
-pixel arithmetic is printed for every clip as a reference. It bounds what
-any vector field can reach, because the bilinear sum blurs a detailed
-texture wherever the ends of a vector fall between samples.
+pixel arithmetic is printed for every clip as a reference. On a pan it shows
+what the bilinear sum reaches with perfect vectors. On a crossing it is only
+a guide, because it blends both frames over covered and uncovered pixels
+too.
 
 Results
 -------
@@ -174,13 +175,137 @@ quality_short_pan_7_m3  98.33%   32.32        33.17       26.22         34.71 / 
 quality_short_cross     99.14%   30.83        31.42       29.58         33.67 / 33.00
 ======================  =======  ===========  ==========  ============  =================
 
-The 97% target is missed on four clips and the 38 dB target on seven, and the
-model is within 1 dB of minterpolate or better on every clip. Centring the
-penalty on the coarse vector (``REFINE_CTRL.CENTER``) raised the true vectors
-of the failing clips by 2 to 11 points, and other values of K and of the
-random-update penalty gave no further gain. Two causes remain. On detailed
-texture with odd motion the zero candidate can have the lowest
-quarter-resolution SAD, and the refinement cannot leave 8 pixels of the coarse
-vector. The bilinear sum blurs a detailed texture wherever a vector end falls
-between samples, which bounds the PSNR of every failing clip, as the last
-column shows.
+The 97% target is missed on three clips and the 38 dB target on eight, and the
+model is within 1 dB of minterpolate or better on every clip. The test
+``quality_short`` therefore fails on the PSNR of both of its clips.
+
+Causes of the missed targets
+============================
+
+The figures of this section were measured by
+``python3 dv/quality/quality.py --diagnose``, which runs the clips of
+``make quality`` and adds up to four lines for each. For the scored pixels it
+counts the coarse vectors, doubled, that lie within 8 pixels of the true
+vector in both components (so the refinement's search box holds the true
+vector), the refined vectors that are true, and the filtered vectors that
+are true. Every miss is charged to the first stage that loses it, and the
+misses within 8 pixels of a layer edge at the output instant, or with an
+end within 8 pixels of the picture border, are counted as well. The figures
+of every clip are given in the following table.
+
+======================  ========  =========  =======  ======  ======  ======  ======  ======
+Clip                    Coarse    Refined    Median   Misses  Coarse  Refine  Median  Edge /
+                        in reach  true       true                                     border
+======================  ========  =========  =======  ======  ======  ======  ======  ======
+quality_pan_2_0         100.00%   100.00%    100.00%  0       0       0       0       0 / 0
+quality_pan_3_1         99.67%    98.92%     99.03%   2417    790     1495    132     0 / 589
+quality_pan_m12_6       98.72%    98.47%     98.58%   165     142     16      7       0 / 151
+quality_pan_33_m15      95.06%    94.19%     94.59%   11863   10540   1270    53      0 / 1103
+quality_pan_64_32       100.00%   100.00%    100.00%  0       0       0       0       0 / 0
+quality_pan_m127_63     91.72%    90.78%     91.15%   9842    9032    753     57      0 / 1540
+quality_pan_128_m64     100.00%   100.00%    100.00%  0       0       0       0       0 / 0
+quality_cross_still     99.98%    99.98%     99.98%   151     150     0       1       151 / 0
+quality_cross_pan       93.34%    91.85%     92.31%   3094    2634    422     38      630 / 358
+quality_short_pan_7_m3  99.48%    98.14%     98.33%   726     224     460     42      0 / 517
+quality_short_cross     99.18%    99.08%     99.14%   330     302     26      2       161 / 0
+======================  ========  =========  =======  ======  ======  ======  ======  ======
+
+True vectors
+------------
+
+On the three clips below 97%, most misses are lost in the coarse field. The
+coarse vector of the pixel's block lies more than 8 pixels from the true
+vector, and the refinement cannot leave C +/- 8, which also clamps the H and
+V candidates that hold the true vector. The refinement and the median lose
+little, and about one miss in ten has an end near the border. The misses
+are not a matter of convergence either. The global vector is next to the
+true motion from the second pair on, the scored frames start at the fifth
+pair, and the share of true vectors in the three scored frames is 93.8%,
+94.3% and 95.7% in ``quality_pan_33_m15`` and 94.4%, 89.9% and 88.0% in
+``quality_pan_m127_63`` (``frames.log`` of the quality run).
+
+The wrong blocks are isolated blocks inside the texture. Every clip below
+target moves by odd vectors, which are half a sample at quarter resolution,
+so no coarse candidate matches exactly. The following table gives, for the
+blocks of the scored frames whose centre pixel is scored and out of reach,
+how many hold the zero vector and the median SAD of three vectors. These are
+the vector chosen, the best quarter vector within one quarter sample of the
+true motion, and the best vector of the whole range.
+
+======================  ======  ====  ======  ==========  ========
+Clip                    Blocks  Zero  Chosen  Near true   Best in
+                                      SAD     motion SAD  range SAD
+======================  ======  ====  ======  ==========  ========
+quality_pan_3_1         14      0     234     248         98
+quality_pan_33_m15      174     149   245     256         88
+quality_pan_m127_63     150     91    219     251         51
+quality_cross_pan       41      13    110     187         0
+quality_short_pan_7_m3  3       0     304     270         50
+quality_short_cross     2       2     159     166         60
+======================  ======  ====  ======  ==========  ========
+
+On the three clips below target the best vector next to the true motion
+costs more than the chosen one in the median, and far more than the best
+vector of the range, so the match cost itself points away from the motion
+and a wider search would not help. Most of these blocks in the odd pans hold
+the zero vector. The pans by even vectors, whose quarter-resolution motion
+is whole, reach 98.6% to 100%.
+
+No register value removes the cause, because no register adds a cost to the
+zero candidate or changes the SAD of the others. On
+``quality_pan_33_m15`` the following values were tried one at a time from
+those of the register table, with the true-vector share shown.
+
+=============================  ============
+Value                          True vectors
+=============================  ============
+As in the register table       94.59%
+PENALTY = 0                    93.57%
+PENALTY = 64                   94.20%
+PENALTY = 255                  0.00%
+K = 0                          93.67%
+K = 64                         94.56%
+=============================  ============
+
+With a penalty of 255 the random updates never win, so the field never
+leaves zero. A cost of 64 added to the zero candidate, which the
+specification does not provide, was tried on a copy of the model outside the
+repository. It raised ``quality_pan_33_m15`` to 98.26% and
+``quality_pan_m127_63`` to 95.06%, and left ``quality_cross_pan``,
+``quality_cross_still`` and ``quality_short_cross`` unchanged, because their
+global vector is zero and the global candidate carries no cost.
+
+In ``quality_cross_pan`` the objects moving by (17, 1) and (-31, -3) lose
+vectors as the odd pans do. The testsrc2 background is scored on about 1,300
+pixels a frame, in its lower right corner, and in the sixth pair 565 of its
+1,309 scored pixels lose the true vector (3, 0). Their blocks hold vectors
+near (-30, 2), which spread there from the object that starts in that corner,
+because a mostly flat block matches such a candidate as well as the
+background motion.
+
+On ``quality_pan_3_1`` and ``quality_short_pan_7_m3`` the refinement loses
+more than the coarse field, but both clips reach the target.
+
+PSNR
+----
+
+The truth is drawn by the same renderer as the input frames and is
+consistent with them. For every sub-pixel offset of the A end, a 6x6 filter
+of A fitted on the even lines of the scored pixels reproduces the truth on
+the odd lines to 49.4 dB or better on every clip, exactly on the two pans
+whose ends are whole samples, and the centre of every fitted filter lies
+within 0.01 pixels of the true end. The truth is therefore a plain shift of
+the scene in the input frames, with no offset or scale of its own.
+
+At a half-sample position the bilinear sum of the interpolator is a two-tap
+average in each axis, and it takes much of the Mandelbrot detail away.
+Interpolated along the true vectors, the clips with half-sample ends on
+Mandelbrot detail reach only 27.0 to 36.4 dB in their worst frames (last
+column of the results table), while the test pattern pan reaches 55.3 dB.
+The 38 dB target therefore cannot be met on these clips with the bilinear sum
+of the interface specification (section "Pixel arithmetic"), even with the
+true vectors. The model's worst frames lie up to 6.2 dB below the true-vector
+figure, mostly because of the wrong vectors of section "True vectors". The
+pans whose ends are whole samples at every measured phase
+(``quality_pan_64_32`` and ``quality_pan_128_m64``) and the test pattern pan
+pass.
