@@ -197,6 +197,27 @@ def lavfi_clip(width, height, count, graph, output):
 
 
 # ============================================================================
+# Quality clip entries
+# ============================================================================
+def quality_entry_clip(width, height, count, name, output):
+    """The input frames of a quality clip entry (dv/tests/cases/NAME.clip),
+    rendered as the quality measurement renders them. The entry must have the
+    case's picture size and frame count, or its frames would differ from the
+    measured ones."""
+    sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..",
+                                    "quality"))
+    from scenes import entry_path, quality_clip, read_entry
+
+    scene = read_entry(entry_path(name))
+    if (scene.width, scene.height, scene.frames) != (width, height, count):
+        raise ValueError(f"clip entry {name} is {scene.width}x{scene.height} with "
+                         f"{scene.frames} frames, the case asks for {width}x{height} "
+                         f"with {count}")
+    work = os.path.join(os.path.dirname(os.path.abspath(output)), "textures")
+    write_clip(output, quality_clip(name, work))
+
+
+# ============================================================================
 # Command line
 # ============================================================================
 GENERATORS = {
@@ -218,6 +239,11 @@ def make_clip(width, height, count, words, output):
     kind, arguments = words[0], words[1:]
     if kind == "lavfi":
         lavfi_clip(width, height, count, " ".join(arguments), output)
+        return
+    if kind == "quality":
+        if len(arguments) != 1:
+            raise ValueError("clip quality takes the name of one clip entry")
+        quality_entry_clip(width, height, count, arguments[0], output)
         return
     if kind not in GENERATORS:
         raise ValueError(f"unknown clip kind {kind}")
