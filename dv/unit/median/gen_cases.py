@@ -248,6 +248,9 @@ def build(name):
         settings.update(mode=MODE_OCC, in_gap=0, stall=0, throughput=1, lead=0)
         frames.append(frame(3840, 16, field=random_field(rng, 3840, 16), occ=random_occ(rng)))
         frames.append(frame(64, 16, field=random_field(rng, 64, 16), occ=random_occ(rng)))
+    elif name.startswith("clip_"):
+        from clip_fields import clip_frames
+        frames.extend(clip_frames(name, frame))
     else:
         raise SystemExit(f"unknown case {name}")
     return settings, frames

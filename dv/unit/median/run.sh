@@ -12,7 +12,8 @@ build="${BUILD_ROOT:-$root/build}/unit_median"
 cases=("$@")
 if [ ${#cases[@]} -eq 0 ]; then
   cases=(random wide_range crossing thresholds fade_unreliable edges minimum abort reset
-         not_interpolated config_held throughput occ_random occ_crossing occ_throughput)
+         not_interpolated config_held throughput occ_random occ_crossing occ_throughput
+         clip_pan clip_cross)
 fi
 
 mkdir -p "$build"

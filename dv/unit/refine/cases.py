@@ -188,7 +188,7 @@ def case_perf(name):
 CASES = ["paper", "paper_coarse", "pan_even", "pan_odd", "pan_wide", "thin_line_still", "thin_line_moving", "edges",
          "random_a", "random_b", "random_wide", "min_size", "random_center", "k_max", "k_zero", "search_y_zero",
          "k_phase_1", "k_phase_15", "ties", "rresp_err", "abort", "reset", "backpressure", "skip", "perf_pan4k",
-         "perf_small_k1"]
+         "perf_small_k1", "clip_pan", "clip_cross"]
 
 
 def make(name):
@@ -209,6 +209,9 @@ def make(name):
         return case_special(name)
     if name.startswith("perf_"):
         return case_perf(name)
+    if name.startswith("clip_"):
+        import clip_cases
+        return clip_cases.case_clip(name, base)
     raise SystemExit(f"unknown case {name}")
 
 
