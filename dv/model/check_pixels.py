@@ -81,10 +81,13 @@ def check(run, options, tally):
 
     compared = {"black": 0, "copy": 0, "interpolated": 0}
     underflow_groups = 0
+    accounts = []
+    verdicts = {}
     for record, observed in run.outputs():
         label = f"raster frame {record.index}"
         if not record.complete:
             tally.note(f"{label}: incomplete, not compared")
+            accounts.append(FrameAccount(record, None))
             continue
         cycle = int(record.first_de_ps // run.clk_core_ps)
         epoch, seq = find_frame(run, timeline, cycle)
@@ -104,6 +107,7 @@ def check(run, options, tally):
                                                             seq, descriptor):
             skipped += 1
             tally.note(f"{label}: a fill read had an error response, not compared")
+            accounts.append(FrameAccount(record, None))
             continue
         frames = []
         clip_indexes = []
@@ -134,9 +138,12 @@ def check(run, options, tally):
         kind = ("black" if not descriptor.has_a
                 else "copy" if descriptor.copy else f"interpolated k={descriptor.k}")
         compared[kind.split()[0]] += 1
+        accounts.append(FrameAccount(record, descriptor, observed, expected, frames[0]))
+        verdicts[record.index] = (epoch, seq, False)
 
         if expected == observed:
             tally.passed += 1
+            verdicts[record.index] = (epoch, seq, True)
             continue
         if options.allow_underflow and descriptor.has_a:
             good = group_matches(observed, expected)
@@ -145,6 +152,7 @@ def check(run, options, tally):
             rescued = ~good & (cosited | black)
             if np.all(good | rescued):
                 tally.passed += 1
+                verdicts[record.index] = (epoch, seq, True)
                 underflow_groups += int(rescued.sum())
                 tally.note(f"{label}: {int(rescued.sum())} groups co-sited or black")
                 continue
@@ -158,6 +166,10 @@ def check(run, options, tally):
         tally.check(shifted > 0, "no interpolated frame at k = 8 for the shift check")
     if options.skip_read_errors:
         tally.check(skipped > 0, "no frame met a fill read error")
+    tally.note(f"{sum(account.moved for account in accounts)} groups that differ from "
+               f"co-sited A match the model")
+    check_underflow_counts(run, tally, accounts)
+    check_replay(run, tally, verdicts)
 
     # The case must be one in which each named register changes the motion.
     for name in options.registers_matter or ():
@@ -194,6 +206,107 @@ def read_error_in_frame(run, sessions, timeline, epoch, seq, descriptor):
             if region is not None and region[0] == buffer:
                 return True
     return False
+
+
+# ============================================================================
+# Underflow counters
+# ============================================================================
+class FrameAccount:
+    """Groups of one raster frame that can have been drained co-sited or
+    black. The fewest are those that show A or black where the model differs,
+    the most are every group that shows A or black. A frame that was not
+    compared has no bound."""
+
+    def __init__(self, record, descriptor, observed=None, expected=None, frame_a=None):
+        self.record = record
+        self.bounded = descriptor is not None
+        self.counts = {"UNDERFLOW": (0, 0), "HARD_UNDERFLOW": (0, 0)}
+        self.moved = 0
+        if descriptor is None or not descriptor.has_a:
+            return
+        height, width = observed.luma.shape
+        good = group_matches(observed, expected)
+        cosited = group_matches(observed, frame_a)
+        black = group_matches(observed, black_frame(width, height))
+        self.moved = int((good & ~group_matches(expected, frame_a)).sum())
+        self.counts = {
+            "UNDERFLOW": (int((~good & cosited & ~black).sum()), int(cosited.sum())),
+            "HARD_UNDERFLOW": (int((~good & black & ~cosited).sum()), int(black.sum())),
+        }
+
+
+def check_underflow_counts(run, tally, accounts):
+    """A copy or interpolated frame counts every group drained co-sited in
+    UNDERFLOW and every group drained black in HARD_UNDERFLOW. The counters
+    are read once at the end of the run, so frames shown before the read
+    bound them from below, and frames that may have been drained by then
+    bound them from above."""
+    if run.resets:
+        tally.note("a core reset restarted the counters, underflow counts not compared")
+        return
+    line_cycles = (run.registers["H_TOTAL"] // 4) * run.clk_out_ps / run.clk_core_ps
+    frame_cycles = run.out_frame_cycles()
+    margin = 100
+    for name in ("UNDERFLOW", "HARD_UNDERFLOW"):
+        entry = run.info.get(f"count_{name}")
+        if entry is None:
+            tally.note(f"{name} was not logged, not compared")
+            continue
+        cycle, value = (int(word) for word in entry.split())
+        fewest = most = 0
+        unbounded = []
+        for account in accounts:
+            first = account.record.first_de_ps / run.clk_core_ps
+            if first > cycle + frame_cycles:
+                continue
+            low, high = account.counts[name]
+            if first + run.height * line_cycles < cycle - margin:
+                fewest += low
+            if not account.bounded:
+                unbounded.append(account.record.index)
+            most += high
+        tally.check(value >= fewest, f"{name} counted {value} groups, the raster showed at "
+                                     f"least {fewest} that the frame did not interpolate")
+        if unbounded:
+            tally.note(f"{name}: raster frames {unbounded} were not compared, so the count "
+                       f"{value} has no upper bound")
+        else:
+            tally.check(value <= most, f"{name} counted {value} groups, the raster showed at "
+                                       f"most {most}")
+        tally.note(f"{name} {value} at core cycle {cycle}, raster shows {fewest} to "
+                   f"{'any' if unbounded else most}")
+
+
+# ============================================================================
+# Replay after an output reset
+# ============================================================================
+def check_replay(run, tally, verdicts):
+    """The raster frame that starts after an output reset shows whole the
+    frame that the core held at the reset."""
+    entry = run.info.get("reset_out")
+    if entry is None:
+        return
+    start_ps, end_ps = (float(word) for word in entry.split())
+    held = [record for record in run.descriptors if record.read_ps < start_ps]
+    if not held:
+        tally.fail("no descriptor was read before the output reset")
+        return
+    held = held[-1]
+    following = [record for record, _ in run.outputs() if record.first_de_ps > end_ps]
+    if not tally.check(bool(following), "no raster frame after the output reset"):
+        return
+    first = following[0]
+    label = f"raster frame {first.index}, the first after the output reset,"
+    if not tally.check(first.complete, f"{label} is not complete"):
+        return
+    verdict = verdicts.get(first.index)
+    if not tally.check(verdict is not None, f"{label} was not compared"):
+        return
+    epoch, seq, matched = verdict
+    tally.check((epoch, seq) == (held.epoch, held.descriptor.seq),
+                f"{label} shows output frame {seq} of epoch {epoch}, the core held frame "
+                f"{held.descriptor.seq} of epoch {held.epoch}")
+    tally.check(matched, f"{label} does not match the model")
 
 
 # ============================================================================

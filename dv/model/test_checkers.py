@@ -225,6 +225,27 @@ def test_faults(work):
         expect(run_dir, "check_pixels", True, "a co-sited group with --allow-underflow",
                "--allow-underflow")
 
+        # the same group must be counted once the counters are logged
+        def counted(value):
+            def change(lines):
+                return lines + [f"count_UNDERFLOW {10 ** 9} {value}\n",
+                                f"count_HARD_UNDERFLOW {10 ** 9} 0\n"]
+            return change
+        edit_lines(os.path.join(run_dir, "run_info.txt"), counted(0))
+        expect(run_dir, "check_pixels", False, "a co-sited group that was not counted",
+               "--allow-underflow")
+        run_dir = fresh(os.path.join(work, "underflow"), os.path.join(work, "underflow_counted"))
+        def recount(lines):
+            return [line for line in lines if not line.startswith("count_")]
+        edit_lines(os.path.join(run_dir, "run_info.txt"), recount)
+        edit_lines(os.path.join(run_dir, "run_info.txt"), counted(1))
+        expect(run_dir, "check_pixels", True, "a co-sited group counted once",
+               "--allow-underflow")
+        edit_lines(os.path.join(run_dir, "run_info.txt"), recount)
+        edit_lines(os.path.join(run_dir, "run_info.txt"), counted(10 ** 6))
+        expect(run_dir, "check_pixels", False, "more groups counted than the raster showed",
+               "--allow-underflow")
+
     # ownership: a write into buffer A while the frame is in flight
     run_dir = fresh(clean, os.path.join(work, "overwrite"))
     run = Run(clean)
