@@ -467,6 +467,60 @@ class frc_tb_scenario_lib;
     write_reg("IRQ_RAW", 32'(1) << bit_index);
   endtask
 
+  // Events that raise each interrupt bit, none for IDLE
+  function automatic void irq_events(int unsigned bit_index, ref int unsigned events[$]);
+    events.delete();
+    case (bit_index)
+      FRC_IRQ_IN_FRAME: events = '{FRC_EV_IN_FRAME};
+      FRC_IRQ_OUT_FRAME: events = '{FRC_EV_OUT_FRAME};
+      FRC_IRQ_FORMAT_ERR: events = '{FRC_EV_IN_DROP_FORMAT};
+      FRC_IRQ_DROP: events = '{FRC_EV_IN_DROP_NOBUF, FRC_EV_IN_DROP_OVERFLOW};
+      FRC_IRQ_WRESP_ERR: events = '{FRC_EV_IN_DROP_WRESP, FRC_EV_COARSE_WRESP_ERR};
+      FRC_IRQ_RRESP_ERR:
+      events = '{
+          FRC_EV_CACHE_RRESP_ERR,
+          FRC_EV_RESCUE_RRESP_ERR,
+          FRC_EV_COARSE_RRESP_ERR,
+          FRC_EV_REFINE_RRESP_ERR
+      };
+      FRC_IRQ_UNDERFLOW: events = '{FRC_EV_UNDERFLOW};
+      FRC_IRQ_HARD_UNDERFLOW: events = '{FRC_EV_HARD_UNDERFLOW};
+      FRC_IRQ_SOURCE_LATE: events = '{FRC_EV_SOURCE_LATE};
+      FRC_IRQ_ESTIMATOR_LATE: events = '{FRC_EV_ESTIMATOR_LATE};
+      FRC_IRQ_CADENCE: events = '{FRC_EV_CADENCE_LOCK, FRC_EV_CADENCE_RELEASE};
+      FRC_IRQ_LOCK: events = '{FRC_EV_SERVO_LOCK, FRC_EV_SERVO_UNLOCK, FRC_EV_INPUT_LOSS};
+      default: ;
+    endcase
+  endfunction
+
+  // Every IRQ_RAW bit against the counters of its events, in a run that
+  // neither clears IRQ_RAW nor restarts the counters. The counters are read
+  // before and after IRQ_RAW, because events go on while it is read.
+  task automatic check_irq_events();
+    int unsigned        counts_before[NumEvents];
+    int unsigned        counts_after [NumEvents];
+    logic        [31:0] raw;
+    bit                 seen_before;
+    bit                 seen_after;
+    int unsigned        events       [        $];
+    for (int i = 0; i < NumEvents; i++) read_stat(frc_event_e'(i), counts_before[i]);
+    u_apb.read_reg("IRQ_RAW", raw);
+    for (int i = 0; i < NumEvents; i++) read_stat(frc_event_e'(i), counts_after[i]);
+    for (int unsigned b = 0; b < NumIrqs; b++) begin
+      irq_events(b, events);
+      if (events.size() == 0) continue;
+      seen_before = 1'b0;
+      seen_after  = 1'b0;
+      foreach (events[j]) begin
+        seen_before |= counts_before[events[j]] != 0;
+        seen_after |= counts_after[events[j]] != 0;
+      end
+      if (seen_before)
+        check(raw[b], $sformatf("IRQ_RAW bit %0d clear after its events were counted", b));
+      if (raw[b]) check(seen_after, $sformatf("IRQ_RAW bit %0d set without a counted event", b));
+    end
+  endtask
+
   // Counters of frames against what the source sent
   task automatic check_input_counts(int unsigned expect_format, int unsigned expect_wresp,
                                     bit allow_nobuf);
@@ -516,6 +570,8 @@ class frc_tb_scenario_lib;
     read_stat(FRC_EV_UNDERFLOW, underflow);
     read_stat(FRC_EV_HARD_UNDERFLOW, hard);
     read_stat(FRC_EV_LATE_WRITE, late);
+    info("count_UNDERFLOW", $sformatf("%0d %0d", core_cycles, underflow));
+    info("count_HARD_UNDERFLOW", $sformatf("%0d %0d", core_cycles, hard));
     check(allow_underflow || (underflow == 0 && hard == 0 && late == 0), $sformatf(
           "underflow %0d, hard underflow %0d, late writes %0d", underflow, hard, late));
     check(
@@ -557,6 +613,7 @@ class frc_tb_scenario_lib;
     check_irq(FRC_IRQ_IN_FRAME, 1'b1, "IN_FRAME");
     for (int i = 0; i < NumIrqs; i++)
       if (expect_irq[i]) check_irq(i, 1'b1, "raised as the case expects");
+    check_irq_events();
   endtask
 
   // ==========================================================================
@@ -630,6 +687,7 @@ class frc_tb_scenario_lib;
     check_input_counts(0, 2, 1'b0);
     check_irq(FRC_IRQ_WRESP_ERR, 1'b1, "WRESP_ERR");
     check_output_counts(1'b0);
+    check_irq_events();
   endtask
 
   // One error on a tile read of each buffer in turn, so the first fill of
@@ -656,6 +714,7 @@ class frc_tb_scenario_lib;
     check_irq(FRC_IRQ_RRESP_ERR, 1'b1, "RRESP_ERR");
     check_input_counts(0, 0, 1'b0);
     check_output_counts(1'b1);
+    check_irq_events();
   endtask
 
   // ==========================================================================
@@ -672,6 +731,7 @@ class frc_tb_scenario_lib;
     check_input_counts(0, 0, 1'b1);
     check_irq(FRC_IRQ_DROP, 1'b1, "DROP");
     check_output_counts(1'b0);
+    check_irq_events();
   endtask
 
   // ==========================================================================
@@ -707,6 +767,7 @@ class frc_tb_scenario_lib;
     end_run();
     check_input_counts(1, 0, 1'b0);
     check_output_counts(1'b0);
+    check_irq_events();
   endtask
 
   // The output reset stops the raster, which starts again at its frame
@@ -721,6 +782,7 @@ class frc_tb_scenario_lib;
     end_run();
     check_input_counts(0, 0, 1'b0);
     check_output_counts(1'b0);
+    check_irq_events();
   endtask
 
   // The core reset drops DRAM traffic in flight, keeps the raster timing
