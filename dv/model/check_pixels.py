@@ -87,7 +87,7 @@ def check(run, options, tally):
         label = f"raster frame {record.index}"
         if not record.complete:
             tally.note(f"{label}: incomplete, not compared")
-            accounts.append(FrameAccount(record, None))
+            accounts.append(FrameAccount(record, None, groups=width // GROUP * height))
             continue
         cycle = int(record.first_de_ps // run.clk_core_ps)
         epoch, seq = find_frame(run, timeline, cycle)
@@ -107,7 +107,7 @@ def check(run, options, tally):
                                                             seq, descriptor):
             skipped += 1
             tally.note(f"{label}: a fill read had an error response, not compared")
-            accounts.append(FrameAccount(record, None))
+            accounts.append(FrameAccount(record, None, groups=width // GROUP * height))
             continue
         frames = []
         clip_indexes = []
@@ -215,12 +215,12 @@ class FrameAccount:
     """Groups of one raster frame that can have been drained co-sited or
     black. The fewest are those that show A or black where the model differs,
     the most are every group that shows A or black. A frame that was not
-    compared has no bound."""
+    compared may have drained every one of its groups."""
 
-    def __init__(self, record, descriptor, observed=None, expected=None, frame_a=None):
+    def __init__(self, record, descriptor, observed=None, expected=None, frame_a=None,
+                 groups=0):
         self.record = record
-        self.bounded = descriptor is not None
-        self.counts = {"UNDERFLOW": (0, 0), "HARD_UNDERFLOW": (0, 0)}
+        self.counts = {"UNDERFLOW": (0, groups), "HARD_UNDERFLOW": (0, groups)}
         self.moved = 0
         if descriptor is None or not descriptor.has_a:
             return
@@ -244,6 +244,8 @@ def check_underflow_counts(run, tally, accounts):
     if run.resets:
         tally.note("a core reset restarted the counters, underflow counts not compared")
         return
+    # A replay after an output reset drains the groups of a frame again.
+    replayed = "reset_out" in run.info
     line_cycles = (run.registers["H_TOTAL"] // 4) * run.clk_out_ps / run.clk_core_ps
     frame_cycles = run.out_frame_cycles()
     margin = 100
@@ -254,7 +256,6 @@ def check_underflow_counts(run, tally, accounts):
             continue
         cycle, value = (int(word) for word in entry.split())
         fewest = most = 0
-        unbounded = []
         for account in accounts:
             first = account.record.first_de_ps / run.clk_core_ps
             if first > cycle + frame_cycles:
@@ -262,19 +263,17 @@ def check_underflow_counts(run, tally, accounts):
             low, high = account.counts[name]
             if first + run.height * line_cycles < cycle - margin:
                 fewest += low
-            if not account.bounded:
-                unbounded.append(account.record.index)
             most += high
         tally.check(value >= fewest, f"{name} counted {value} groups, the raster showed at "
                                      f"least {fewest} that the frame did not interpolate")
-        if unbounded:
-            tally.note(f"{name}: raster frames {unbounded} were not compared, so the count "
-                       f"{value} has no upper bound")
+        if replayed:
+            tally.note(f"{name}: an output reset replayed a frame, so the count has no "
+                       f"upper bound")
         else:
             tally.check(value <= most, f"{name} counted {value} groups, the raster showed at "
                                        f"most {most}")
         tally.note(f"{name} {value} at core cycle {cycle}, raster shows {fewest} to "
-                   f"{'any' if unbounded else most}")
+                   f"{'any' if replayed else most}")
 
 
 # ============================================================================
