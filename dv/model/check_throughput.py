@@ -12,6 +12,9 @@ OUTPUT_RATE = 120
 BEAT_BYTES = 32
 BEAT_COUNTERS = ("RD_BEATS_CACHE", "RD_BEATS_RESCUE", "RD_BEATS_COARSE",
                  "WR_BEATS_CAPTURE", "WR_BEATS_COARSE")
+# Coarse read tags 14 and 15 answer the coarse-vector ports for the frame
+# being shown, so they take no part in the field being estimated.
+COARSE_PORT_TAGS = (14, 15)
 
 
 def stat(run, name):
@@ -31,11 +34,12 @@ def window(run):
 
 
 def coarse_field_cycles(run, timeline):
-    """Cycles from the first coarse read beat to the last field write
-    response in every frame period that estimated a field."""
+    """Cycles from the first read beat of a field (quarter lines and field
+    rows) to its last write response in every frame period that estimated
+    a field."""
     spans = {}
     for beat in run.reads:
-        if beat.ident >> 4 == COARSE_READ_CLIENT:
+        if beat.ident >> 4 == COARSE_READ_CLIENT and beat.ident & 0xF not in COARSE_PORT_TAGS:
             spans.setdefault(period_of(run, timeline, beat.cycle), []).append(beat.cycle)
     for burst in run.writes:
         if burst.ident >> 4 == COARSE_WRITE_CLIENT:
