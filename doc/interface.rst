@@ -1550,14 +1550,23 @@ Estimation time
 
 The following table gives the measured time from the rise of
 ``next_desc_valid`` to the rise of ``field_ready``, with a memory latency of
-250 cycles, scaled from the measured height to the full height.
+250 cycles, scaled from the measured height to the full height. In the row
+marked shared, the read latency is 250 to 282 cycles, the estimator holds at
+most four reads (the default coarse limit of ``MEM_LIMIT``), and 20 bursts of
+other clients that are always ready take their share of the read data, as in
+the top-level pan.
 
-=====================  ================  =========================================
-Picture                Cycles measured   Scaled to the full height
-=====================  ================  =========================================
-3840x128               128,358           2.17 million for 3840x2160
-2560x128, gaming       86,127            0.97 million for 2560x1440
-=====================  ================  =========================================
+=====================  ==================  =========================================
+Picture                Cycles measured     Scaled to the full height
+=====================  ==================  =========================================
+3840x128               128,358             2.17 million for 3840x2160
+3840x256, shared       282,254 to 287,845  2.43 million for 3840x2160
+2560x128, gaming       86,127              0.97 million for 2560x1440
+=====================  ==================  =========================================
+
+With a shared memory about 30,000 cycles of a field pass before its first
+block row, while the first 34 lines of A and of B arrive. That time does not
+grow with the height, so the scaled figure overstates a full-height field.
 
 Refinement
 ----------

@@ -129,6 +129,8 @@ module frc_coarse_tb;
   int             rd_ready_pct;
   int             wr_ready_pct;
   int             data_ready_pct;
+  int             rd_limit = 0;
+  int             rd_others = 0;
   int             pf_pct;
   int             rf_pct;
   int             vport_rows;
@@ -196,6 +198,7 @@ module frc_coarse_tb;
             wr_ready_pct,
             data_ready_pct
         );
+        "bus": code = $fscanf(fd, "%d %d", rd_limit, rd_others);
         "vport": code = $fscanf(fd, "%d %d %d", pf_pct, rf_pct, vport_rows);
         "rderr": begin
           code = $fscanf(fd, "%d %d", rderr_lo[num_rderr], rderr_hi[num_rderr]);
@@ -276,7 +279,10 @@ module frc_coarse_tb;
   // ==========================================================================
   // Reads wait for a random latency and for every write to their page that
   // was accepted in an earlier cycle and has no response yet, as the memory
-  // port orders them. Beats of different reads interleave at random.
+  // port orders them. Beats of different reads interleave at random. A read
+  // limit holds the request ready low, as the memory port does for a client
+  // at its limit, and bursts of other clients that are always ready take
+  // their share of the read beats, as in the top-level memory model.
   typedef struct {
     longint addr;
     int     len;
@@ -327,6 +333,10 @@ module frc_coarse_tb;
       end
     end
     return 0;
+  endfunction
+
+  function automatic bit read_room();
+    return rd_limit == 0 || reads.size() < rd_limit;
   endfunction
 
   function automatic int read_error_beat(longint addr, int len);
@@ -443,7 +453,7 @@ module frc_coarse_tb;
         int pick;
         int count;
         pick  = -1;
-        count = 0;
+        count = rd_others;
         foreach (reads[i]) begin
           bit eligible;
           eligible = reads[i].due <= cycle && !read_blocked(reads[i]);
@@ -483,9 +493,29 @@ module frc_coarse_tb;
         end
       end
 
-      rd_req_ready  <= $urandom_range(99) < rd_ready_pct;
+      rd_req_ready  <= $urandom_range(99) < rd_ready_pct && read_room();
       wr_req_ready  <= $urandom_range(99) < wr_ready_pct;
       wr_data_ready <= $urandom_range(99) < data_ready_pct;
+    end
+  end
+
+  // ==========================================================================
+  // Block row waits
+  // ==========================================================================
+  longint wait_first = 0;
+  longint wait_lines = 0;
+  longint wait_rows = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.run && !u_dut.u_search.active_q && !u_dut.u_search.pipe_busy
+        && u_dut.u_search.want < u_dut.u_search.rows_total) begin
+      if (!u_dut.u_search.started_q) begin
+        wait_first++;
+      end else if (!u_dut.lines_ready) begin
+        wait_lines++;
+      end else if (!u_dut.rows_ready) begin
+        wait_rows++;
+      end
     end
   end
 
@@ -876,6 +906,8 @@ module frc_coarse_tb;
     $fwrite(out, "tb %0d %0d\n", passes, fails);
     $fclose(out);
     $display("answers: prefetcher %0d, refinement %0d", pf_answers, rf_answers);
+    $display("perf: %0d cycles before first block rows, %0d between rows for lines, %0d %s",
+             wait_first, wait_lines, wait_rows, "for field rows or the row buffer, all fields");
     $display("%0d passed, %0d failed", passes, fails);
     $finish;
   end

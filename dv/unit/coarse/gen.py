@@ -196,6 +196,12 @@ def cases():
                      frames=chain([3, 13, 8]), mem=FAST, vport=(40, 40))
     for index, seed in enumerate((101, 202, 303)):
         c[f"random_{index}"] = random_case(seed)
+    # The memory port's default coarse limit of 4 reads, and 20 always-ready
+    # bursts of other clients sharing the read data as in the top-level pan.
+    c["perf4k_shared"] = dict(width=3840, height=256, scene=("pan", 11, 3), seed=32,
+                              frames=chain([8, 5]), bus=(4, 20),
+                              mem=dict(rd_lat=(250, 282), wr_lat=(20, 36), rd_ready=100,
+                                       wr_ready=100, data_ready=100))
     c["perf_gaming"] = dict(width=2560, height=128, scene=("pan", -13, 5), seed=29,
                             frames=chain([4, 11]), mem=c["perf4k"]["mem"])
     return c
@@ -250,6 +256,8 @@ def write_case(name, case, out):
              f"{QTR_BASE} {QTR_STRIDE} {FIELD_BASE}",
              f"mem {mem['rd_lat'][0]} {mem['rd_lat'][1]} {mem['wr_lat'][0]} {mem['wr_lat'][1]} "
              f"{mem['rd_ready']} {mem['wr_ready']} {mem['data_ready']}"]
+    if "bus" in case:
+        lines.append(f"bus {case['bus'][0]} {case['bus'][1]}")
     vport = case.get("vport", (0, 0))
     rows = case.get("vport_rows", case["height"] // 8)
     lines.append(f"vport {vport[0]} {vport[1]} {rows}")
