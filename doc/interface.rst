@@ -1366,9 +1366,11 @@ whatever frame used it. A core reset or a cleared ``CTRL.ENABLE`` forgets it.
 ``GLOBAL_VEC`` shows G of the last field started, doubled to full-resolution
 pixels.
 
-A quarter line whose read returns SLVERR or DECERR is unmatched for the rest
-of the pass. Every candidate whose A or B block touches an unmatched line,
-after clamping to the picture, has cost 4095. ``COARSE_RRESP_ERR`` counts each
+A quarter line whose read returns SLVERR or DECERR is unmatched until it is
+read again. Pass 2 reads again only the lines that pass 1 no longer holds
+(section "Memory reads"), so a bad line among the last 68 lines of the
+picture stays unmatched in pass 2. Every candidate whose A or B block touches
+an unmatched line, after clamping to the picture, has cost 4095. ``COARSE_RRESP_ERR`` counts each
 read with an error response.
 
 Vector fields
