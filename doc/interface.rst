@@ -1089,6 +1089,8 @@ table. Every signal is on the core clock.
 Signal                  Dir   Description
 ======================  ====  ==================================================
 frame_start_i           in    Frame start pulse with its stamp S and length E
+frame_restart_i         in    Restart pulse with the stamp S and length E of a
+                              frame start that the core ignores
 free_valid_o            out   A FREE buffer is offered to capture
 free_buf_o              out   Lowest FREE buffer below ``NUM_BUF``
 free_take_i             in    Capture takes the offered buffer (one cycle)
@@ -1134,6 +1136,41 @@ next. A frame start that arrives before the schedule is complete drops it, no
 references are taken for it, and the new frame is black.
 
 Frame starts are ignored while ``CTRL.ENABLE`` is low.
+
+Restart after an output reset
+-----------------------------
+
+After an output reset the raster starts again from its configuration, and
+the core ignores the first frame start of the restarted raster. The frame
+being shown is replayed during that raster frame, and the next output frame
+begins at the following frame start. The schedule formed before the reset
+was meant for an earlier instant, so the sequencer forms it again.
+
+Every frame start that the core ignores while ``CTRL.ENABLE`` is set is passed
+to the sequencer as ``frame_restart_i``, with the timing and stamp of an
+accepted frame start and the length
+``E = (V * P64) >> 6`` of the vertical total ``V`` of the configuration that
+the raster starts from. A restart that comes after the first frame start
+since ``CTRL.ENABLE`` was set restarts the schedule of frame n+1 as follows:
+
+* the schedule in progress or complete is dropped, its references are
+  released in the same cycle, and ``next_desc_valid_o`` falls in the next
+  cycle
+* frame n+1 is scheduled again with the timing of the table above, counted
+  from the restart, with T formed from the stamp and length of the restart
+* the frame being shown, its descriptor and events, the frame number, the
+  last frame shown and the kept field of the estimator-late rule are unchanged
+
+A restart before the first frame start since ``CTRL.ENABLE`` was set (the
+frame start ignored when the raster first starts) is ignored, because frame 0
+has no source. The new schedule follows every rule of a schedule, case 5
+included. Frames that the dropped schedule trimmed from the list stay
+trimmed, so the new pair is never older than the dropped one except through
+case 1, which gives a black frame when the last A has been trimmed. The
+estimator abandons the field of the dropped schedule when
+``next_desc_valid_o`` falls, as it does at a frame start, and estimates the
+field of the new schedule, so the first frame after the replay is usually
+shown under the estimator-late rule.
 
 Pair and phase rules
 --------------------

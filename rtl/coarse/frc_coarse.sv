@@ -124,7 +124,9 @@ module frc_coarse
       && next_desc_i.k != '0;
   assign quiet     = fill_idle && field_idle && !search_busy && !median_busy && !median_wait_q
       && !setup_q && !start_q;
-  assign abandon = frame_start_i || !cfg_i.enable;
+  // A schedule withdrawn without a frame start, as after an output reset,
+  // abandons its field like a frame start does.
+  assign abandon = frame_start_i || !cfg_i.enable || (desc_valid_q && !next_desc_valid_i);
   assign success = run_q && !abandon && search_done && field_done && !field_err;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -15,6 +15,7 @@ module frc_seq_sched
     /* verilator lint_on SYNCASYNCNET */
     input  logic                              enable_i,
     input  logic                              start_i,
+    input  logic                              restart_i,
     input  frc_time_t                         stamp_i,
     input  frc_time_t                         length_i,
     input  logic           [            31:0] latency_i,
@@ -61,6 +62,9 @@ module frc_seq_sched
   // ==========================================================================
   // Frame inputs
   // ==========================================================================
+  // A restart forms the same frame again from a later frame start, so it
+  // keeps the frame number.
+  logic                               begin_schedule;
   frc_time_t                          start_q;
   frc_time_t                          length_q;
   logic             [           31:0] latency_q;
@@ -76,13 +80,15 @@ module frc_seq_sched
       step_q    <= FRC_STEP_SIXTEENTH;
       cut_q     <= '0;
       seq_q     <= '0;
-    end else if (start_i) begin
+    end else if (begin_schedule) begin
       start_q   <= stamp_i;
       length_q  <= length_i;
       latency_q <= latency_i;
       step_q    <= step_i;
       cut_q     <= cut_threshold_i;
-      seq_q     <= seq_i + OutSeqBits'(1);
+      if (start_i) begin
+        seq_q <= seq_i + OutSeqBits'(1);
+      end
     end
   end
 
@@ -363,8 +369,9 @@ module frc_seq_sched
   logic       div_full;
   logic       divide;
 
+  assign begin_schedule = start_i || restart_i;
   assign divide    = !black_q && !held_q && has_b_q;
-  assign div_clear = start_i || !enable_i;
+  assign div_clear = begin_schedule || !enable_i;
   assign div_start = state_q == FRC_SCHED_LAUNCH && !div_clear;
 
   frc_seq_divider #(
@@ -528,8 +535,8 @@ module frc_seq_sched
       default:             state_d = FRC_SCHED_IDLE;
     endcase
 
-    // A frame start abandons any schedule still in progress.
-    if (start_i) begin
+    // A frame start or restart abandons any schedule still in progress.
+    if (begin_schedule) begin
       state_d = FRC_SCHED_SUM;
       valid_d = 1'b0;
     end
@@ -549,7 +556,7 @@ module frc_seq_sched
     end
   end
 
-  assign commit_o = state_q == FRC_SCHED_COMMIT && !start_i && enable_i;
+  assign commit_o = state_q == FRC_SCHED_COMMIT && !begin_schedule && enable_i;
   assign valid_o = valid_q;
   assign desc_o = desc_q;
   assign advance_num_o = advance_num_q;
@@ -586,10 +593,12 @@ module frc_seq_sched
               commit_o && desc_q.has_a && shown_i.valid |-> !commit_older && !commit_back)
   `FRC_ASSERT(CopyMeansZero, commit_o |-> desc_q.copy == (desc_q.has_a && desc_q.k == '0))
   `FRC_ASSERT(PhaseNeedsB, commit_o && desc_q.k != '0 |-> desc_q.has_b)
-  `FRC_ASSERT(ValidHolds, valid_o && !start_i && enable_i |=> valid_o && $stable(desc_o))
+  `FRC_ASSERT(ValidHolds, valid_o && !begin_schedule && enable_i |=> valid_o && $stable(desc_o))
+  `FRC_ASSERT(RestartApart, !(start_i && restart_i))
   `FRC_COVER(ShiftToB, commit_o && cand_q.has_a && cand_pos_q != base_q)
   `FRC_COVER(Held, commit_o && held_q && desc_q.has_a)
   `FRC_COVER(Clamped, state_q == FRC_SCHED_CLAMP && older)
   `FRC_COVER(Abandoned, start_i && state_q != FRC_SCHED_IDLE)
+  `FRC_COVER(Restarted, restart_i && valid_o)
 
 endmodule

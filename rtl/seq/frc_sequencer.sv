@@ -21,6 +21,7 @@ module frc_sequencer
 
     // frame timing
     input logic      frame_start_i,
+    input logic      frame_restart_i,
     input frc_time_t frame_stamp_i,
     input frc_time_t frame_length_i,
 
@@ -59,11 +60,29 @@ module frc_sequencer
 
   logic enable;
   logic start;
+  logic restart;
+  logic started_q;
 
   // Disabling cancels the scheduled frame and empties the list, so every
   // buffer drains back to FREE and the next enable starts from frame 0.
-  assign enable = cfg_i.enable;
-  assign start  = frame_start_i && enable;
+  assign enable  = cfg_i.enable;
+  assign start   = frame_start_i && enable;
+
+  // An ignored frame start after frame 0 begins a raster that starts again
+  // after an output reset. The next frame is then formed again from it, so
+  // its phase fits the instant at which it will be shown. The one before
+  // frame 0 is left alone because frame 0 is black by definition.
+  assign restart = frame_restart_i && enable && started_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+    end else if (!enable) begin
+      started_q <= 1'b0;
+    end else if (start) begin
+      started_q <= 1'b1;
+    end
+  end
 
   // ==========================================================================
   // Source handshake
@@ -128,6 +147,7 @@ module frc_sequencer
       .rst_ni         (rst_ni),
       .enable_i       (enable),
       .start_i        (start),
+      .restart_i      (restart),
       .stamp_i        (frame_stamp_i),
       .length_i       (frame_length_i),
       .latency_i      (cfg_i.latency),
@@ -166,7 +186,7 @@ module frc_sequencer
       .commit_i      (commit),
       .commit_refs_i (commit_refs),
       .start_i       (start),
-      .cancel_i      (!enable),
+      .cancel_i      (!enable || restart),
       .retire_i      (retire_i),
       .inval_valid_o (inval_valid_o),
       .inval_buf_o   (inval_buf_o),
@@ -308,6 +328,7 @@ module frc_sequencer
   // Assertions
   // ==========================================================================
   `FRC_ASSERT(StartEnabled, frame_start_i |-> cfg_i.enable)
+  `FRC_ASSERT(RestartApart, !(frame_start_i && frame_restart_i))
   `FRC_ASSERT_STABLE(SourceStable, src_valid_i, src_ready_o, {src_discard_i, src_i})
   `FRC_ASSERT(DescStable, !start |=> $stable(desc_o))
   `FRC_ASSERT(NextDescSeq, next_desc_valid_o |-> next_desc_o.seq == seq_q)
@@ -320,5 +341,6 @@ module frc_sequencer
   `FRC_COVER(EstimatorCopyA, start && late && !reuse && !shown_moved)
   `FRC_COVER(EstimatorCopyB, start && late && !reuse && shown_moved)
   `FRC_COVER(LateSchedule, start && !sched_valid && seq_q != '0)
+  `FRC_COVER(RestartScheduled, restart && sched_valid)
 
 endmodule

@@ -41,6 +41,7 @@ module frc_frame_timer
     output frc_time_t   now_o,
     output logic        frame_apply_o,
     output logic        frame_start_o,
+    output logic        frame_restart_o,
     output frc_time_t   frame_stamp_o,
     output frc_time_t   frame_length_o,
     output logic        active_soon_o,
@@ -153,12 +154,17 @@ module frc_frame_timer
   // Frame start
   // ==========================================================================
   // S(n) is taken in the cycle it arrives and applied three cycles later,
-  // which leaves two stages for E(n) = (V(n) * P64) >> 6.
+  // which leaves two stages for E(n) = (V(n) * P64) >> 6. A frame start
+  // ignored while enabled, which begins a raster that starts again, goes
+  // through the same stages with the configured total, so the sequencer can
+  // schedule from it.
   logic                      accept;
+  logic                      restart;
   logic                      arrive_q;
   logic                      multiply_q;
   logic                      apply_q;
   logic                      start_q;
+  logic      [          3:0] restart_q;
   logic      [VTimeBits-1:0] lines_q;
   period_t                   period_taken_q;
   part_t                     part_low_q;
@@ -168,6 +174,7 @@ module frc_frame_timer
   frc_time_t                 length_q;
 
   assign accept   = frame_pulse_i && enable_i && !in_flight;
+  assign restart  = frame_pulse_i && enable_i && in_flight;
   assign accept_o = accept;
   assign ignore_o = frame_pulse_i && !accept;
   assign period_o = period_q;
@@ -182,6 +189,7 @@ module frc_frame_timer
       multiply_q     <= 1'b0;
       apply_q        <= 1'b0;
       start_q        <= 1'b0;
+      restart_q      <= '0;
       lines_q        <= '0;
       period_taken_q <= '0;
       part_low_q     <= '0;
@@ -190,12 +198,13 @@ module frc_frame_timer
       stamp_q        <= '0;
       length_q       <= '0;
     end else begin
-      arrive_q   <= accept;
+      arrive_q   <= accept || restart;
       multiply_q <= arrive_q;
       apply_q    <= multiply_q;
       start_q    <= apply_q;
-      if (accept) begin
-        lines_q        <= frame_total;
+      restart_q  <= {restart_q[2:0], restart};
+      if (accept || restart) begin
+        lines_q        <= restart ? sent_q.v_total : frame_total;
         period_taken_q <= period_q;
       end
       if (arrive_q) begin
@@ -212,10 +221,11 @@ module frc_frame_timer
     end
   end
 
-  assign frame_apply_o  = apply_q;
-  assign frame_start_o  = start_q;
-  assign frame_stamp_o  = stamp_q;
-  assign frame_length_o = length_q;
+  assign frame_apply_o   = apply_q && !restart_q[2];
+  assign frame_start_o   = start_q && !restart_q[3];
+  assign frame_restart_o = start_q && restart_q[3];
+  assign frame_stamp_o   = stamp_q;
+  assign frame_length_o  = length_q;
 
   // ==========================================================================
   // Frame release
@@ -276,9 +286,9 @@ module frc_frame_timer
       // The level of the frame before is kept until the new start is applied.
       if (!enable_i) begin
         soon_q <= 1'b0;
-      end else if (apply_q) begin
+      end else if (frame_apply_o) begin
         soon_q <= soon_reached;
-      end else if (!(arrive_q || multiply_q)) begin
+      end else if (!(arrive_q || multiply_q) || restart_q[1:0] != '0) begin
         soon_q <= soon_q || soon_reached;
       end
     end
@@ -288,7 +298,7 @@ module frc_frame_timer
 
   always_comb begin
     events_o                   = '0;
-    events_o[FRC_EV_OUT_FRAME] = EventIncBits'(apply_q);
+    events_o[FRC_EV_OUT_FRAME] = EventIncBits'(frame_apply_o);
   end
 
   // ==========================================================================
@@ -296,8 +306,9 @@ module frc_frame_timer
   // ==========================================================================
   `FRC_ASSERT(ApplyWhileEnabled, frame_apply_o |-> enable_i)
   `FRC_ASSERT(StartFollowsApply, frame_start_o == $past(frame_apply_o))
-  `FRC_ASSERT(FramesApart, accept |-> !(arrive_q || multiply_q || apply_q))
-  `FRC_ASSERT(StampHeld, !frame_apply_o |=> $stable(frame_stamp_o) && $stable(frame_length_o))
+  `FRC_ASSERT(FramesApart, accept || restart |-> !(arrive_q || multiply_q || apply_q))
+  `FRC_ASSERT(StampHeld, !apply_q |=> $stable(frame_stamp_o) && $stable(frame_length_o))
+  `FRC_ASSERT(RestartAlone, frame_restart_o |-> !frame_start_o)
   `FRC_ASSERT_CLK(SendHeld, raster_valid_o && !raster_ready_i |=> raster_valid_o && $stable
                             (raster_o), clk_i, link_rst_ni)
   `FRC_ASSERT_CLK(ReleaseSentOnce, accept && total_valid_i |-> !release_q || release_ready_i,

@@ -128,6 +128,7 @@ module frc_top
   frc_time_t now;
   logic frame_apply;
   logic frame_start;
+  logic frame_restart;
   frc_time_t frame_stamp;
   frc_time_t frame_length;
 
@@ -292,6 +293,7 @@ module frc_top
       .rst_ni           (rst_core_n),
       .cfg_i            (cfg),
       .frame_start_i    (frame_start),
+      .frame_restart_i  (frame_restart),
       .frame_stamp_i    (frame_stamp),
       .frame_length_i   (frame_length),
       .free_valid_o     (free_valid),
@@ -327,6 +329,7 @@ module frc_top
       .now_o           (now),
       .frame_apply_o   (frame_apply),
       .frame_start_o   (frame_start),
+      .frame_restart_o (frame_restart),
       .frame_stamp_o   (frame_stamp),
       .frame_length_o  (frame_length),
       .word_valid_i    (out_valid),

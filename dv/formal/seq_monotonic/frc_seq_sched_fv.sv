@@ -38,6 +38,7 @@ module frc_seq_sched_fv
   typedef struct packed {
     logic [11:0]            enable;
     logic [5:0]             start;
+    logic [5:0]             restart;
     logic [5:0]             append;
     logic [1:0]             gap;
     frc_buf_t               buf_idx;
@@ -84,12 +85,15 @@ module frc_seq_sched_fv
 
   logic                          enable;
   logic                          start;
+  logic                          restart;
+  logic                          restart_seen_q;
   logic                          append;
   frc_source_t                   source;
 
-  assign enable = pick.enable != '0;
-  assign start  = pick.start == '0 && enable;
-  assign append = pick.append == '0 && enable && 32'(count_q) < SeqSlots;
+  assign enable  = pick.enable != '0;
+  assign start   = pick.start == '0 && enable;
+  assign restart = pick.restart == '0 && enable && !start && !restart_seen_q;
+  assign append  = pick.append == '0 && enable && 32'(count_q) < SeqSlots;
 
   always_comb begin
     source          = '0;
@@ -144,6 +148,7 @@ module frc_seq_sched_fv
       .rst_ni         (rst_ni),
       .enable_i       (enable),
       .start_i        (start),
+      .restart_i      (restart),
       .stamp_i        (frame_stamp),
       .length_i       (frame_length),
       .latency_i      (latency),
@@ -189,6 +194,20 @@ module frc_seq_sched_fv
     end
   end
 
+  // An output reset restarts the raster, whose next frame start the core
+  // takes, so a restart is followed by a frame start before the next one.
+  // Without a schedule the shown frame is then at most one schedule behind
+  // the head of the list, and with one at most two.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_seen_q <= 1'b0;
+    end else if (!enable || (start && shown_desc.has_a)) begin
+      restart_seen_q <= 1'b0;
+    end else if (restart) begin
+      restart_seen_q <= 1'b1;
+    end
+  end
+
   // ==========================================================================
   // Model update
   // ==========================================================================
@@ -229,8 +248,9 @@ module frc_seq_sched_fv
   // Model and design agree
   // ==========================================================================
   // The list keeps rising frame numbers, and the last shown frame is listed
-  // except between a schedule's commit and the next frame start, when the
-  // committed A heads the list. Each stage of a schedule holds what it took
+  // or older than the head of the list. It leaves the list when a schedule
+  // commits a newer A, which then heads the list, and a restart can drop
+  // that schedule before the next frame start. Each stage of a schedule holds what it took
   // from the list and the last shown frame, which are unchanged until the
   // commit. Together these make the properties inductive.
   frc_sched_state_e state;
@@ -252,6 +272,7 @@ module frc_seq_sched_fv
   always_comb begin
     frc_frame_no_t head_frame;
     frc_frame_no_t distance;
+    int unsigned   limit;
 
     env_ok       = 32'(count_q) <= SeqSlots;
     shown_listed = 1'b0;
@@ -273,6 +294,7 @@ module frc_seq_sched_fv
     end
 
     distance = head_frame - shown_q.frame_a;
+    limit    = restart_seen_q ? 2 * Window : Window;
     if (shown_q.valid) begin
       if (count_q == '0) begin
         env_ok = 1'b0;
@@ -282,10 +304,12 @@ module frc_seq_sched_fv
                 desc.frame_a, desc.k, shown_q.frame_a, shown_q.k
             ) || (!shown_listed && (!frame_before(
                 shown_q.frame_a, head_frame
-            ) || 32'(distance) > Window))) begin
+            ) || 32'(distance) > limit))) begin
           env_ok = 1'b0;
         end
-      end else if (!shown_listed) begin
+      end else if (!shown_listed && (!restart_seen_q || !frame_before(
+              shown_q.frame_a, head_frame
+          ) || 32'(distance) > Window)) begin
         env_ok = 1'b0;
       end
       if (shown_listed && shown_q.has_b
@@ -333,9 +357,9 @@ module frc_seq_sched_fv
     if (at_least(
             state, FRC_SCHED_TIME
         ) && (u_sched.head_q != head_q || u_sched.count_q > count_q ||
-              (shown_q.valid && (!shown_listed || count_t'(shown_pos) >= u_sched.count_q ||
-                                 (shown_q.has_b && count_t'(shown_pos) + 1'b1 >= u_sched.count_q))))
-            ) begin
+              (shown_q.valid && shown_listed &&
+               (count_t'(shown_pos) >= u_sched.count_q ||
+                (shown_q.has_b && count_t'(shown_pos) + 1'b1 >= u_sched.count_q))))) begin
       sched_ok = 1'b0;
     end
     if (at_least(

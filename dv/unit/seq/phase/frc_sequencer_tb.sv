@@ -38,6 +38,7 @@ module frc_sequencer_tb;
   // ==========================================================================
   frc_cfg_t                     cfg;
   logic                         frame_start;
+  logic                         frame_restart;
   frc_time_t                    frame_stamp;
   frc_time_t                    frame_length;
   logic                         free_valid;
@@ -63,6 +64,7 @@ module frc_sequencer_tb;
       .rst_ni           (rst_n),
       .cfg_i            (cfg),
       .frame_start_i    (frame_start),
+      .frame_restart_i  (frame_restart),
       .frame_stamp_i    (frame_stamp),
       .frame_length_i   (frame_length),
       .free_valid_o     (free_valid),
@@ -441,6 +443,8 @@ module frc_sequencer_tb;
   bit     field_late_at[int];
   bit     early_at     [int];
   int     disable_at   [int];
+  longint restart_at   [int];
+  int     restarts = 0;
 
   function automatic void scenario_clear();
     list_extra.delete();
@@ -451,6 +455,7 @@ module frc_sequencer_tb;
     field_late_at.delete();
     early_at.delete();
     disable_at.delete();
+    restart_at.delete();
   endfunction
 
   // ==========================================================================
@@ -628,6 +633,34 @@ module frc_sequencer_tb;
         // follow the schedule are done before capture needs a buffer.
         repeat (150) @(negedge clk);
       end
+
+      // Output reset in mid-frame. The raster starts again, its first frame
+      // start is ignored, and the next frame is formed again from it.
+      if (restart_at.exists(n) && !early_at.exists(n + 1)) begin
+        s += restart_at[n];
+        e = out_period;
+        source_events_until(s);
+        @(negedge clk);
+        frame_restart = 1'b1;
+        frame_stamp   = frc_time_t'(s);
+        frame_length  = frc_time_t'(e);
+        model_schedule(s, e, longint'(cfg.latency), int'(cfg.phase_step),
+                       longint'(cfg.cut_threshold));
+        @(negedge clk);
+        frame_restart = 1'b0;
+        expect_true("schedule withdrawn at the restart", !next_desc_valid);
+        compare_desc("shown through the restart", desc, expected);
+        waited = 0;
+        while (!next_desc_valid && waited < 2 * ScheduleLimit) begin
+          @(negedge clk);
+          waited++;
+        end
+        expect_true($sformatf("schedule of %0d after the restart", n + 1), next_desc_valid);
+        model_commit();
+        compare_desc("scheduled after the restart", next_desc, m_next);
+        restarts++;
+        repeat (150) @(negedge clk);
+      end
       s += e;
     end
     while (in_flight.size() != 0) retire_oldest();
@@ -647,6 +680,7 @@ module frc_sequencer_tb;
     cfg.latency       = 32'(latency);
     cfg.cut_threshold = 32'(cut);
     frame_start       = 1'b0;
+    frame_restart     = 1'b0;
     frame_stamp       = '0;
     frame_length      = '0;
     free_take         = 1'b0;
@@ -939,6 +973,26 @@ module frc_sequencer_tb;
     run_scenario("disable", 8, 2, latency, 32'hFFFF_FFFF, 0);
 
     // ------------------------------------------------------------------------
+    // Output resets, then a disable that must leave every buffer free
+    // ------------------------------------------------------------------------
+    scenario_clear();
+    src_period = 6_666_666;
+    src_count  = 40;
+    out_period = 3_333_333;
+    out_count  = 60;
+    latency    = 3 * src_period;
+    out_first  = first_start(latency, 1, 5);
+    restart_at[9]  = out_period / 2;
+    restart_at[10] = out_period / 3;
+    restart_at[17] = out_period - 5000;
+    restart_at[26] = 20000;
+    field_late_at[19] = 1;
+    disable_at[40] = 4 * src_period + 777;
+    restarts = 0;
+    run_scenario("restart", 8, 3, latency, 32'hFFFF_FFFF, 0);
+    expect_equal("schedules formed again", restarts, 4);
+
+    // ------------------------------------------------------------------------
     // Random rates, steps, jitter and events
     // ------------------------------------------------------------------------
     for (int run = 0; run < 6; run++) begin
@@ -966,6 +1020,9 @@ module frc_sequencer_tb;
           latency_at[n] = latency + longint'(random_below(int'(src_period)));
         if (random_below(100) < 3) latency_at[n] = latency;
         if (n > 2 && random_below(100) < 2) early_at[n] = 1;
+      end
+      for (int n = 2; n + 1 < out_count; n++) begin
+        if (random_below(100) < 2) restart_at[n] = longint'(random_below(int'(out_period)));
       end
       run_scenario($sformatf("random %0d", run), num_buffers, random_below(4), latency,
                    1000 + longint'(random_below(1000)), 1);
