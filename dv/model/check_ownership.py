@@ -57,6 +57,13 @@ def check(run, options, tally):
                 buffers.append(before.descriptor.buffer_a)
             scheduled = descriptor.start + high + SCHEDULE_LIMIT
             next_start = timeline.frame_start(epoch, seq + 1)
+            # A frame scheduled again after an output reset replaces the
+            # schedule formed at the frame start before the reset. Its field
+            # may have been read from then on, and the dropped schedule's
+            # buffers are taken to be those of the new one.
+            first_read = descriptor.start + low
+            if timeline.restart_of(epoch, seq) is not None and before is not None:
+                first_read = before.descriptor.start + before.descriptor.length + low
             retired = next_start + low - RETIRE_MARGIN
             if epoch_end is not None:
                 retired = min(retired, epoch_end)
@@ -75,7 +82,7 @@ def check(run, options, tally):
                             f"{label}: buffer {buffer} was still being written at the "
                             f"scheduling deadline {scheduled}")
                 read_windows.setdefault(buffer, []).append(
-                    (descriptor.start + low, next_start + high + read_slack))
+                    (first_read, next_start + high + read_slack))
 
     # reads only from buffers that a frame in flight names
     # Reads after the last logged frame start may be for a frame whose

@@ -19,6 +19,10 @@ from schedule import (Source, at_or_before, descriptor_differences, expected_len
 LIST_SLACK = 256
 SCHEDULE_LIMIT = 256 + 64
 PERIOD_TOLERANCE = 3
+# The first frame start of a raster that starts again after an output reset
+# reaches the core through the reset and pulse synchronizers and the
+# configuration handshake, well within this many core cycles.
+RESTART_LIMIT = 256
 UNKNOWN_LIMIT = 12
 
 
@@ -220,7 +224,17 @@ def check(run, options, tally):
                 tally.check(descriptor.length in lengths,
                             f"{label}: E {descriptor.length} not V_TOTAL * P64 >> 6 for "
                             f"P64 near {64 * line_cycles:.1f}")
-            if seq - 1 in records and seq - 1 >= 1:
+            restart = timeline.restart_of(epoch, seq)
+            if restart is not None:
+                # Scheduled again from the first frame start of the restarted
+                # raster
+                delay = descriptor.start + (offset_low + offset_high) // 2 - restart[1]
+                slack = (offset_high - offset_low) // 2 + 1
+                tally.check(-slack <= delay <= RESTART_LIMIT + slack,
+                            f"{label}: S is {delay} cycles after the output reset ends, the "
+                            f"restarted raster's first frame start arrives within "
+                            f"{RESTART_LIMIT}")
+            elif seq - 1 in records and seq - 1 >= 1:
                 step = signed_time(descriptor.start - records[seq - 1].descriptor.start)
                 tally.check(abs(step - period) <= tolerance,
                             f"{label}: S(n) - S(n-1) is {step} cycles, raster gives {period:.1f}")

@@ -189,6 +189,15 @@ class Run:
             self._sources = {record.index: record for record in records}
         return self._sources
 
+    def output_resets(self):
+        """Testbench core cycles at which each output reset began and ended."""
+        resets = []
+        for _, words in _lines(self.path("run_info.txt")):
+            if words[0] == "reset_out" and len(words) == 3:
+                resets.append((int(float(words[1]) // self.clk_core_ps),
+                               int(float(words[2]) // self.clk_core_ps) + 1))
+        return resets
+
     def in_line_cycles(self):
         return int(self.info["in_htotal"]) * self.clk_in_ps / self.clk_core_ps
 
@@ -440,9 +449,18 @@ class Timeline:
                 if seq >= 1:
                     starts[seq - 1] = record.descriptor.start
             # DESC_SEQ reads 0 from reset, so a read of frame 0 may come before
-            # S(0) and bounds the offset from one side only.
+            # S(0) and bounds the offset from one side only. After an output
+            # reset the next frame is scheduled again from the restarted
+            # raster, so the frame shown through the reset is read before the
+            # start that its successor names, and gives no upper bound.
+            resets = run.output_resets()
             for seq, record in records.items():
-                if seq in starts and seq >= 1:
+                before = records.get(seq - 1)
+                after = records.get(seq + 1)
+                near_reset = any((before is None or before.cycle < end)
+                                 and (after is None or begin < after.cycle)
+                                 for begin, end in resets)
+                if seq in starts and seq >= 1 and not near_reset:
                     high = min(high, record.cycle - starts[seq])
                 if seq + 1 in starts:
                     low = max(low, record.cycle - starts[seq + 1] - DESC_SNAPSHOT_CYCLES)
@@ -468,6 +486,22 @@ class Timeline:
 
     def offset(self, epoch):
         return self.offsets[epoch]
+
+    def restart_of(self, epoch, seq):
+        """The output reset (begin, end) after which frame seq was scheduled
+        again, when S of its descriptor follows the reset and S of the
+        descriptor before precedes it, otherwise None."""
+        records = self.run.epochs().get(epoch, {})
+        if seq not in records or seq - 1 not in records:
+            return None
+        low, high = self.offsets[epoch]
+        middle = (low + high) // 2
+        start = records[seq].descriptor.start + middle
+        start_before = records[seq - 1].descriptor.start + middle
+        for begin, end in self.run.output_resets():
+            if start_before < begin and end <= start:
+                return begin, end
+        return None
 
     def frame_start(self, epoch, seq):
         """S(seq) in the timebase, from the next descriptor or extrapolated
