@@ -59,7 +59,7 @@ def find_frame(run, timeline, cycle):
     if following is not None:
         # Frame lengths vary under the servo and variable refresh.
         return (epoch, shown) if signed_time(following - instant) > 0 else (epoch, None)
-    if signed_time(instant - start) > 1.5 * run.out_frame_cycles():
+    if signed_time(instant - start) > 1.5 * run.longest_frame_cycles():
         return epoch, None
     return epoch, shown
 

@@ -95,10 +95,13 @@ def coarse_writes_by_period(run, timeline, geometry):
     periods = {}
     bounds = []
     for epoch, records in run.epochs().items():
-        for seq in range(0, max(records) + 2):
+        last = max(records)
+        for seq in range(0, last + 1):
             span = period_bounds(run, timeline, epoch, seq)
             if span is not None:
-                bounds.append((span[0], span[1], epoch, seq))
+                # The period of the last logged frame runs to the end of the
+                # run, and its writes are for a frame that was not logged.
+                bounds.append((span[0], span[1] if seq < last else 1 << 62, epoch, seq))
     for burst in run.writes:
         if burst.ident >> 4 != COARSE_WRITE_CLIENT:
             continue

@@ -208,6 +208,13 @@ class Run:
         return (self.registers["V_TOTAL"] * (self.registers["H_TOTAL"] // 4)
                 * self.clk_out_ps / self.clk_core_ps)
 
+    def longest_frame_cycles(self):
+        """Longest raster frame, V_MAX under variable refresh."""
+        total = self.registers["V_TOTAL"] & 0xFFF
+        if self.registers.get("SERVO_CTRL", 0) & 0x2:
+            total = max(total, (self.registers.get("VRR_LIMITS", 0) >> 16) & 0xFFF)
+        return total * (self.registers["H_TOTAL"] // 4) * self.clk_out_ps / self.clk_core_ps
+
     # DRAM logs
     @property
     def writes(self):
@@ -482,6 +489,13 @@ class Timeline:
                                      f"give no common timebase offset ({low} > {high})")
                 high = low
             self.offsets[epoch] = (low, high)
+            # The last logged frame starts where its own descriptor predicts,
+            # S + E of the frame before, which holds under the servo and
+            # variable refresh as well.
+            last = max(records)
+            if last >= 1 and last not in starts:
+                d = records[last].descriptor
+                starts[last] = wrap_time(d.start + d.length)
             self.starts[epoch] = starts
 
     def offset(self, epoch):
