@@ -1059,7 +1059,11 @@ its own T.
 
 For a new source to be known when its frame is commanded, the latency must
 cover the longest source interval, the capture time and ``V_MAX`` lines, in
-addition to the rule of the section "Buffer Ownership".
+addition to the rule of the section "Buffer Ownership". Note that the two
+rules together limit the range of source rates. A 30 frames per second game
+on a panel with a 48 Hz minimum needs a latency of about 58 ms, and with 16
+buffers the shortest source interval must then be at least L / 13, about
+4.5 ms, so such a game may not also run at 240 frames per second.
 
 ``INPUT_LOSS`` is counted once when 8 frame starts that the core does not
 ignore pass without a listed source frame. ``VRR_INSERT`` is not counted from
