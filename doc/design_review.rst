@@ -164,6 +164,12 @@ says so, and the README lists it among the known issues.
        more than eight buffers hold.
      - Medium
      - The gaming build has 16 buffers, and the specification gives the
-       minimum latency and buffer count.
-     - ``top_vrr_below_min`` and ``top_vrr_drop`` follow the rule. Both
-       fail today, see the README.
+       minimum latency and buffer count. With the ``V_MAX`` lines that
+       variable refresh adds to the latency, a 30 frames per second game on
+       a 48 Hz panel needs about 58 ms and 17 buffers at 240 frames per
+       second, so the specification states the range of rates that 16
+       buffers cover.
+     - ``top_vrr_below_min`` and ``top_vrr_rule`` follow both rules.
+       ``top_vrr_drop`` runs its 30 frames per second stretch with a latency
+       below the minimum. All three fail on interpolated pixels today, see
+       the README.
