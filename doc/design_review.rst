@@ -83,8 +83,7 @@ says so, and the README lists it among the known issues.
      - Every crossing flushes both halves until both sides are out of reset.
        The raster realigns at a frame boundary.
      - ``unit_common``, ``unit_output``, ``unit_interp`` (replay),
-       ``top_reset_in``, ``top_reset_core``, ``top_reset_out`` (a known
-       failure, see the README)
+       ``top_reset_in``, ``top_reset_core``, ``top_reset_out``
    * - DR-08
      - Underflow fallback depended on a pre-fill through the cache, so an error
        on the same path left a stale line in the slot.

@@ -1449,7 +1449,8 @@ frame scheduled next is interpolated, reads the quarter copies of its A and
 B, runs both passes and writes the field. ``field_ready`` rises in the cycle
 after the last write response of the final field has arrived, when none of
 the field's writes had an error response, and falls at the next frame start.
-A frame start that arrives before the field is complete abandons it. Reads
+A frame start that arrives before the field is complete abandons it, and a
+schedule withdrawn without a frame start abandons its field in the same way. Reads
 and writes already issued complete, no further request is made for it, and
 the next estimation starts with the next schedule. A write with an error
 response makes the field not ready and is counted once per field in
@@ -3144,7 +3145,9 @@ rst_out_ni     The raster stops at once and creates no frame start. DE, HSYNC,
                servo and variable refresh restart without ``INPUT_LOSS``.
                The interpolator replays the frame it holds from its first
                word (section "Frame retirement"), so the raster frame that
-               starts the restart shows that frame whole.
+               starts the restart shows that frame whole. The sequencer
+               schedules the next frame again from the ignored frame start
+               (section "Restart after an output reset").
 =============  ==============================================================
 
 For a core reset that must leave the interconnect running, software sets
