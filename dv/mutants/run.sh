@@ -90,6 +90,20 @@ base_one() {
   echo $? >"$root/base_$test.rc"
 }
 
+# A make test result counts as the base when every part of the test passed
+# there and no source has changed since.
+base_from_tests() {
+  local test=$1 part logs=${BUILD_ROOT:-$top/build}/logs
+  for part in ${test//+/ }; do
+    [[ -f $logs/$part.status && -f $logs/$part.log.rc ]] || return 1
+    [[ $(cat "$logs/$part.status") == PASS* ]] || return 1
+    [[ -z $(find "$top/rtl" "$top/dv" "$top/sw" "$top/Makefile" -newer "$logs/$part.log.rc" \
+      -type f -print -quit) ]] || return 1
+  done
+  echo "passed in make test: ${test//+/ }" >"$root/base_$test.log"
+  echo 0 >"$root/base_$test.rc"
+}
+
 ids=("$@")
 results=$root/results.txt
 : >"$results"
@@ -101,6 +115,8 @@ rows=$(awk -F'\t' '$1 ~ /^M/' "$table" | while IFS=$'\t' read -r id rest; do
 done)
 rm -f "$root"/base_*.rc
 for test in $(cut -f8 <<<"$rows" | sort -u); do
+  base_from_tests "$test" && continue
+  while (( $(jobs -rp | wc -l) >= jobs )); do wait -n; done
   base_one "$test" &
 done
 while IFS=$'\t' read -r id unit kind file line old new test; do
