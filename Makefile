@@ -6,9 +6,25 @@ SHELL      := /bin/bash
 BUILD_ROOT ?= $(CURDIR)/build
 BUILDS     := tv gaming
 TOP        := frc_top
-export BUILD_ROOT
+JOBS       ?= $(shell nproc)
 
-.PHONY: all lint elab test mutants formal lock quality throughput synth pnr clean
+# A command that asks for coverage builds everything in a folder of its own,
+# so that no build made without coverage is reused, and make test collects
+# the data there.
+ifneq ($(filter coverage,$(MAKECMDGOALS)),)
+override BUILD_ROOT := $(BUILD_ROOT)/coverage
+COVERAGE_DIR        := $(BUILD_ROOT)/data
+endif
+export BUILD_ROOT JOBS
+
+# Verilator builds share one compiler cache when ccache is installed.
+ifneq ($(shell command -v ccache),)
+OBJCACHE   ?= ccache
+CCACHE_DIR ?= $(BUILD_ROOT)/ccache
+export OBJCACHE CCACHE_DIR
+endif
+
+.PHONY: all lint elab test mutants formal coverage lock quality throughput synth pnr clean
 
 all: lint elab test
 
@@ -34,12 +50,21 @@ elab-%:
 # Tests
 # ----------------------------------------------------------------------------
 test:
-	dv/run_tests.sh dv/tests.list
+	$(if $(COVERAGE_DIR),COVERAGE_DIR=$(COVERAGE_DIR)) dv/run_tests.sh dv/tests.list
+
+# ----------------------------------------------------------------------------
+# Line, branch and cover-point coverage of the RTL over make test
+# ----------------------------------------------------------------------------
+coverage: test
+	dv/coverage/report.py --data $(COVERAGE_DIR) --list dv/tests.list \
+	  --exclude dv/coverage/exclusions.txt --out $(BUILD_ROOT)/report
 
 # ----------------------------------------------------------------------------
 # Deliberate one-line faults, each run on a copy of rtl/
 # ----------------------------------------------------------------------------
-mutants:
+# With make test in the same command, the mutants start after it and take
+# their unchanged-design results from it.
+mutants: | $(filter test,$(MAKECMDGOALS))
 	dv/mutants/run.sh
 
 # ----------------------------------------------------------------------------
