@@ -114,7 +114,8 @@ def main():
             if by_test[name]:
                 errors += fail(f"{name} is excluded as running no RTL but left data")
         elif not by_test[name]:
-            errors += fail(f"no coverage data from {name}")
+            errors += fail(f"no coverage data from {name}, which may have reused a build"
+                           " made without coverage")
     if not files:
         return fail(f"no coverage data in {args.data}")
 
