@@ -41,13 +41,30 @@ def read_exclusions(path):
             if not text or text.startswith("#"):
                 continue
             words = text.split(None, 2)
-            if len(words) < 3 or words[0] not in ("test", "file", "lines", "point"):
+            if len(words) < 3 or words[0] not in ("test", "file", "lines", "function", "point"):
                 errors.append(f"{path}:{number}: expected kind, target and reason")
                 continue
             kind, target, reason = words
             rows.append({"kind": kind, "target": target, "reason": reason,
                          "where": f"{path}:{number}", "used": 0})
     return rows, errors
+
+
+def function_lines(target):
+    """Lines of a named function, from its header to endfunction."""
+    path, _, name = target.partition(":")
+    try:
+        with open(os.path.join(ROOT, path)) as handle:
+            text = handle.read().split("\n")
+    except OSError:
+        return None
+    header = re.compile(r"\bfunction\b.*\b" + re.escape(name) + r"\s*\(")
+    for first, line in enumerate(text, 1):
+        if header.search(line):
+            for last in range(first, len(text) + 1):
+                if re.search(r"\bendfunction\b", text[last - 1]):
+                    return path, first, last
+    return None
 
 
 def rtl_name(path):
@@ -149,6 +166,12 @@ def main():
             cover_count[(name, keys.get("l", ""), label)] += count
 
     # Exclusions
+    for row in exclusions:
+        if row["kind"] == "function":
+            row["span"] = function_lines(row["target"])
+            if row["span"] is None:
+                errors += fail(f"{row['where']}: function {row['target']} not found")
+
     def excluded(name, line=None, label=None):
         for row in exclusions:
             kind, target = row["kind"], row["target"]
@@ -159,6 +182,9 @@ def main():
                 path, _, lines = target.partition(":")
                 first, _, last = lines.partition("-")
                 hit = path == name and int(first) <= int(line) <= int(last or first)
+            elif kind == "function" and line is not None and row["span"]:
+                path, first, last = row["span"]
+                hit = path == name and first <= int(line) <= last
             elif kind == "point" and label is not None:
                 hit = target == f"{name}:{label}"
             if hit:
