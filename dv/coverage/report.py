@@ -240,10 +240,13 @@ def main():
         print(f"cover point not reached: {point}")
     print(f"data: {len(files)} files from {len(by_test)} tests, merged into {merged}")
 
+    # An empty total is a failure, never a full score.
     checks = [
-        ("line coverage", line_pct >= TARGET, f"{line_pct:.1f}% against {TARGET:.0f}%"),
-        ("branch coverage", branch_pct >= TARGET, f"{branch_pct:.1f}% against {TARGET:.0f}%"),
-        ("cover points", not missed_points,
+        ("line coverage", totals[1] > 0 and line_pct >= TARGET,
+         f"{line_pct:.1f}% of {totals[1]} lines against {TARGET:.0f}%"),
+        ("branch coverage", totals[3] > 0 and branch_pct >= TARGET,
+         f"{branch_pct:.1f}% of {totals[3]} branches against {TARGET:.0f}%"),
+        ("cover points", totals[5] > 0 and not missed_points,
          f"{totals[4]} of {totals[5]} reached, every one required"),
         ("data and exclusions", errors == 0, f"{errors} problems"),
     ]
