@@ -99,34 +99,91 @@ module frc_refine_fill
     FillIssue = 2'd2
   } fill_state_e;
 
-  fill_state_e                    state_q;
-  frc_seg_t                       seg_q;
-  logic           [MaxChunks-1:0] todo_q;
-  logic           [ PairBits-1:0] pair_q;
+  fill_state_e                                  state_q;
+  frc_seg_t                                     seg_q;
+  logic           [MaxChunks-1:0]               todo_q;
+  frc_line_t      [MaxChunks-1:0]               todo_line_q;
+  logic           [MaxChunks-1:0][PairBits-1:0] todo_pairs_q;
+  logic           [ PairBits-1:0]               pair_q;
 
-  frc_reach_t                     reach;
-  frc_chunk_t                     chunk      [MaxChunks];
-  frc_slot_t                      chunk_slot [MaxChunks];
-  logic           [MaxChunks-1:0] chunk_need;
-  logic           [MaxChunks-1:0] chunk_miss;
-  logic                           conflict;
-  frc_slot_mask_t                 step_used;
+  frc_reach_t                                   reach;
+  frc_line_t                                    reach_end;
+  frc_chunk_t                                   chunk        [MaxChunks];
+  frc_slot_t                                    chunk_slot   [MaxChunks];
+  logic           [MaxChunks-1:0]               chunk_need;
+  logic           [MaxChunks-1:0]               chunk_miss;
+  frc_line_t      [MaxChunks-1:0]               fetch_line;
+  logic           [MaxChunks-1:0][PairBits-1:0] fetch_pairs;
+  frc_line_t      [MaxChunks-1:0]               keep_lo;
+  frc_line_t      [MaxChunks-1:0]               keep_hi;
+  logic                                         conflict;
+  frc_slot_mask_t                               step_used;
 
-  assign reach = step_reach_i[seg_q];
+  assign reach     = step_reach_i[seg_q];
+  assign reach_end = reach.line_lo + LineBits'({reach.pairs, 1'b0}) - 1'b1;
 
+  // A chunk that holds some of the lines keeps them and reads only the pairs
+  // missing below or above, as long as the union still fits the ring. Lines
+  // of the union map onto distinct ring rows, so live steps that use the
+  // chunk are not disturbed and need not retire first.
   always_comb begin
     conflict  = 1'b0;
     step_used = '0;
     for (int j = 0; j < MaxChunks; j++) begin
-      tag_t tag;
-      chunk[j] = reach.chunk_lo + ChunkBits'(j);
+      tag_t                     tag;
+      logic                     same;
+      logic                     below;
+      logic                     above;
+      logic      [PairBits-1:0] below_pairs;
+      logic      [PairBits-1:0] above_pairs;
+      frc_line_t                union_lo;
+      frc_line_t                union_hi;
+      frc_line_t                span_lo;
+      frc_line_t                span_hi;
+      logic                     extend;
+
+      chunk[j]      = reach.chunk_lo + ChunkBits'(j);
       chunk_slot[j] = frc_slot_t'(chunk[j]);
       chunk_need[j] = 3'(j) <= reach.chunk_last;
-      tag = tag_q[seg_q][chunk_slot[j]];
-      chunk_miss[j] = chunk_need[j]
-                      && !(tag.valid && tag.chunk == chunk[j]
-                           && tag.line_lo <= reach.line_lo && tag.line_hi >= reach.line_hi);
-      if (chunk_miss[j] && held[seg_q][chunk_slot[j]]) begin
+      tag           = tag_q[seg_q][chunk_slot[j]];
+      same          = tag.valid && tag.chunk == chunk[j];
+      below         = tag.line_lo > reach.line_lo;
+      above         = tag.line_hi < reach.line_hi;
+      below_pairs   = PairBits'((tag.line_lo - reach.line_lo + 1'b1) >>> 1);
+      above_pairs   = PairBits'((reach.line_hi - tag.line_hi + 1'b1) >>> 1);
+      chunk_miss[j] = chunk_need[j] && !(same && !below && !above);
+
+      // Pairs to read and the lines held afterwards
+      if (below && !above) begin
+        fetch_line[j]  = tag.line_lo - LineBits'({below_pairs, 1'b0});
+        fetch_pairs[j] = below_pairs;
+        union_lo       = fetch_line[j];
+        union_hi       = tag.line_hi;
+      end else if (above && !below) begin
+        fetch_line[j]  = tag.line_hi + 1'b1;
+        fetch_pairs[j] = above_pairs;
+        union_lo       = tag.line_lo;
+        union_hi       = tag.line_hi + LineBits'({above_pairs, 1'b0});
+      end else begin
+        fetch_line[j]  = reach.line_lo;
+        fetch_pairs[j] = reach.pairs;
+        union_lo       = reach.line_lo;
+        union_hi       = reach_end;
+      end
+      // The pair rounding adds at most one line to the exact union.
+      span_lo = below ? reach.line_lo : tag.line_lo;
+      span_hi = above ? reach.line_hi : tag.line_hi;
+      extend  = same && span_hi - span_lo < LineBits'(RingRows - 1);
+      if (!extend) begin
+        fetch_line[j]  = reach.line_lo;
+        fetch_pairs[j] = reach.pairs;
+        union_lo       = reach.line_lo;
+        union_hi       = reach_end;
+      end
+      keep_lo[j] = union_lo;
+      keep_hi[j] = union_hi;
+
+      if (chunk_miss[j] && !extend && held[seg_q][chunk_slot[j]]) begin
         conflict = 1'b1;
       end
       if (chunk_need[j]) begin
@@ -157,19 +214,21 @@ module frc_refine_fill
   // chunk is held already.
   logic seg_end;
 
-  assign last_pair = pair_q + 1'b1 == reach.pairs;
+  assign last_pair = pair_q + 1'b1 == todo_pairs_q[todo_index];
   assign req_load = state_q == FillIssue && todo_q != '0 && req_free && info_room;
   assign seg_end   = state_q == FillCheck && !conflict && chunk_miss == '0
                      || req_load && last_pair && (todo_q & ~todo_first) == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= FillIdle;
-      seg_q   <= '0;
-      todo_q  <= '0;
-      pair_q  <= '0;
-      used_q  <= '0;
-      tag_q   <= '0;
+      state_q      <= FillIdle;
+      seg_q        <= '0;
+      todo_q       <= '0;
+      todo_line_q  <= '0;
+      todo_pairs_q <= '0;
+      pair_q       <= '0;
+      used_q       <= '0;
+      tag_q        <= '0;
     end else if (flush_i) begin
       state_q <= FillIdle;
       seg_q   <= '0;
@@ -188,6 +247,8 @@ module frc_refine_fill
           if (!conflict) begin
             used_q[step_i][seg_q] <= step_used;
             todo_q                <= chunk_miss;
+            todo_line_q           <= fetch_line;
+            todo_pairs_q          <= fetch_pairs;
             pair_q                <= '0;
             if (seg_end) begin
               seg_q   <= seg_q + 1'b1;
@@ -200,8 +261,8 @@ module frc_refine_fill
                 tag_q[seg_q][chunk_slot[j]] <= '{
                     valid: 1'b1,
                     chunk: chunk[j],
-                    line_lo: reach.line_lo,
-                    line_hi: reach.line_lo + LineBits'({reach.pairs, 1'b0}) - 1'b1
+                    line_lo: keep_lo[j],
+                    line_hi: keep_hi[j]
                 };
               end
             end
@@ -256,7 +317,7 @@ module frc_refine_fill
     logic signed [ChunkBits+3:0] col;
     logic signed [ChunkBits+3:0] col_last;
 
-    line               = reach.line_lo + LineBits'({pair_q, 1'b0});
+    line               = todo_line_q[todo_index] + LineBits'({pair_q, 1'b0});
     line_top           = LineBits'(height_i) - LineBits'(WinHeight);
     line_last          = LineBits'(height_i) - 1'b1;
     line_next          = line + 1;
@@ -420,16 +481,11 @@ module frc_refine_fill
         end
       end
     end else begin
-      if (state_q == FillCheck && !conflict && !flush_i) begin
-        for (int j = 0; j < MaxChunks; j++) begin
-          if (chunk_miss[j]) begin
-            bad_q[seg_q][chunk_slot[j]] <= '0;
-          end
-        end
-      end
-      if (head_live && win_rsp_i.err) begin
-        bad_q[head.seg][head.slot][head.row]                    <= 1'b1;
-        bad_q[head.seg][head.slot][head.row+frc_ring_row_t'(1)] <= 1'b1;
+      // Every answer sets or clears the error marks of its own two rows
+      // only, because a chunk keeps the marks of lines it still holds.
+      if (head_live) begin
+        bad_q[head.seg][head.slot][head.row]                    <= win_rsp_i.err;
+        bad_q[head.seg][head.slot][head.row+frc_ring_row_t'(1)] <= win_rsp_i.err;
       end
     end
   end
