@@ -55,6 +55,8 @@ module frc_cache_port
 );
 
   localparam int unsigned BufSelBits = $clog2(MaxBuffers);
+  localparam int unsigned QueueDepth = 8;
+  localparam int unsigned QueueBits = 3;
 
   typedef struct packed {
     logic                      side;
@@ -120,23 +122,35 @@ module frc_cache_port
 
   assign req_ready_o = fifo_ready && alive_q;
 
-  frc_fifo #(
-      .Width($bits(frc_win_req_t)),
-      .Depth(2)
-  ) u_input (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (req_valid_i && alive_q),
-      .in_ready_o (fifo_ready),
-      .in_data_i  (req_i),
-      .out_valid_o(fifo_valid),
-      .out_ready_i(fifo_pop),
-      .out_data_o (fifo_req),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // The fill level is not needed, ready already tells a full buffer.
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
+  // Requests wait in a queue that the probe below reads ahead of the head.
+  frc_win_req_t                 queue_q       [QueueDepth];
+  logic         [QueueBits-1:0] queue_wr_q;
+  logic         [QueueBits-1:0] queue_rd_q;
+  logic         [  QueueBits:0] queue_count_q;
+  logic                         queue_push;
+
+  assign fifo_ready = queue_count_q < (QueueBits + 1)'(QueueDepth);
+  assign fifo_valid = queue_count_q != '0;
+  assign fifo_req   = queue_q[queue_rd_q];
+  assign queue_push = req_valid_i && req_ready_o;
+
+  always_ff @(posedge clk_i) begin
+    if (queue_push) begin
+      queue_q[queue_wr_q] <= req_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_wr_q    <= '0;
+      queue_rd_q    <= '0;
+      queue_count_q <= '0;
+    end else begin
+      queue_wr_q    <= queue_wr_q + QueueBits'(queue_push);
+      queue_rd_q    <= queue_rd_q + QueueBits'(fifo_pop);
+      queue_count_q <= queue_count_q + (QueueBits + 1)'(queue_push) - (QueueBits + 1)'(fifo_pop);
+    end
+  end
 
   assign fifo_win = decode(
       fifo_req, buf_bank_i[BufSelBits'(fifo_req.buf_idx)], frc_cache_pairs(width_i)
@@ -145,37 +159,55 @@ module frc_cache_port
   // ==========================================================================
   // Pipeline state
   // ==========================================================================
-  logic           t_valid_q;
-  frc_cache_win_t t_q;
+  logic                         t_valid_q;
+  frc_cache_win_t               t_q;
 
-  logic           c_valid_q;
-  logic           c_fresh_q;
-  logic           c_first_q;
-  logic           c_waited_q;
-  frc_cache_win_t c_q;
+  logic                         c_valid_q;
+  logic                         c_fresh_q;
+  logic                         c_first_q;
+  logic                         c_waited_q;
+  frc_cache_win_t               c_q;
 
   // The tag read of a cycle serves the request in C only when C failed its
   // last compare or has no tags for the next one, otherwise the request in T
   // on the guess that C moves on. The choice is a register, so no compare
   // result reaches a RAM address.
-  logic           retry_q;
+  logic                         retry_q;
 
-  logic           t_adv;
-  logic           c_eval;
-  logic           c_adv;
-  logic           c_free;
-  logic           read_for_t;
-  logic           read_for_c;
+  // The probe reads the tags of queued requests and sends their missing
+  // tiles to the allocator early, so several misses of one port are in
+  // flight while responses still leave in order.
+  logic                         p_valid_q;
+  logic                         p_fresh_q;
+  frc_cache_win_t               p_q;
+  logic           [QueueBits:0] probe_ahead_q;
+
+  logic                         t_adv;
+  logic                         c_eval;
+  logic                         c_adv;
+  logic                         c_free;
+  logic                         read_for_t;
+  logic                         read_for_c;
 
   // ==========================================================================
   // Tag lookup
   // ==========================================================================
-  assign lookup_valid_o = retry_q || t_valid_q;
-  assign lookup_side_o  = retry_q ? c_q.side : t_q.side;
-  assign lookup_set_o   = retry_q ? c_q.set : t_q.set;
+  // A probe takes every other tag read while C waits for a line, and any
+  // read that neither C nor T wants.
+  logic                         probe_look;
+  logic                         probe_steal;
+  logic                         probe_stole_q;
+  logic                         probe_want;
 
-  assign read_for_t     = lookup_gnt_i && !retry_q;
-  assign read_for_c     = lookup_gnt_i && retry_q;
+  assign probe_steal    = probe_want && retry_q && c_waited_q && !probe_stole_q;
+  assign probe_look     = probe_want && (probe_steal || !(retry_q || t_valid_q));
+
+  assign lookup_valid_o = retry_q || t_valid_q || probe_look;
+  assign lookup_side_o  = probe_look ? p_q.side : (retry_q ? c_q.side : t_q.side);
+  assign lookup_set_o   = probe_look ? p_q.set : (retry_q ? c_q.set : t_q.set);
+
+  assign read_for_t     = lookup_gnt_i && !retry_q && !probe_look;
+  assign read_for_c     = lookup_gnt_i && retry_q && !probe_look;
 
   // ==========================================================================
   // Compare
@@ -305,44 +337,126 @@ module frc_cache_port
   end
 
   // ==========================================================================
+  // Probe
+  // ==========================================================================
+  logic         [NumQuads-1:0] p_present;
+  logic         [NumQuads-1:0] p_missing;
+  logic         [NumQuads-1:0] probe_mask_q;
+  logic                        probe_load;
+  logic                        probe_done;
+  logic                        probe_send;
+  logic         [NumQuads-1:0] alloc_pick;
+  logic         [ QueueBits:0] probe_next;
+  frc_win_req_t                probe_entry;
+
+  always_comb begin
+    for (int quad = 0; quad < NumQuads; quad++) begin
+      frc_cache_tbank_t            bank;
+      frc_tile_t                   tile;
+      logic             [Ways-1:0] match;
+
+      bank = {p_q.side, frc_cache_quad_t'(quad)};
+      tile = '{buf_idx: p_q.buf_idx, row: p_q.row[quad[0]], col: p_q.col[quad[1]]};
+      for (int w = 0; w < Ways; w++) begin
+        match[w] = (line_valid_i[bank][w] || line_pending_i[bank][w])
+                   && line_tile_i[bank][w] == tile;
+      end
+      p_present[quad] = |match;
+    end
+  end
+
+  assign probe_entry = queue_q[queue_rd_q+probe_ahead_q[QueueBits-1:0]];
+  assign p_missing = p_q.need & ~p_present;
+  assign probe_want = p_valid_q && !p_fresh_q && probe_mask_q == '0;
+  assign probe_load = !p_valid_q && probe_ahead_q < queue_count_q;
+  assign probe_done = p_fresh_q && p_missing == '0
+                      || probe_mask_q != '0 && (probe_mask_q & ~alloc_pick) == '0 && probe_send
+                         && alloc_ready_i;
+
+  // Entries probed so far, counted from the head of the queue. An entry
+  // popped while it is probed is simply dropped from the count.
+  always_comb begin
+    probe_next = probe_ahead_q + (QueueBits + 1)'(probe_load);
+    if (fifo_pop && probe_next != '0) begin
+      probe_next = probe_next - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p_valid_q     <= 1'b0;
+      p_fresh_q     <= 1'b0;
+      probe_stole_q <= 1'b0;
+      probe_ahead_q <= '0;
+    end else begin
+      p_fresh_q     <= probe_look && lookup_gnt_i;
+      probe_stole_q <= probe_steal;
+      if (probe_load) begin
+        p_valid_q <= 1'b1;
+      end else if (probe_done) begin
+        p_valid_q <= 1'b0;
+      end
+
+      probe_ahead_q <= probe_next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (probe_load) begin
+      p_q <= decode(probe_entry, buf_bank_i[BufSelBits'(probe_entry.buf_idx)],
+                    frc_cache_pairs(width_i));
+    end
+  end
+
+  // ==========================================================================
   // Misses
   // ==========================================================================
-  // Missing tiles go to the allocator one at a time. The mask is reloaded
-  // only once the allocator has written the tags of the last one, so a retry
-  // never sends a tile twice.
+  // Missing tiles go to the allocator one at a time, those of C ahead of
+  // those of the probe. The mask of C is reloaded only once the allocator
+  // has written the tags of the last tile sent, so a retry never sends a
+  // tile twice.
   logic [NumQuads-1:0] alloc_mask_q;
   logic                alloc_sent_q;
-  logic [NumQuads-1:0] alloc_pick;
   logic                alloc_busy;
+  logic [NumQuads-1:0] send_mask;
+
+  assign probe_send = alloc_mask_q == '0;
+  assign send_mask  = probe_send ? probe_mask_q : alloc_mask_q;
 
   always_comb begin
     alloc_pick = '0;
     for (int quad = NumQuads - 1; quad >= 0; quad--) begin
-      if (alloc_mask_q[quad]) begin
+      if (send_mask[quad]) begin
         alloc_pick = NumQuads'(1) << quad;
       end
     end
   end
 
   always_comb begin
+    // Only the tiles and sets of the window are sent.
+    /* verilator lint_off UNUSEDSIGNAL */
+    frc_cache_win_t win;
+    /* verilator lint_on UNUSEDSIGNAL */
+    win     = probe_send ? p_q : c_q;
     alloc_o = '0;
     for (int quad = 0; quad < NumQuads; quad++) begin
       if (alloc_pick[quad]) begin
-        alloc_o.tile.buf_idx = c_q.buf_idx;
-        alloc_o.tile.row     = c_q.row[quad[0]];
-        alloc_o.tile.col     = c_q.col[quad[1]];
-        alloc_o.side         = c_q.side;
-        alloc_o.set          = c_q.set[quad];
+        alloc_o.tile.buf_idx = win.buf_idx;
+        alloc_o.tile.row     = win.row[quad[0]];
+        alloc_o.tile.col     = win.col[quad[1]];
+        alloc_o.side         = win.side;
+        alloc_o.set          = win.set[quad];
       end
     end
   end
 
-  assign alloc_valid_o = |alloc_mask_q;
+  assign alloc_valid_o = |send_mask;
   assign alloc_busy    = alloc_valid_o || alloc_sent_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alloc_mask_q <= '0;
+      probe_mask_q <= '0;
       alloc_sent_q <= 1'b0;
     end else begin
       alloc_sent_q <= alloc_valid_o && alloc_ready_i;
@@ -350,8 +464,13 @@ module frc_cache_port
         alloc_mask_q <= '0;
       end else if (c_eval && !all_hit && !alloc_busy) begin
         alloc_mask_q <= missing;
-      end else if (alloc_valid_o && alloc_ready_i) begin
+      end else if (alloc_valid_o && alloc_ready_i && !probe_send) begin
         alloc_mask_q <= alloc_mask_q & ~alloc_pick;
+      end
+      if (p_fresh_q) begin
+        probe_mask_q <= p_missing;
+      end else if (alloc_valid_o && alloc_ready_i && probe_send) begin
+        probe_mask_q <= probe_mask_q & ~alloc_pick;
       end
     end
   end
@@ -486,7 +605,8 @@ module frc_cache_port
   `FRC_ASSERT_STABLE(ReqStable, req_valid_i, req_ready_o, req_i)
   `FRC_ASSERT(RetryHoldsC, retry_q |-> c_valid_q)
   `FRC_ASSERT(AdvanceOnHit, c_adv |-> c_eval && all_hit)
-  `FRC_ASSERT(AllocOnlyWaiting, alloc_valid_o |-> c_valid_q)
+  `FRC_ASSERT(AllocOnlyWaiting, alloc_mask_q != '0 |-> c_valid_q)
+  `FRC_ASSERT(ProbeInQueue, probe_ahead_q <= queue_count_q)
   `FRC_ASSERT_KNOWN(RspValidKnown, rsp_valid_o)
   `FRC_COVER(MissWaited, c_waited_q && c_adv)
   `FRC_COVER(CrossBoth, c_adv && c_q.need == '1)
