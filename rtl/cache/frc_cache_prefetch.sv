@@ -61,6 +61,16 @@ module frc_cache_prefetch
   localparam int signed ReachRight = 12;
   localparam int signed ReachDown = 8;
 
+  // The refinement searches C +/- 8 around the coarse vector, which moves
+  // each end by up to the phase-weighted half box, and its quincunx adds a
+  // line. Only the reach below is added, because it runs one block row ahead
+  // of the interpolator into tile rows not yet prefetched. The reach above
+  // and to the sides lies in the footprints of neighbouring blocks.
+  localparam int signed SearchDown = 1;
+  localparam int unsigned RectRows = 4;
+  localparam int unsigned Corners = 2 * RectRows;
+  localparam int unsigned CornerBits = 3;
+
   typedef logic signed [PosBits-1:0] pos_t;
   typedef logic [1:0] epoch_t;
 
@@ -111,18 +121,28 @@ module frc_cache_prefetch
     return value;
   endfunction
 
+  // Half the search box in whole pixels at one end, ceil(8 * w / 16)
+  function automatic pos_t search_reach(logic signed [5:0] weight);
+    logic [5:0] magnitude;
+    magnitude = weight < 0 ? 6'(-weight) : 6'(weight);
+    return pos_t'(magnitude[5:1]) + pos_t'(magnitude[0]);
+  endfunction
+
   function automatic rect_t make_rect(logic valid, logic source, pos_t left, pos_t top,
-                                      frc_coord_t width, frc_coord_t height);
+                                      logic refine, pos_t search, frc_coord_t width,
+                                      frc_coord_t height);
     rect_t rect;
+    pos_t  down;
     pos_t  x_lo;
     pos_t  x_hi;
     pos_t  y_lo;
     pos_t  y_hi;
 
+    down        = refine ? pos_t'(SearchDown) + search : '0;
     x_lo        = clamp(left - pos_t'(ReachLeft), width);
     x_hi        = clamp(left + pos_t'(ReachRight), width);
     y_lo        = clamp(top, height);
-    y_hi        = clamp(top + pos_t'(ReachDown), height);
+    y_hi        = clamp(top + pos_t'(ReachDown) + down, height);
     rect.valid  = valid;
     rect.source = source;
     rect.col_lo = frc_tile_col_t'(x_lo >>> OffsetBits);
@@ -348,6 +368,8 @@ module frc_cache_prefetch
   pos_t           f2_ay_q;
   pos_t           f2_bx_q;
   pos_t           f2_by_q;
+  pos_t           f2_search_a_q;
+  pos_t           f2_search_b_q;
 
   assign f1_ready = !f1_valid_q || f2_ready;
 
@@ -411,6 +433,8 @@ module frc_cache_prefetch
       f2_ay_q       <= displace(weight_a, vector_y);
       f2_bx_q       <= displace(weight_b, f1_vector_q.x);
       f2_by_q       <= displace(weight_b, vector_y);
+      f2_search_a_q <= search_reach(weight_a);
+      f2_search_b_q <= search_reach(weight_b);
     end
   end
 
@@ -432,48 +456,62 @@ module frc_cache_prefetch
   // A for its own footprint, B for its own, and the co-sited tiles of the
   // nearer frame for a block whose vector is not reliable
   assign rects[0] = make_rect(
-      f2_use_a, 1'b0, block_x + f2_ax_q, block_y + f2_ay_q, width_i, height_i
+      f2_use_a,
+      1'b0,
+      block_x + f2_ax_q,
+      block_y + f2_ay_q,
+      f2_use_b,
+      f2_search_a_q,
+      width_i,
+      height_i
   );
   assign rects[1] = make_rect(
-      f2_use_b, 1'b1, block_x + f2_bx_q, block_y + f2_by_q, width_i, height_i
+      f2_use_b,
+      1'b1,
+      block_x + f2_bx_q,
+      block_y + f2_by_q,
+      f2_use_b,
+      f2_search_b_q,
+      width_i,
+      height_i
   );
   assign rects[2] = make_rect(
-      f2_use_b && !f2_reliable_q, near_b, block_x, block_y, width_i, height_i
+      f2_use_b && !f2_reliable_q, near_b, block_x, block_y, 1'b0, '0, width_i, height_i
   );
 
   // ==========================================================================
   // Tile enumeration
   // ==========================================================================
-  // Each footprint covers at most two tile columns and two tile rows. Tiles
+  // Each footprint covers at most two tile columns and four tile rows. Tiles
   // sent recently for the same frame are skipped here, the allocator skips
   // the rest. The frame scheduled next counts as another frame.
-  logic          [1:0]                  rect_q;
-  recent_t       [1:0][RecentDepth-1:0] recent_q;
-  rect_t                                rect;
-  frc_tile_col_t [3:0]                  cand_col;
-  frc_tile_row_t [3:0]                  cand_row;
-  logic          [3:0]                  cand;
-  logic          [3:0]                  fresh;
-  logic          [1:0]                  pick;
-  logic                                 out_ready;
-  logic                                 emit;
-  logic                                 rect_done;
-  logic                                 last_rect;
-  logic          [1:0]                  next_rect;
+  logic          [           1:0]                  rect_q;
+  recent_t       [           1:0][RecentDepth-1:0] recent_q;
+  rect_t                                           rect;
+  frc_tile_col_t [   Corners-1:0]                  cand_col;
+  frc_tile_row_t [   Corners-1:0]                  cand_row;
+  logic          [   Corners-1:0]                  cand;
+  logic          [   Corners-1:0]                  fresh;
+  logic          [CornerBits-1:0]                  pick;
+  logic                                            out_ready;
+  logic                                            emit;
+  logic                                            rect_done;
+  logic                                            last_rect;
+  logic          [           1:0]                  next_rect;
 
   assign rect = f3_rect_q[rect_q];
 
   always_comb begin
-    for (int corner = 0; corner < 4; corner++) begin
+    for (int corner = 0; corner < Corners; corner++) begin
+      frc_tile_row_t offset;
+      offset = frc_tile_row_t'(corner >> 1);
       cand_col[corner] = corner[0] ? rect.col_hi : rect.col_lo;
-      cand_row[corner] = corner[1] ? rect.row_hi : rect.row_lo;
+      cand_row[corner] = rect.row_lo + offset;
+      cand[corner]     = rect.valid && offset <= rect.row_hi - rect.row_lo
+                         && (!corner[0] || rect.col_hi != rect.col_lo);
     end
-    cand[0] = rect.valid;
-    cand[1] = rect.valid && rect.col_hi != rect.col_lo;
-    cand[2] = rect.valid && rect.row_hi != rect.row_lo;
-    cand[3] = cand[1] && cand[2];
 
-    for (int corner = 0; corner < 4; corner++) begin
+    for (int corner = 0; corner < Corners; corner++) begin
       logic seen;
       seen = 1'b0;
       for (int slot = 0; slot < RecentDepth; slot++) begin
@@ -486,9 +524,9 @@ module frc_cache_prefetch
     end
 
     pick = '0;
-    for (int corner = 3; corner >= 0; corner--) begin
+    for (int corner = Corners - 1; corner >= 0; corner--) begin
       if (fresh[corner]) begin
-        pick = 2'(corner);
+        pick = CornerBits'(corner);
       end
     end
   end
@@ -598,8 +636,8 @@ module frc_cache_prefetch
   // ==========================================================================
   `FRC_ASSERT(VectorRoom, cvec_rsp_valid_i |-> vector_ready)
   `FRC_ASSERT(NoAnswerUnasked, vector_valid |-> side_valid)
-  `FRC_ASSERT(RectSpan,
-              f3_valid_q |-> rect.col_hi - rect.col_lo <= 1 && rect.row_hi - rect.row_lo <= 1)
+  `FRC_ASSERT(RectWidth, f3_valid_q |-> rect.col_hi - rect.col_lo <= 1)
+  `FRC_ASSERT(RectHeight, f3_valid_q |-> rect.row_hi - rect.row_lo < frc_tile_row_t'(RectRows))
   `FRC_ASSERT(WalkInPicture,
               cvec_req_valid_o |-> cvec_req_row_o < rows && cvec_req_col_o <= last_col)
   `FRC_ASSERT(AheadRowsOnly, cvec_req_valid_o && ahead_q |-> 32'(cvec_req_row_o) < AheadRows)
