@@ -1769,14 +1769,21 @@ read as windows at ``x = clamp(8c, 0, WIDTH - 8)`` and
 ``y = clamp(line, 0, HEIGHT - 2)``, one window for every pair of lines, and
 the samples outside the picture take the value of the nearest edge sample.
 A chunk already held for the same segment with every line of the reach is
-used again without a read. A reach spans at most 5 chunks and 11 pairs of
-lines.
+used again without a read. A chunk that holds some of the lines keeps them
+when the lines held and the lines of the reach together span at most 31. The
+pairs missing below the held lines are then read upwards from the pair that
+ends just above them, and the pairs missing above from the line after them,
+so no held line is read again. When lines are missing on both sides, the
+whole reach is read. The chunk then holds the union. Otherwise the chunk is
+read whole, and if a step still held in the unit uses its slot, the fill
+waits until that step has been issued. A reach spans at most 5 chunks and 11
+pairs of lines.
 
 Read errors
 ~~~~~~~~~~~
 
 Every line of a chunk that was read in a window answered with ``err`` is
-marked bad, and the mark stays until the chunk is read again. A pixel is
+marked bad, and the mark stays until that line is read again. A pixel is
 unmatched when the reach of its block and group, in A or in B, contains a
 bad line. All 32 pixels of that block and group are then unmatched. An
 unmatched pixel leaves with C clamped to its search box, BME 8191 and the
@@ -2414,7 +2421,12 @@ no order holds between them.
 A request that touches a tile that is absent or still being filled stays in
 its port until every tile it touches is valid. Only that port stalls. Its
 absent tiles are handed to the allocator, and the request compares its tags
-again every second cycle. The ``err`` flag of a response is set when any tile
+again every second cycle. A port queues up to 8 more requests behind it. In
+the cycles between those compares, a probe reads the tags of the queued
+requests in order and hands their absent tiles to the allocator after those
+of the waiting request, so the misses of several requests of one port are
+filled at the same time. The probe never answers a request, and responses
+still leave in request order. The ``err`` flag of a response is set when any tile
 the window touches had a read response error on its fill.
 
 Fills
@@ -2481,7 +2493,13 @@ any latency, in request order, and at most 8 requests are outstanding.
 The footprint of block (r, b) in a frame with displacement d spans columns
 ``8b + dx - 2`` to ``8b + dx + 12`` and lines ``8r + dy`` to ``8r + dy + 8``,
 each clamped into the picture, which covers the bilinear neighbour and the
-8-pixel windows. Its tiles (at most 2x2) are requested for row r. A is
+8-pixel windows. When the frame is refined (it has B, is not a copy and k is
+not 0), the footprints of A and B reach further down by the reach s of the
+refinement's search box and its quincunx line, to line ``8r + dy + 9 + s``,
+with ``s = ceil(k / 2)`` for A and ``s = ceil((16 - k) / 2)`` for B. The
+refinement runs ahead of the interpolator, and its reach above and to the
+sides lies in the footprints of neighbouring blocks. The tiles of a footprint
+(at most 2 columns by 4 rows) are requested for row r. A is
 requested when the frame has A. B is requested when the frame has B, is not a
 copy and k is not 0. For a block whose vector is not reliable, the co-sited
 tiles (d = 0) of the nearer frame (A for k up to 8, B above) are requested as
@@ -2528,6 +2546,11 @@ vector component over the block row, rounded up to whole lines. Each half holds 
 class, so the working set fits while T(A) and T(B) are each at most 8. A
 uniform pan of any vector has S = 0 and T = 3, so at 3840x2160 W is 720 of
 2048 tiles.
+
+A refined frame adds 1 + s(f) lines to frame f, with s as in section
+"Prefetch", so there ``T(f) = floor((24 + s(f) + S(f)) / 8) + 1``. A uniform
+pan refined at k = 8 has s = 4 and T = 4 for both frames, so at 3840x2160 W
+is 960 of 2048 tiles.
 
 Requests meeting on one line or set
 -----------------------------------
