@@ -175,6 +175,16 @@ def case_paper(name):
 
 def case_perf(name):
     rng = np.random.default_rng(5)
+    if name == "perf_jitter":
+        # An odd pan whose coarse vectors round either way from block to
+        # block, so held chunks keep missing a line pair of the new reach.
+        width, height, k, vx, vy = 256, 32, 8, 5, 3
+        ya = texture(rng, height, width, smooth=1)
+        yb = shifted(ya, vx, vy)
+        field = uniform_field(height, width, 2, 1)
+        field[..., 0] += rng.integers(0, 2, size=field.shape[:2])
+        field[..., 1] += rng.integers(0, 2, size=field.shape[:2])
+        return base(width, height, k, k_weight=13), ya, yb, field
     if name == "perf_pan4k":
         width, height, k, vx, vy = 3840, 32, 8, 128, 64
     else:
@@ -188,7 +198,7 @@ def case_perf(name):
 CASES = ["paper", "paper_coarse", "pan_even", "pan_odd", "pan_wide", "thin_line_still", "thin_line_moving", "edges",
          "random_a", "random_b", "random_wide", "min_size", "random_center", "k_max", "k_zero", "search_y_zero",
          "k_phase_1", "k_phase_15", "ties", "rresp_err", "abort", "reset", "backpressure", "skip", "perf_pan4k",
-         "perf_small_k1", "clip_pan", "clip_cross"]
+         "perf_small_k1", "perf_jitter", "clip_pan", "clip_cross"]
 
 
 def make(name):
