@@ -20,6 +20,11 @@ export DESIGN_NAME      = $(FRC_UNIT)
 export DESIGN_NICKNAME  = frc_$(FRC_BUILD)_$(FRC_UNIT)
 endif
 
+# A unit alone takes the parameters that the top level gives it.
+ifeq ($(FRC_UNIT),frc_cache)
+export VERILOG_TOP_PARAMS = NumPorts 4
+endif
+
 FRC_FILE_LIST          := $(shell cat $(FRC_ROOT)/rtl/frc_$(FRC_BUILD).f)
 
 export VERILOG_FILES        = $(addprefix $(FRC_ROOT)/rtl/,$(filter %.sv,$(FRC_FILE_LIST))) \

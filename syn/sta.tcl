@@ -7,7 +7,10 @@ set netlist  $::env(FRC_NETLIST)
 set sdc_file $::env(FRC_SDC)
 set wc_libs  $::env(FRC_WC_LIBS)
 set bc_libs  $::env(FRC_BC_LIBS)
-set clocks   {clk_core clk_in clk_out}
+set top      frc_top
+if {[info exists ::env(FRC_TOP)]} {
+  set top $::env(FRC_TOP)
+}
 
 # ----------------------------------------------------------------------------
 # Design
@@ -20,8 +23,12 @@ foreach lib $bc_libs {
   read_liberty -corner BC $lib
 }
 read_verilog $netlist
-link_design frc_top
+link_design $top
 read_sdc $sdc_file
+set clocks {}
+foreach clock [get_clocks *] {
+  lappend clocks [get_name $clock]
+}
 
 # Reset trees are not buffered before placement, so recovery and removal
 # checks are left out and only data pins are timed.
