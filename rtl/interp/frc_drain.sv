@@ -32,7 +32,7 @@ module frc_drain
     // line buffer
     input  frc_raster_pos_t                write_pos_i,
     output logic                           rd_en_o,
-    output frc_buf_addr_t                  rd_addr_o,
+    output frc_buf_addr_t   [NumBanks-1:0] rd_addr_o,
     input  frc_buf_entry_t  [NumBanks-1:0] rd_entry_i,
     output frc_slot_t                      flag_slot_o,
     output frc_seg_t                       flag_seg_o,
@@ -203,7 +203,6 @@ module frc_drain
   assign read_nxt    = run_i && !black_i && !done_q && !read_cur && !nxt_valid_q &&
       !(load_q && load_sel_q == SEG_NXT);
   assign rd_en_o = read_cur || read_nxt;
-  assign rd_addr_o = read_cur ? cur_addr : nxt_addr;
   assign flag_slot_o = load_addr_q[BufAddrBits-1:SegBits];
   assign flag_seg_o = load_addr_q[SegBits-1:0];
   assign switch_seg = send && (bank == frc_bank_t'(NumBanks - 1));
@@ -302,9 +301,69 @@ module frc_drain
   always_ff @(posedge clk_i) begin
     cur_q       <= cur_d;
     nxt_q       <= nxt_d;
-    load_addr_q <= rd_addr_o;
+    load_addr_q <= rd_addr_o[0];
     wr_q        <= bank_wr_i;
   end
+
+  // ==========================================================================
+  // Read address
+  // ==========================================================================
+  // The address of the next read is formed a cycle early from the next
+  // position and registered once per bank, because one register would drive
+  // every macro of the line buffer. The copies carry keep so that synthesis
+  // does not merge them back.
+  frc_seg_t                     seg_last;
+  frc_buf_addr_t                cur_step;
+  frc_buf_addr_t                cur_next;
+  frc_buf_addr_t                nxt_next;
+  logic                         read_cur_next;
+  frc_buf_addr_t                rd_addr_d;
+  frc_buf_addr_t [NumBanks-1:0] rd_addr_q;
+
+  function automatic frc_buf_addr_t seg_after(frc_buf_addr_t addr, frc_seg_t last);
+    frc_slot_t slot;
+    frc_seg_t  index;
+    slot  = addr[BufAddrBits-1:SegBits];
+    index = addr[SegBits-1:0];
+    if (index == last) begin
+      return frc_buf_addr(frc_slot_add(slot, SlotBits'(1)), '0);
+    end
+    return frc_buf_addr(slot, index + frc_seg_t'(1));
+  endfunction
+
+  assign seg_last = frc_seg_t'((line_groups_i >> BankBits) - frc_group_idx_t'(1));
+  assign cur_step = last_group ? frc_buf_addr(
+      frc_slot_add(slot_q, SlotBits'(1)), '0
+  ) : frc_buf_addr(
+      slot_q, frc_seg_t'((group_q + frc_group_idx_t'(1)) >> BankBits)
+  );
+
+  always_comb begin
+    if (begin_i) begin
+      cur_next = frc_buf_addr('0, '0);
+    end else if (send) begin
+      cur_next = cur_step;
+    end else begin
+      cur_next = cur_addr;
+    end
+  end
+
+  assign nxt_next = seg_after(cur_next, seg_last);
+  assign read_cur_next = begin_i || (!cur_valid_d && !(rd_en_o && (read_cur || switch_seg)));
+  assign rd_addr_d = read_cur_next ? cur_next : nxt_next;
+
+  for (genvar target = 0; target < NumBanks; target++) begin : gen_rd_addr
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rd_addr_q[target] <= '0;
+      end else begin
+        rd_addr_q[target] <= rd_addr_d;
+      end
+    end
+  end
+
+  assign rd_addr_o = rd_addr_q;
 
   // ==========================================================================
   // Send decision
@@ -421,6 +480,7 @@ module frc_drain
   `FRC_ASSERT(FirstWord, send && !sent_any_q |-> (pos_o.line == '0) && (pos_o.group == '0))
   `FRC_ASSERT(CurrentSegment, send && !black_i |-> cur_q.addr == cur_addr)
   `FRC_ASSERT(NextSegment, nxt_valid_q && cur_valid_q |-> nxt_q.addr == nxt_addr)
+  `FRC_ASSERT(ReadAddress, rd_en_o |-> rd_addr_o[0] == (read_cur ? cur_addr : nxt_addr))
   `FRC_ASSERT(NoFirstWordWhenLate, send && !sent_any_q |-> !late_i)
   `FRC_ASSERT(GiveUpBeforeFirstWord, give_up |-> (line_q == '0) && (group_q == '0))
   `FRC_ASSERT(NoSendWhileCounting, counting |-> !send && !sent_any_q)

@@ -373,7 +373,7 @@ module frc_interp
   frc_flag_set_t                      norm_set;
   frc_flag_set_t                      hole_set;
   logic                               rd_en;
-  frc_buf_addr_t                      rd_addr;
+  frc_buf_addr_t   [    NumBanks-1:0] rd_addr;
   frc_slot_t                          flag_slot;
   frc_seg_t                           flag_seg;
   logic                               norm_flag;

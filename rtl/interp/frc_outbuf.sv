@@ -35,7 +35,7 @@ module frc_outbuf
     input  logic                           drain_commit_i,
     input  logic                           drain_line_done_i,
     input  logic                           rd_en_i,
-    input  frc_buf_addr_t                  rd_addr_i,
+    input  frc_buf_addr_t   [NumBanks-1:0] rd_addr_i,
     output frc_buf_entry_t  [NumBanks-1:0] rd_entry_o,
     input  frc_slot_t                      flag_slot_i,
     input  frc_seg_t                       flag_seg_i,
@@ -271,7 +271,7 @@ module frc_outbuf
         .wr_addr_i(bank_wr[target].addr),
         .wr_data_i(bank_wr[target].entry),
         .rd_en_i  (rd_en_i),
-        .rd_addr_i(rd_addr_i),
+        .rd_addr_i(rd_addr_i[target]),
         .rd_data_o(rd_entry_o[target])
     );
   end
