@@ -13,6 +13,7 @@ module frc_memport_arb #(
     /* verilator lint_off SYNCASYNCNET */
     input  logic                               rst_ni,
     /* verilator lint_on SYNCASYNCNET */
+    input  logic                               enable_i,
     input  logic [NumClients-1:0]              req_i,
     input  logic [NumClients-1:0][QosBits-1:0] qos_i,
     output logic [NumClients-1:0]              grant_o
@@ -60,7 +61,7 @@ module frc_memport_arb #(
         winner = probe[IndexBits-1:0];
       end
     end
-    if (tied != '0) begin
+    if (enable_i && tied != '0) begin
       grant_o[winner] = 1'b1;
     end
   end
@@ -78,7 +79,7 @@ module frc_memport_arb #(
   // ==========================================================================
   `FRC_ASSERT(GrantOneHot, $onehot0(grant_o))
   `FRC_ASSERT(GrantRequested, (grant_o & ~req_i) == '0)
-  `FRC_ASSERT(GrantWhenAsked, (req_i != '0) == (grant_o != '0))
+  `FRC_ASSERT(GrantWhenAsked, (enable_i && req_i != '0) == (grant_o != '0))
   `FRC_ASSERT(LastInRange, 32'(last_q) < NumClients)
 
 endmodule

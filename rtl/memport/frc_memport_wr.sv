@@ -229,11 +229,12 @@ module frc_memport_wr
       .NumClients(NumWrClients),
       .QosBits   (4)
   ) u_arb (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (eligible),
-      .qos_i  (qos_i),
-      .grant_o(grant)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(1'b1),
+      .req_i   (eligible),
+      .qos_i   (qos_i),
+      .grant_o (grant)
   );
 
   // ==========================================================================
