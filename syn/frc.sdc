@@ -3,7 +3,8 @@
 # ============================================================================
 
 # Units are those of the ASAP7 libraries (ps, fF). The same file constrains
-# the top level and a single core-domain unit, whose clock port is clk_i.
+# the top level and a single unit, whose core clock port is clk_i. Capture
+# and output timing as units also carry clk_in_i or clk_out_i.
 
 # ----------------------------------------------------------------------------
 # Clocks
@@ -29,6 +30,12 @@ if {$frc_is_top} {
   create_clock -name clk_out  -period $out_period  [get_ports clk_out_i]
 } else {
   create_clock -name clk_core -period $core_period [get_ports clk_i]
+  if {[llength [get_ports -quiet clk_in_i]] > 0} {
+    create_clock -name clk_in -period $in_period [get_ports clk_in_i]
+  }
+  if {[llength [get_ports -quiet clk_out_i]] > 0} {
+    create_clock -name clk_out -period $out_period [get_ports clk_out_i]
+  }
 }
 
 set_clock_uncertainty -setup 50 [all_clocks]
@@ -37,11 +44,12 @@ set_clock_uncertainty -hold  10 [all_clocks]
 # Every crossing between the three clocks goes through frc_sync_2ff,
 # frc_pulse_sync, frc_reqack_sync or the Gray-coded frc_async_fifo, so no
 # path between them is timed.
-if {$frc_is_top} {
-  set_clock_groups -asynchronous \
-      -group [get_clocks clk_core] \
-      -group [get_clocks clk_in] \
-      -group [get_clocks clk_out]
+set frc_clock_groups {}
+foreach clock [get_clocks *] {
+  lappend frc_clock_groups -group $clock
+}
+if {[llength $frc_clock_groups] > 2} {
+  set_clock_groups -asynchronous {*}$frc_clock_groups
 }
 
 # ----------------------------------------------------------------------------
@@ -81,7 +89,34 @@ if {$frc_is_top} {
       [get_ports {m_axi_*_i p*_i rst_core_ni}] \
       [get_ports {m_axi_*_o prdata_o pready_o pslverr_o irq_o}]
 } else {
-  frc_port_delays clk_core $core_period [all_inputs -no_clocks] [all_outputs]
+  # A unit's own pixel-clock ports are timed on that clock.
+  set in_ports     [get_ports -quiet {s_t*_i rst_in_ni}]
+  set in_outputs   [get_ports -quiet {s_tready_o}]
+  set out_ports    [get_ports -quiet {rst_out_ni}]
+  set out_outputs  [get_ports -quiet {vid_*}]
+  set pixel_names  {}
+  foreach port [concat $in_ports $in_outputs $out_ports $out_outputs] {
+    lappend pixel_names [get_name $port]
+  }
+  set core_inputs  {}
+  set core_outputs {}
+  foreach port [all_inputs -no_clocks] {
+    if {[lsearch -exact $pixel_names [get_name $port]] < 0} {
+      lappend core_inputs $port
+    }
+  }
+  foreach port [all_outputs] {
+    if {[lsearch -exact $pixel_names [get_name $port]] < 0} {
+      lappend core_outputs $port
+    }
+  }
+  if {[llength [get_clocks -quiet clk_in]] > 0} {
+    frc_port_delays clk_in $in_period $in_ports $in_outputs
+  }
+  if {[llength [get_clocks -quiet clk_out]] > 0} {
+    frc_port_delays clk_out $out_period $out_ports $out_outputs
+  }
+  frc_port_delays clk_core $core_period $core_inputs $core_outputs
 }
 
 # ----------------------------------------------------------------------------

@@ -146,7 +146,8 @@ def main():
     parser.add_argument('--sta-log', required=True)
     parser.add_argument('--libs', nargs='+', required=True)
     parser.add_argument('--top', default='frc_top')
-    parser.add_argument('--clocks', nargs='+', default=['clk_core', 'clk_in', 'clk_out'])
+    parser.add_argument('--clocks', nargs='+', default=None,
+                        help='clocks to report (default: every clock in the timing log)')
     args = parser.parse_args()
 
     problems = []
@@ -195,6 +196,10 @@ def main():
 
     paths, failing, errors, warnings, library_warnings, worst, done = read_sta(args.sta_log)
     problems.extend(errors)
+    if args.clocks is None:
+        args.clocks = list(dict.fromkeys(clock for (_, _, clock) in paths))
+        if not args.clocks:
+            problems.append('no clock in the timing log')
     if not done:
         problems.append('timing run did not finish')
     print(f'== {args.build}: worst slack per clock (ps), data pins only, before placement')

@@ -28,10 +28,10 @@ mkdir -p "$work"
 orfs=(make -f "$FLOW_HOME/Makefile" "DESIGN_CONFIG=$root/syn/config.mk" "WORK_HOME=$work")
 if [ -n "$unit" ]; then
   top="$unit"
-  clocks=(clk_core)
+  clock_args=()
 else
   top=frc_top
-  clocks=(clk_core clk_in clk_out)
+  clock_args=(--clocks clk_core clk_in clk_out)
 fi
 
 # abc hangs on a long TMPDIR or a dumb terminal
@@ -71,7 +71,7 @@ for build in "${builds[@]}"; do
   sta_status=$?
 
   # shellcheck disable=SC2086
-  python3 "$root/syn/report.py" --build "$name" --top "$top" --clocks "${clocks[@]}" \
+  python3 "$root/syn/report.py" --build "$name" --top "$top" "${clock_args[@]}" \
     --netlist "$netlist" --sta-log "$sta_log" --libs $wc_libs >"$report" 2>&1
   report_status=$?
   cat "$report"
