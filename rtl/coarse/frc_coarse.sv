@@ -305,15 +305,36 @@ module frc_coarse
     end
   end
 
-  logic fill_rsp;
-  logic row_rsp;
-  logic pf_rsp;
-  logic rf_rsp;
+  // ==========================================================================
+  // Read responses
+  // ==========================================================================
+  // Responses are registered on entry because their tag and data fan out to
+  // every line tag, store and port of the estimator.
+  logic        rsp_valid_q;
+  frc_rd_rsp_t rsp_q;
+  logic        fill_rsp;
+  logic        row_rsp;
+  logic        pf_rsp;
+  logic        rf_rsp;
 
-  assign fill_rsp = rd_rsp_valid_i && 32'(rd_rsp_i.tag) < LineTags;
-  assign row_rsp  = rd_rsp_valid_i && 32'(rd_rsp_i.tag) >> 1 == RowTagFirst >> 1;
-  assign pf_rsp   = rd_rsp_valid_i && 32'(rd_rsp_i.tag) == PfTag;
-  assign rf_rsp   = rd_rsp_valid_i && 32'(rd_rsp_i.tag) == RfTag;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= rd_rsp_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_rsp_valid_i) begin
+      rsp_q <= rd_rsp_i;
+    end
+  end
+
+  assign fill_rsp = rsp_valid_q && 32'(rsp_q.tag) < LineTags;
+  assign row_rsp  = rsp_valid_q && 32'(rsp_q.tag) >> 1 == RowTagFirst >> 1;
+  assign pf_rsp   = rsp_valid_q && 32'(rsp_q.tag) == PfTag;
+  assign rf_rsp   = rsp_valid_q && 32'(rsp_q.tag) == RfTag;
 
   // ==========================================================================
   // Search lines
@@ -350,7 +371,7 @@ module frc_coarse
       .req_take_i (fill_take),
       .req_o      (fill_rd),
       .rsp_valid_i(fill_rsp),
-      .rsp_i      (rd_rsp_i),
+      .rsp_i      (rsp_q),
       .wr_a_o     (line_wr_a),
       .wr_b_o     (line_wr_b),
       .wr_slot_o  (line_slot),
@@ -494,7 +515,7 @@ module frc_coarse
       .rd_take_i      (row_take),
       .rd_o           (row_rd),
       .rsp_valid_i    (row_rsp),
-      .rsp_i          (rd_rsp_i),
+      .rsp_i          (rsp_q),
       .wr_req_valid_o (wr_req_valid_o),
       .wr_req_ready_i (wr_req_ready_i),
       .wr_req_o       (wr_req_o),
@@ -569,7 +590,7 @@ module frc_coarse
       .rd_take_i   (pf_take),
       .rd_o        (pf_rd),
       .rsp_valid_i (pf_rsp),
-      .rsp_i       (rd_rsp_i),
+      .rsp_i       (rsp_q),
       .rresp_err_o (pf_err)
   );
 
@@ -596,7 +617,7 @@ module frc_coarse
       .rd_take_i   (rf_take),
       .rd_o        (rf_rd),
       .rsp_valid_i (rf_rsp),
-      .rsp_i       (rd_rsp_i),
+      .rsp_i       (rsp_q),
       .rresp_err_o (rf_err)
   );
 
