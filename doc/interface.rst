@@ -828,12 +828,20 @@ In the television build the lock servo adjusts the vertical total of every
 output frame so that the output raster follows the input. Once per
 conversion cycle of ``N`` input frames and ``M`` output frames it measures
 how far the nearest output frame start lies from the start of frame of a
-reference input frame plus ``SERVO_OFFSET``. A PI filter turns the error into
-a correction in lines per frame, and a fractional line accumulator hands the
-correction to the raster one whole line at a time, so the output rate is
-exactly M/N times the input rate in the long run. The vertical total of each
-frame is ``V(n) = V_TOTAL + step(n)`` with ``|step(n)| <= TRIM``, and it is
-sent to the raster in the frame release of frame n.
+reference input frame plus ``SERVO_OFFSET``. A PI filter with scheduled
+gains turns the error into a correction in lines per frame, and a fractional
+line accumulator hands the correction to the raster one whole line at a
+time, so the output rate is exactly M/N times the input rate in the long
+run. The vertical total of each frame is ``V(n) = V_TOTAL + step(n)`` with
+``|step(n)| <= TRIM``, and it is sent to the raster in the frame release of
+frame n.
+
+The gains start high and are halved as measurements accumulate, so the
+servo acquires the input phase within a few conversion cycles and then
+averages the jitter of the input stamps over many of them. A correction
+beyond ``TRIM`` is slewed over several frames, and the part still to be
+slewed is carried as a residual, so the measurements made during a slew
+also count toward the average.
 
 The servo runs while the active ``CTRL.ENABLE`` and ``SERVO_CTRL.ENABLE`` are
 both set. In the gaming build it never runs and ``LOCK_STATUS`` reads zero.
@@ -851,12 +859,12 @@ SERVO_CTRL.ENABLE      0x064 [0]      Servo on (television build)
 SERVO_CTRL.VRR         0x064 [1]      Variable refresh on (gaming build)
 SERVO_CTRL.N           0x064 [7:4]    Input frames per conversion cycle, 0 is taken as 1
 SERVO_CTRL.M           0x064 [11:8]   Output frames per conversion cycle, 0 is taken as 1
-SERVO_CTRL.BOOST       0x064 [14:12]  Gain shift while unlocked, 0 to 7
+SERVO_CTRL.BOOST       0x064 [14:12]  Depth B of the gain schedule, 0 to 7
 SERVO_CTRL.TRIM        0x064 [23:16]  Largest ``|V(n) - V_TOTAL|`` in lines
-SERVO_GAIN.KP          0x068 [15:0]   Proportional gain, unsigned, in 2^-20 lines per
-                                      frame per core cycle of error
-SERVO_GAIN.KI          0x068 [31:16]  Integral gain, unsigned, in 2^-24 lines per frame
-                                      per core cycle of error
+SERVO_GAIN.KP          0x068 [15:0]   Tracking proportional gain, unsigned, in 2^-20
+                                      lines per frame per core cycle of error
+SERVO_GAIN.KI          0x068 [31:16]  Tracking integral gain, unsigned, in 2^-24 lines
+                                      per frame per core cycle of error
 SERVO_OFFSET           0x06C [31:0]   Offset O from a reference start of frame to its
                                       aligned output frame start, signed
 LOCK_THRESH.LOCK       0x074 [15:0]   Lock threshold in core cycles
@@ -874,12 +882,29 @@ LOCK_ERROR [31:0]      Error e of the last measurement, signed, saturated
                        the servo stops.
 =====================  ==================================================
 
-Typical gains follow from the line period ``lp = P64 / 64`` in core cycles.
-A loop gain g per measurement is ``KP = g * 2^20 / (M * lp)``, and the
-integral gain h is ``KI = h * 2^24 / (M * lp)``. The unit tests use
-``g = 1/2``, ``h = 1/16`` and ``BOOST = 1``, which makes the unlocked loop
-deadbeat (g = 1), with ``LOCK_THRESH.LOCK`` one line and
-``LOCK_THRESH.UNLOCK`` five lines, both rounded down to core cycles.
+Gains follow from the line period ``lp = P64 / 64`` in core cycles. A
+tracking gain g per measurement is ``KP = g * 2^20 / (M * lp)``, and a
+tracking integral gain h is ``KI = h * 2^24 / (M * lp)``. The recommended
+values are listed in the following table. With them the schedule starts at
+g = 1, which cancels the measured error in one conversion cycle.
+
+=====================  =================================  ==========================
+Field                  Value                              Reason
+=====================  =================================  ==========================
+SERVO_GAIN.KP          g = 1/16                           Jitter averaged over
+                                                          about 30 measurements
+SERVO_GAIN.KI          h = 1/256                          Critically damped with KP
+SERVO_CTRL.BOOST       4                                  Schedule from g = 1
+LOCK_THRESH.LOCK       1.5 lines                          Lock judged on single
+                                                          measurements
+LOCK_THRESH.UNLOCK     5 lines
+SERVO_OFFSET           One input period plus one output   First measurement as early
+                       frame                              as the listing allows
+=====================  =================================  ==========================
+
+Where the stamps jitter by more than the line of the lock target (section
+"Lock target"), both thresholds must be raised by the excess, or the servo
+can fail to lock or can unlock on a single stamp.
 
 References and measurement
 --------------------------
@@ -908,40 +933,58 @@ frame to its listing by at least half an output frame, or no target is ever
 measured.
 
 The error of a measurement is that of the start after frame n, predicted
-from the vertical total already committed for frame n. It adds to d the
-remainder F and the part of the correction c beyond the integrator I, both as
-they were when ``V(n)`` was formed (section "PI filter and accumulator"), so
-the filter sees neither the quantization to whole lines nor a frame it can no
-longer change.
+from the vertical total already committed for frame n and from the residual
+still to be slewed. It adds to d the remainder F and the part of the
+correction c beyond the integrator I, both as they were when ``V(n)`` was
+formed, and subtracts the residual phase r (section "PI filter and
+accumulator"), so the filter sees neither the quantization to whole lines,
+nor a frame it can no longer change, nor a slew it has already commanded.
 
 .. code-block:: text
 
    a    = F + c                                    (as V(n) was formed)
-   lead = clamp(a + I, -(2^23 - 1) * 2^12, (2^23 - 1) * 2^12) >>> 12
+   lead = clamp(a + I - r, -(2^23 - 1) * 2^12, (2^23 - 1) * 2^12) >>> 12
    e    = d + ((lead * P64) >>> 18)                (signed, arithmetic shifts)
 
-In steady state c equals -I, so e is then the error of the unquantized start
-of frame n.
+In steady state c equals -I and r is zero, so e is then the error of the
+unquantized start of frame n.
 
 PI filter and accumulator
 -------------------------
 
-Each measurement updates the integrator I and the correction c, both in
-2^-24 lines per frame, with ``b = BOOST`` while unlocked and ``b = 0`` while
-locked, and ``ec`` the error clamped to ``[-(2^23 - 1), 2^23 - 1]``.
+Each measurement updates the integrator I, the correction c and the residual
+R, all in 2^-24 lines per frame, and the residual phase ``r = M * R`` in
+2^-24 lines. ``ec`` is the error clamped to ``[-(2^23 - 1), 2^23 - 1]``, k
+is the number of the measurement since the servo started (1 for the first,
+saturating at 255), ``L = floor(log2(k))`` and B is ``SERVO_CTRL.BOOST``. A
+measurement with ``|e| > LOCK_THRESH.LOCK`` and k of at least 4 makes the
+next one number 5, so the gains return to their third level and a change of
+the input rate is followed within a few conversion cycles.
+The proportional gain is raised by ``sp`` and the integral gain by ``si``
+bits.
 
 .. code-block:: text
 
-   P  = (KP * ec * 16) << b
-   I' = I + ((KI * ec) << b)
-   u  = P + I'
-   if |u| <= TRIM * 2^24 and |ec| <= UNLOCK:  I = I',  c = -u
-   else:  I unchanged,  c = -clamp(P + I, -TRIM * 2^24, TRIM * 2^24)
+   sp = clamp(B + 1 - L, 0, B)
+   si = clamp(2 * B + 1 - 2 * L, 0, 2 * B)
+   P  = (KP * ec * 16) << sp
+   I' = I + ((KI * ec) << si)                      (I' = I for k = 1)
+   if |I'| <= TRIM * 2^24 and |ec| <= UNLOCK:  I = I'
+   u  = P + I + R                                  (with the I just formed)
+   c  = -clamp(u, -TRIM * 2^24, TRIM * 2^24)
+   R  = u + c
+   r  = M * R
+
+With B = 4 the proportional gain is 16 times the tracking gain for
+measurements 1 to 3, then 8, 4 and 2 times from measurements 4, 8 and 16,
+and the tracking gain from measurement 32 on. The integral gain is 128, 32,
+8 and 2 times its tracking value over the same ranges, which approximates a
+least-squares fit of phase and rate to every measurement since the start.
+The first measurement leaves I unchanged because one error holds no rate.
 
 A positive error means the output is late, so c is then negative. The
-integrator waits while the error is beyond ``LOCK_THRESH.UNLOCK``, so a slew
-across a large phase error leaves no frequency error behind. Lock is judged
-with the new measurement, and b is taken from the lock state before it.
+integrator waits while the error is beyond ``LOCK_THRESH.UNLOCK``, so a
+phase step does not disturb the rate.
 
 At every output frame start n that the core does not ignore, the servo forms
 the vertical total of the frame from the correction of the last measurement
@@ -961,12 +1004,15 @@ and does not change F.
 Lock
 ----
 
-The servo is locked after 3 consecutive measurements with
-``|e| <= LOCK_THRESH.LOCK``. While locked, one measurement with
-``|e| > LOCK_THRESH.UNLOCK`` unlocks it and restarts the count.
-``SERVO_LOCK`` is counted when LOCKED rises and ``SERVO_UNLOCK`` when it
-falls, whatever the reason. The ``LOCK`` interrupt is raised by either event
-and by ``INPUT_LOSS``.
+A measurement is near when ``|e| <= LOCK_THRESH.LOCK`` and the measurement
+before it left no residual (R = 0). The servo is locked at the second
+consecutive near measurement made after at least 12 source frames have been
+listed since the servo started. The wait lets the filter average the jitter
+of 12 stamps before LOCKED is set. While locked, one measurement with
+``|e| > LOCK_THRESH.UNLOCK`` unlocks it and restarts the count of near
+measurements. ``SERVO_LOCK`` is counted when LOCKED rises and
+``SERVO_UNLOCK`` when it falls, whatever the reason. The ``LOCK`` interrupt
+is raised by either event and by ``INPUT_LOSS``.
 
 Input loss and restart
 ----------------------
@@ -974,13 +1020,13 @@ Input loss and restart
 The input is lost when more than ``2 * M + 1`` output frame starts that the
 core does not ignore pass without a listed source frame. ``INPUT_LOSS`` is
 then counted once, and the servo restarts. A restart clears the lock, the
-count of consecutive measurements, I, c, F, the target queue and
-``LOCK_ERROR``, so the raster runs at ``V_TOTAL`` from the next frame start on.
-The next listed frame is a reference. The servo also restarts, without
-``INPUT_LOSS``, when it stops running and after a reset of either domain.
-Because c only changes by measurement and ``|step(n)| <= TRIM`` always holds,
-no restart and no change of the input rate makes a frame longer or shorter
-than the bound.
+count of near measurements, the count of listed frames, the measurement
+number k, I, c, R, r, F, the target queue and ``LOCK_ERROR``, so the raster
+runs at ``V_TOTAL`` from the next frame start on. The next listed frame is a
+reference. The servo also restarts, without ``INPUT_LOSS``, when it stops
+running and after a reset of either domain. Because c only changes by
+measurement and ``|step(n)| <= TRIM`` always holds, no restart and no change
+of the input rate makes a frame longer or shorter than the bound.
 
 Lock target
 -----------
@@ -992,18 +1038,30 @@ active pixels in 76 by 450, which keeps the blanking proportions of the
 3840x2160 raster in 4400 by 2250, with ``TRIM = 14``. For 50 to 100 the line
 is 92 pixels, as the 5280-pixel line of a 100 Hz raster. Input starts of
 frame come every ``M / N`` nominal output frame periods from a random initial
-phase. Each is stamped with a uniform jitter of plus or minus half an output
-line and listed one input period and 40 ns after it. ``SERVO_OFFSET`` is one
-input period plus two nominal output frames.
+phase. The registers hold the recommended values of the section "Servo
+registers".
 
+One line of input jitter means that the stamp of every input start of frame
+is displaced from its true instant by an independent amount drawn uniformly
+from minus half to plus half an output line, one output line from end to
+end. Each frame is listed one input period and 40 ns after its true start.
+The output line is used because the targets are in output lines. A spread
+of two output lines would put the targets out of reach at 50 to 75. About
+seven measurements are made there by input frame 16, and the least-squares
+estimate of phase and rate from seven stamps of that spread is still off by
+0.4 line (one standard deviation), to which the quantization of frame
+starts to whole lines adds up to half a line.
+
+The ideal instants are those of an ideal output locked to the jitter-free
+input at exactly M/N times its rate, plus the offset. They are
+``t0 + O + j * T_in * N / M`` for every integer j, with ``t0`` the true start
+of frame of the first reference, ``T_in`` the input period and O the offset.
 The targets are that the servo locks within 16 input frames, counted as the
 input starts of frame from the servo start to ``SERVO_LOCK``, and that from
 then on, over 2,000 output frames, no frame slips and every output frame
-start ``S(n)`` lies within one output line of its ideal instant. The ideal
-instants are ``t0 + O + j * T_in * N / M`` for every integer j, with ``t0`` the
-unjittered start of frame of the first reference, ``T_in`` the nominal input
-period and O the offset. A slip is a frame start whose nearest ideal instant
-is not the one after that of the frame start before.
+start ``S(n)`` lies within one output line of its ideal instant. A slip is a
+frame start whose nearest ideal instant is not the one after that of the
+frame start before.
 
 Variable Refresh
 ================

@@ -43,13 +43,16 @@ module frc_lock_servo
 
   localparam int unsigned LossBits = RatioBits + 2;
   localparam int unsigned CountBits = $clog2(QueueDepth + 1);
-  localparam int unsigned StageCount = 9;
+  localparam int unsigned StageCount = 12;
   localparam int unsigned HalfProd = GainBits + ClampBits / 2;
   localparam int unsigned LeadProd = LeadBits + PeriodBits / 2;
 
   typedef logic [RatioBits-1:0] ratio_t;
   typedef logic [LossBits-1:0] loss_t;
   typedef logic [CountBits-1:0] count_t;
+  typedef logic [ScheduleBits-1:0] schedule_t;
+  typedef logic [$clog2(ScheduleBits)-1:0] level_t;
+  typedef logic [BoostBits:0] shift_t;
   typedef logic signed [TimeBits-1:0] stime_t;
   typedef logic signed [ClampBits-1:0] clamp_t;
   typedef logic signed [LeadBits-1:0] lead_t;
@@ -166,6 +169,7 @@ module frc_lock_servo
   step_t step_q;
   frac_t frac_next_q;
   acc_t  lead_q;
+  acc_t  lead_offset_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -182,8 +186,9 @@ module frc_lock_servo
   end
 
   // The lead is the part of the frame's correction beyond the integrator,
-  // with the remainder, in lines. It is added to the error so the filter
-  // sees the start after the committed frame.
+  // with the remainder, less the residual phase still to be slewed, in
+  // lines. Added to the error it gives the innovation of the start after
+  // the committed frame.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       frac_q <= '0;
@@ -193,7 +198,7 @@ module frc_lock_servo
       lead_q <= '0;
     end else if (accept_i) begin
       frac_q <= frac_next_q;
-      lead_q <= sum_hold_q + integ_q;
+      lead_q <= sum_hold_q + lead_offset_q;
     end
   end
 
@@ -221,11 +226,12 @@ module frc_lock_servo
   // Measurement pipeline
   // ==========================================================================
   // One measurement at most per frame start, a stage per cycle:
-  //   0 error against the head target     5 gain products summed
-  //   1 window and lead products         6 integrator
-  //   2 lead                              7 filter output
-  //   3 clamp                             8 correction and lock
-  //   4 gain partial products
+  //   0 error against the head target     6 filter output
+  //   1 window and lead products          7 clamp compares
+  //   2 lead                              8 correction, residual and lock
+  //   3 clamp and schedule                9 residual partial products
+  //   4 gain partial products            10 residual phase
+  //   5 gain products summed             11 lead offset
   logic       [StageCount-1:0] stage_q;
   stime_t                      diff_q;
   stime_t                      half_q;
@@ -240,21 +246,44 @@ module frc_lock_servo
   half_prod_t                  kp_high_q;
   half_prod_t                  ki_low_q;
   half_prod_t                  ki_high_q;
+  shift_t                      prop_shift_q;
+  shift_t                      integ_shift_q;
+  logic                        first_q;
   acc_t                        prop_q;
   acc_t                        integ_step_q;
   acc_t                        integ_try_q;
-  acc_t                        filter_try_q;
-  acc_t                        filter_keep_q;
-  logic       [ BoostBits-1:0] boost;
+  acc_t                        prop_resid_q;
+  acc_t                        filter_q;
+  logic                        integ_fits_q;
+  logic                        high_q;
+  logic                        low_q;
+  acc_t                        over_q;
+  acc_t                        under_q;
+  acc_t                        resid_q;
+  acc_t                        resid_low_q;
+  acc_t                        resid_high_q;
+  acc_t                        resid_phase_q;
+  logic                        slewing_q;
+  schedule_t                   made_q;
+  level_t                      level;
   acc_t                        limit;
   logic                        late;
   logic                        in_window;
 
-  assign boost = lock_status_o.locked ? '0 : cfg_i.boost;
   assign limit = acc_t'({cfg_i.trim, FracBits'(0)});
   assign late = diff_q > half_q;
   assign in_window = !late && (diff_q >= -half_q);
   assign pop = stage_q[1] && (late || in_window);
+
+  // Level of the gain schedule, floor(log2(k)) for the k-th measurement
+  always_comb begin
+    level = '0;
+    for (int i = 1; i < ScheduleBits; i++) begin
+      if (((made_q + schedule_t'(1)) >> i) != '0) begin
+        level = level_t'(i);
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -285,11 +314,19 @@ module frc_lock_servo
       kp_high_q     <= '0;
       ki_low_q      <= '0;
       ki_high_q     <= '0;
+      prop_shift_q  <= '0;
+      integ_shift_q <= '0;
+      first_q       <= 1'b0;
       prop_q        <= '0;
       integ_step_q  <= '0;
       integ_try_q   <= '0;
-      filter_try_q  <= '0;
-      filter_keep_q <= '0;
+      prop_resid_q  <= '0;
+      filter_q      <= '0;
+      integ_fits_q  <= 1'b0;
+      high_q        <= 1'b0;
+      low_q         <= 1'b0;
+      over_q        <= '0;
+      under_q       <= '0;
     end else begin
       // error against the head target
       if (start_i) begin
@@ -315,7 +352,7 @@ module frc_lock_servo
             (FracBits - LeadShift + WindowShift);
       end
 
-      // clamp
+      // clamp and schedule
       if (stage_q[2]) begin
         error_q <= diff_q + comp_q;
         if (diff_q + comp_q > ClampMax) begin
@@ -324,6 +361,19 @@ module frc_lock_servo
           clamped_q <= clamp_t'(-ClampMax);
         end else begin
           clamped_q <= clamp_t'(diff_q + comp_q);
+        end
+        first_q <= (made_q == '0);
+        if (shift_t'(level) > shift_t'(cfg_i.boost) + shift_t'(1)) begin
+          prop_shift_q <= '0;
+        end else if (level == '0) begin
+          prop_shift_q <= shift_t'(cfg_i.boost);
+        end else begin
+          prop_shift_q <= shift_t'(cfg_i.boost) + shift_t'(1) - shift_t'(level);
+        end
+        if (shift_t'(level) > shift_t'(cfg_i.boost)) begin
+          integ_shift_q <= '0;
+        end else begin
+          integ_shift_q <= {cfg_i.boost, 1'b1} - {level, 1'b0};
         end
       end
 
@@ -341,55 +391,107 @@ module frc_lock_servo
       end
       if (stage_q[4]) begin
         prop_q <= ((acc_t'(kp_high_q) <<< (ClampBits / 2)) + acc_t'(kp_low_q)) <<<
-            (KpShift + int'(boost));
-        integ_step_q <= ((acc_t'(ki_high_q) <<< (ClampBits / 2)) + acc_t'(ki_low_q)) <<<
-            int'(boost);
+            (KpShift + int'(prop_shift_q));
+        if (first_q) begin
+          integ_step_q <= '0;
+        end else begin
+          integ_step_q <= ((acc_t'(ki_high_q) <<< (ClampBits / 2)) + acc_t'(ki_low_q)) <<<
+              int'(integ_shift_q);
+        end
       end
 
       // filter
       if (stage_q[5]) begin
-        integ_try_q <= integ_q + integ_step_q;
+        integ_try_q  <= integ_q + integ_step_q;
+        prop_resid_q <= prop_q + resid_q;
       end
       if (stage_q[6]) begin
-        filter_try_q  <= prop_q + integ_try_q;
-        filter_keep_q <= prop_q + integ_q;
+        integ_fits_q <= (integ_try_q <= limit) && (integ_try_q >= -limit) &&
+            (magnitude_q <= ClampBits'(cfg_i.unlock_thresh));
+        if ((integ_try_q <= limit) && (integ_try_q >= -limit) &&
+            (magnitude_q <= ClampBits'(cfg_i.unlock_thresh))) begin
+          filter_q <= prop_resid_q + integ_try_q;
+        end else begin
+          filter_q <= prop_resid_q + integ_q;
+        end
+      end
+      if (stage_q[7]) begin
+        high_q  <= filter_q > limit;
+        low_q   <= filter_q < -limit;
+        over_q  <= filter_q - limit;
+        under_q <= filter_q + limit;
       end
     end
   end
 
   // ==========================================================================
-  // Correction and integrator
+  // Correction, integrator and residual
   // ==========================================================================
-  logic try_fits;
-  acc_t keep_clamped;
+  // The residual is the part of the filter output that the trim bound kept
+  // from the correction. Its phase, M times the residual, is taken out of
+  // the next error, so a slew does not disturb the estimate.
+  logic [RatioBits-1:0] ratio_bits;
 
-  // The integrator also waits while the error is beyond the unlock
-  // threshold, so a slew leaves no frequency error behind.
-  assign try_fits = (filter_try_q <= limit) && (filter_try_q >= -limit) &&
-      (magnitude_q <= ClampBits'(cfg_i.unlock_thresh));
-
-  always_comb begin
-    keep_clamped = filter_keep_q;
-    if (filter_keep_q > limit) begin
-      keep_clamped = limit;
-    end else if (filter_keep_q < -limit) begin
-      keep_clamped = -limit;
-    end
-  end
+  assign ratio_bits = ratio_m;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      integ_q <= '0;
-      corr_q  <= '0;
+      integ_q       <= '0;
+      corr_q        <= '0;
+      resid_q       <= '0;
+      slewing_q     <= 1'b0;
+      made_q        <= '0;
+      resid_low_q   <= '0;
+      resid_high_q  <= '0;
+      resid_phase_q <= '0;
+      lead_offset_q <= '0;
     end else if (restart) begin
-      integ_q <= '0;
-      corr_q  <= '0;
-    end else if (stage_q[7]) begin
-      if (try_fits) begin
-        integ_q <= integ_try_q;
-        corr_q  <= -filter_try_q;
-      end else begin
-        corr_q <= -keep_clamped;
+      integ_q       <= '0;
+      corr_q        <= '0;
+      resid_q       <= '0;
+      slewing_q     <= 1'b0;
+      made_q        <= '0;
+      resid_low_q   <= '0;
+      resid_high_q  <= '0;
+      resid_phase_q <= '0;
+      lead_offset_q <= '0;
+    end else begin
+      if (stage_q[8]) begin
+        if (integ_fits_q) begin
+          integ_q <= integ_try_q;
+        end
+        if (high_q) begin
+          corr_q  <= -limit;
+          resid_q <= over_q;
+        end else if (low_q) begin
+          corr_q  <= limit;
+          resid_q <= under_q;
+        end else begin
+          corr_q  <= -filter_q;
+          resid_q <= '0;
+        end
+        slewing_q <= high_q || low_q;
+
+        // An error beyond the lock threshold takes the schedule back to its
+        // third level, so a change of the input rate is followed quickly.
+        if (magnitude_q > ClampBits'(cfg_i.lock_thresh) &&
+            made_q >= schedule_t'(RestartCount)) begin
+          made_q <= schedule_t'(RestartCount);
+        end else if (made_q != '1) begin
+          made_q <= made_q + schedule_t'(1);
+        end
+      end
+
+      // residual phase, M times the residual
+      if (stage_q[9]) begin
+        resid_low_q <= (ratio_bits[0] ? resid_q : '0) + (ratio_bits[1] ? resid_q <<< 1 : '0);
+        resid_high_q <= (ratio_bits[2] ? resid_q <<< 2 : '0) + (ratio_bits[3] ? resid_q <<< 3 : '0);
+      end
+      if (stage_q[10]) begin
+        resid_phase_q <= resid_low_q + resid_high_q;
+      end
+      if (stage_q[11]) begin
+        lead_offset_q <= integ_q - resid_phase_q;
       end
     end
   end
@@ -398,17 +500,35 @@ module frc_lock_servo
   // Lock
   // ==========================================================================
   typedef logic [$clog2(LockCount + 1)-1:0] lock_count_t;
+  typedef logic [$clog2(LockInputs + 1)-1:0] input_count_t;
 
-  lock_count_t        run_count_q;
-  logic               locked_q;
-  logic        [31:0] error_out_q;
-  logic               near;
-  logic               far;
-  logic               lock_event_q;
-  logic               unlock_event_q;
+  lock_count_t         run_count_q;
+  input_count_t        inputs_q;
+  logic                locked_q;
+  logic         [31:0] error_out_q;
+  logic                near;
+  logic                far;
+  logic                lock_event_q;
+  logic                unlock_event_q;
 
-  assign near = magnitude_q <= ClampBits'(cfg_i.lock_thresh) && (error_q == stime_t'(clamped_q));
-  assign far  = !(magnitude_q <= ClampBits'(cfg_i.unlock_thresh)) || (error_q != stime_t'(clamped_q));
+  // A measurement taken while the correction was held at the trim bound
+  // never counts toward lock.
+  assign near = magnitude_q <= ClampBits'(cfg_i.lock_thresh) &&
+      (error_q == stime_t'(clamped_q)) && !slewing_q;
+  assign far = !(magnitude_q <= ClampBits'(cfg_i.unlock_thresh)) ||
+      (error_q != stime_t'(clamped_q));
+
+  // Lock waits for LockInputs listed frames, so the filter has averaged
+  // the input jitter over that many measurements before LOCKED is set.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inputs_q <= '0;
+    end else if (restart) begin
+      inputs_q <= '0;
+    end else if (in_valid_i && inputs_q != input_count_t'(LockInputs)) begin
+      inputs_q <= inputs_q + input_count_t'(1);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -435,11 +555,13 @@ module frc_lock_servo
         end
         if (!locked_q) begin
           if (near) begin
-            run_count_q <= run_count_q + lock_count_t'(1);
-            if (run_count_q + lock_count_t'(1) >= lock_count_t'(LockCount)) begin
+            if (run_count_q + lock_count_t'(1) >= lock_count_t'(LockCount) &&
+                inputs_q == input_count_t'(LockInputs)) begin
               locked_q     <= 1'b1;
               lock_event_q <= 1'b1;
               run_count_q  <= '0;
+            end else if (run_count_q != lock_count_t'(LockCount)) begin
+              run_count_q <= run_count_q + lock_count_t'(1);
             end
           end else begin
             run_count_q <= '0;
@@ -463,12 +585,13 @@ module frc_lock_servo
   // ==========================================================================
   `FRC_ASSERT(StepWithinTrim, (step_used <= trim_step) && (step_used >= -trim_step))
   `FRC_ASSERT(QueueBound, queue_count_q <= count_t'(QueueDepth))
-  `FRC_ASSERT(OneMeasurement, start_i |-> (stage_q[6:0] == '0))
+  `FRC_ASSERT(OneMeasurement, start_i |-> (stage_q == '0))
   `FRC_ASSERT(PopNeedsEntry, pop |-> queue_count_q != '0)
   `FRC_COVER(Locked, lock_event_o)
   `FRC_COVER(Unlocked, unlock_event_o)
   `FRC_COVER(Lost, loss_event_o)
-  `FRC_COVER(IntegratorHeld, stage_q[7] && !try_fits)
+  `FRC_COVER(IntegratorHeld, stage_q[8] && !integ_fits_q)
+  `FRC_COVER(Slewing, stage_q[8] && (high_q || low_q))
   `FRC_COVER(LateTarget, pop && late)
 
 endmodule

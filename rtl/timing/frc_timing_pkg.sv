@@ -30,7 +30,10 @@ package frc_timing_pkg;
   localparam int unsigned BoostBits = 3;
   localparam int unsigned RatioBits = 4;
   localparam int unsigned QueueDepth = 4;
-  localparam int unsigned LockCount = 3;
+  localparam int unsigned LockCount = 2;
+  localparam int unsigned LockInputs = 12;
+  localparam int unsigned ScheduleBits = 8;
+  localparam int unsigned RestartCount = 4;
   localparam int unsigned LeadBits = 24;
   localparam int unsigned LeadShift = 12;
 

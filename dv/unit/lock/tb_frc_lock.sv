@@ -210,9 +210,10 @@ module tb_frc_lock;
   // ==========================================================================
   // Source model
   // ==========================================================================
-  // Starts of frame come every input period. Each is stamped with a uniform
-  // jitter and listed one input period after it. While the source is off the
-  // frames are not listed.
+  // Starts of frame come every input period. Each stamp is displaced by a
+  // jitter drawn uniformly over JITTER output lines, centred on the true
+  // start, and the frame is listed one input period after it. While the
+  // source is off the frames are not listed.
   real input_period;
   real next_sof;
   real list_delay;
@@ -333,9 +334,9 @@ module tb_frc_lock;
 
   always @(posedge clk) begin
     if (trace && dut.g_servo.u_servo.stage_q[7]) begin
-      $display("%0t servo e=%0d clamp=%0d try=%0d keep=%0d integ=%0d locked=%0d total=%0d", $time,
-               dut.g_servo.u_servo.error_q, dut.g_servo.u_servo.clamped_q,
-               dut.g_servo.u_servo.filter_try_q, dut.g_servo.u_servo.filter_keep_q,
+      $display("%0t servo e=%0d clamp=%0d filter=%0d resid=%0d integ=%0d locked=%0d total=%0d",
+               $time, dut.g_servo.u_servo.error_q, dut.g_servo.u_servo.clamped_q,
+               dut.g_servo.u_servo.filter_q, dut.g_servo.u_servo.resid_q,
                dut.g_servo.u_servo.integ_q, lock_status.locked, dut.g_servo.u_servo.total_o);
     end
     if (trace && frame_start) begin
@@ -483,18 +484,18 @@ module tb_frc_lock;
 
     input_period              = frame_ns * real'(ratio_m) / real'(ratio_n);
     list_delay                = input_period + 40.0;
-    offset_cycles             = $floor((input_period + 2.0 * frame_ns) / CorePeriod);
+    offset_cycles             = $floor((input_period + frame_ns) / CorePeriod);
 
     value                     = make_cfg(1'b1);
     value.servo.enable        = 1'b1;
     value.servo.ratio_n       = 4'(ratio_n);
     value.servo.ratio_m       = 4'(ratio_m);
     value.servo.trim          = 8'(Trim);
-    value.servo.boost         = 3'd1;
-    value.servo.kp            = 16'(longint'(0.5 * 1048576.0 / (real'(ratio_m) * core_line)));
-    value.servo.ki            = 16'(longint'(16777216.0 / 16.0 / (real'(ratio_m) * core_line)));
+    value.servo.boost         = 3'd4;
+    value.servo.kp            = 16'(longint'(1048576.0 / 16.0 / (real'(ratio_m) * core_line)));
+    value.servo.ki            = 16'(longint'(16777216.0 / 256.0 / (real'(ratio_m) * core_line)));
     value.servo.offset        = 32'(longint'(offset_cycles));
-    value.servo.lock_thresh   = 16'(longint'(core_line));
+    value.servo.lock_thresh   = 16'(longint'(1.5 * core_line));
     value.servo.unlock_thresh = 16'(longint'(5.0 * core_line));
 
     // source at a random phase, servo and raster started together
