@@ -62,6 +62,8 @@ module frc_lock_servo
   localparam stime_t ClampMax = stime_t'((1 << (ClampBits - 1)) - 1);
   localparam stime_t ErrorMax = stime_t'(32'h7FFF_FFFF);
   localparam acc_t LeadMax = acc_t'((1 << (LeadBits - 1)) - 1) <<< LeadShift;
+  // Measurement numbers stop at 255, so k = made + 1 never wraps.
+  localparam logic [ScheduleBits-1:0] ScheduleMax = ScheduleBits'((1 << ScheduleBits) - 2);
 
   // ==========================================================================
   // Restart
@@ -477,7 +479,7 @@ module frc_lock_servo
         if (magnitude_q > ClampBits'(cfg_i.lock_thresh) &&
             made_q >= schedule_t'(RestartCount)) begin
           made_q <= schedule_t'(RestartCount);
-        end else if (made_q != '1) begin
+        end else if (made_q != ScheduleMax) begin
           made_q <= made_q + schedule_t'(1);
         end
       end
