@@ -1005,10 +1005,10 @@ Lock
 ----
 
 A measurement is near when ``|e| <= LOCK_THRESH.LOCK`` and the measurement
-before it left no residual (R = 0). The servo is locked at the second
-consecutive near measurement made after at least 12 source frames have been
-listed since the servo started. The wait lets the filter average the jitter
-of 12 stamps before LOCKED is set. While locked, one measurement with
+before it left no residual (R = 0). The servo is locked by a near
+measurement that follows a near measurement, once at least 12 source frames
+have been listed since the servo started. The wait lets the filter average
+the jitter of 12 stamps before LOCKED is set. While locked, one measurement with
 ``|e| > LOCK_THRESH.UNLOCK`` unlocks it and restarts the count of near
 measurements. ``SERVO_LOCK`` is counted when LOCKED rises and
 ``SERVO_UNLOCK`` when it falls, whatever the reason. The ``LOCK`` interrupt
