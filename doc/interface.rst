@@ -966,7 +966,7 @@ bits.
 .. code-block:: text
 
    sp = clamp(B + 1 - L, 0, B)
-   si = clamp(2 * B + 1 - 2 * L, 0, 2 * B)
+   si = clamp(2 * B + 1 - 2 * L, 0, 2 * B)         (2 * B - 2 for L = 1)
    P  = (KP * ec * 16) << sp
    I' = I + ((KI * ec) << si)                      (I' = I for k = 1)
    if |I'| <= TRIM * 2^24 and |ec| <= UNLOCK:  I = I'
@@ -977,10 +977,13 @@ bits.
 
 With B = 4 the proportional gain is 16 times the tracking gain for
 measurements 1 to 3, then 8, 4 and 2 times from measurements 4, 8 and 16,
-and the tracking gain from measurement 32 on. The integral gain is 128, 32,
+and the tracking gain from measurement 32 on. The integral gain is 64, 32,
 8 and 2 times its tracking value over the same ranges, which approximates a
 least-squares fit of phase and rate to every measurement since the start.
 The first measurement leaves I unchanged because one error holds no rate.
+The integral gain of measurements 2 and 3 is half that of the fit, because
+the rate formed from two or three jittered stamps is less certain than the
+clock tolerance of the lock target.
 
 A positive error means the output is late, so c is then negative. The
 integrator waits while the error is beyond ``LOCK_THRESH.UNLOCK``, so a

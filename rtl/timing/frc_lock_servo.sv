@@ -374,6 +374,8 @@ module frc_lock_servo
         end
         if (shift_t'(level) > shift_t'(cfg_i.boost)) begin
           integ_shift_q <= '0;
+        end else if (level == level_t'(1)) begin
+          integ_shift_q <= {cfg_i.boost, 1'b0} - shift_t'(2);
         end else begin
           integ_shift_q <= {cfg_i.boost, 1'b1} - {level, 1'b0};
         end
