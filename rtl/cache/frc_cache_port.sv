@@ -56,7 +56,7 @@ module frc_cache_port
 
   localparam int unsigned BufSelBits = $clog2(MaxBuffers);
   localparam int unsigned QueueDepth = 8;
-  localparam int unsigned QueueBits = 3;
+  localparam int unsigned QueueBits = $clog2(QueueDepth);
 
   typedef struct packed {
     logic                      side;

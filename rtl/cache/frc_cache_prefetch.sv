@@ -69,7 +69,7 @@ module frc_cache_prefetch
   localparam int signed SearchDown = 1;
   localparam int unsigned RectRows = 4;
   localparam int unsigned Corners = 2 * RectRows;
-  localparam int unsigned CornerBits = 3;
+  localparam int unsigned CornerBits = $clog2(Corners);
 
   typedef logic signed [PosBits-1:0] pos_t;
   typedef logic [1:0] epoch_t;

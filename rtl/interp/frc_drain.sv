@@ -188,15 +188,23 @@ module frc_drain
   logic                         read_cur;
   logic                         read_nxt;
   logic                         switch_seg;
-  logic                         last_seg;
 
+  frc_seg_t                     seg_last;
+
+  function automatic frc_buf_addr_t seg_after(frc_buf_addr_t addr, frc_seg_t last);
+    frc_slot_t slot;
+    frc_seg_t  index;
+    slot  = addr[BufAddrBits-1:SegBits];
+    index = addr[SegBits-1:0];
+    if (index == last) begin
+      return frc_buf_addr(frc_slot_add(slot, SlotBits'(1)), '0);
+    end
+    return frc_buf_addr(slot, index + frc_seg_t'(1));
+  endfunction
+
+  assign seg_last = frc_seg_t'((line_groups_i >> BankBits) - frc_group_idx_t'(1));
   assign cur_addr = frc_buf_addr(slot_q, seg);
-  assign last_seg = seg == frc_seg_t'((line_groups_i >> BankBits) - frc_group_idx_t'(1));
-  assign nxt_addr = last_seg ? frc_buf_addr(
-      frc_slot_add(slot_q, SlotBits'(1)), '0
-  ) : frc_buf_addr(
-      slot_q, seg + frc_seg_t'(1)
-  );
+  assign nxt_addr = seg_after(cur_addr, seg_last);
 
   assign read_cur    = run_i && !black_i && !done_q && !cur_valid_q &&
       !(load_q && load_sel_q == SEG_CUR);
@@ -312,7 +320,6 @@ module frc_drain
   // position and registered once per bank, because one register would drive
   // every macro of the line buffer. The copies carry keep so that synthesis
   // does not merge them back.
-  frc_seg_t                     seg_last;
   frc_buf_addr_t                cur_step;
   frc_buf_addr_t                cur_next;
   frc_buf_addr_t                nxt_next;
@@ -320,18 +327,6 @@ module frc_drain
   frc_buf_addr_t                rd_addr_d;
   frc_buf_addr_t [NumBanks-1:0] rd_addr_q;
 
-  function automatic frc_buf_addr_t seg_after(frc_buf_addr_t addr, frc_seg_t last);
-    frc_slot_t slot;
-    frc_seg_t  index;
-    slot  = addr[BufAddrBits-1:SegBits];
-    index = addr[SegBits-1:0];
-    if (index == last) begin
-      return frc_buf_addr(frc_slot_add(slot, SlotBits'(1)), '0);
-    end
-    return frc_buf_addr(slot, index + frc_seg_t'(1));
-  endfunction
-
-  assign seg_last = frc_seg_t'((line_groups_i >> BankBits) - frc_group_idx_t'(1));
   assign cur_step = last_group ? frc_buf_addr(
       frc_slot_add(slot_q, SlotBits'(1)), '0
   ) : frc_buf_addr(

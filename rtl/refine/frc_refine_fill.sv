@@ -153,28 +153,23 @@ module frc_refine_fill
       above_pairs   = PairBits'((reach.line_hi - tag.line_hi + 1'b1) >>> 1);
       chunk_miss[j] = chunk_need[j] && !(same && !below && !above);
 
+      // The pair rounding adds at most one line to the exact union.
+      span_lo       = below ? reach.line_lo : tag.line_lo;
+      span_hi       = above ? reach.line_hi : tag.line_hi;
+      extend        = same && span_hi - span_lo < LineBits'(RingRows - 1);
+
       // Pairs to read and the lines held afterwards
-      if (below && !above) begin
+      if (extend && below && !above) begin
         fetch_line[j]  = tag.line_lo - LineBits'({below_pairs, 1'b0});
         fetch_pairs[j] = below_pairs;
         union_lo       = fetch_line[j];
         union_hi       = tag.line_hi;
-      end else if (above && !below) begin
+      end else if (extend && above && !below) begin
         fetch_line[j]  = tag.line_hi + 1'b1;
         fetch_pairs[j] = above_pairs;
         union_lo       = tag.line_lo;
         union_hi       = tag.line_hi + LineBits'({above_pairs, 1'b0});
       end else begin
-        fetch_line[j]  = reach.line_lo;
-        fetch_pairs[j] = reach.pairs;
-        union_lo       = reach.line_lo;
-        union_hi       = reach_end;
-      end
-      // The pair rounding adds at most one line to the exact union.
-      span_lo = below ? reach.line_lo : tag.line_lo;
-      span_hi = above ? reach.line_hi : tag.line_hi;
-      extend  = same && span_hi - span_lo < LineBits'(RingRows - 1);
-      if (!extend) begin
         fetch_line[j]  = reach.line_lo;
         fetch_pairs[j] = reach.pairs;
         union_lo       = reach.line_lo;

@@ -277,6 +277,13 @@ module frc_lock_servo
   assign in_window = !late && (diff_q >= -half_q);
   assign pop = stage_q[1] && (late || in_window);
 
+  // The integrator also waits while the error is beyond the unlock
+  // threshold, so a slew leaves no frequency error behind.
+  logic integ_fits;
+
+  assign integ_fits = (integ_try_q <= limit) && (integ_try_q >= -limit) &&
+      (magnitude_q <= ClampBits'(cfg_i.unlock_thresh));
+
   // Level of the gain schedule, floor(log2(k)) for the k-th measurement
   always_comb begin
     level = '0;
@@ -410,10 +417,8 @@ module frc_lock_servo
         prop_resid_q <= prop_q + resid_q;
       end
       if (stage_q[6]) begin
-        integ_fits_q <= (integ_try_q <= limit) && (integ_try_q >= -limit) &&
-            (magnitude_q <= ClampBits'(cfg_i.unlock_thresh));
-        if ((integ_try_q <= limit) && (integ_try_q >= -limit) &&
-            (magnitude_q <= ClampBits'(cfg_i.unlock_thresh))) begin
+        integ_fits_q <= integ_fits;
+        if (integ_fits) begin
           filter_q <= prop_resid_q + integ_try_q;
         end else begin
           filter_q <= prop_resid_q + integ_q;
