@@ -198,11 +198,21 @@ module frc_coarse
   // ==========================================================================
   // Setup
   // ==========================================================================
-  logic [7:0] search_x;
-  logic [6:0] search_y;
+  logic  [7:0] search_x;
+  logic  [6:0] search_y;
+  page_t       offset_a_q;
+  page_t       offset_b_q;
 
   assign search_x = cfg_i.search.x > 8'd128 ? 8'd128 : cfg_i.search.x;
   assign search_y = cfg_i.search.y > 7'd64 ? 7'd64 : cfg_i.search.y;
+
+  // The buffer offsets are formed a cycle ahead of setup, while the field
+  // is pending, so the stride multiply and the base add of a late port do
+  // not fall in one cycle.
+  always_ff @(posedge clk_i) begin
+    offset_a_q <= page_t'(desc_a_q) * page_t'(cfg_i.qtr_stride);
+    offset_b_q <= page_t'(desc_b_q) * page_t'(cfg_i.qtr_stride);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -240,8 +250,8 @@ module frc_coarse
       seed_q <= cfg_i.coarse.seed;
       len_q <= AxiLenBits'((cfg_i.width >> 6) - 1'b1);
       words_q <= (RowWordBits + 1)'((cfg_i.width + 12'd127) >> 7);
-      page_a_q <= page_t'(cfg_i.qtr_base) + page_t'(desc_a_q) * page_t'(cfg_i.qtr_stride);
-      page_b_q <= page_t'(cfg_i.qtr_base) + page_t'(desc_b_q) * page_t'(cfg_i.qtr_stride);
+      page_a_q <= page_t'(cfg_i.qtr_base) + offset_a_q;
+      page_b_q <= page_t'(cfg_i.qtr_base) + offset_b_q;
       pass1_page_q <= page_t'(cfg_i.field_base);
       final_page_q <= page_t'(cfg_i.field_base)
           + page_t'(prev_valid_q && prev_slot_q == 2'd1 ? 2 * FieldSlotPages : FieldSlotPages);

@@ -43,6 +43,35 @@ module frc_coarse_lines
   assign wr_bank  = wr_slot_i[1:0];
   assign wr_addr  = addr_t'(wr_group) * addr_t'(LineBeats) + addr_t'(wr_beat_i);
 
+  // Beats are written one cycle late from registers held per line bank,
+  // because the macro pins are not buffered before placement and one net
+  // would otherwise drive the address of all 128 macros. A line is read no
+  // earlier than two cycles after its last beat, so the delay is not seen.
+  logic  [LineBanks-1:0] wr_en_q;
+  addr_t [LineBanks-1:0] wr_addr_q;
+  word_t [WordBanks-1:0] wr_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_en_q <= '0;
+    end else begin
+      for (int bank = 0; bank < LineBanks; bank++) begin
+        wr_en_q[bank] <= wr_en_i && wr_bank == 2'(bank);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int bank = 0; bank < LineBanks; bank++) begin
+      if (wr_en_i && wr_bank == 2'(bank)) begin
+        wr_addr_q[bank] <= wr_addr;
+      end
+    end
+    if (wr_en_i) begin
+      wr_data_q <= wr_data_i;
+    end
+  end
+
   // ==========================================================================
   // Read addressing
   // ==========================================================================
@@ -83,9 +112,9 @@ module frc_coarse_lines
       ) u_ram (
           .clk_i    (clk_i),
           .rst_ni   (rst_ni),
-          .wr_en_i  (wr_en_i && wr_bank == 2'(bank)),
-          .wr_addr_i(wr_addr),
-          .wr_data_i(wr_data_i[word*64+:64]),
+          .wr_en_i  (wr_en_q[bank]),
+          .wr_addr_i(wr_addr_q[bank]),
+          .wr_data_i(wr_data_q[word]),
           .rd_en_i  (rd_en_i),
           .rd_addr_i(rd_addr[bank][word]),
           .rd_data_o(rd_data[bank][word])
