@@ -65,8 +65,12 @@ says so, and the README lists it among the known issues.
      - Register windows, per-block floor table, weights beside the SAD, flat
        all-pairs compare.
      - The stage split is in the specification and ``unit_refine`` checks
-       the loop bit for bit. ``make synth`` has not yet timed the
-       refinement.
+       the loop bit for bit. The timing is covered by the unit synthesis of
+       ``frc_refine`` (``make synth`` with ``FRC_UNIT``) and by the full
+       ``make synth``. Neither has yet given a figure for the refinement
+       (see the README). The coarse estimator's unit run meets 400 MHz at
+       the slow corner, with a worst setup slack of +14 ps on a write-request
+       output and +1,001 ps from a candidate's cost to the next candidate.
    * - DR-06
      - A core-only reset in mid-burst leaves the interconnect with half a write
        burst and outstanding reads that land in reused IDs.
