@@ -1664,9 +1664,9 @@ the top-level pan.
 =====================  ==================  =========================================
 Picture                Cycles measured     Scaled to the full height
 =====================  ==================  =========================================
-3840x128               128,358             2.17 million for 3840x2160
-3840x256, shared       282,254 to 287,845  2.43 million for 3840x2160
-2560x128, gaming       86,127              0.97 million for 2560x1440
+3840x128               128,364 to 128,421  2.17 million for 3840x2160
+3840x256, shared       282,870 to 287,467  2.43 million for 3840x2160
+2560x128, gaming       86,021 to 86,190    0.97 million for 2560x1440
 =====================  ==================  =========================================
 
 With a shared memory about 30,000 cycles of a field pass before its first
