@@ -2120,11 +2120,13 @@ The line buffers are listed in the following table for the television build.
 Unit        RAMs                         Word         Bits
 ==========  ===========================  ===========  ===========
 Median      44 single-port, 960 words    31 bits      1,309,440
-Occlusion   2 one-read one-write,        124 and 68   184,320
-            960 words                    bits
+Occlusion   1 one-read one-write,        192 bits     184,320
+            960 words
 ==========  ===========================  ===========  ===========
 
-The gaming build uses 640 words per RAM.
+The gaming build uses 640 words per RAM. The occlusion word holds the
+centre line (124 bits) and the above line (68 bits) of a group, which are
+read and written together.
 
 Interpolation
 =============

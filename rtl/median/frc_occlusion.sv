@@ -44,6 +44,11 @@ module frc_occlusion
   typedef frc_rvec_t [GroupPixels-1:0] centre_word_t;
   typedef frc_vec_t [GroupPixels-1:0] above_word_t;
 
+  typedef struct packed {
+    above_word_t  above;
+    centre_word_t centre;
+  } line_word_t;
+
   // ==========================================================================
   // Frame control
   // ==========================================================================
@@ -143,41 +148,35 @@ module frc_occlusion
   // The centre buffer holds line r - 1 with residuals and the above buffer
   // the vectors of line r - 2. Each group is read when line r reaches it and
   // rewritten two cycles later, long before the next line reads it again.
+  // Both share one word so that they fill whole macro columns. The above
+  // half is also written on line 0, because line 1 reads the centre in its
+  // place and rewrites it before line 2 reads it.
+  line_word_t       line_wr;
+  line_word_t       line_rd;
   centre_word_t     centre_rd;
   above_word_t      above_rd;
   logic             wr_valid_q;
-  logic             wr_above_q;
   frc_group_index_t wr_group_q;
   centre_word_t     wr_centre_q;
   above_word_t      wr_above_data_q;
 
   frc_ram_1r1w #(
-      .Width($bits(centre_word_t)),
+      .Width($bits(line_word_t)),
       .Depth(RamDepth)
-  ) u_centre_ram (
+  ) u_line_ram (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .wr_en_i  (wr_valid_q),
       .wr_addr_i(wr_group_q),
-      .wr_data_i(wr_centre_q),
+      .wr_data_i(line_wr),
       .rd_en_i  (accept || fill),
       .rd_addr_i(group_q),
-      .rd_data_o(centre_rd)
+      .rd_data_o(line_rd)
   );
 
-  frc_ram_1r1w #(
-      .Width($bits(above_word_t)),
-      .Depth(RamDepth)
-  ) u_above_ram (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .wr_en_i  (wr_valid_q && wr_above_q),
-      .wr_addr_i(wr_group_q),
-      .wr_data_i(wr_above_data_q),
-      .rd_en_i  (accept || fill),
-      .rd_addr_i(group_q),
-      .rd_data_o(above_rd)
-  );
+  assign line_wr   = '{above: wr_above_data_q, centre: wr_centre_q};
+  assign centre_rd = line_rd.centre;
+  assign above_rd  = line_rd.above;
 
   // ==========================================================================
   // Read stage and step assembly
@@ -187,7 +186,6 @@ module frc_occlusion
   logic             s1_fill_q;
   logic             s1_flush_q;
   logic             s1_top_q;
-  logic             s1_above_q;
   frc_coord_t       s1_y_q;
   frc_group_index_t s1_group_q;
   logic             s1_last_q;
@@ -215,7 +213,6 @@ module frc_occlusion
   always_ff @(posedge clk_i) begin
     if (accept || fill) begin
       s1_top_q   <= line_q == line_t'(1);
-      s1_above_q <= line_q != '0;
       s1_y_q     <= frc_coord_t'(line_q - line_t'(1));
       s1_group_q <= group_q;
       s1_last_q  <= line_end;
@@ -232,17 +229,14 @@ module frc_occlusion
       s2_valid_q <= 1'b0;
       s2_flush_q <= 1'b0;
       wr_valid_q <= 1'b0;
-      wr_above_q <= 1'b0;
     end else if (frame_start_i) begin
       s2_valid_q <= 1'b0;
       s2_flush_q <= 1'b0;
       wr_valid_q <= 1'b0;
-      wr_above_q <= 1'b0;
     end else begin
       s2_valid_q <= s1_step_q;
       s2_flush_q <= s1_flush_q;
       wr_valid_q <= s1_write_q;
-      wr_above_q <= s1_write_q && s1_above_q;
     end
   end
 
