@@ -75,10 +75,15 @@ package frc_cap_pkg;
   // ==========================================================================
   // Signatures
   // ==========================================================================
-  // 64 samples of at most 255 fit in 14 bits. Two tiles share a bank word.
+  // 64 samples of at most 255 fit in 14 bits. A bank word holds four tile
+  // pairs (112 bits), which fill three 2048x39 macros in width, two deep in
+  // the television build and one in the gaming build.
   localparam int unsigned SigBits = 14;
   localparam int unsigned SigRowBits = 12;
-  localparam int unsigned SigDepth = MaxTileCols / 2 * MaxTileRows;
+  localparam int unsigned SigPairs = MaxTileCols / 2 * MaxTileRows;
+  localparam int unsigned SigWordPairs = 4;
+  localparam int unsigned SigPairBits = 2;
+  localparam int unsigned SigDepth = (SigPairs + SigWordPairs - 1) / SigWordPairs;
   localparam int unsigned SigAddrBits = $clog2(SigDepth);
   localparam int unsigned ColRamDepth = 1 << TileColBits;
 

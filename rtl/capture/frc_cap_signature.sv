@@ -23,7 +23,9 @@ module frc_cap_signature
   localparam int unsigned DistBits = SigBits + 1;
 
   typedef logic [SigAddrBits-1:0] sig_addr_t;
+  typedef logic [SigPairBits-1:0] sig_pair_idx_t;
   typedef frc_sig_t [1:0] sig_pair_t;
+  typedef sig_pair_t [SigWordPairs-1:0] sig_word_t;
 
   // ==========================================================================
   // Column sums
@@ -105,7 +107,9 @@ module frc_cap_signature
   // Signature banks
   // ==========================================================================
   // The frame writes its own bank and reads the other, which holds the
-  // frame before. Tiles go in pairs, so one read and one write serve two.
+  // frame before. A bank word serves four pairs of tiles. It is read at the
+  // first even tile of its first pair and written at its last odd tile or at
+  // the end of the frame.
   logic          t2_valid_q;
   frc_sig_t      t2_sig_q;
   logic          t2_odd_q;
@@ -138,31 +142,47 @@ module frc_cap_signature
     end
   end
 
-  sig_addr_t addr_q;
-  sig_addr_t addr;
-  frc_sig_t  even_q;
-  logic      prev_read;
-  logic      cur_write;
-  sig_pair_t prev_data;
-  sig_pair_t bank_data   [2];
-  logic      prev_bank_q;
+  sig_addr_t     addr_q;
+  sig_addr_t     addr;
+  sig_pair_idx_t pair_q;
+  sig_pair_idx_t pair;
+  frc_sig_t      even_q;
+  sig_word_t     gather_q;
+  sig_word_t     wr_word;
+  logic          prev_read;
+  logic          cur_write;
+  logic          word_read;
+  logic          word_write;
+  sig_pair_t     prev_data;
+  sig_word_t     bank_data   [2];
+  logic          prev_bank_q;
 
   // The first pair of a frame restarts the bank address.
-  assign addr      = t2_first_q ? '0 : addr_q;
-  assign prev_read = t2_valid_q && !t2_odd_q;
-  assign cur_write = t2_valid_q && t2_odd_q;
+  assign addr       = t2_first_q ? '0 : addr_q;
+  assign pair       = t2_first_q ? '0 : pair_q;
+  assign prev_read  = t2_valid_q && !t2_odd_q;
+  assign cur_write  = t2_valid_q && t2_odd_q;
+  assign word_read  = prev_read && pair == '0;
+  assign word_write = cur_write && (pair == '1 || t2_eof_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       addr_q      <= '0;
+      pair_q      <= '0;
       prev_bank_q <= 1'b0;
     end else begin
       if (cur_write) begin
-        addr_q <= (addr == sig_addr_t'(SigDepth - 1)) ? '0 : addr + sig_addr_t'(1);
+        pair_q <= pair + sig_pair_idx_t'(1);
+        if (pair == '1) begin
+          addr_q <= (addr == sig_addr_t'(SigDepth - 1)) ? '0 : addr + sig_addr_t'(1);
+        end else begin
+          addr_q <= addr;
+        end
       end else if (t2_valid_q) begin
         addr_q <= addr;
+        pair_q <= pair;
       end
-      if (prev_read) begin
+      if (word_read) begin
         prev_bank_q <= !t2_bank_q;
       end
     end
@@ -172,39 +192,48 @@ module frc_cap_signature
     if (prev_read) begin
       even_q <= t2_sig_q;
     end
+    if (cur_write) begin
+      gather_q[pair] <= {t2_sig_q, even_q};
+    end
+  end
+
+  always_comb begin
+    wr_word       = gather_q;
+    wr_word[pair] = {t2_sig_q, even_q};
   end
 
   for (genvar b = 0; b < 2; b++) begin : gen_bank
     logic write;
     logic read;
 
-    assign write = cur_write && t2_bank_q == 1'(b);
-    assign read  = prev_read && t2_bank_q != 1'(b);
+    assign write = word_write && t2_bank_q == 1'(b);
+    assign read  = word_read && t2_bank_q != 1'(b);
 
     frc_ram_1p #(
-        .Width($bits(sig_pair_t)),
+        .Width($bits(sig_word_t)),
         .Depth(SigDepth)
     ) u_bank (
         .clk_i  (clk_i),
-        .rst_ni  (rst_ni),
+        .rst_ni (rst_ni),
         .req_i  (write || read),
         .we_i   (write),
         .addr_i (addr),
-        .wdata_i({t2_sig_q, even_q}),
+        .wdata_i(wr_word),
         .rdata_o(bank_data[b])
     );
   end
 
   // The read data of a macro is valid only in the cycle after the read, and
-  // the odd tile of a pair can come many cycles later, so it is held here.
+  // the later pairs of the word come many cycles later, so it is held here.
   logic      prev_valid_q;
-  sig_pair_t prev_held_q;
+  sig_word_t prev_held_q;
+  sig_word_t prev_word;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prev_valid_q <= 1'b0;
     end else begin
-      prev_valid_q <= prev_read;
+      prev_valid_q <= word_read;
     end
   end
 
@@ -214,7 +243,8 @@ module frc_cap_signature
     end
   end
 
-  assign prev_data = prev_valid_q ? bank_data[prev_bank_q] : prev_held_q;
+  assign prev_word = prev_valid_q ? bank_data[prev_bank_q] : prev_held_q;
+  assign prev_data = prev_word[pair];
 
   // ==========================================================================
   // Difference sum
