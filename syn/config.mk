@@ -55,8 +55,18 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 FRC_MACROS = fakeram7_256x256 \
              fakeram7_64x256 \
              fakeram7_2048x39 \
+             fakeram7_256x34 \
              fakeram7_256x32 \
              fakeram7_128x64 \
+             fakeram7_64x28 \
+             fakeram7_64x25 \
+             fakeram7_64x21 \
+             fakeram_256x128 \
+             fakeram_256x64 \
+             fakeram_64x22 \
+             fakeram_64x20 \
+             fakeram_32x46 \
+             fakeram_512x8 \
              fakeregfile_128x64 \
              fakeregfile_64x64 \
              fakeregfile_32x46
