@@ -26,6 +26,19 @@ module frc_ram_1r1w #(
   localparam int unsigned KindWidth[NumKinds] = '{64, 64, 46};
   localparam int unsigned KindDepth[NumKinds] = '{128, 64, 32};
 
+  // A remainder of at most FlopTailBits over the whole depth is cheaper in
+  // flops than in another column of macros.
+  localparam int unsigned FlopTailBits = 256;
+
+  function automatic int unsigned macro_cols(int unsigned macro_width);
+    int unsigned tail;
+    tail = Width % macro_width;
+    if (Width > macro_width && tail > 0 && tail * Depth <= FlopTailBits) begin
+      return Width / macro_width;
+    end
+    return (Width + macro_width - 1) / macro_width;
+  endfunction
+
   // The kind that needs the fewest macros wins, and a tie goes to the one
   // that wastes fewer bits.
   function automatic int unsigned pick_kind();
@@ -38,9 +51,8 @@ module frc_ram_1r1w #(
     best_count = 0;
     best_bits  = 0;
     for (int unsigned kind = 0; kind < NumKinds; kind++) begin
-      count = ((Width + KindWidth[kind] - 1) / KindWidth[kind]) *
-          ((Depth + KindDepth[kind] - 1) / KindDepth[kind]);
-      bits = count * KindWidth[kind] * KindDepth[kind];
+      count = macro_cols(KindWidth[kind]) * ((Depth + KindDepth[kind] - 1) / KindDepth[kind]);
+      bits  = count * KindWidth[kind] * KindDepth[kind];
       if (kind == 0 || count < best_count || (count == best_count && bits < best_bits)) begin
         best       = kind;
         best_count = count;
@@ -101,11 +113,14 @@ module frc_ram_1r1w #(
     // ========================================================================
     // The one-port fakeram7 macros cannot read and write in one cycle, so
     // this wrapper tiles the 1R1W fakeregfile macros with a full write mask.
+    // Bits above the last whole column may be kept in flops instead.
     localparam int unsigned Kind = pick_kind();
     localparam int unsigned MacroWidth = KindWidth[Kind];
     localparam int unsigned MacroDepth = KindDepth[Kind];
     localparam int unsigned MacroAddrBits = $clog2(MacroDepth);
-    localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
+    localparam int unsigned Cols = macro_cols(MacroWidth);
+    localparam int unsigned MacroBits = Cols * MacroWidth < Width ? Cols * MacroWidth : Width;
+    localparam int unsigned TailBits = Width - MacroBits;
     localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
     localparam int unsigned RowBits = Rows > 1 ? $clog2(Rows) : 1;
     localparam int unsigned WideBits = Cols * MacroWidth;
@@ -130,7 +145,23 @@ module frc_ram_1r1w #(
       end
     end
 
-    assign rd_data_o = Width'(rd_data_wide[rd_row_q]);
+    if (TailBits == 0) begin : gen_whole
+      assign rd_data_o = Width'(rd_data_wide[rd_row_q]);
+    end else begin : gen_flop_tail
+      logic [TailBits-1:0] tail_q   [Depth];
+      logic [TailBits-1:0] tail_rd_q;
+
+      always_ff @(posedge clk_i) begin
+        if (wr_en_i) begin
+          tail_q[wr_addr_i] <= wr_data_i[Width-1-:TailBits];
+        end
+        if (rd_en_i) begin
+          tail_rd_q <= tail_q[rd_addr_i];
+        end
+      end
+
+      assign rd_data_o = {tail_rd_q, MacroBits'(rd_data_wide[rd_row_q])};
+    end
 
     for (genvar r = 0; r < Rows; r++) begin : gen_row
       logic wr_enable;
