@@ -5,7 +5,7 @@ set -u
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 build_root=${BUILD_ROOT:-$root/build}
 tests=("$@")
-[ ${#tests[@]} -gt 0 ] || tests=(frc_cdc_tb frc_fifo_tb frc_ram_tb)
+[ ${#tests[@]} -gt 0 ] || tests=(frc_cdc_tb frc_fifo_tb frc_ram_tb frc_ram_macro_tb)
 
 common="${RTL_ROOT:-$root/rtl}/common"
 rtl=(
@@ -23,6 +23,12 @@ declare -A benches=(
   [frc_cdc_tb]="frc_cdc_fifo_check.sv frc_cdc_pulse_check.sv frc_cdc_reqack_check.sv frc_cdc_tb.sv"
   [frc_fifo_tb]="frc_fifo_check.sv frc_fifo_tb.sv"
   [frc_ram_tb]="frc_ram_tb.sv"
+  [frc_ram_macro_tb]="frc_asap7_macro_models.sv frc_ram_macro_check.sv frc_ram_macro_tb.sv"
+)
+
+# The macro test builds the wrappers' ASAP7 tiling over stand-in macros.
+declare -A defines=(
+  [frc_ram_macro_tb]="+define+FRC_ASAP7_MACROS"
 )
 
 status=0
@@ -41,7 +47,7 @@ for test in "${tests[@]}"; do
   echo "== $test"
   if ! verilator --binary --timing --assert --x-assign unique --x-initial unique --no-sched-zero-delay -j 0 --timescale 1ns/1ps \
       -I"$common" -I"$root/dv/unit/common" \
-      --top-module "$test" --Mdir "$dir/obj" -o "$test" \
+      ${defines[$test]:-} --top-module "$test" --Mdir "$dir/obj" -o "$test" \
       "${rtl[@]}" "${files[@]}" >"$dir/build.log" 2>&1; then
     cat "$dir/build.log"
     echo "$test: build failed"
