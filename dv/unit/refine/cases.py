@@ -187,18 +187,29 @@ def case_perf(name):
         return base(width, height, k, k_weight=13), ya, yb, field
     if name == "perf_pan4k":
         width, height, k, vx, vy = 3840, 32, 8, 128, 64
+    elif name == "perf_pan4k_k15":
+        width, height, k, vx, vy = 3840, 32, 15, 128, 64
+    elif name == "perf_pan4k_mixed":
+        width, height, k, vx, vy = 3840, 32, 7, 128, 64
     else:
         width, height, k, vx, vy = 3840, 16, 1, 6, 2
     ya = texture(rng, height, width, smooth=1)
     yb = shifted(ya, vx, vy)
     field = uniform_field(height, width, vx // 2, vy // 2)
+    if name == "perf_pan4k_mixed":
+        # The coarse field of the full-range pan at the top level keeps the
+        # true vector on about 63% of the blocks and small vectors elsewhere.
+        small = rng.random(field.shape[:2]) < 0.37
+        field[..., 0] = np.where(small, rng.integers(-10, 8, size=field.shape[:2]), field[..., 0])
+        field[..., 1] = np.where(small, rng.integers(-8, 8, size=field.shape[:2]), field[..., 1])
     return base(width, height, k, k_weight=13), ya, yb, field
 
 
 CASES = ["paper", "paper_coarse", "pan_even", "pan_odd", "pan_wide", "thin_line_still", "thin_line_moving", "edges",
          "random_a", "random_b", "random_wide", "min_size", "random_center", "k_max", "k_zero", "search_y_zero",
          "k_phase_1", "k_phase_15", "ties", "rresp_err", "abort", "reset", "backpressure", "skip", "perf_pan4k",
-         "perf_small_k1", "perf_jitter", "clip_pan", "clip_cross"]
+         "perf_small_k1", "perf_jitter", "clip_pan", "clip_cross", "perf_pan4k_k15",
+         "perf_pan4k_mixed"]
 
 
 def make(name):
