@@ -24,45 +24,69 @@ module frc_memport_arb #(
   typedef logic [IndexBits-1:0] index_t;
 
   // ==========================================================================
-  // Highest requested QoS
+  // Round robin distance
   // ==========================================================================
-  logic [   QosBits-1:0] top_qos;
-  logic [NumClients-1:0] tied;
+  // A client's distance counts from the one just after the client granted
+  // last, so the last winner is always furthest.
+  index_t                               last_q;
+  index_t [NumClients-1:0]              distance;
+  logic   [NumClients-1:0][IndexBits:0] offset;
 
   always_comb begin
-    top_qos = '0;
-    for (int unsigned i = 0; i < NumClients; i++) begin
-      if (req_i[i] && qos_i[i] > top_qos) begin
-        top_qos = qos_i[i];
+    for (int unsigned c = 0; c < NumClients; c++) begin
+      offset[c] = (IndexBits + 1)'(c) + (IndexBits + 1)'(NumClients) - {1'b0, last_q} -
+          (IndexBits + 1)'(1);
+      if (offset[c] >= (IndexBits + 1)'(NumClients)) begin
+        offset[c] = offset[c] - (IndexBits + 1)'(NumClients);
       end
-    end
-    for (int unsigned i = 0; i < NumClients; i++) begin
-      tied[i] = req_i[i] && (qos_i[i] == top_qos);
+      distance[c] = offset[c][IndexBits-1:0];
     end
   end
 
   // ==========================================================================
-  // Round robin among the tied clients
+  // Precedence
   // ==========================================================================
-  // The search starts just after the client granted last.
-  index_t               last_q;
-  index_t               winner;
-  logic   [IndexBits:0] probe;
+  // beats[o][c] holds when client o goes before client c if both request.
+  // It depends on the QoS values and last_q only, so the requests pass
+  // through just one AND-OR level to the grant. Two distances are equal
+  // only for a last_q out of range, and the client index then decides, so
+  // the order stays strict and the grant one-hot from any state.
+  logic [NumClients-1:0][NumClients-1:0] beats;
+  logic [NumClients-1:0][NumClients-1:0] nearer;
 
   always_comb begin
-    winner  = last_q;
-    grant_o = '0;
-    for (int unsigned step = NumClients; step >= 1; step--) begin
-      probe = {1'b0, last_q} + (IndexBits + 1)'(step);
-      if (probe >= (IndexBits + 1)'(NumClients)) begin
-        probe = probe - (IndexBits + 1)'(NumClients);
-      end
-      if (tied[probe[IndexBits-1:0]]) begin
-        winner = probe[IndexBits-1:0];
+    for (int unsigned o = 0; o < NumClients; o++) begin
+      for (int unsigned c = 0; c < NumClients; c++) begin
+        nearer[o][c] = distance[o] < distance[c] || (distance[o] == distance[c] && o < c);
+        beats[o][c]  = (o != c) && (qos_i[o] > qos_i[c] || (qos_i[o] == qos_i[c] && nearer[o][c]));
       end
     end
-    if (enable_i && tied != '0) begin
-      grant_o[winner] = 1'b1;
+  end
+
+  // ==========================================================================
+  // Grant
+  // ==========================================================================
+  logic   [NumClients-1:0] wins;
+  index_t                  winner;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumClients; c++) begin
+      wins[c] = req_i[c];
+      for (int unsigned o = 0; o < NumClients; o++) begin
+        if (req_i[o] && beats[o][c]) begin
+          wins[c] = 1'b0;
+        end
+      end
+    end
+    grant_o = enable_i ? wins : '0;
+  end
+
+  always_comb begin
+    winner = '0;
+    for (int unsigned c = 0; c < NumClients; c++) begin
+      if (wins[c]) begin
+        winner = index_t'(c);
+      end
     end
   end
 
