@@ -7,7 +7,8 @@ FRC_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 # ----------------------------------------------------------------------------
 # Build and sources
 # ----------------------------------------------------------------------------
-# FRC_UNIT names a core-domain unit to run alone, for example frc_memport.
+# FRC_UNIT names a unit to run alone, for example frc_memport. The SDC
+# gives a unit with clk_in_i or clk_out_i that clock as well.
 export FRC_BUILD       ?= tv
 export FRC_UNIT        ?=
 export PLATFORM         = asap7

@@ -65,6 +65,11 @@ set_load 4.0 [all_outputs]
 # input changes no earlier than 5 % of the cycle after the edge, and an
 # output may change right after it, because the neighbour's hold is met on
 # its own side of the clock tree.
+#
+# Each port is recorded with its clock, so the timing run can show that
+# every port got both delays on exactly one clock.
+set ::frc_port_clocks [dict create]
+
 proc frc_port_delays {clock period inputs outputs} {
   if {[llength $inputs] > 0} {
     set_input_delay -max [expr {0.40 * $period}] -clock $clock $inputs
@@ -73,6 +78,9 @@ proc frc_port_delays {clock period inputs outputs} {
   if {[llength $outputs] > 0} {
     set_output_delay -max [expr {0.40 * $period}] -clock $clock $outputs
     set_output_delay -min 0.0 -clock $clock $outputs
+  }
+  foreach port [concat $inputs $outputs] {
+    dict lappend ::frc_port_clocks [get_full_name $port] $clock
   }
 }
 

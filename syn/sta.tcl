@@ -88,6 +88,36 @@ foreach clock $clocks {
 }
 
 # ----------------------------------------------------------------------------
+# Port delays
+# ----------------------------------------------------------------------------
+set clock_ports {}
+foreach clock [get_clocks *] {
+  foreach source [get_property $clock sources] {
+    lappend clock_ports [get_full_name $source]
+  }
+}
+set missing 0
+set input_count 0
+set output_count 0
+foreach port [concat [all_inputs] [all_outputs]] {
+  set name [get_full_name $port]
+  if {[lsearch -exact $clock_ports $name] >= 0} {
+    continue
+  }
+  if {[get_property $port direction] eq "input"} {
+    incr input_count
+  } else {
+    incr output_count
+  }
+  if {![info exists ::frc_port_clocks] || ![dict exists $::frc_port_clocks $name] ||
+      [llength [dict get $::frc_port_clocks $name]] != 1} {
+    puts "FRC_PORT_MISSING $name"
+    incr missing
+  }
+}
+puts "FRC_PORTS inputs=$input_count outputs=$output_count missing=$missing"
+
+# ----------------------------------------------------------------------------
 # Constraint coverage
 # ----------------------------------------------------------------------------
 check_setup -verbose -unconstrained_endpoints -multiple_clock -no_clock -loops

@@ -3,7 +3,7 @@
 # synth.sh : full-size synthesis and pre-placement timing
 # ============================================================================
 # Usage: syn/synth.sh [tv|gaming ...]   (default: both builds)
-#        FRC_UNIT=frc_memport syn/synth.sh tv   (one core-domain unit alone)
+#        FRC_UNIT=frc_memport syn/synth.sh tv   (one unit alone)
 set -uo pipefail
 
 root="$(cd "$(dirname "$0")/.." && pwd)"
