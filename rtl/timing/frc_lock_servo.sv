@@ -82,12 +82,14 @@ module frc_lock_servo
   // ==========================================================================
   // Frame starts are counted from the last listed source. The count stops
   // once the loss is declared, so it is counted once.
+  // The limit is 2M + 2 starts, so the count before this one is compared
+  // with 2M + 1 and no adder stands between the ratio and the event output.
   loss_t since_q;
   logic  lost_q;
   loss_t loss_limit;
 
-  assign loss_limit = loss_t'({ratio_m, 1'b0}) + loss_t'(2);
-  assign loss = run_i && accept_i && !lost_q && (since_q + loss_t'(1) >= loss_limit);
+  assign loss_limit = loss_t'({ratio_m, 1'b1});
+  assign loss = run_i && accept_i && !lost_q && (since_q >= loss_limit);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -277,6 +279,14 @@ module frc_lock_servo
   assign in_window = !late && (diff_q >= -half_q);
   assign pop = stage_q[1] && (late || in_window);
 
+  // Both filter sums are formed before the trim test picks one, so the
+  // trim bound only drives the select of the filter register.
+  acc_t filter_try;
+  acc_t filter_hold;
+
+  assign filter_try  = prop_resid_q + integ_try_q;
+  assign filter_hold = prop_resid_q + integ_q;
+
   // The integrator also waits while the error is beyond the unlock
   // threshold, so a slew leaves no frequency error behind.
   logic integ_fits;
@@ -418,11 +428,7 @@ module frc_lock_servo
       end
       if (stage_q[6]) begin
         integ_fits_q <= integ_fits;
-        if (integ_fits) begin
-          filter_q <= prop_resid_q + integ_try_q;
-        end else begin
-          filter_q <= prop_resid_q + integ_q;
-        end
+        filter_q     <= integ_fits ? filter_try : filter_hold;
       end
       if (stage_q[7]) begin
         high_q  <= filter_q > limit;
