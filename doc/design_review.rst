@@ -94,7 +94,11 @@ says so, and the README lists it among the known issues.
      - High
      - Six tagged line slots with per-group state and a rescue reader straight
        from DRAM. A group with no data is black and counted.
-     - ``unit_interp`` (lead_ok, lead_over, rescue_stall)
+     - ``unit_interp`` (lead_ok, lead_over, rescue_stall). The rescue
+       reader's top QoS and its limit are applied by the memory port's
+       arbiter, whose QoS order, round robin and per-client limits are
+       checked on every grant in ``unit_memport`` and proved in the
+       ``memport_rd`` task of ``make formal``.
    * - DR-09
      - A late interpolator write lands in line y+4 and clears its underflow
        state.
@@ -143,7 +147,9 @@ says so, and the README lists it among the known issues.
        frame is at or before T.
      - Medium
      - The previous A stays and the frame is a copy of it.
-     - ``unit_seq_phase``
+     - ``unit_seq_phase``, and ``unit_seq_divider``, which checks the
+       divider's rounding, exact ties and full quotient against an integer
+       model at every step
    * - R2-3
      - A bank parity taken from the list position either collides in 3:2 film
        or changes under tiles already cached.
@@ -160,7 +166,9 @@ says so, and the README lists it among the known issues.
      - Several rows of a tile in one burst, and a rescue limit of 8 with 20 for
        the cache by default.
      - ``unit_interp`` (wide_stall: 3840 wide, 72 stalled lines, no black
-       group with a rescue limit of 16)
+       group with a rescue limit of 16). The limits themselves are enforced
+       by the memory port, checked in ``unit_memport`` (no grant above a
+       limit, limits above 32 in sum) and proved in ``memport_rd``.
    * - R2-5
      - A gaming panel with a 30 frames per second game needs a latency of
        about 37 ms, which at 240 frames per second spans nine source frames,
