@@ -83,13 +83,15 @@ module frc_lock_servo
   // Frame starts are counted from the last listed source. The count stops
   // once the loss is declared, so it is counted once.
   // The limit is 2M + 2 starts, so the count before this one is compared
-  // with 2M + 1 and no adder stands between the ratio and the event output.
+  // with 2M + 1. The field goes to the compare as it is, and a zero M,
+  // which stands for 1, is covered by the second test against 3. This
+  // keeps the ratio field two gates from the event output.
   loss_t since_q;
   logic  lost_q;
-  loss_t loss_limit;
+  logic  loss_reached;
 
-  assign loss_limit = loss_t'({ratio_m, 1'b1});
-  assign loss = run_i && accept_i && !lost_q && (since_q >= loss_limit);
+  assign loss_reached = (since_q >= loss_t'({cfg_i.ratio_m, 1'b1})) && (since_q >= loss_t'(3));
+  assign loss = run_i && accept_i && !lost_q && loss_reached;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
