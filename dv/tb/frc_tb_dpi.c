@@ -9,6 +9,11 @@
 
 #include "frc_regs.h"
 
+#if defined(__cplusplus) && VM_COVERAGE
+#include "verilated.h"
+#include "verilated_cov.h"
+#endif
+
 #ifdef __cplusplus
 extern "C" {
 #endif
@@ -151,6 +156,12 @@ const char *frc_tb_reg_name(int index) {
 
 /* Ends the simulation with an exit code after the summary line */
 void frc_tb_exit(int code) {
+#if defined(__cplusplus) && VM_COVERAGE
+  /* Write the coverage data here, because exit() skips the write that the
+   * generated main() makes after $finish. */
+  if (VerilatedContext *context = Verilated::threadContextp())
+    context->coveragep()->write();
+#endif
   fflush(stdout);
   fflush(stderr);
   exit(code);
