@@ -57,7 +57,8 @@ test:
 # ----------------------------------------------------------------------------
 coverage: test
 	dv/coverage/report.py --data $(COVERAGE_DIR) --list dv/tests.list \
-	  --exclude dv/coverage/exclusions.txt --out $(BUILD_ROOT)/report
+	  --exclude dv/coverage/exclusions.txt --out $(BUILD_ROOT)/report \
+	  --filelist rtl/frc_tv.f --filelist rtl/frc_gaming.f
 
 # ----------------------------------------------------------------------------
 # Deliberate one-line faults, each run on a copy of rtl/

@@ -14,8 +14,16 @@ TARGET = 90.0
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 
 
+REPORT = []
+
+
+def say(text):
+    print(text)
+    REPORT.append(text)
+
+
 def fail(message):
-    print(f"coverage: {message}")
+    say(f"coverage: {message}")
     return 1
 
 
@@ -48,6 +56,23 @@ def read_exclusions(path):
             rows.append({"kind": kind, "target": target, "reason": reason,
                          "where": f"{path}:{number}", "used": 0})
     return rows, errors
+
+
+def module_files(lists):
+    """RTL files of the file lists that hold a module, as rtl/... paths."""
+    names = set()
+    for path in lists:
+        folder = os.path.relpath(os.path.dirname(os.path.abspath(path)), ROOT)
+        with open(path) as handle:
+            for line in handle:
+                entry = line.split("#", 1)[0].strip()
+                if not entry or entry.startswith("+") or entry.startswith("-"):
+                    continue
+                name = os.path.normpath(os.path.join(folder, entry))
+                with open(os.path.join(ROOT, name)) as source:
+                    if re.search(r"^\s*module\b", source.read(), re.M):
+                        names.add(name)
+    return names
 
 
 def function_lines(target):
@@ -113,6 +138,7 @@ def main():
     parser.add_argument("--list", required=True)
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--filelist", action="append", default=[])
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     errors = 0
@@ -217,28 +243,31 @@ def main():
         entry[4] += count > 0
         if count == 0:
             missed_points.append(f"{name}:{line} {label}")
+    for name in sorted(module_files(args.filelist) - set(stats)):
+        if not excluded(name):
+            errors += fail(f"no coverage data from {name}, which no test reached")
     for row in exclusions:
         if row["kind"] != "test" and not row["used"]:
             errors += fail(f"{row['where']}: exclusion {row['target']} matches nothing")
 
     # Report
-    print(f"{'file':56} {'lines':>17} {'branches':>17} {'cover':>9} {'excl':>5}")
+    say(f"{'file':56} {'lines':>17} {'branches':>17} {'cover':>9} {'excl':>5}")
     totals = [0] * 7
     for name in sorted(stats):
         entry = stats[name]
         totals = [a + b for a, b in zip(totals, entry)]
         low = min(percent(entry[0], entry[1]), percent(entry[2], entry[3])) < TARGET
-        print(f"{name:56} {entry[0]:5}/{entry[1]:<5} {percent(entry[0], entry[1]):5.1f}"
-              f" {entry[2]:5}/{entry[3]:<5} {percent(entry[2], entry[3]):5.1f}"
-              f" {entry[4]:4}/{entry[5]:<4} {entry[6]:5}{'  under 90%' if low else ''}")
+        say(f"{name:56} {entry[0]:5}/{entry[1]:<5} {percent(entry[0], entry[1]):5.1f}"
+            f" {entry[2]:5}/{entry[3]:<5} {percent(entry[2], entry[3]):5.1f}"
+            f" {entry[4]:4}/{entry[5]:<4} {entry[6]:5}{'  under 90%' if low else ''}")
     line_pct = percent(totals[0], totals[1])
     branch_pct = percent(totals[2], totals[3])
-    print(f"{'total':56} {totals[0]:5}/{totals[1]:<5} {line_pct:5.1f}"
-          f" {totals[2]:5}/{totals[3]:<5} {branch_pct:5.1f}"
-          f" {totals[4]:4}/{totals[5]:<4} {totals[6]:5}")
+    say(f"{'total':56} {totals[0]:5}/{totals[1]:<5} {line_pct:5.1f}"
+        f" {totals[2]:5}/{totals[3]:<5} {branch_pct:5.1f}"
+        f" {totals[4]:4}/{totals[5]:<4} {totals[6]:5}")
     for point in missed_points:
-        print(f"cover point not reached: {point}")
-    print(f"data: {len(files)} files from {len(by_test)} tests, merged into {merged}")
+        say(f"cover point not reached: {point}")
+    say(f"data: {len(files)} files from {len(by_test)} tests, merged into {merged}")
 
     # An empty total is a failure, never a full score.
     checks = [
@@ -252,9 +281,11 @@ def main():
     ]
     passed = 0
     for label, good, text in checks:
-        print(f"{label}: {'PASS' if good else 'FAIL'} {text}")
+        say(f"{label}: {'PASS' if good else 'FAIL'} {text}")
         passed += good
-    print(f"coverage: {passed} passed, {len(checks) - passed} failed")
+    say(f"coverage: {passed} passed, {len(checks) - passed} failed")
+    with open(os.path.join(args.out, "report.txt"), "w") as handle:
+        handle.write("\n".join(REPORT) + "\n")
     return 0 if passed == len(checks) else 1
 
 
