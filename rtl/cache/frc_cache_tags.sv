@@ -240,10 +240,38 @@ module frc_cache_tags
   // ==========================================================================
   // Allocator read result
   // ==========================================================================
+  // The line state is read with the tag RAM and registered, so the victim
+  // choice does not start behind a 512-way multiplexer. The claim and the
+  // fill that land in the read cycle are applied on the way in.
+  logic [Ways-1:0] alloc_valid_d;
+  logic [Ways-1:0] alloc_pending_d;
+  logic [Ways-1:0] alloc_valid_q;
+  logic [Ways-1:0] alloc_pending_q;
+  logic            claim_here;
+  logic            done_here;
+
+  assign claim_here = claim_i && write_bank_i == alloc_bank_i && write_set_i == alloc_set_i;
+  assign done_here  = done_i && done_loc_i.bank == alloc_bank_i && done_loc_i.set == alloc_set_i;
+
+  always_comb begin
+    alloc_valid_d   = valid_q[alloc_bank_i][alloc_set_i];
+    alloc_pending_d = pending_q[alloc_bank_i][alloc_set_i];
+    if (claim_here) begin
+      alloc_valid_d[claim_way_i]   = 1'b0;
+      alloc_pending_d[claim_way_i] = 1'b1;
+    end
+    if (done_here) begin
+      alloc_valid_d[done_loc_i.way]   = 1'b1;
+      alloc_pending_d[done_loc_i.way] = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (alloc_read_i) begin
-      alloc_bank_q <= alloc_bank_i;
-      alloc_set_q  <= alloc_set_i;
+      alloc_bank_q    <= alloc_bank_i;
+      alloc_set_q     <= alloc_set_i;
+      alloc_valid_q   <= alloc_valid_d;
+      alloc_pending_q <= alloc_pending_d;
     end
   end
 
@@ -251,8 +279,8 @@ module frc_cache_tags
 
   assign alloc_forward   = wr_valid_q && wr_bank_q == alloc_bank_q && wr_set_q == alloc_set_q;
   assign alloc_tag_o     = alloc_forward ? wr_tag_q : alloc_rdata[alloc_bank_q];
-  assign alloc_valid_o   = valid_q[alloc_bank_q][alloc_set_q];
-  assign alloc_pending_o = pending_q[alloc_bank_q][alloc_set_q];
+  assign alloc_valid_o   = alloc_valid_q;
+  assign alloc_pending_o = alloc_pending_q;
 
   // ==========================================================================
   // Invalidation sweep
@@ -386,6 +414,11 @@ module frc_cache_tags
   `FRC_ASSERT(
       NoClaimOfInvalBuffer,
       claim_i && inv_state_q != InvIdle |-> write_tag_i[claim_way_i].tile.buf_idx != inval_buf_q)
+  `FRC_ASSERT(NoReadDuringCompare, alloc_read_i |-> !compare_q)
+  `FRC_ASSERT(
+      AllocStateCurrent,
+      $past(alloc_read_i)
+      |-> alloc_valid_q == valid_q[alloc_bank_q][alloc_set_q] && alloc_pending_q == pending_q[alloc_bank_q][alloc_set_q])
   `FRC_ASSERT(InvalReadyNoFill, inval_ready_o |-> !fill_busy_i[BufSelBits'(inval_buf_q)])
   `FRC_ASSERT(InvalHeld, inv_state_q != InvIdle |-> inval_valid_i && inval_buf_i == inval_buf_q)
   `FRC_COVER(SweepDone, inval_ready_o)
