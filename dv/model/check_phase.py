@@ -8,9 +8,10 @@ from dataclasses import replace
 
 from cadence import detect, film_time, source_differences
 from checklib import run_checker
-from runlog import Timeline, build_sessions, STAMP_SYNC_MAX
+from runlog import SCHEDULE_REGISTERS, RunError, Timeline, build_sessions, STAMP_SYNC_MAX
 from schedule import (Source, at_or_before, descriptor_differences, expected_length,
                       schedule_frame, signed_time, source_instant, step_divisor, wrap_time)
+from shadow import ShadowError, ShadowHistory
 
 # Listing and scheduling delays cannot be seen at the ports. A frame counts as
 # listed when its last write response came LIST_SLACK cycles before the
@@ -157,6 +158,12 @@ def estimator_late(expected, kept, shown_with_phase):
                    num=wrap_time(expected.t - b.stamp), buffer_b=0, frame_b=0, t_b=0, den=0)
 
 
+def schedule_values(registers):
+    """Latency, step divisor and scene-cut threshold of a register set."""
+    return (registers["SEQ_LATENCY"] & 0xFFFFFFFF, step_divisor(registers["SEQ_CTRL"]),
+            registers["CUT_THRESH"] & 0xFFFFFFFF)
+
+
 def describe(expected, observed, names):
     return ", ".join(f"{name} {getattr(observed, name)} expected {getattr(expected, name)}"
                      for name in names)
@@ -166,11 +173,16 @@ def describe(expected, observed, names):
 # Checks
 # ============================================================================
 def check(run, options, tally):
-    run.require_fixed_registers()
+    run.require_fixed_registers(SCHEDULE_REGISTERS)
     registers = run.registers
-    latency = registers["SEQ_LATENCY"] & 0xFFFFFFFF
-    divisor = step_divisor(registers["SEQ_CTRL"])
-    cut_threshold = registers["CUT_THRESH"] & 0xFFFFFFFF
+    try:
+        history = ShadowHistory.from_run(run)
+    except ShadowError as error:
+        raise RunError(str(error)) from error
+    fixed = schedule_values(registers)
+    slips = {"late": [0, 0], "early": [0, 0]}
+    slip_minimum = options.slips
+    boundary_minimum = options.boundary
     vertical_total = registers["V_TOTAL"] & 0xFFF
     line_cycles = (registers["H_TOTAL"] & 0x1FFF) // 4 * run.clk_out_ps / run.clk_core_ps
     period = run.out_frame_cycles()
@@ -212,6 +224,16 @@ def check(run, options, tally):
                 tally.check(not descriptor.has_a and not descriptor.has_b,
                             f"{label}: frame 0 must be black")
                 continue
+
+            # registers made active at S(n - 1)
+            values = fixed
+            if history is not None:
+                active = history.schedule_registers(seq)
+                if active is None:
+                    tally.fail(f"{label}: S({seq - 1}) is not known, so its registers are not")
+                    continue
+                values = schedule_values(active)
+            latency, divisor, cut_threshold = values
 
             # times
             instant = source_instant(descriptor.start, descriptor.length, latency)
@@ -268,17 +290,36 @@ def check(run, options, tally):
             if options is None:
                 tally.fail(f"{label}: too many frames listed near the schedule time")
                 continue
-            best = None
-            for listed in options:
-                expected = schedule_frame(descriptor.t, listed, previous, divisor, cut_threshold)
+            def expect(listed, values):
+                latency, divisor, cut_threshold = values
+                instant = source_instant(descriptor.start, descriptor.length, latency)
+                expected = schedule_frame(instant, listed, previous, divisor, cut_threshold)
                 if observed.estimator_late and scheduled_interpolated(expected):
                     expected = estimator_late(expected, kept, shown_with_phase)
                 names = descriptor_differences(expected, observed)
+                if instant != descriptor.t:
+                    names.append("t")
+                return expected, names
+
+            best = None
+            for listed in options:
+                expected, names = expect(listed, values)
                 if best is None or len(names) < len(best[1]):
-                    best = (expected, names)
+                    best = (expected, names, listed)
                 if not names:
                     break
-            expected, names = best
+            expected, names, best_listed = best
+
+            # The values active one copy earlier or later must give another
+            # descriptor, or a copy made at the wrong frame start goes unseen.
+            if history is not None:
+                for kind, frame in (("late", seq - 1), ("early", seq + 1)):
+                    other = history.schedule_registers(frame) if frame >= 1 else None
+                    if other is None or schedule_values(other) == values:
+                        continue
+                    slips[kind][0] += 1
+                    if expect(best_listed, schedule_values(other))[1]:
+                        slips[kind][1] += 1
             if names:
                 listed = [c.source for c in candidates if c.completion < schedule_high
                           and (floor is None or c.source >= floor)]
@@ -295,12 +336,38 @@ def check(run, options, tally):
 
     tally.note(f"{kinds['black']} black, {kinds['copy']} copy and "
                f"{kinds['interpolated']} interpolated frames")
+    if history is not None:
+        for kind, (frames, seen) in slips.items():
+            tally.note(f"{seen} of {frames} frames next to a register change would show a "
+                       f"copy made one frame {kind}")
+            tally.check(seen >= slip_minimum,
+                        f"{seen} frames tell a copy made one frame {kind} from the right one, "
+                        f"at least {slip_minimum} needed")
+
+        # Writes in the copy cycle and in the cycle after it
+        for offset, when in ((0, "in the copy cycle"), (1, "one cycle after the copy")):
+            found = history.boundary_writes(offset)
+            for kind, hold in (("shadowed register", False), ("CTRL.HOLD", True)):
+                writes = [(frame, write) for frame, write in found
+                          if (write.name == "CTRL") == hold]
+                tally.note(f"{len(writes)} writes of {kind} {when}: "
+                           + (", ".join(f"S({frame}) {write.name} {write.value:#x}"
+                                        for frame, write in writes) or "none"))
+                tally.check(len(writes) >= boundary_minimum,
+                            f"{len(writes)} writes of {kind} {when}, at least "
+                            f"{boundary_minimum} needed")
 
 
 def options(parser):
     parser.add_argument("--vary-vtotal", type=int, default=0, metavar="LINES",
                         help="the raster may show frames up to LINES longer or shorter "
                              "than V_TOTAL")
+    parser.add_argument("--boundary", type=int, default=0, metavar="WRITES",
+                        help="writes of a shadowed register and of CTRL.HOLD that must have "
+                             "completed in a copy cycle, and as many in the cycle after")
+    parser.add_argument("--slips", type=int, default=1, metavar="FRAMES",
+                        help="frames next to a change of a schedule register that must tell "
+                             "a copy one frame late, and one frame early, from the right one")
 
 
 if __name__ == "__main__":

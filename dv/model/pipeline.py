@@ -17,6 +17,7 @@ from motion import MotionConfig, coarse_estimate, field_words, motion
 from schedule import (Descriptor, OwnershipTrace, Source, expected_length,
                       schedule_frame, source_instant, step_divisor, with_times,
                       frame_is_older)
+from shadow import CTRL_ENABLE, CTRL_HOLD
 from video import Frame, write_clip
 
 # Delays in core cycles, (fixed, lowest, highest). A run with a timing seed
@@ -52,6 +53,9 @@ class PipelineConfig:
     with_reads: bool = True
     timing_seed: int = None
     core_reset: tuple = None
+    # (cycle, name, value) with cycle as the testbench logs it, the count of
+    # core edges up to the one that completed the write
+    register_writes: tuple = ()
 
     @property
     def width(self):
@@ -103,6 +107,11 @@ class Pipeline:
         self.memory = {}
         self.random = (np.random.default_rng(config.timing_seed)
                        if config.timing_seed is not None else None)
+        if config.register_writes and config.core_reset is not None:
+            raise ValueError("register writes across a core reset are not modelled")
+        self.shadow = {"CTRL": CTRL_ENABLE, **config.registers}
+        self.active = dict(self.shadow)
+        self.pending_writes = sorted(config.register_writes)
         self.clear()
 
     def clear(self):
@@ -144,6 +153,17 @@ class Pipeline:
 
     def timebase(self, cycle):
         return cycle - self.reset_release - SYNC_CYCLES
+
+    def timebase_zero(self):
+        return self.reset_release + SYNC_CYCLES
+
+    def shadow_copy(self, stamp):
+        """Writes up to the copy cycle, then the copy unless CTRL.HOLD is set."""
+        while self.pending_writes and self.pending_writes[0][0] - 1 - self.timebase_zero() <= stamp:
+            _, name, value = self.pending_writes.pop(0)
+            self.shadow[name] = value
+        if not self.shadow["CTRL"] & CTRL_HOLD:
+            self.active = dict(self.shadow)
 
     def check(self, errors, cycle):
         self.result.trace_errors += [f"cycle {cycle}: {error}" for error in errors]
@@ -270,6 +290,7 @@ class Pipeline:
     def on_frame_start(self, cycle, seq):
         config = self.config
         start = self.timebase(cycle)
+        self.shadow_copy(start)
         if seq == 0:
             descriptor = Descriptor(seq=0)
         else:
@@ -278,21 +299,22 @@ class Pipeline:
         read_cycle = cycle + self.delay(POLL_DELAY)
         self.result.desc_reads.append((read_cycle * config.clk_core_ps, read_cycle, descriptor))
         self.post(self.start_cycle(seq + 1) + self.delay(RETIRE_DELAY), "retire", seq)
-        self.post(cycle + self.delay(SCHEDULE_DELAY), "schedule", seq + 1, start)
+        self.post(cycle + self.delay(SCHEDULE_DELAY), "schedule", seq + 1, start,
+                  dict(self.active))
         self.add_output(cycle, descriptor)
 
-    def on_schedule(self, cycle, seq, start):
+    def on_schedule(self, cycle, seq, start, registers):
         config = self.config
         line_period_64 = int(64 * config.out_line_cycles())
         window_done = self.start_cycle(0) + 64 * config.out_line_cycles()
         if cycle < window_done:
             line_period_64 = 0
-        length = expected_length(config.registers["V_TOTAL"], line_period_64)
-        instant = source_instant(start, length, config.registers["SEQ_LATENCY"])
+        length = expected_length(registers["V_TOTAL"], line_period_64)
+        instant = source_instant(start, length, registers["SEQ_LATENCY"])
         previous = self.scheduled.get(seq - 1)
         descriptor = schedule_frame(instant, self.listed, previous,
-                                    step_divisor(config.registers["SEQ_CTRL"]),
-                                    config.registers["CUT_THRESH"])
+                                    step_divisor(registers["SEQ_CTRL"]),
+                                    registers["CUT_THRESH"])
         descriptor = with_times(descriptor, seq, start, length)
         self.scheduled[seq] = descriptor
 
@@ -423,8 +445,13 @@ def write_run(directory, result, test="model"):
                 "dram_latency": config.dram_latency}
         for key, value in info.items():
             handle.write(f"{key} {value}\n")
-        for name, value in {**REGISTER_DEFAULTS, **config.registers}.items():
+        for name, value in {**REGISTER_DEFAULTS, "CTRL": CTRL_ENABLE,
+                            **config.registers}.items():
             handle.write(f"reg_{name} {value:x}\n")
+        if config.register_writes:
+            handle.write(f"timebase_zero {config.reset_release + SYNC_CYCLES}\n")
+        for cycle, name, value in config.register_writes:
+            handle.write(f"reg_write {cycle} {name} {value:08x}\n")
 
     with open(join(directory, "src_frames.log"), "w") as handle:
         handle.write("# index intact error first_beat_cycle first_beat_ps lost_beats clip_frame\n")

@@ -10,6 +10,7 @@ from capture import Layout
 from schedule import Descriptor, wrap_time
 from video import read_clip
 
+SCHEDULE_REGISTERS = ("SEQ_LATENCY", "SEQ_CTRL", "CUT_THRESH")
 SHADOWED_REGISTERS = ("PIC_SIZE", "NUM_BUF", "FB_BASE", "FB_STRIDE", "QTR_BASE",
                       "QTR_STRIDE", "SEQ_LATENCY", "SEQ_CTRL", "CUT_THRESH",
                       "H_TOTAL", "V_TOTAL")
@@ -156,8 +157,11 @@ class Run:
             if name not in self.registers:
                 raise RunError(f"run_info.txt has no reg_{name}")
 
-    def require_fixed_registers(self):
-        changed = [w for w in self.register_writes if len(w) >= 2 and w[1] != "CTRL"]
+    def require_fixed_registers(self, followed=()):
+        """Stops a checker that would judge a run with a register it does
+        not follow written after the enable."""
+        changed = [w for w in self.register_writes
+                   if len(w) >= 2 and w[1] != "CTRL" and w[1] not in followed]
         if changed:
             raise RunError("a shadowed register was written during the run "
                            f"({' '.join(changed[0])}); the checkers do not follow that")

@@ -15,7 +15,7 @@ import numpy as np
 
 from checklib import Tally
 from make_clip import film_clip, flat_clip, noise_clip, pan_clip
-from pipeline import PipelineConfig, array_registers, run_pipeline, write_run
+from pipeline import Pipeline, PipelineConfig, array_registers, run_pipeline, write_run
 from runlog import Run
 from schedule import quantize, wrap_time
 from video import read_clip, write_clip
@@ -421,13 +421,74 @@ def test_core_reset(work):
         expect(directory, name, True, "a run with a core reset")
 
 
+def test_shadow(work):
+    """Schedule registers written in mid-frame, in the copy cycle and the
+    cycle after it, and under CTRL.HOLD. Each fault moves one logged write
+    so that the checker expects the copy at another frame start."""
+    directory = os.path.join(work, "shadow")
+    settings = dict(SEQ_LATENCY=12000, SEQ_CTRL=2, H_TOTAL=160, V_TOTAL=40, NUM_BUF=6)
+    config = PipelineConfig(clip=pan_clip(128, 32, 6, 4, 0, seed=31),
+                            registers=array_registers(128, 32, **settings),
+                            source_frames=16, output_frames=26, in_htotal=40, in_vtotal=42)
+    probe = Pipeline(config)
+    half = int(config.out_frame_cycles() / 2)
+
+    # A write logged at start_cycle(n) + 1 completed in the copy cycle of S(n)
+    def mid(seq):
+        return probe.start_cycle(seq) - half
+
+    def exact(seq):
+        return probe.start_cycle(seq) + 1
+
+    enable, hold = 0x1, 0x5
+    config.register_writes = (
+        (mid(6), "SEQ_CTRL", 3),
+        (mid(6), "SEQ_LATENCY", 13500),
+        (exact(8), "SEQ_LATENCY", 12400),
+        (exact(10) + 1, "SEQ_LATENCY", 11800),
+        (mid(12), "CTRL", hold),
+        (mid(12), "SEQ_CTRL", 1),
+        (mid(13), "SEQ_LATENCY", 12900),
+        (exact(15), "CTRL", enable),
+        (mid(17), "SEQ_LATENCY", 12300),
+        (exact(17), "CTRL", hold),
+        (exact(18) + 1, "CTRL", enable),
+    )
+    result = run_pipeline(config)
+    tally.check(not result.trace_errors, f"shadow run: {result.trace_errors[:1]}")
+    write_run(directory, result)
+    for name in ("check_capture", "check_phase", "check_ownership"):
+        expect(directory, name, True, "a run with shadowed writes", *(
+            ("--boundary", "1", "--slips", "2") if name == "check_phase" else ()))
+    expect(directory, "check_pixels", False, "a run with shadowed writes it does not follow")
+
+    def moved(label, index, cycle):
+        run_dir = fresh(directory, os.path.join(work, "shadow_" + label))
+        def change(lines):
+            rows = [i for i, line in enumerate(lines) if line.startswith("reg_write")]
+            words = lines[rows[index]].split()
+            if cycle is None:
+                del lines[rows[index]]
+            else:
+                lines[rows[index]] = " ".join([words[0], str(cycle)] + words[2:]) + "\n"
+            return lines
+        edit_lines(os.path.join(run_dir, "run_info.txt"), change)
+        expect(run_dir, "check_phase", False, f"a shadowed write {label}")
+
+    moved("after_copy", 2, exact(8) + 1)
+    moved("in_copy", 3, exact(10))
+    moved("frame_early", 1, mid(5))
+    moved("hold_lost", 4, None)
+    moved("release_late", 7, exact(15) + 1)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--work", default=os.path.join("build", "model", "test_checkers"))
     options = parser.parse_args()
     os.makedirs(options.work, exist_ok=True)
     for test in (test_faults, test_fields, test_film, test_scene_cuts, test_rough_timing,
-                 test_core_reset):
+                 test_core_reset, test_shadow):
         try:
             test(options.work)
         except Exception as error:
