@@ -8,7 +8,8 @@ from dataclasses import replace
 
 from cadence import detect, film_time, source_differences
 from checklib import run_checker
-from runlog import SCHEDULE_REGISTERS, RunError, Timeline, build_sessions, STAMP_SYNC_MAX
+from runlog import (SCHEDULE_REGISTERS, SYNC_REGISTERS, RunError, Timeline, build_sessions,
+                    STAMP_SYNC_MAX)
 from schedule import (Source, at_or_before, descriptor_differences, expected_length,
                       schedule_frame, signed_time, source_instant, step_divisor, wrap_time)
 from shadow import ShadowError, ShadowHistory
@@ -173,7 +174,7 @@ def describe(expected, observed, names):
 # Checks
 # ============================================================================
 def check(run, options, tally):
-    run.require_fixed_registers(SCHEDULE_REGISTERS)
+    run.require_fixed_registers(SCHEDULE_REGISTERS + SYNC_REGISTERS)
     registers = run.registers
     try:
         history = ShadowHistory.from_run(run)
@@ -345,7 +346,8 @@ def check(run, options, tally):
                         f"at least {slip_minimum} needed")
 
         # Writes in the copy cycle and in the cycle after it
-        for offset, when in ((0, "in the copy cycle"), (1, "one cycle after the copy")):
+        boundaries = ((0, "in the copy cycle"), (1, "one cycle after the copy"))
+        for offset, when in boundaries if boundary_minimum else ():
             found = history.boundary_writes(offset)
             for kind, hold in (("shadowed register", False), ("CTRL.HOLD", True)):
                 writes = [(frame, write) for frame, write in found

@@ -159,7 +159,8 @@ class Pipeline:
 
     def shadow_copy(self, stamp):
         """Writes up to the copy cycle, then the copy unless CTRL.HOLD is set."""
-        while self.pending_writes and self.pending_writes[0][0] - 1 - self.timebase_zero() <= stamp:
+        zero = self.timebase_zero()
+        while self.pending_writes and self.pending_writes[0][0] - 1 - zero <= stamp:
             _, name, value = self.pending_writes.pop(0)
             self.shadow[name] = value
         if not self.shadow["CTRL"] & CTRL_HOLD:

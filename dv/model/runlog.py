@@ -11,6 +11,7 @@ from schedule import Descriptor, wrap_time
 from video import read_clip
 
 SCHEDULE_REGISTERS = ("SEQ_LATENCY", "SEQ_CTRL", "CUT_THRESH")
+SYNC_REGISTERS = ("H_SYNC", "V_SYNC", "SYNC_POL")
 SHADOWED_REGISTERS = ("PIC_SIZE", "NUM_BUF", "FB_BASE", "FB_STRIDE", "QTR_BASE",
                       "QTR_STRIDE", "SEQ_LATENCY", "SEQ_CTRL", "CUT_THRESH",
                       "H_TOTAL", "V_TOTAL")

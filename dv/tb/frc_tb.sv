@@ -395,6 +395,30 @@ module frc_tb;
     if (resets_released)
       info("reset_out", $sformatf("%0.0f %0.0f", out_reset_ps, $realtime));
 
+  // The core timebase holds zero in the cycle that follows the second core
+  // clock edge after the release, and PREADY rises at the third edge.
+  longint unsigned timebase_zero = 0;
+  bit              pready_at_zero;
+  bit              pready_after_zero;
+  realtime         core_edge_time = 0;
+
+  always @(posedge clk_core) core_edge_time = $realtime;
+
+  initial begin
+    forever begin
+      @(posedge rst_core_n);
+      @(posedge clk_core);
+      @(posedge clk_core);
+      #1;
+      timebase_zero  = core_cycles;
+      pready_at_zero = pready;
+      @(posedge clk_core);
+      #1;
+      pready_after_zero = pready;
+      info("timebase_zero", $sformatf("%0d", timebase_zero));
+    end
+  end
+
   // ==========================================================================
   // Common steps
   // ==========================================================================

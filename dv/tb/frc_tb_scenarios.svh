@@ -35,6 +35,7 @@ int unsigned        cfg_out_frames;
 logic        [31:0] cfg_ctrl = 32'h1;
 bit                 cfg_enabled_once = 1'b0;
 logic        [31:0] enable_values           [string];
+logic        [31:0] shadow_values           [string];
 
 // Shadowed registers, as the checkers read them from run_info.txt
 localparam int NumShadowed = 30;
@@ -310,10 +311,14 @@ class frc_tb_scenario_lib;
     u_panel.vsync_high      = cfg_sync_pol[1];
   endfunction
 
+  // Every write after the enable that changes a shadowed register is logged
+  // with the count of core edges up to the one that completed it.
   task automatic write_reg(string name, logic [31:0] value);
     u_apb.write_reg(name, value);
-    if (cfg_enabled_once && enable_values.exists(name) && enable_values[name] != value)
+    if (cfg_enabled_once && shadow_values.exists(name) && shadow_values[name] != value) begin
       info("reg_write", $sformatf("%0d %s %h", core_cycles, name, value));
+      shadow_values[name] = value;
+    end
   endtask
 
   task automatic read_stat(frc_event_e index, output int unsigned value);
@@ -371,6 +376,7 @@ class frc_tb_scenario_lib;
         if (ShadowedRegs[i] == "CTRL") value = cfg_ctrl;
         info({"reg_", ShadowedRegs[i]}, $sformatf("%h", value));
         enable_values[ShadowedRegs[i]] = value;
+        shadow_values[ShadowedRegs[i]] = value;
       end
     end
     write_reg("CTRL", cfg_ctrl);
@@ -1062,24 +1068,30 @@ class frc_tb_scenario_lib;
     u_apb.expect_reg("STAT_CLEAR", 32'h0);
   endtask
 
+  `include "frc_tb_shadow.svh"
+
   // ==========================================================================
   // Dispatch
   // ==========================================================================
   task automatic run(string name, output bit known);
     known = 1'b1;
     case (name)
-      "conversion":    test_conversion();
-      "format_errors": test_format_errors();
-      "wresp_error":   test_wresp_error();
-      "rresp_error":   test_rresp_error();
-      "no_buffer":     test_no_buffer();
-      "reset_in":      test_reset_in();
-      "reset_out":     test_reset_out();
-      "reset_core":    test_reset_core();
-      "stop_idle":     test_stop_idle();
-      "registers":     test_registers();
-      "throughput":    test_throughput();
-      default:         known = 1'b0;
+      "conversion":         test_conversion();
+      "format_errors":      test_format_errors();
+      "wresp_error":        test_wresp_error();
+      "rresp_error":        test_rresp_error();
+      "no_buffer":          test_no_buffer();
+      "reset_in":           test_reset_in();
+      "reset_out":          test_reset_out();
+      "reset_core":         test_reset_core();
+      "stop_idle":          test_stop_idle();
+      "registers":          test_registers();
+      "throughput":         test_throughput();
+      "shadow_midframe":    test_shadow_midframe();
+      "shadow_hold":        test_shadow_hold();
+      "shadow_frame_start": test_shadow_frame_start();
+      "enable_restart":     test_enable_restart();
+      default:              known = 1'b0;
     endcase
     check(tready_errors == 0, $sformatf("TREADY low outside reset %0d times", tready_errors));
   endtask

@@ -110,7 +110,8 @@ build_locked() {
   fi
 
   sources=("${files[@]}" "${files_rtl[@]}" "$root/dv/tb/frc_tb_dpi.c" "$header_dir/frc_regs.h"
-    "$root/dv/tb/frc_tb_scenarios.svh" "$root/dv/tb/selftest/frc_tb_selftest.svh"
+    "$root/dv/tb/frc_tb_scenarios.svh" "$root/dv/tb/frc_tb_shadow.svh"
+    "$root/dv/tb/selftest/frc_tb_selftest.svh"
     "$root/rtl/common/frc_assert.svh" "$0")
   if [ -x "$binary" ]; then
     local stale=0 source

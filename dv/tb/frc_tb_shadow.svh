@@ -1,0 +1,462 @@
+// ============================================================================
+// frc_tb_shadow.svh : shadowed register writes in mid-run
+// ============================================================================
+
+localparam logic [31:0] CtrlHold = 32'h4;
+
+// ==========================================================================
+// Raster positions
+// ==========================================================================
+// The panel counts lines from the first DE, so the frame start S(n) shows
+// at line HEIGHT. Each position holds for one clk_out cycle per frame, and
+// the panel's counters are sampled on the falling edge.
+task automatic wait_panel_position(int unsigned line, int unsigned x = 0);
+  do @(negedge clk_out); while (!(u_panel.locked && u_panel.line == line && u_panel.x == x));
+endtask
+
+task automatic wait_mid_frame();
+  wait_panel_position(cfg_height / 2);
+endtask
+
+// ==========================================================================
+// Timed writes
+// ==========================================================================
+// A write issued while core_cycles reads X - 1 completes in the cycle in
+// which it reads X, since every transfer has its setup phase on the next
+// edge and no wait state.
+task automatic write_at(string name, logic [31:0] value, longint unsigned cycle);
+  while (core_cycles + 1 < cycle) begin
+    @(posedge clk_core);
+    #1;
+  end
+  check(core_cycles + 1 == cycle, $sformatf(
+        "%s write aimed at cycle %0d issued late, at %0d", name, cycle, core_cycles + 1));
+  write_reg(name, value);
+  check(core_cycles == cycle + 1, $sformatf(
+        "%s write aimed at cycle %0d completed in cycle %0d", name, cycle, core_cycles - 1));
+endtask
+
+// A read returns the shadow copy at once.
+task automatic write_shadow(string name, logic [31:0] value);
+  write_reg(name, value);
+  u_apb.expect_reg(name, value);
+endtask
+
+task automatic pause_poller();
+  u_apb.poll_enable = 1'b0;
+  while (u_apb.busy) @(posedge clk_core);
+endtask
+
+// ==========================================================================
+// Copy cycle prediction
+// ==========================================================================
+// A trigger one line before S(n) is recorded with the frame it precedes and
+// the phase of the core clock at that instant. Once a descriptor reports
+// S(n), the lead from that trigger to the copy cycle is known. The lead
+// steps by one cycle with the phase, so a prediction takes the lead of the
+// recorded trigger whose phase was nearest.
+longint unsigned trigger_cycles[int];
+real trigger_phases[int];
+longint copy_leads[int];
+
+task automatic update_copy_leads();
+  int frame;
+  frame = int'(u_apb.desc_seq) - 1;
+  if (frame >= 0 && trigger_cycles.exists(frame) && !copy_leads.exists(frame))
+    copy_leads[frame] =
+        longint'(u_apb.desc_times[0] + timebase_zero) - longint'(trigger_cycles[frame]);
+endtask
+
+function automatic real phase_distance(real first, real second);
+  real distance;
+  distance = first > second ? first - second : second - first;
+  return distance > 0.5 ? 1.0 - distance : distance;
+endfunction
+
+// Returns the core_cycles value of the predicted copy cycle of the next
+// frame start, or zero while no lead is known.
+task automatic trigger_frame_start(output longint unsigned predicted);
+  int  frame;
+  int  nearest;
+  real phase;
+  update_copy_leads();
+  wait_panel_position(cfg_height - 1);
+  frame = int'(u_apb.desc_seq) + 1;
+  phase = ($realtime - core_edge_time) / clk_core_ps;
+  trigger_cycles[frame] = core_cycles;
+  trigger_phases[frame] = phase;
+  nearest = -1;
+  foreach (copy_leads[known]) begin
+    real distance;
+    distance = phase_distance(trigger_phases[known], phase);
+    if (nearest < 0 || distance < phase_distance(trigger_phases[nearest], phase)) nearest = known;
+  end
+  predicted = nearest < 0 ? 0 : longint'(core_cycles) + copy_leads[nearest];
+endtask
+
+// ==========================================================================
+// Shadowed writes in the middle of a frame
+// ==========================================================================
+// Sync positions written in the active lines of panel frame k become
+// active at the frame start that follows them, in the blanking of frame k,
+// and the raster uses them from the next frame start, at line HEIGHT of
+// panel frame k+1. The panel checks every cycle against the new positions
+// from there on, so a change shown one frame early or late is caught.
+task automatic move_sync(int unsigned v_start, int unsigned v_end, int unsigned h_start,
+                         int unsigned h_end);
+  int unsigned frame;
+  wait_mid_frame();
+  frame = u_panel.frames;
+  write_shadow("V_SYNC", {4'b0, 12'(v_end), 4'b0, 12'(v_start)});
+  write_shadow("H_SYNC", {3'b0, 13'(h_end), 3'b0, 13'(h_start)});
+  while (u_panel.frames == frame) @(u_panel.frame_captured);
+  wait_panel_position(cfg_height);
+  cfg_v_sync_start = v_start;
+  cfg_v_sync_end   = v_end;
+  cfg_h_sync_start = h_start;
+  cfg_h_sync_end   = h_end;
+  configure_panel();
+endtask
+
+// Phase step and latency change in the active lines of one frame and must
+// be in force from the next frame start on, checked by check_phase.
+task automatic test_shadow_midframe();
+  start_run();
+  wait_out_frames(6);
+
+  wait_mid_frame();
+  write_shadow("SEQ_CTRL", 32'd3);
+  repeat (3) wait_mid_frame();
+  write_shadow("SEQ_LATENCY", cfg_latency + 2000);
+  repeat (3) wait_mid_frame();
+  write_shadow("SEQ_CTRL", 32'd1);
+  write_shadow("SEQ_LATENCY", cfg_latency - 1500);
+  repeat (3) wait_mid_frame();
+  write_shadow("SEQ_CTRL", 32'(cfg_step));
+  write_shadow("SEQ_LATENCY", cfg_latency);
+
+  begin
+    int unsigned v_start;
+    int unsigned v_end;
+    int unsigned h_start;
+    int unsigned h_end;
+    v_start = cfg_v_sync_start;
+    v_end   = cfg_v_sync_end;
+    h_start = cfg_h_sync_start;
+    h_end   = cfg_h_sync_end;
+    move_sync(v_start + 1, v_end + 1, h_start + 32, h_end + 48);
+    wait_mid_frame();
+    move_sync(v_start, v_end, h_start, h_end);
+  end
+
+  wait_out_frames(4);
+  end_run();
+  check_input_counts(0, 0, 1'b0);
+  check_output_counts(frc_tb_arg_int("+ALLOW_UNDERFLOW", 0));
+endtask
+
+// ==========================================================================
+// Update held by CTRL.HOLD
+// ==========================================================================
+// Values written under HOLD stay out of force across two frame starts and
+// then one, and take effect at the first frame start after the release.
+task automatic test_shadow_hold();
+  start_run();
+  wait_out_frames(6);
+
+  wait_mid_frame();
+  write_shadow("CTRL", cfg_ctrl | CtrlHold);
+  write_shadow("SEQ_CTRL", 32'd3);
+  write_shadow("SEQ_LATENCY", cfg_latency + 2500);
+  wait_mid_frame();
+  write_shadow("SEQ_LATENCY", cfg_latency + 1200);
+  repeat (2) wait_mid_frame();
+  write_shadow("CTRL", cfg_ctrl);
+
+  repeat (3) wait_mid_frame();
+  write_shadow("CTRL", cfg_ctrl | CtrlHold);
+  write_shadow("SEQ_CTRL", 32'(cfg_step));
+  write_shadow("SEQ_LATENCY", cfg_latency - 1800);
+  wait_mid_frame();
+  write_shadow("CTRL", cfg_ctrl);
+
+  repeat (3) wait_mid_frame();
+  write_shadow("SEQ_LATENCY", cfg_latency);
+  wait_out_frames(4);
+  end_run();
+  check_input_counts(0, 0, 1'b0);
+  check_output_counts(frc_tb_arg_int("+ALLOW_UNDERFLOW", 0));
+endtask
+
+// ==========================================================================
+// Writes in the frame-start cycle
+// ==========================================================================
+// Bursts of distinct latencies, one write every two cycles, are aimed so
+// that one write completes in the predicted copy cycle in even frames and
+// in the cycle after it in odd frames. Then each frame writes a new
+// latency in its active lines and sets or clears CTRL.HOLD in the copy
+// cycle or the cycle after. check_phase places every write against the
+// stamp of its frame start and asks for writes of both kinds in the copy
+// cycle and in the cycle after it.
+task automatic test_shadow_frame_start();
+  longint unsigned        predicted;
+  int unsigned            bursts;
+  int unsigned            toggles;
+  logic            [31:0] ctrl;
+  bursts  = frc_tb_arg_int("+SHADOW_BURSTS", 6);
+  toggles = frc_tb_arg_int("+SHADOW_TOGGLES", 12);
+  start_run();
+  check(!pready_at_zero && pready_after_zero,
+        "PREADY low in the cycle of timebase zero and high in the next");
+  wait_out_frames(4);
+
+  // Leads over a spread of phases
+  while (copy_leads.size() < 6) trigger_frame_start(predicted);
+  foreach (copy_leads[frame])
+    info("copy_lead", $sformatf("%0d %0.3f %0d", frame, trigger_phases[frame], copy_leads[frame]));
+
+  // Latency bursts
+  for (int unsigned frame = 0; frame < bursts; frame++) begin
+    wait_mid_frame();
+    trigger_frame_start(predicted);
+    pause_poller();
+    for (int i = 0; i < 5; i++) begin
+      write_at("SEQ_LATENCY", cfg_latency + 32 * (5 * frame + i + 1),
+               predicted - 4 + 2 * i + frame % 2);
+    end
+    u_apb.poll_enable = 1'b1;
+  end
+
+  // HOLD set and cleared in the copy cycle, then in the cycle after
+  ctrl = cfg_ctrl;
+  for (int unsigned frame = 0; frame < toggles; frame++) begin
+    wait_mid_frame();
+    write_shadow("SEQ_LATENCY", cfg_latency - 32 * (frame + 1));
+    trigger_frame_start(predicted);
+    pause_poller();
+    ctrl ^= CtrlHold;
+    write_at("CTRL", ctrl, predicted + frame / 2 % 2);
+    u_apb.poll_enable = 1'b1;
+  end
+  if (ctrl != cfg_ctrl) begin
+    wait_mid_frame();
+    write_shadow("CTRL", cfg_ctrl);
+  end
+
+  wait_out_frames(3);
+  end_run();
+  check_input_counts(0, 0, 1'b0);
+  check_output_counts(frc_tb_arg_int("+ALLOW_UNDERFLOW", 0));
+endtask
+
+// ==========================================================================
+// ENABLE cleared in mid-frame and set again
+// ==========================================================================
+// Clearing ENABLE in the active lines of frame n-1 makes it inactive at
+// S(n). Frame n is shown to its end and the raster stops where S(n+1)
+// would be. Setting ENABLE starts the raster at h = 0, v = 0, its first
+// frame start is ignored and frame 0, black, begins at the second.
+function automatic int unsigned frame_core_cycles();
+  return int'(real'(cfg_h_total / GroupPixels * cfg_v_total) * clk_out_ps / clk_core_ps);
+endfunction
+
+bit quiet_watch = 1'b0;
+int unsigned quiet_errors = 0;
+int unsigned quiet_cycles = 0;
+
+task automatic watch_quiet();
+  quiet_watch = 1'b1;
+  fork
+    while (quiet_watch) begin
+      @(posedge clk_out);
+      #1;
+      quiet_cycles++;
+      if (vid_de || vid_data != '0 || vid_hsync != !cfg_sync_pol[0]
+          || vid_vsync != !cfg_sync_pol[1]) begin
+        quiet_errors++;
+        if (quiet_errors <= 10)
+          $display(
+              "ERROR: raster not stopped at %0t: DE %0d HSYNC %0d VSYNC %0d data %h",
+              $realtime,
+              vid_de,
+              vid_hsync,
+              vid_vsync,
+              vid_data
+          );
+      end
+    end
+  join_none
+endtask
+
+function automatic bit frame_is_black(frc_tb_frame frame);
+  foreach (frame.pix[j])
+  for (int p = 0; p < GroupPixels; p++) if (frame.pix[j][p] != BlackPixel) return 1'b0;
+  return 1'b1;
+endfunction
+
+task automatic test_enable_restart();
+  logic        [31:0] seq;
+  logic        [31:0] raw;
+  int unsigned        frames_before;
+  int unsigned        complete_before;
+  int unsigned        out_frame;
+  int unsigned        out_frame_stopped;
+  realtime            enable_time;
+  realtime            hsync_time;
+  realtime            vsync_time;
+  realtime            de_time;
+  bit                 started;
+  cfg_irq_enable = 32'(1) << FRC_IRQ_OUT_FRAME;
+  start_run();
+  wait_out_frames(8);
+
+  // Cleared in the active lines of frame n-1
+  wait_mid_frame();
+  u_apb.read_reg("DESC_SEQ", seq);
+  write_shadow("CTRL", 32'h0);
+  info("enable_cleared", $sformatf("%0d %0d", core_cycles, seq));
+
+  // Frame n runs to its end. The source model runs in a child of this
+  // process, so the wait is bounded by polling rather than by disable fork.
+  frames_before   = u_panel.frames;
+  complete_before = u_panel.complete_frames;
+  fork
+    begin
+      while (u_panel.frames == frames_before) @(u_panel.frame_captured);
+      wait_panel_position(cfg_height);
+      started = 1'b1;
+    end
+  join_none
+  for (int unsigned cycle = 0; cycle < 3 * frame_core_cycles() && !started; cycle++)
+    @(posedge clk_core);
+  check(started, "frame n reached its last active line after ENABLE was cleared");
+  u_panel.enabled = 1'b0;
+  u_panel.resync();
+  check(u_panel.complete_frames == complete_before + 2, $sformatf(
+        "%0d complete frames after ENABLE was cleared, frames n-1 and n expected",
+        u_panel.complete_frames - complete_before
+        ));
+  watch_quiet();
+
+  // Nothing counted or raised while stopped
+  u_apb.poll_enable = 1'b0;
+  wait_core(200);
+  seq = u_apb.desc_seq;
+  read_stat(FRC_EV_OUT_FRAME, out_frame_stopped);
+  check(out_frame_stopped == seq + 1, $sformatf(
+        "OUT_FRAME %0d after the stop with frame %0d last shown", out_frame_stopped, seq));
+  clear_irq(FRC_IRQ_OUT_FRAME);
+  wait_core(5 * frame_core_cycles() / 2);
+  read_stat(FRC_EV_OUT_FRAME, out_frame);
+  check(out_frame == out_frame_stopped, $sformatf(
+        "OUT_FRAME %0d while stopped, %0d at the stop", out_frame, out_frame_stopped));
+  check_irq(FRC_IRQ_OUT_FRAME, 1'b0, "OUT_FRAME while stopped");
+
+  // Set again, with the panel waiting for the first DE
+  last_seq   = '1;
+  last_has_a = 1'b0;
+  u_dram.unmark_all();
+  u_panel.keep_frames = 1'b1;
+  u_panel.frame_q.delete();
+  u_panel.resync();
+  u_panel.enabled = 1'b1;
+  write_reg("CTRL", cfg_ctrl);
+  enable_time = $realtime;
+  quiet_watch = 1'b0;
+  info("enable_set", $sformatf("%0d", core_cycles));
+  check(quiet_errors == 0, $sformatf("%0d raster cycles active while stopped", quiet_errors));
+  check(quiet_cycles > cfg_h_total / GroupPixels * cfg_v_total, $sformatf(
+        "%0d stopped raster cycles watched", quiet_cycles));
+
+  // Start at h = 0, v = 0, seen through the first HSYNC, VSYNC and DE
+  fork
+    begin
+      while (vid_hsync != cfg_sync_pol[0]) @(posedge clk_out);
+      hsync_time = $realtime;
+    end
+    begin
+      while (vid_vsync != cfg_sync_pol[1]) @(posedge clk_out);
+      vsync_time = $realtime;
+    end
+    begin
+      while (!vid_de) @(posedge clk_out);
+      de_time = $realtime;
+    end
+  join
+  // Positions in clk_out cycles from the raster start
+  begin
+    int unsigned line_cycles;
+    int unsigned hsync_cycle;
+    real         start_cycles;
+    line_cycles  = cfg_h_total / GroupPixels;
+    hsync_cycle  = (cfg_h_sync_start + GroupPixels - 1) / GroupPixels;
+    start_cycles = (hsync_time - enable_time) / clk_out_ps - real'(hsync_cycle);
+    info("raster_start_cycles", $sformatf("%0.1f", start_cycles));
+    check(start_cycles <= 17.0, $sformatf(
+          "raster started %0.1f clk_out cycles after ENABLE, 16 allowed plus the output register",
+          start_cycles
+          ));
+    check($rtoi((vsync_time - hsync_time) / clk_out_ps + 0.5
+          ) == cfg_v_sync_start * line_cycles - hsync_cycle, $sformatf(
+          "first VSYNC %0.1f clk_out cycles after the first HSYNC",
+          (vsync_time - hsync_time) / clk_out_ps
+          ));
+    check($rtoi((de_time - hsync_time) / clk_out_ps + 0.5
+          ) == (cfg_v_total - cfg_height) * line_cycles - hsync_cycle, $sformatf(
+          "first DE %0.1f clk_out cycles after the first HSYNC", (de_time - hsync_time) / clk_out_ps
+          ));
+  end
+
+  // The first frame start is ignored, frame 0 begins at the second
+  read_stat(FRC_EV_OUT_FRAME, out_frame);
+  check(out_frame == out_frame_stopped, $sformatf(
+        "OUT_FRAME %0d after the first frame start of the restarted raster, %0d before",
+        out_frame,
+        out_frame_stopped
+        ));
+  check_irq(FRC_IRQ_OUT_FRAME, 1'b0, "OUT_FRAME after the ignored frame start");
+  wait_panel_position(cfg_height + 2);
+  read_stat(FRC_EV_OUT_FRAME, out_frame);
+  check(out_frame == out_frame_stopped + 1, $sformatf(
+        "OUT_FRAME %0d after the second frame start of the restarted raster, %0d before",
+        out_frame,
+        out_frame_stopped
+        ));
+  check_irq(FRC_IRQ_OUT_FRAME, 1'b1, "OUT_FRAME after frame 0 starts");
+  u_apb.read_reg("DESC_SEQ", seq);
+  check(seq == 0, $sformatf("DESC_SEQ %0d after frame 0 starts", seq));
+  u_apb.poll_enable = 1'b1;
+
+  // Both frames before frame 1 are black
+  while (u_panel.frame_q.size() < 2) @(u_panel.frame_captured);
+  u_panel.keep_frames = 1'b0;
+  check(u_panel.frame_q.size() >= 2, $sformatf(
+        "%0d frames captured after the restart", u_panel.frame_q.size()));
+  foreach (u_panel.frame_q[i])
+    if (i < 2) begin
+      check(u_panel.frame_q[i].complete, $sformatf("frame %0d after the restart is complete", i));
+      check(frame_is_black(u_panel.frame_q[i]), $sformatf("frame %0d after the restart is black", i
+            ));
+    end
+  u_panel.frame_q.delete();
+
+  // The conversion carries on with the new numbering
+  wait_out_frames(cfg_out_frames);
+  end_run();
+  begin
+    logic [31:0] seq_after;
+    do begin
+      u_apb.read_reg("DESC_SEQ", seq);
+      read_stat(FRC_EV_OUT_FRAME, out_frame);
+      u_apb.read_reg("DESC_SEQ", seq_after);
+    end while (seq != seq_after);
+    check(out_frame == out_frame_stopped + seq + 1, $sformatf(
+          "OUT_FRAME %0d, %0d before the stop and frame %0d shown since",
+          out_frame,
+          out_frame_stopped,
+          seq
+          ));
+    check(seq + 1 >= cfg_out_frames - 2, $sformatf("frame %0d shown at the end", seq));
+  end
+  check(desc_gaps == 0, $sformatf("%0d descriptors missed by the poller", desc_gaps));
+endtask
