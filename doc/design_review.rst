@@ -132,8 +132,10 @@ says so, and the README lists it among the known issues.
      - Medium
      - The gaming build runs clk_in at 297 MHz.
      - Gaming-build ``make lint elab``, ``top_gaming_240`` and
-       ``top_vrr_240``. The gaming build has not been synthesized, so timing
-       at 297 MHz is not run.
+       ``top_vrr_240``. Capture, the only unit on clk_in, synthesized alone
+       in the gaming build (``make synth`` with ``FRC_UNIT``) meets 297 MHz
+       with +1,703 ps of setup slack at the slow corner. The gaming build as
+       a whole has not been synthesized.
    * - R2-1
      - A late interpolator misses on a tile of a buffer that was freed when
        the frame's last group drained, refetches it, and the stale line later
