@@ -167,7 +167,7 @@ been merged into one.
 | `frc_output` | +46 ps (clk_out +1,852 ps) | `cfg_i` (servo integral gain) to the servo's product register |
 | `frc_coarse` | +14 ps | `qh_q` to the write request `wr_req_o`, an output port |
 | `frc_memport` | +14 ps | `cfg_i` (coarse read limit) through the read arbiter to `rd_req_ready_o`, timed as a port-to-port path |
-| `frc_capture` | -104 ps (clk_in +3,724 ps) | `wr_rsp_i` through the writer's response and the frame unit's drop count to `events_o`, timed as a port-to-port path |
+| `frc_capture` | -104 ps (clk_in +3,724 ps, and +1,703 ps at 297 MHz in the gaming build) | `wr_rsp_i` through the writer's response and the frame unit's drop count to `events_o`, timed as a port-to-port path |
 
 The refinement, cache and interpolator have no unit figure. The cache's unit
 run was stopped by the host running out of memory during mapping, and the
