@@ -135,7 +135,7 @@ the make target that ran it.
 | True vectors after the median, model | 91.15% to 100% per clip, 3 of 11 clips below target | 97% | `make quality` |
 | PSNR of interpolated frames against rendered truth, model | 26.8 to 66.7 dB worst frame, 8 of 11 clips below target | 38 dB | `make quality` |
 | PSNR against minterpolate | within 1 dB or better on every clip | within 1 dB | `make quality` |
-| Mutants killed, proved equivalent or waived | 30 drawn: 27 killed, 2 proved equivalent by eqy, 1 waived (M19, it only adds field-row reads) | 30 | `make mutants` |
+| Mutants killed, proved equivalent or waived | 30 in the table: 26 killed, 2 proved equivalent by eqy, 2 waived (M19 only adds field-row reads, M31 only adds row-store reads). M21 left the table when its line was rewritten, and M31 was drawn in its place | 30 | `make mutants` |
 | Proofs: cache fill lands only in the set and way recorded for its tag, allocator never takes a pending line and lets a demand miss progress, memory port limits and routing, raster counters in bounds, sequencer ownership and monotonic displayed instant | 19 of 19 passed, unbounded (k-induction or pdr) | | `make formal` |
 
 Full-size synthesis of the television build (`make synth`) ran on the design
