@@ -698,6 +698,10 @@ cycle after the core reset.
 
 The core ignores a frame start that arrives while the active ``CTRL.ENABLE``
 is low or while a raster configuration is on its way to the output domain.
+The value that decides is the one active in the cycle in which S(n) arrives,
+before the copy that S(n) itself makes. A cleared ``CTRL.ENABLE`` that becomes
+active at S(n) therefore still lets frame n start, and the raster then stops
+at the end of frame n.
 A configuration is on its way from the cycle it is sent until its handshake
 has completed, about ten core cycles. A stopped raster starts from such a
 configuration, so the first frame start after the raster starts is always
@@ -1200,7 +1204,10 @@ the frame start. ``next_desc_o`` then holds until the next frame start, and
 next. A frame start that arrives before the schedule is complete drops it, no
 references are taken for it, and the new frame is black.
 
-Frame starts are ignored while ``CTRL.ENABLE`` is low.
+The sequencer receives only the frame starts that the core does not ignore
+(section "Output frame start"). When the copy made by S(n) clears
+``CTRL.ENABLE``, frame n still starts in the sequencer as in the table above,
+and the schedule, the list and the frame number are cleared in the next cycle.
 
 Restart after an output reset
 -----------------------------

@@ -65,7 +65,11 @@ module frc_sequencer
 
   // Disabling cancels the scheduled frame and empties the list, so every
   // buffer drains back to FREE and the next enable starts from frame 0.
-  assign enable  = cfg_i.enable;
+  // A frame start is accepted under the ENABLE that is active when it
+  // arrives, but the copy it makes one cycle before it reaches this block
+  // may already have cleared ENABLE. Its own cycle is kept enabled so that
+  // frame n is shown and retired as usual, and the disable acts a cycle later.
+  assign enable  = cfg_i.enable || frame_start_i;
   assign start   = frame_start_i && enable;
 
   // An ignored frame start after frame 0 begins a raster that starts again
@@ -327,7 +331,7 @@ module frc_sequencer
   // ==========================================================================
   // Assertions
   // ==========================================================================
-  `FRC_ASSERT(StartEnabled, frame_start_i |-> cfg_i.enable)
+  `FRC_ASSERT(StartEnabled, frame_start_i |-> $past(cfg_i.enable))
   `FRC_ASSERT(RestartApart, !(frame_start_i && frame_restart_i))
   `FRC_ASSERT_STABLE(SourceStable, src_valid_i, src_ready_o, {src_discard_i, src_i})
   `FRC_ASSERT(DescStable, !start |=> $stable(desc_o))
