@@ -443,6 +443,7 @@ module frc_sequencer_tb;
   bit     field_late_at[int];
   bit     early_at     [int];
   int     disable_at   [int];
+  int     stop_at      [int];
   longint restart_at   [int];
   int     restarts = 0;
 
@@ -455,6 +456,7 @@ module frc_sequencer_tb;
     field_late_at.delete();
     early_at.delete();
     disable_at.delete();
+    stop_at.delete();
     restart_at.delete();
   endfunction
 
@@ -601,6 +603,13 @@ module frc_sequencer_tb;
       expected     = model_frame_start(field_ready);
       model_schedule(s, e, longint'(cfg.latency), int'(cfg.phase_step),
                      longint'(cfg.cut_threshold));
+
+      // The copy made by this frame start clears ENABLE, as the registers
+      // do, so the configuration falls in the cycle of frame_start.
+      if (stop_at.exists(n)) begin
+        cfg.enable      = 1'b0;
+        capture_enabled = 1'b0;
+      end
       @(negedge clk);
       frame_start = 1'b0;
       field_ready = 1'b1;
@@ -609,6 +618,30 @@ module frc_sequencer_tb;
       if (desc.has_b) begin
         expect_true("banks of the shown pair differ",
                     buf_bank[int'(desc.buf_a)] != buf_bank[int'(desc.buf_b)]);
+      end
+
+      // Frame n is shown, then the disable empties the schedule and list
+      if (stop_at.exists(n)) begin
+        model_disable();
+        @(negedge clk);
+        expect_true("no schedule after the stopping frame start", !next_desc_valid);
+        compare_desc("shown after the stop", desc, expected);
+        in_flight.push_back(desc);
+        repeat (4) @(negedge clk);
+        while (in_flight.size() != 0) retire_oldest();
+        source_events_until(s + stop_at[n]);
+        repeat (64) @(negedge clk);
+        for (int i = 0; i < MaxBuffers; i++) begin
+          expect_equal($sformatf("buffer %0d free after the stop", i),
+                       longint'(u_dut.u_bufmgr.state_q[i]), longint'(FRC_BUF_FREE));
+        end
+        s += stop_at[n];
+        source_events_until(s);
+        @(negedge clk);
+        cfg.enable      = 1'b1;
+        capture_enabled = 1'b1;
+        @(negedge clk);
+        continue;
       end
 
       // The interpolator retires the frame before this one.
@@ -1027,6 +1060,20 @@ module frc_sequencer_tb;
       run_scenario($sformatf("random %0d", run), num_buffers, random_below(4), latency,
                    1000 + longint'(random_below(1000)), 1);
     end
+
+    // ------------------------------------------------------------------------
+    // ENABLE cleared by the copy of a frame start
+    // ------------------------------------------------------------------------
+    scenario_clear();
+    src_period = 6_666_666;
+    src_count  = 40;
+    out_period = 3_333_333;
+    out_count  = 60;
+    latency    = 3 * src_period;
+    out_first  = first_start(latency, 1, 8);
+    stop_at[20]    = 4 * src_period + 5432;
+    discard_of[25] = 1;
+    run_scenario("stop at frame start", 8, 2, latency, 32'hFFFF_FFFF, 0);
 
     $display("slowest schedule %0d cycles after its frame start", schedule_worst);
     expect_true("schedule within its limit", schedule_worst <= ScheduleLimit && schedule_worst > 0);
