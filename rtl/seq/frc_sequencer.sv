@@ -70,7 +70,7 @@ module frc_sequencer
   // may already have cleared ENABLE. Its own cycle is kept enabled so that
   // frame n is shown and retired as usual, and the disable acts a cycle later.
   assign enable  = cfg_i.enable || frame_start_i;
-  assign start   = frame_start_i && enable;
+  assign start   = frame_start_i;
 
   // An ignored frame start after frame 0 begins a raster that starts again
   // after an output reset. The next frame is then formed again from it, so
