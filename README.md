@@ -192,7 +192,6 @@ fakeram7_256x256, 64 fakeram_256x128 and 62 register files), coarse estimator
 | Timing | The coarse estimator, memory port, sequencer, output timing and register file meet 400 MHz alone at the slow corner before placement. The capture unit misses by 104 ps alone on a path from its write-response input to its event output, which the unit SDC leaves 20% of the cycle. At the top level that path starts at the memory port's response register and ends at the register file's counters, and it was not fixed. The cache's unit run was stopped by the host running out of memory during mapping, and the interpolator was not run alone. `make pnr` of `frc_memport` stopped at clock-tree synthesis in the previous release, where hold repair on the FIFO macros' write data reached the flow's buffer limit. |
 | Size of the refinement | The refinement keeps its windows in registers (about 164,000 flops) and reads each of the 48 candidates of a cycle through its own 32-way row select and 64-way sample selects, which comes to an estimated 5.7 million two-input multiplexers. Its unit synthesis was stopped for memory before mapping, and it makes the full-size run take about 13 GB in Yosys. The figure is a count from the RTL, not a measurement. Sharing the row selects between candidates with the same row, or windows in banked RAM, would cut it. |
 | Coverage | `make coverage` collects line, branch and cover-point data over every test of `make test`, and the top-level testbench writes its data in its own exit function. It has not yet run to the end over the whole suite. The 26 tests with data (four model tests, 19 unit tests, the testbench self-test and six top-level cases) reach 98.9% of lines and 98.6% of branches of the files they reach, and 102 of the 115 cover points. `frc_median_filter.sv` is at 82.1% of branches. Coverage is not part of the CI run, because the build and simulation cost of coverage at the top level has not been measured in full. |
-| Register shadowing at the top level | `top_shadow_midframe`, `top_shadow_hold` and `top_shadow_frame_start` write the phase step, latency and sync positions in mid-frame, under `CTRL.HOLD` and in the copy cycle of the frame start, and pass. The model follows only writes of `SEQ_LATENCY`, `SEQ_CTRL`, `CUT_THRESH`, `H_SYNC`, `V_SYNC`, `SYNC_POL` and `CTRL`. The first two cases allow underflow, because their 480-pixel lines make interpolated frames underflow. |
-| ENABLE cleared in mid-run | `top_enable_restart` clears `CTRL.ENABLE` in the active lines of a frame. At the next frame start, where the cleared value becomes active, the sequencer's `StartEnabled` assertion fails and the simulation stops, so the stopped raster, the restart and frame 0 are not checked at the top level. `ENABLE` cleared mid-frame is otherwise tested only in `unit_output` (the raster). |
+| Register shadowing at the top level | `top_shadow_midframe`, `top_shadow_hold` and `top_shadow_frame_start` write the phase step, latency and sync positions in mid-frame, under `CTRL.HOLD` and in the copy cycle of the frame start, and pass, as does `top_enable_restart`, which clears `CTRL.ENABLE` in mid-frame and sets it again. The model follows only writes of `SEQ_LATENCY`, `SEQ_CTRL`, `CUT_THRESH`, `H_SYNC`, `V_SYNC`, `SYNC_POL` and `CTRL`. The first two cases allow underflow, because their 480-pixel lines make interpolated frames underflow. |
 | Level synchronizer | `frc_sync_2ff` takes its destination reset only and is used for static configuration levels. |
 | Idle under stop | The coarse estimator begins no field write while `CTRL.STOP` is set, but a write burst queued in the memory port while STOP is set keeps `STATUS.IDLE` low until STOP is cleared. |
