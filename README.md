@@ -138,15 +138,17 @@ the make target that ran it.
 | Mutants killed, proved equivalent or waived | 30 in the table: 26 killed, 2 proved equivalent by eqy, 2 waived (M19 only adds field-row reads, M31 only adds row-store reads). M21 left the table when its line was rewritten, and M31 was drawn in its place | 30 | `make mutants` |
 | Proofs: cache fill lands only in the set and way recorded for its tag, allocator never takes a pending line and lets a demand miss progress, memory port limits and routing, raster counters in bounds, sequencer ownership and monotonic displayed instant | 19 of 19 passed, unbounded (k-induction or pdr) | | `make formal` |
 
-Full-size synthesis of the television build (`make synth`) ran on the design
-before the estimators, median, occlusion, cadence detector and servo were
-added. It gave 582,029 cells, 51,416 flops, 764,002 um2 with macros, and a
-worst setup slack at the slow corner of -1,892 ps on clk_core (the drain's
-read address of the output line buffer, unbuffered before placement),
-+3,711 ps on clk_in and +1,852 ps on clk_out. Full-size runs of the design
-with every unit, in both builds, were stopped by the host running out of
-memory before synthesis ended, so the released design has no full-size
-figure.
+Full-size synthesis of the television build (`make synth`) last ran to
+the end on the design before the estimators, median, occlusion, cadence
+detector and servo were added. It gave 582,029 cells, 51,416 flops,
+764,002 um2 with macros, and a worst setup slack at the slow corner of
+-1,892 ps on clk_core (the drain's read address of the output line buffer,
+since registered per bank), +3,711 ps on clk_in and +1,852 ps on clk_out.
+The design with every unit has no full-size figure in either build. Its
+television run, on the release before the unit fixes below, took Yosys to
+13.8 GB and was stopped after three hours and ten minutes, an hour of it in
+technology mapping (ABC, a further 7 GB), and the gaming run was not started
+(see the known issues).
 
 Units were also synthesized and timed alone (`make synth` with `FRC_UNIT`,
 television build, before placement). The unit SDC gives each port 40% of
@@ -190,6 +192,7 @@ fakeram7_256x256, 64 fakeram_256x128 and 62 register files), coarse estimator
 | Variable refresh at the top level | `top_vrr_240`, `top_vrr_jitter`, `top_vrr_drop`, `top_vrr_below_min` and `top_vrr_rule` fail only on interpolated frames whose groups fall back to co-sited or black pixels because the refinement does not deliver its vectors in time, and on the testbench's check that nothing underflows. Each passes `check_pixels --allow-underflow`. Frames commanded at `V_MIN` are copies under the estimator-late rule, because a field on these rasters takes longer than a `V_MIN` frame. When the source runs at exactly the panel's maximum rate (`top_vrr_240`), every frame start keeps the offset from its target left by the two `V_MAX` frames after the start. `top_vrr_drop` runs below the specification's minimum latency. |
 | Read errors | `top_motion_fill_rresp` and `top_motion_coarse_rresp` fail on pixels and underflow for the refinement's rate, as `top_motion_pan_odd` does without errors. Their fields, error counts and ownership checks pass. In `top_motion_fill_rresp` only the refinement's window ports receive responses with an error, and the interpolator's error path is not reached by any top-level case. |
 | Timing | The coarse estimator, memory port, sequencer, output timing and register file meet 400 MHz alone at the slow corner before placement. The capture unit misses by 104 ps alone on a path from its write-response input to its event output, which the unit SDC leaves 20% of the cycle. At the top level that path starts at the memory port's response register and ends at the register file's counters, and it was not fixed. The cache's unit run was stopped by the host running out of memory during mapping, and the interpolator was not run alone. `make pnr` of `frc_memport` stopped at clock-tree synthesis in the previous release, where hold repair on the FIFO macros' write data reached the flow's buffer limit. |
+| Full-size synthesis | Missed after two attempts. `make synth` has not run to the end on the design with every unit. The first attempt was stopped by the host running out of memory, and the second, on the television build alone, was stopped after three hours and ten minutes in technology mapping, with Yosys at 13.8 GB and ABC at 7 GB. The gaming build was not run. The best figures are the unit runs of the Measured results and the earlier full run of the design without the motion path. The size comes mostly from the refinement (next row). |
 | Size of the refinement | The refinement keeps its windows in registers (about 164,000 flops) and reads each of the 48 candidates of a cycle through its own 32-way row select and 64-way sample selects, which comes to an estimated 5.7 million two-input multiplexers. Its unit synthesis was stopped for memory before mapping, and it makes the full-size run take about 13 GB in Yosys. The figure is a count from the RTL, not a measurement. Sharing the row selects between candidates with the same row, or windows in banked RAM, would cut it. |
 | Coverage | `make coverage` collects line, branch and cover-point data over every test of `make test`, and the top-level testbench writes its data in its own exit function. It has not yet run to the end over the whole suite. The 26 tests with data (four model tests, 19 unit tests, the testbench self-test and six top-level cases) reach 98.9% of lines and 98.6% of branches of the files they reach, and 102 of the 115 cover points. `frc_median_filter.sv` is at 82.1% of branches. Coverage is not part of the CI run, because the build and simulation cost of coverage at the top level has not been measured in full. |
 | Register shadowing at the top level | `top_shadow_midframe`, `top_shadow_hold` and `top_shadow_frame_start` write the phase step, latency and sync positions in mid-frame, under `CTRL.HOLD` and in the copy cycle of the frame start, and pass, as does `top_enable_restart`, which clears `CTRL.ENABLE` in mid-frame and sets it again. The model follows only writes of `SEQ_LATENCY`, `SEQ_CTRL`, `CUT_THRESH`, `H_SYNC`, `V_SYNC`, `SYNC_POL` and `CTRL`. The first two cases allow underflow, because their 480-pixel lines make interpolated frames underflow. |
