@@ -560,6 +560,24 @@ module frc_sequencer_tb;
   // ==========================================================================
   mdesc_t shown_log[$];
 
+  // Retire every frame in flight, check that all buffers are free once the
+  // sources reach resume, and enable again.
+  task automatic drain_and_enable(string when, longint resume);
+    repeat (4) @(negedge clk);
+    while (in_flight.size() != 0) retire_oldest();
+    source_events_until(resume);
+    repeat (64) @(negedge clk);
+    for (int i = 0; i < MaxBuffers; i++) begin
+      expect_equal($sformatf("buffer %0d free %s", i, when), longint'(u_dut.u_bufmgr.state_q[i]),
+                   longint'(FRC_BUF_FREE));
+    end
+    source_events_until(resume);
+    @(negedge clk);
+    cfg.enable      = 1'b1;
+    capture_enabled = 1'b1;
+    @(negedge clk);
+  endtask
+
   task automatic run_outputs();
     longint s;
     longint e;
@@ -577,20 +595,8 @@ module frc_sequencer_tb;
         cfg.enable      = 1'b0;
         capture_enabled = 1'b0;
         model_disable();
-        repeat (4) @(negedge clk);
-        while (in_flight.size() != 0) retire_oldest();
-        source_events_until(s + disable_at[n]);
-        repeat (64) @(negedge clk);
-        for (int i = 0; i < MaxBuffers; i++) begin
-          expect_equal($sformatf("buffer %0d free after disable", i),
-                       longint'(u_dut.u_bufmgr.state_q[i]), longint'(FRC_BUF_FREE));
-        end
+        drain_and_enable("after disable", s + disable_at[n]);
         s += disable_at[n];
-        source_events_until(s);
-        @(negedge clk);
-        cfg.enable      = 1'b1;
-        capture_enabled = 1'b1;
-        @(negedge clk);
       end
 
       if (latency_at.exists(n)) cfg.latency = 32'(latency_at[n]);
@@ -627,20 +633,8 @@ module frc_sequencer_tb;
         expect_true("no schedule after the stopping frame start", !next_desc_valid);
         compare_desc("shown after the stop", desc, expected);
         in_flight.push_back(desc);
-        repeat (4) @(negedge clk);
-        while (in_flight.size() != 0) retire_oldest();
-        source_events_until(s + stop_at[n]);
-        repeat (64) @(negedge clk);
-        for (int i = 0; i < MaxBuffers; i++) begin
-          expect_equal($sformatf("buffer %0d free after the stop", i),
-                       longint'(u_dut.u_bufmgr.state_q[i]), longint'(FRC_BUF_FREE));
-        end
+        drain_and_enable("after the stop", s + stop_at[n]);
         s += stop_at[n];
-        source_events_until(s);
-        @(negedge clk);
-        cfg.enable      = 1'b1;
-        capture_enabled = 1'b1;
-        @(negedge clk);
         continue;
       end
 
