@@ -1446,8 +1446,11 @@ Order  Candidate   Pass 1               Pass 2
 A candidate taken from a block outside the grid is the zero vector, and so
 are the temporal candidates and G when there is no previous final field. Every
 candidate is clamped to the search range before it is matched. The cost of a
-candidate is its SAD, with ``COARSE_CTRL.PENALTY`` added for the two random
-updates, saturating at 4095. The block takes the candidate with the smallest
+candidate is its SAD plus the penalty of its kind, saturating at 4095. The
+penalties are ``COARSE_PENALTY.ZERO`` for the zero candidate,
+``COARSE_PENALTY.GLOBAL`` for G, ``COARSE_PENALTY.TEMPORAL`` for both temporal
+candidates, ``COARSE_PENALTY.SPATIAL`` for both spatial candidates and
+``COARSE_CTRL.PENALTY`` for the two random updates. The block takes the candidate with the smallest
 cost, and of equal costs the one earlier in the order. Its vector is reliable
 when that cost is at most ``COARSE_CTRL.THRESH``.
 
@@ -1769,11 +1772,11 @@ desc_i                   in    Descriptor of the frame shown, valid from the nex
 cvec_req_valid_o         out   Coarse-vector request, at most 8 unanswered
 cvec_req_row_o, _col_o   out   Block row and column of the request
 cvec_rsp_valid_i, _i     in    Answer, in request order
-win_req_valid_o[1:0]     out   Window request, 0 for A and 1 for B, held until ready
-win_req_ready_i[1:0]     in    Cache takes the request
-win_req_o[1:0]           out   Buffer and top-left sample of the window
-win_rsp_valid_i[1:0]     in    Window answer, in request order per port
-win_rsp_i[1:0]           in    Window samples and ``err``
+tile_req_valid_o[1:0]    out   Tile request, 0 for A and 1 for B, held until ready
+tile_req_ready_i[1:0]    in    Cache takes the request
+tile_req_o[1:0]          out   Tag, buffer, tile row and tile column
+tile_rsp_valid_i[1:0]    in    Tile answer, in any order per port
+tile_rsp_i[1:0]          in    Tag, luma of the tile and ``err``
 out_valid_o              out   Refined vectors of one column of a group
 out_ready_i              in    The vector median takes them
 out_o                    out   x, y = 4g and the result of pixel (x, y + l) in lane l
@@ -2438,8 +2441,10 @@ Reference Cache
 ===============
 
 The reference cache holds tiles of the source frames A and B for the
-interpolator. It has two window ports, port 0 for A and port 1 for B, each
-taking one window of 2 rows by 8 pixels per cycle and answering in request
+interpolator and the refinement. The interpolator has two window ports, port 0
+for A and port 1 for B, each taking one window of 2 rows by 8 pixels per cycle
+and answering in request order. The refinement has two tile ports, port 0 for
+A and port 1 for B, each reading the luma of a whole tile and answering in any
 order. A missing tile is read from memory as one 20-beat burst and written
 into the line recorded for its fill. A prefetcher reads the coarse vectors of
 the next block row and requests the tiles of A and B that they reach, so that
@@ -2498,6 +2503,29 @@ of the waiting request, so the misses of several requests of one port are
 filled at the same time. The probe never answers a request, and responses
 still leave in request order. The ``err`` flag of a response is set when any tile
 the window touches had a read response error on its fill.
+
+Tile ports
+----------
+
+A tile port request names a buffer, a tile row and a tile column inside the
+programmed picture, and a tag of 4 bits. It is accepted when
+``tile_req_ready`` is high, which is low during reset and in the first cycle
+after it. The requester never has two unanswered requests with the same tag
+on one port, so at most 16 are unanswered. Every accepted request is answered
+exactly once, with its tag, the eight rows of 32 luma samples of the tile
+(row r, sample c is pixel (32 tx + c, 8 ty + r)) and ``err``, which is set
+when the tile's fill had a read response error. An answer has no
+backpressure. A port gives at most one answer per cycle, never in the cycle in
+which the request is accepted, and answers leave in any order, so a hit can be
+answered behind a miss. A frame start does not cancel a request.
+
+A tile port reads the eight row banks of the tile's side and column parity.
+The interpolator's window ports have priority at the data banks. A tile port
+reads in a cycle any of the eight rows whose banks are free and assembles the
+tile over several cycles when they are not, so it never waits for all eight
+banks to be free at once. A miss allocates and fills the line as a window
+miss does, and the port keeps its other requests moving while the fill is
+outstanding.
 
 Fills
 -----
@@ -2976,6 +3004,8 @@ Offset   Name             Type  Fields                                          
 0x09C    FADE_CTRL        S     [12:0] BME, [19:16] SHIFT, [28:24] UNRELIABLE       0x1FFF
 0x0A0    CAD_CTRL         S     [3:0] LOCK_PERIODS                                  4
 0x0A4    CAD_THRESH       S     [31:0] VALUE, highest difference of a repeat        0
+0x0A8    COARSE_PENALTY   S     [7:0] SPATIAL, [15:8] TEMPORAL, [23:16] ZERO,       tuned
+                                [31:24] GLOBAL
 0x0C0    GLOBAL_VEC       RO    [8:0] X, [23:16] Y, signed, full-resolution pixels  0
 0x0C4    CAD_STATUS       RO    [1:0] CADENCE, [4] LOCKED, [11:8] POSITION          0
 0x0C8    LOCK_STATUS      RO    [0] LOCKED                                          0

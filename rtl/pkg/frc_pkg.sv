@@ -260,6 +260,28 @@ package frc_pkg;
   } frc_win_rsp_t;
 
   // ==========================================================================
+  // Reference cache tile port
+  // ==========================================================================
+  // A request names one tile of a buffer inside the programmed picture. Its
+  // tag is not carried by any other unanswered request of the same port, and
+  // the answer carries the tag back with the tile's luma.
+  localparam int unsigned TileTagBits   = 4;
+  localparam int unsigned TileTags      = 1 << TileTagBits;
+
+  typedef logic [TileTagBits-1:0] frc_tile_tag_t;
+
+  typedef struct packed {
+    frc_tile_tag_t tag;
+    frc_tile_t     tile;
+  } frc_tile_req_t;
+
+  typedef struct packed {
+    frc_tile_tag_t                                tag;
+    logic                                         err;
+    frc_sample_t [TileHeight-1:0][TileWidth-1:0] luma;
+  } frc_tile_rsp_t;
+
+  // ==========================================================================
   // Output word to the raster
   // ==========================================================================
   // first marks group 0 of line 0 of an output frame
