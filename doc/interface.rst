@@ -2928,7 +2928,7 @@ the cycle in which its transfer completes.
 
 Only the word addresses of the register map are decoded, so an address with
 ``PADDR[1:0]`` not zero is unmapped, and so are ``0x10C`` and every counter
-address above ``0x2AC``. Bits that the map does not list read as zero and
+address above ``0x2B8``. Bits that the map does not list read as zero and
 ignore writes. ``STAT_CLEAR`` reads as zero without an error. ``PSTRB``
 applies to every writable register, ``IRQ_RAW`` and ``STAT_CLEAR`` included,
 so ``STAT_CLEAR`` acts only when byte 0 is strobed.
@@ -3139,6 +3139,10 @@ Index  Name                  Counts
 41     SERVO_UNLOCK          Servo lock lost, for any reason
 42     INPUT_LOSS            Input lost while the servo or variable refresh ran
 43     VRR_INSERT            Frames commanded at V_MAX between two sources
+44     TILE_HIT              Tile port requests whose tile was valid when first looked up
+45     TILE_MISS             Tile port requests whose tile was absent or being filled
+46     REFINE_WAIT           Cycles the refinement had a step to search and output
+                             room but waited for its windows
 =====  ====================  =====================================================
 
 Register header

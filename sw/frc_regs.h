@@ -434,7 +434,10 @@
 #define FRC_EV_SERVO_UNLOCK                   41u
 #define FRC_EV_INPUT_LOSS                     42u
 #define FRC_EV_VRR_INSERT                     43u
+#define FRC_EV_TILE_HIT                       44u
+#define FRC_EV_TILE_MISS                      45u
+#define FRC_EV_REFINE_WAIT                    46u
 
-#define FRC_NUM_EVENTS                        44u
+#define FRC_NUM_EVENTS                        47u
 
 #endif /* FRC_REGS_H */

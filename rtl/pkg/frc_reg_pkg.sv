@@ -155,10 +155,13 @@ package frc_reg_pkg;
     FRC_EV_SERVO_LOCK       = 40,
     FRC_EV_SERVO_UNLOCK     = 41,
     FRC_EV_INPUT_LOSS       = 42,
-    FRC_EV_VRR_INSERT       = 43
+    FRC_EV_VRR_INSERT       = 43,
+    FRC_EV_TILE_HIT         = 44,
+    FRC_EV_TILE_MISS        = 45,
+    FRC_EV_REFINE_WAIT      = 46
   } frc_event_e;
 
-  localparam int unsigned NumEvents     = 44;
+  localparam int unsigned NumEvents     = 47;
   localparam int unsigned MaxEvents     = 64;
   localparam int unsigned EventIncBits  = 3;
 

@@ -77,7 +77,7 @@ module tb_frc_regs;
   } reg_info_t;
 
   localparam logic [31:0] PicReset = IsGaming ? 32'h05A0_0A00 : 32'h0870_0F00;
-  localparam int NumEv = 44;
+  localparam int NumEv = 47;
   localparam int NumIrq = 13;
   localparam logic [31:0] IrqMask = 32'h1FFF;
 
