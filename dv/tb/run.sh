@@ -127,7 +127,7 @@ build_locked() {
   echo "run.sh: building $kind testbench in $dir"
   if ! verilator --binary --timing --assert -Wno-fatal --x-initial unique \
     --timescale 1ps/1fs --no-sched-zero-delay --top-module frc_tb -Mdir "$dir/obj" -o "$binary" \
-    -j "$(nproc)" -CFLAGS "-O2 -I$header_dir" \
+    -j "${JOBS:-$(nproc)}" -CFLAGS "-O2 -I$header_dir" \
     +incdir+"$root/rtl/common" +incdir+"$root/dv/tb" +incdir+"$root/dv/tb/selftest" \
     "${defines[@]}" "${files[@]}" "$root/dv/tb/frc_tb_dpi.c" >"$dir/build.log" 2>&1; then
     tail -n 40 "$dir/build.log" >&2
