@@ -73,11 +73,14 @@ module frc_tb_axi_dram
   endclass
 
   // An error range with a count of zero applies to every burst it meets.
+  // It applies only to IDs that equal id_match under id_mask.
   typedef struct {
     longint unsigned low;
     longint unsigned high;
     frc_resp_e       resp;
     int unsigned     count;
+    logic [5:0]      id_mask;
+    logic [5:0]      id_match;
   } frc_tb_err_range_t;
 
   typedef struct {
@@ -217,12 +220,15 @@ module frc_tb_axi_dram
   endfunction
 
   function automatic void add_error_range(bit is_write, longint unsigned low, longint unsigned high,
-                                          frc_resp_e resp, int unsigned count = 0);
+                                          frc_resp_e resp, int unsigned count = 0,
+                                          logic [5:0] id_mask = '0, logic [5:0] id_match = '0);
     frc_tb_err_range_t range_entry;
-    range_entry.low   = low;
-    range_entry.high  = high;
-    range_entry.resp  = resp;
-    range_entry.count = count;
+    range_entry.low      = low;
+    range_entry.high     = high;
+    range_entry.resp     = resp;
+    range_entry.count    = count;
+    range_entry.id_mask  = id_mask;
+    range_entry.id_match = id_match & id_mask;
     if (is_write) werr_ranges.push_back(range_entry);
     else rerr_ranges.push_back(range_entry);
   endfunction
@@ -299,11 +305,12 @@ module frc_tb_axi_dram
   endfunction
 
   function automatic frc_resp_e range_resp(bit is_write, longint unsigned low,
-                                           longint unsigned high);
+                                           longint unsigned high, logic [5:0] id);
     frc_resp_e resp;
     if (is_write) begin
       foreach (werr_ranges[i]) begin
-        if (low <= werr_ranges[i].high && high >= werr_ranges[i].low) begin
+        if (low <= werr_ranges[i].high && high >= werr_ranges[i].low &&
+            (id & werr_ranges[i].id_mask) == werr_ranges[i].id_match) begin
           resp = werr_ranges[i].resp;
           if (werr_ranges[i].count == 1) werr_ranges.delete(i);
           else if (werr_ranges[i].count > 1) werr_ranges[i].count--;
@@ -312,7 +319,8 @@ module frc_tb_axi_dram
       end
     end else begin
       foreach (rerr_ranges[i]) begin
-        if (low <= rerr_ranges[i].high && high >= rerr_ranges[i].low) begin
+        if (low <= rerr_ranges[i].high && high >= rerr_ranges[i].low &&
+            (id & rerr_ranges[i].id_mask) == rerr_ranges[i].id_match) begin
           resp = rerr_ranges[i].resp;
           if (rerr_ranges[i].count == 1) rerr_ranges.delete(i);
           else if (rerr_ranges[i].count > 1) rerr_ranges[i].count--;
@@ -432,7 +440,7 @@ module frc_tb_axi_dram
     burst.beats = ax.len + 1;
     burst.order = order_q++;
     last_byte   = burst.beat_addr(burst.beats) - 1;
-    burst.resp  = range_resp(1'b1, burst.addr, last_byte);
+    burst.resp  = range_resp(1'b1, burst.addr, last_byte, 6'(burst.id));
     foreach (owned[i]) begin
       if (burst.addr <= owned[i].high && last_byte >= owned[i].low) begin
         ownership_errors++;
@@ -520,7 +528,7 @@ module frc_tb_axi_dram
     if (ax.id[5:4] == 2'b10 && slow_period != 0 && cycle_q % slow_period < slow_length)
       burst.ready_cycle += coarse_slow;
     last_byte         = burst.beat_addr(burst.beats) - 1;
-    burst.resp        = range_resp(1'b0, burst.addr, last_byte);
+    burst.resp        = range_resp(1'b0, burst.addr, last_byte, 6'(burst.id));
 
     // Data is taken now, so a read that overtakes an unanswered write sees
     // the old contents.

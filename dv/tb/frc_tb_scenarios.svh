@@ -265,12 +265,59 @@ class frc_tb_scenario_lib;
     info("dram_coarse_slow", $sformatf("%0d", u_dram.coarse_slow));
     configure_panel();
     add_motion_errors();
+    add_fill_errors();
     u_apb.zero_wait      = 1'b1;
     u_dram.expect_cache  = 4'b0011;
     u_dram.expect_prot   = 3'b000;
     u_dram.mem_qos       = 32'h0004_4E8F;
     u_dram.check_clients = 1'b1;
   endtask
+
+  function automatic longint unsigned tile_address(int unsigned index, int unsigned column,
+                                                   int unsigned row);
+    longint unsigned pages_per_row;
+    pages_per_row = (cfg_width / TileWidth + TilesPerPage - 1) / TilesPerPage;
+    return buffer_base(index) + (longint'(row) * pages_per_row + column / TilesPerPage) *
+        PageBytes + longint'(column % TilesPerPage) * TileBytes;
+  endfunction
+
+  // SLVERR on every cache fill of the tiles listed as
+  // +RERR_FILL_TILES=<column>:<row>,... in every buffer. Rescue reads of
+  // the same bytes are answered without error.
+  function automatic void add_fill_errors();
+    string           text;
+    int unsigned     numbers[$];
+    int unsigned     value;
+    bit              digits;
+    byte             letter;
+    longint unsigned address;
+    text   = frc_tb_arg_str("+RERR_FILL_TILES", "");
+    value  = 0;
+    digits = 1'b0;
+    for (int i = 0; i <= text.len(); i++) begin
+      letter = (i < text.len()) ? text[i] : 8'd0;
+      if (letter >= 8'd48 && letter <= 8'd57) begin
+        value  = value * 10 + int'(letter - 8'd48);
+        digits = 1'b1;
+      end else if (digits) begin
+        numbers.push_back(value);
+        value  = 0;
+        digits = 1'b0;
+      end
+    end
+    check(numbers.size() % 2 == 0, $sformatf("+RERR_FILL_TILES=%s holds column:row pairs", text));
+    for (int pair = 0; pair + 1 < numbers.size(); pair += 2) begin
+      check(numbers[pair] < cfg_width / TileWidth && numbers[pair+1] < cfg_height / TileHeight,
+            $sformatf("fill error tile (%0d, %0d) lies in the picture", numbers[pair],
+                      numbers[pair+1]));
+      for (int unsigned index = 0; index < cfg_num_buf; index++) begin
+        address = tile_address(index, numbers[pair], numbers[pair+1]);
+        u_dram.add_error_range(1'b0, address, address + TileBytes - 1, FRC_RESP_SLVERR, 0,
+                               6'h20, 6'h00);
+      end
+      info("rerr_fill_tile", $sformatf("%0d %0d", numbers[pair], numbers[pair+1]));
+    end
+  endfunction
 
   // Error responses on one quarter line of every buffer (every read) and
   // on one row of field slot 1 (first write)
@@ -557,6 +604,15 @@ class frc_tb_scenario_lib;
           ));
   endtask
 
+  // A counter with the cycle of its read, as a count_<name> line
+  task automatic log_count(frc_event_e index);
+    int unsigned value;
+    string       name;
+    read_stat(index, value);
+    name = index.name();
+    info({"count_", name.substr(7, name.len() - 1)}, $sformatf("%0d %0d", core_cycles, value));
+  endtask
+
   // Output frames, descriptors and underflow after a clean run
   task automatic check_output_counts(bit allow_underflow);
     logic [31:0] seq_before;
@@ -578,6 +634,11 @@ class frc_tb_scenario_lib;
     read_stat(FRC_EV_LATE_WRITE, late);
     info("count_UNDERFLOW", $sformatf("%0d %0d", core_cycles, underflow));
     info("count_HARD_UNDERFLOW", $sformatf("%0d %0d", core_cycles, hard));
+    log_count(FRC_EV_CACHE_FILL);
+    log_count(FRC_EV_CACHE_RRESP_ERR);
+    log_count(FRC_EV_RESCUE_READ);
+    log_count(FRC_EV_RESCUE_RRESP_ERR);
+    log_count(FRC_EV_REFINE_RRESP_ERR);
     check(allow_underflow || (underflow == 0 && hard == 0 && late == 0), $sformatf(
           "underflow %0d, hard underflow %0d, late writes %0d", underflow, hard, late));
     check(
