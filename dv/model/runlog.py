@@ -38,6 +38,14 @@ class SourceRecord:
     lost_beats: int
     clip_frame: int
     sof_core: int = 0
+    jitter_cycles: int = None
+
+    def ideal_ps(self, clk_in_ps):
+        """First beat of the frame without its displacement, or None when the
+        log does not give the displacement."""
+        if self.jitter_cycles is None:
+            return None
+        return self.first_beat_ps - self.jitter_cycles * clk_in_ps
 
     @property
     def capturable(self):
@@ -188,6 +196,8 @@ class Run:
                                       int(words[3]), float(words[4]), int(words[5]),
                                       int(words[6]))
                 record.sof_core = int(record.first_beat_ps // self.clk_core_ps)
+                if len(words) >= 8:
+                    record.jitter_cycles = int(words[7])
                 records.append(record)
             if not records:
                 raise RunError("src_frames.log lists no frame")

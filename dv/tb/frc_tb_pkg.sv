@@ -57,6 +57,13 @@ package frc_tb_pkg;
     FRC_TB_ERR_EXTRA_LINES
   } frc_tb_err_e;
 
+  // Displacement of each input start of frame from its ideal instant
+  typedef enum int {
+    FRC_TB_JITTER_NONE,
+    FRC_TB_JITTER_UNIFORM,
+    FRC_TB_JITTER_EXTREMES
+  } frc_tb_jitter_e;
+
   function automatic string frc_tb_err_name(frc_tb_err_e err);
     case (err)
       FRC_TB_ERR_NONE:          return "none";

@@ -253,7 +253,7 @@ class frc_tb_scenario_lib;
           "clip %s holds %0d frames", clip, cfg_frames));
     u_src.h_total        = cfg_in_h_total;
     u_src.v_total        = cfg_in_v_total;
-    u_src.jitter         = frc_tb_arg_int("+SRC_JITTER", 1);
+    u_src.jitter         = frc_tb_jitter_e'(frc_tb_arg_int("+SRC_JITTER", 1));
     u_src.error_permille = frc_tb_arg_int("+SRC_ERRORS", 0);
 
     info("width", $sformatf("%0d", cfg_width));

@@ -23,7 +23,7 @@ module frc_tb_src_model
   int unsigned           height = 128;
   int unsigned           h_total = 80;
   int unsigned           v_total = 134;
-  bit                    jitter = 1'b0;
+  frc_tb_jitter_e        jitter = FRC_TB_JITTER_NONE;
   bit                    idle_garbage = 1'b1;
   int unsigned           error_permille = 0;
 
@@ -31,9 +31,9 @@ module frc_tb_src_model
   // Clip
   // ==========================================================================
   int unsigned           clip_frames = 0;
-  logic            [9:0] clip_y              [];
-  logic            [9:0] clip_cb             [];
-  logic            [9:0] clip_cr             [];
+  logic            [9:0] clip_y                      [];
+  logic            [9:0] clip_cb                     [];
+  logic            [9:0] clip_cr                     [];
 
   // ==========================================================================
   // State and statistics
@@ -52,8 +52,8 @@ module frc_tb_src_model
   bit                    in_line = 1'b0;
   longint unsigned       next_start = 0;
   int                    log_fd = 0;
-  frc_tb_err_e           error_queue         [$ ];
-  bit                    intact_log          [$ ];
+  frc_tb_err_e           error_queue                 [$ ];
+  bit                    intact_log                  [$ ];
   frc_tb_rng             rng;
   event                  frame_started;
   event                  frame_done;
@@ -150,7 +150,9 @@ module frc_tb_src_model
       errors++;
     end else
       $fwrite(
-          log_fd, "# index intact error first_beat_cycle first_beat_ps lost_beats clip_frame\n"
+          log_fd,
+          "# index intact error first_beat_cycle first_beat_ps lost_beats %s\n",
+          "clip_frame jitter_cycles"
       );
   endfunction
 
@@ -248,6 +250,7 @@ module frc_tb_src_model
     int unsigned     clip_frame;
     int unsigned     lost;
     longint unsigned frame_start;
+    longint          displacement;
     longint unsigned first_cycle;
     realtime         first_time;
     bit              cut;
@@ -277,16 +280,22 @@ module frc_tb_src_model
       default: ;
     endcase
 
-    // Start of frame, with up to one line of jitter either way
+    // Start of frame, displaced from its ideal instant by up to half a line
+    // either way
     frame_start = next_start;
+    case (jitter)
+      FRC_TB_JITTER_UNIFORM:
+      displacement = longint'(rng.range(0, 2 * (h_total / 2))) - longint'(h_total / 2);
+      FRC_TB_JITTER_EXTREMES:
+      displacement = (index % 2 == 0) ? longint'(h_total / 2) : -longint'(h_total / 2);
+      default: displacement = 0;
+    endcase
+
     // Signed, because an early start can fall before cycle zero
-    if (jitter) begin
-      longint early_start;
-      early_start = longint'(frame_start) + longint'(rng.range(0, 2 * h_total)) - longint'(h_total);
-      if (early_start <= longint'(cycle_q)) frame_start = cycle_q + 1;
-      else frame_start = longint'(early_start);
-    end
-    next_start = next_start + longint'(h_total) * longint'(v_total);
+    if (longint'(frame_start) + displacement <= longint'(cycle_q)) frame_start = cycle_q + 1;
+    else frame_start = longint'(frame_start) + displacement;
+    displacement = longint'(frame_start) - longint'(next_start);
+    next_start   = next_start + longint'(h_total) * longint'(v_total);
     while (cycle_q < frame_start && !restart_req) drive_idle();
     restart_req = 1'b0;
 
@@ -348,7 +357,7 @@ module frc_tb_src_model
     if (log_fd != 0)
       $fwrite(
           log_fd,
-          "%0d %0d %s %0d %0.0f %0d %0d\n",
+          "%0d %0d %s %0d %0.0f %0d %0d %0d\n",
           index,
           (err == FRC_TB_ERR_NONE && lost == 0),
           frc_tb_err_name(
@@ -357,7 +366,8 @@ module frc_tb_src_model
           first_cycle,
           first_time,
           lost,
-          clip_frame
+          clip_frame,
+          displacement
       );
     ->frame_done;
   endtask

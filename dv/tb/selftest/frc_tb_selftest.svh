@@ -49,7 +49,7 @@ class frc_tb_selftest_lib;
     check(st_clip_frames > 1, $sformatf("clip %s loaded", clip));
     u_src.h_total = h_total;
     u_src.v_total = st_height + 6;
-    u_src.jitter  = frc_tb_arg_int("+SRC_JITTER", 1);
+    u_src.jitter  = frc_tb_jitter_e'(frc_tb_arg_int("+SRC_JITTER", 1));
     info("width", $sformatf("%0d", st_width));
     info("height", $sformatf("%0d", st_height));
     info("in_htotal", $sformatf("%0d", h_total));
