@@ -4,8 +4,6 @@
 
 import os
 
-import numpy as np
-
 from cadence import run_handovers, status_word
 from checklib import run_checker
 from estimation import Estimation, interpolated
@@ -16,6 +14,9 @@ STATUS_NAMES = ("GLOBAL_VEC", "CAD_STATUS", "LOCK_STATUS", "LOCK_ERROR", "FRAME_
 CADENCES = {"video": 0, "32": 1, "22": 2}
 HANDOFF_LIMIT = 64 + 8
 LOCK_WANDER = 1
+# Time from an undisplaced start of frame plus SERVO_OFFSET to the output frame
+# start that is on target. None while the specification does not give it.
+STAMP_LATENCY_PS = None
 READ_SLACK = 40
 
 
@@ -125,14 +126,16 @@ def check_lock(run, tally, lines, within):
     tally.note(f"locked at core cycle {locked_at} after {frames} input frames, "
                f"servo error after lock {min(errors)} to {max(errors)} core cycles")
 
-    # After lock every aligned output frame start lies within one output line
-    # of its ideal instant, the unjittered reference start plus SERVO_OFFSET.
-    # The unjittered starts are a straight line fitted through the starts of
-    # frame, and the constant delays of the stamps are taken out with the mean.
-    out_line_ps = (run.registers["H_TOTAL"] // 4) * run.clk_out_ps
-    height = run.height
-    # A frame's logged total runs from its first DE to the next one, so the
-    # blanking in front of a frame is that of the total logged before it.
+    check_ideal_starts(run, tally, locked_at)
+
+
+def output_starts_ps(run):
+    """Output frame starts S(n) in ps, from the first DE of each frame less
+    the blanking in front of it and the register stage the panel samples
+    behind. A frame's logged total runs from its first DE to the next one,
+    so the blanking in front of a frame is that of the total logged before
+    it."""
+    line_ps = (run.registers["H_TOTAL"] // 4) * run.clk_out_ps
     starts = []
     total_before = None
     with open(run.path("out_frames.log")) as handle:
@@ -141,33 +144,56 @@ def check_lock(run, tally, lines, within):
             if len(fields) < 4 or fields[0].startswith("#"):
                 continue
             if total_before is not None:
-                starts.append(float(fields[2]) - (total_before - height) * out_line_ps)
+                starts.append(float(fields[2]) - run.clk_out_ps
+                              - (total_before - run.height) * line_ps)
             total_before = int(fields[3])
-    offset_ps = signed(run.registers.get("SERVO_OFFSET", 0), 32) * run.clk_core_ps
-    sofs = sorted(r.first_beat_ps for r in run.sources.values())
-    index = np.arange(len(sofs))
-    period, first = np.polyfit(index, sofs, 1)
-    locked_ps = locked_at * run.clk_core_ps
-    errors_ps = []
-    for number in index:
-        ideal = first + period * number + offset_ps
-        if ideal < locked_ps or ideal > starts[-1]:
-            continue
-        nearest = min(starts, key=lambda start: abs(start - ideal))
-        errors_ps.append(nearest - ideal)
-    if len(errors_ps) < 4:
-        tally.fail("too few input frames after lock to compare the frame starts")
+    return starts
+
+
+def check_ideal_starts(run, tally, locked_at):
+    """After lock every output frame start lies within one output line of its
+    ideal instant, and consecutive starts take consecutive instants. The
+    instants run from the undisplaced start of frame of the first source
+    frame plus SERVO_OFFSET plus the stamp latency, every N / M input
+    periods. Nothing measured in the run is taken out."""
+    if STAMP_LATENCY_PS is None:
+        tally.fail("the specification gives no stamp latency from a start of frame to "
+                   "its output frame start, so the ideal instants are not known")
         return
-    # The target is one output line with a whole input line of stamp jitter,
-    # and the constant latency from a start of frame to its stamp is removed.
-    allowed = LOCK_WANDER
-    errors_ps = np.array(errors_ps) - np.mean(errors_ps)
-    worst = np.abs(errors_ps).max() / out_line_ps
-    tally.check(worst <= allowed, f"after lock an output frame start lies {worst:.2f} "
-                                  f"output lines from its ideal instant, at most "
-                                  f"{allowed:.2f}")
-    tally.note(f"{len(errors_ps)} aligned frame starts after lock, within {worst:.2f} "
-               f"output lines of their ideal instants")
+    sources = sorted(run.sources.values(), key=lambda record: record.index)
+    first = sources[0].ideal_ps(run.clk_in_ps)
+    if first is None:
+        raise RunError("src_frames.log does not give the displacement of each start of frame")
+    servo = run.registers.get("SERVO_CTRL", 0)
+    inputs = max(1, servo >> 4 & 0xF)
+    outputs = max(1, servo >> 8 & 0xF)
+    in_period_ps = int(run.info["in_htotal"]) * int(run.info["in_vtotal"]) * run.clk_in_ps
+    step_ps = in_period_ps * inputs / outputs
+    offset_ps = signed(run.registers.get("SERVO_OFFSET", 0), 32) * run.clk_core_ps
+    origin_ps = first + offset_ps + STAMP_LATENCY_PS
+    line_ps = (run.registers["H_TOTAL"] // 4) * run.clk_out_ps
+
+    locked_ps = locked_at * run.clk_core_ps
+    after = [start for start in output_starts_ps(run) if start >= locked_ps]
+    if len(after) < 4:
+        tally.fail(f"only {len(after)} output frame starts after lock")
+        return
+    worst = 0.0
+    slips = 0
+    instant_before = None
+    for start in after:
+        instant = round((start - origin_ps) / step_ps)
+        error = (start - origin_ps - instant * step_ps) / line_ps
+        worst = max(worst, abs(error))
+        tally.check(abs(error) <= LOCK_WANDER,
+                    f"output frame start at {start:.0f} ps lies {error:+.2f} output lines "
+                    f"from its ideal instant, at most {LOCK_WANDER} allowed")
+        if instant_before is not None and instant != instant_before + 1:
+            slips += 1
+        instant_before = instant
+    tally.check(slips == 0, f"{slips} output frame starts after lock slipped")
+    tally.note(f"{len(after)} output frame starts after lock, within {worst:.2f} output lines "
+               f"of their ideal instants, {slips} slips")
 
 
 def check_cadence(run, tally, lines, cadence):
