@@ -2,6 +2,8 @@
 # check_throughput.py : interpolator rate and memory traffic of a window
 # ============================================================================
 
+import os
+
 from checklib import run_checker
 from estimation import COARSE_READ_CLIENT, COARSE_WRITE_CLIENT, interpolated
 from runlog import RunError, Timeline, build_sessions
@@ -15,6 +17,10 @@ BEAT_COUNTERS = ("RD_BEATS_CACHE", "RD_BEATS_RESCUE", "RD_BEATS_COARSE",
 # Coarse read tags 14 and 15 answer the coarse-vector ports for the frame
 # being shown, so they take no part in the field being estimated.
 COARSE_PORT_TAGS = (14, 15)
+COUNTER_WRAP = 1 << 32
+TRAFFIC = (("cache", "RD_BEATS_CACHE"), ("rescue", "RD_BEATS_RESCUE"),
+           ("coarse rd", "RD_BEATS_COARSE"), ("capture", "WR_BEATS_CAPTURE"),
+           ("coarse wr", "WR_BEATS_COARSE"))
 
 
 def stat(run, name):
@@ -31,6 +37,124 @@ def window(run):
     start_cycle, start_seq = (int(v) for v in run.info["window_start"].split())
     end_cycle, end_seq = (int(v) for v in run.info["window_end"].split())
     return start_cycle, start_seq, end_cycle, end_seq
+
+
+# ============================================================================
+# Active lines of each frame
+# ============================================================================
+class ActiveFrame:
+    """Counter increments from the first active beat of a raster frame to
+    its last one."""
+
+    def __init__(self, seq, begin, end, names):
+        self.seq = seq
+        self.first_cycle = begin[0]
+        self.last_cycle = end[1]
+        self.counts = {name: (after - before) % COUNTER_WRAP
+                       for name, before, after in zip(names, begin[2], end[2])}
+
+    def __getitem__(self, name):
+        return self.counts[name]
+
+    def rate(self):
+        cycles = self["INTERP_CYCLES"]
+        return 4 * self["INTERP_GROUPS"] / cycles if cycles else 0.0
+
+
+def read_active(run):
+    path = run.path("active_stats.log")
+    if not os.path.exists(path):
+        raise RunError("active_stats.log is missing; run the case with +ACTIVE_STATS=1")
+    names = None
+    snapshots = {}
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            words = line.split()
+            if not words:
+                continue
+            if words[0] == "#":
+                names = [word.removeprefix("FRC_EV_") for word in words[5:]]
+                continue
+            if names is None or len(words) != 4 + len(names) or words[1] not in ("begin",
+                                                                                   "end"):
+                raise RunError(f"active_stats.log line {number} cannot be parsed")
+            seq, phase = int(words[0]), words[1]
+            snapshots.setdefault(seq, {})[phase] = (int(words[2]), int(words[3]),
+                                                     [int(word) for word in words[4:]])
+    if names is None:
+        raise RunError("active_stats.log has no header")
+    frames = []
+    for seq, phases in sorted(snapshots.items()):
+        if "begin" in phases and "end" in phases and phases["begin"][1] < phases["end"][0]:
+            frames.append(ActiveFrame(seq, phases["begin"], phases["end"], names))
+    return frames
+
+
+def ratio(part, whole):
+    return part / whole if whole else float("nan")
+
+
+def report_frame(tally, frame, descriptor):
+    kind = ("black" if not descriptor.has_a else "copy" if descriptor.copy
+            else f"k={descriptor.k}")
+    pair = f"A {descriptor.frame_a}"
+    if descriptor.has_b:
+        pair += f", B {descriptor.frame_b} ({(descriptor.frame_b - descriptor.frame_a) % 65536}"
+        pair += " later)"
+    tally.note(f"seq {frame.seq} ({kind}, {pair}), active lines of "
+               f"{frame.last_cycle - frame.first_cycle} cycles: "
+               f"{frame['INTERP_GROUPS']} groups in {frame['INTERP_CYCLES']} cycles, "
+               f"{frame.rate():.3f} pixels per clock")
+    tally.note(f"  beats " + ", ".join(f"{label} {frame[name]}" for label, name in TRAFFIC))
+    window_hits, window_misses = frame["CACHE_HIT"], frame["CACHE_MISS"]
+    tile_hits, tile_misses = frame["TILE_HIT"], frame["TILE_MISS"]
+    tally.note(f"  window port hit rate {ratio(window_hits, window_hits + window_misses):.4f} "
+               f"({window_hits} hits, {window_misses} misses), tile port hit rate "
+               f"{ratio(tile_hits, tile_hits + tile_misses):.4f} ({tile_hits} hits, "
+               f"{tile_misses} misses)")
+    tally.note(f"  {frame['CACHE_REFETCH']} refetches, {frame['CACHE_STALL']} CACHE_STALL "
+               f"cycles, {frame['REFINE_WAIT']} REFINE_WAIT cycles, {frame['CACHE_FILL']} fills "
+               f"({frame['CACHE_PREFETCH']} prefetched), {frame['RESCUE_READ']} rescue reads, "
+               f"underflow {frame['UNDERFLOW']}, hard {frame['HARD_UNDERFLOW']}, late "
+               f"{frame['LATE_WRITE']}")
+
+
+def check_active(run, tally, first_seq, end_seq, target):
+    """Reports every whole frame from first_seq up to end_seq over its active
+    lines, and checks the interpolator's rate of each interpolated one."""
+    records = run.epochs().get(0, {})
+    frames = [frame for frame in read_active(run)
+              if first_seq <= frame.seq < (end_seq if end_seq is not None else frame.seq + 1)]
+    measured = 0
+    for frame in frames:
+        if frame.seq not in records:
+            tally.fail(f"seq {frame.seq}: measured over its active lines but no descriptor "
+                       f"was logged")
+            continue
+        descriptor = records[frame.seq].descriptor
+        report_frame(tally, frame, descriptor)
+        if not interpolated(descriptor):
+            continue
+        measured += 1
+        tally.check(frame["OUT_FRAME"] == 0, f"seq {frame.seq}: a frame start fell between the "
+                                            f"snapshots of its active lines")
+        tally.check(frame["INTERP_CYCLES"] > 0, f"seq {frame.seq}: INTERP_CYCLES did not move "
+                                               f"on the active lines of an interpolated frame")
+        if target is not None:
+            tally.check(frame.rate() >= target, f"seq {frame.seq}: interpolator rate "
+                                                f"{frame.rate():.3f} pixels per clock over "
+                                                f"active lines is below {target}")
+    if end_seq is not None:
+        tally.check(len(frames) == end_seq - first_seq,
+                    f"{len(frames)} of the {end_seq - first_seq} frames of the window were "
+                    f"measured over their active lines")
+    tally.check(measured > 0, "no interpolated frame was measured over its active lines")
+    if measured:
+        shown = [f for f in frames if f.seq in records and interpolated(records[f.seq].descriptor)]
+        groups = sum(f["INTERP_GROUPS"] for f in shown)
+        cycles = sum(f["INTERP_CYCLES"] for f in shown)
+        tally.note(f"{measured} interpolated frames over active lines: {groups} groups in "
+                   f"{cycles} cycles, {4 * groups / max(1, cycles):.3f} pixels per clock")
 
 
 def coarse_field_cycles(run, timeline):
@@ -62,7 +186,12 @@ def period_of(run, timeline, cycle):
 
 
 def check(run, options, tally):
+    target = None if options.no_target else options.target
+    if options.frames_only:
+        check_active(run, tally, 0, None, target)
+        return
     start_cycle, start_seq, end_cycle, end_seq = window(run)
+    check_active(run, tally, start_seq, end_seq, target)
     records = run.epochs().get(0, {})
     shown = [records[seq].descriptor for seq in range(start_seq, end_seq) if seq in records]
     frames = end_seq - start_seq
@@ -79,9 +208,8 @@ def check(run, options, tally):
     rate = 4 * groups / cycles if cycles else 0.0
     tally.note(f"window of {frames} output frames ({interpolated_frames} interpolated), "
                f"{end_cycle - start_cycle} core cycles")
-    tally.note(f"interpolator {groups} groups in {cycles} cycles, {rate:.3f} pixels per clock")
-    tally.check(rate >= options.target, f"interpolator rate {rate:.3f} pixels per clock is "
-                                        f"below the target {options.target}")
+    tally.note(f"interpolator over the whole window {groups} groups in {cycles} cycles, "
+               f"{rate:.3f} pixels per clock")
 
     # memory traffic per output frame at full size
     total = 0.0
@@ -127,7 +255,13 @@ def check(run, options, tally):
 
 def options(parser):
     parser.add_argument("--target", type=float, default=3.2,
-                        help="interpolator pixels per clock that must be reached")
+                        help="interpolator pixels per clock that every interpolated frame "
+                             "must reach over its active lines")
+    parser.add_argument("--no-target", action="store_true",
+                        help="report the rate of each frame without a target")
+    parser.add_argument("--frames-only", action="store_true",
+                        help="report every frame measured over its active lines, without "
+                             "the window of the throughput scenario")
     parser.add_argument("--budget", type=float, default=7.3,
                         help="memory traffic budget in GB/s")
     parser.add_argument("--coarse-limit", type=float, default=3.0e6,

@@ -52,6 +52,8 @@ module frc_tb_panel_model
   int              log_fd = 0;
   frc_tb_frame     frame_q                 [$];
   event            frame_captured;
+  event            active_begin;
+  event            active_end;
 
   // ==========================================================================
   // Tracking state
@@ -142,6 +144,7 @@ module frc_tb_panel_model
     frame_errors        = 0;
     vs_on_line          = -1;
     vs_off_line         = -1;
+    ->active_begin;
   endfunction
 
   function automatic void end_frame(int unsigned measured_total, bit cut);
@@ -273,7 +276,10 @@ module frc_tb_panel_model
           else vs_off_line = int'(line);
         end
 
-        if (line == v_active - 1 && x == h_active - 1) active_done = 1'b1;
+        if (line == v_active - 1 && x == h_active - 1) begin
+          active_done = 1'b1;
+          ->active_end;
+        end
       end
 
       idle_cycles = de_i ? 0 : idle_cycles + 1;

@@ -694,17 +694,22 @@ class frc_tb_scenario_lib;
     frc_event_e         index;
     start_run();
     wait_out_frames(frc_tb_arg_int("+WARM_FRAMES", 6));
+
+    // The window runs from the end of the active lines of one frame to the
+    // end of those of the last frame measured, so every frame in it is
+    // whole. Its first frame is the one after the frame being shown.
+    @(u_panel.active_end);
     u_apb.read_reg("DESC_SEQ", seq);
     write_reg("STAT_CLEAR", 32'h1);
-    info("window_start", $sformatf("%0d %0d", core_cycles, seq));
-    wait_out_frames(cfg_out_frames);
+    info("window_start", $sformatf("%0d %0d", core_cycles, seq + 1));
+    repeat (cfg_out_frames) @(u_panel.active_end);
+    u_apb.read_reg("DESC_SEQ", seq);
+    info("window_end", $sformatf("%0d %0d", core_cycles, seq + 1));
     for (int i = 0; i < NumEvents; i++) begin
       index = frc_event_e'(i);
       read_stat(index, value);
       info({"stat_", index.name()}, $sformatf("%0d", value));
     end
-    u_apb.read_reg("DESC_SEQ", seq);
-    info("window_end", $sformatf("%0d %0d", core_cycles, seq));
     end_run();
 
     // The counters restarted in the window, so only the frames are counted
@@ -1222,6 +1227,81 @@ initial begin
     foreach (status_values[i]) $fwrite(status_fd, " %h", status_values[i]);
     $fwrite(status_fd, "\n");
     $fflush(status_fd);
+  end
+end
+`endif
+
+// ==========================================================================
+// Active-line counters
+// ==========================================================================
+// With +ACTIVE_STATS=1 these counters are read at the first active beat of
+// every raster frame and again after its last one, tagged with the
+// descriptor shown.
+localparam int NumActiveStats = 21;
+localparam frc_event_e ActiveStats[NumActiveStats] = '{
+    FRC_EV_INTERP_GROUPS,
+    FRC_EV_INTERP_CYCLES,
+    FRC_EV_RD_BEATS_CACHE,
+    FRC_EV_RD_BEATS_RESCUE,
+    FRC_EV_RD_BEATS_COARSE,
+    FRC_EV_WR_BEATS_CAPTURE,
+    FRC_EV_WR_BEATS_COARSE,
+    FRC_EV_CACHE_HIT,
+    FRC_EV_CACHE_MISS,
+    FRC_EV_TILE_HIT,
+    FRC_EV_TILE_MISS,
+    FRC_EV_CACHE_REFETCH,
+    FRC_EV_CACHE_STALL,
+    FRC_EV_REFINE_WAIT,
+    FRC_EV_CACHE_FILL,
+    FRC_EV_CACHE_PREFETCH,
+    FRC_EV_RESCUE_READ,
+    FRC_EV_UNDERFLOW,
+    FRC_EV_HARD_UNDERFLOW,
+    FRC_EV_LATE_WRITE,
+    FRC_EV_OUT_FRAME
+};
+
+int active_fd = 0;
+bit log_active = frc_tb_arg_int("+ACTIVE_STATS", 0) != 0;
+event active_logged;
+
+`ifndef FRC_TB_SELFTEST
+task automatic snapshot_active(string phase, int seq);
+  logic            [31:0] values[NumActiveStats];
+  longint unsigned        first_cycle;
+  first_cycle = core_cycles;
+  foreach (ActiveStats[i]) begin
+    u_apb.read(scenario_lib.stat_addr(ActiveStats[i]), values[i]);
+    if (u_apb.aborted) return;
+  end
+  $fwrite(active_fd, "%0d %s %0d %0d", seq, phase, first_cycle, core_cycles);
+  foreach (values[i]) $fwrite(active_fd, " %0d", values[i]);
+  $fwrite(active_fd, "\n");
+  $fflush(active_fd);
+  ->active_logged;
+endtask
+
+initial begin
+  if (log_active) begin
+    wait (cfg_enabled_once);
+    active_fd = $fopen(out_path("active_stats.log"), "w");
+    check(active_fd != 0, "active_stats.log can be written");
+    if (active_fd != 0) begin
+      $fwrite(active_fd, "# desc_seq phase first_cycle last_cycle");
+      foreach (ActiveStats[i]) $fwrite(active_fd, " %s", ActiveStats[i].name());
+      $fwrite(active_fd, "\n");
+      fork
+        forever begin
+          @(u_panel.active_begin);
+          snapshot_active("begin", u_panel.current.tag);
+        end
+        forever begin
+          @(u_panel.active_end);
+          snapshot_active("end", u_panel.current.tag);
+        end
+      join_none
+    end
   end
 end
 `endif
