@@ -1035,6 +1035,36 @@ running and after a reset of either domain. Because c only changes by
 measurement and ``|step(n)| <= TRIM`` always holds, no restart and no change
 of the input rate makes a frame longer or shorter than the bound.
 
+Stamp latency
+-------------
+
+The servo aligns stamps, and each stamp lags its pin event by a delay fixed
+by the synchronizers. The input start of frame is the ``clk_in_i`` edge at
+which its first beat is accepted. Its stamp names a core cycle that begins
+more than one ``clk_in_i`` period plus one core cycle, and at most one
+``clk_in_i`` period plus two core cycles, after that edge (section "Frame
+start in the core"). The output frame start is the ``clk_out_i`` edge at
+which the video outputs first show line 0, pixel 0 of the frame. Its stamp
+S(n) names a core cycle that begins more than four and at most five core
+cycles after that edge.
+
+A servo that holds ``S(n)`` on ``t + O`` for an input stamp t therefore
+places the output frame start at the input start of frame plus O plus the
+stamp latency ``D`` given in the following table, in core cycles of period
+``Tc`` with ``Ti`` the ``clk_in_i`` period.
+
+===========================  ==============================  ===================
+Delay                        Value                           Spread
+===========================  ==============================  ===================
+Input start to its stamp     ``Ti / Tc + 1.5``               +/- 0.5
+Output start to its stamp    ``4.5``                         +/- 0.5
+Stamp latency D              ``Ti / Tc - 3``                 +/- 1
+===========================  ==============================  ===================
+
+D depends only on the ``clk_in_i`` and core clock periods. At 148.5 MHz
+``clk_in_i`` and a 400 MHz core it is -0.31 core cycles (-0.77 ns). A
+synchronizer flop that goes metastable can add one cycle of its own clock.
+
 Lock target
 -----------
 
@@ -1045,30 +1075,33 @@ active pixels in 76 by 450, which keeps the blanking proportions of the
 3840x2160 raster in 4400 by 2250, with ``TRIM = 14``. For 50 to 100 the line
 is 92 pixels, as the 5280-pixel line of a 100 Hz raster. Input starts of
 frame come every ``M / N`` nominal output frame periods from a random initial
-phase. The registers hold the recommended values of the section "Servo
-registers".
+phase. The conversions are 60 to 120, 24 to 120, 50 to 100, 50 to 75 and 24
+to 60.
 
-One line of input jitter means that the stamp of every input start of frame
-is displaced from its true instant by an independent amount drawn uniformly
-from minus half to plus half an output line, one output line from end to
-end. Each frame is listed one input period and 40 ns after its true start.
-The output line is used because the targets are in output lines. A spread
-of two output lines would put the targets out of reach at 50 to 75. About
-seven measurements are made there by input frame 16, and the least-squares
-estimate of phase and rate from seven stamps of that spread is still off by
-0.4 line (one standard deviation), to which the quantization of frame
-starts to whole lines adds up to half a line.
+The input raster has as many lines as the output raster, so an input line
+lasts ``M / N`` output lines. One line of input jitter displaces every input
+start of frame from its ideal instant by at most half an input line either
+way. Two patterns are used:
 
-The ideal instants are those of an ideal output locked to the jitter-free
-input at exactly M/N times its rate, plus the offset. They are
-``t0 + O + j * T_in * N / M`` for every integer j, with ``t0`` the true start
-of frame of the first reference, ``T_in`` the input period and O the offset.
-The targets are that the servo locks within 16 input frames, counted as the
-input starts of frame from the servo start to ``SERVO_LOCK``, and that from
-then on, over 2,000 output frames, no frame slips and every output frame
-start ``S(n)`` lies within one output line of its ideal instant. A slip is a
-frame start whose nearest ideal instant is not the one after that of the
-frame start before.
+* uniform, an independent displacement drawn uniformly from minus half to
+  plus half an input line for every frame
+* alternating, plus and minus half an input line on successive frames
+
+At 24 to 120 either pattern spans five output lines from end to end. Each
+frame is listed one input period and 40 ns after its ideal start, and its
+stamp is taken as capture would take it, with a ``clk_in_i`` of 148.5 MHz.
+
+The ideal instants are those of an output locked to the jitter-free input at
+exactly M/N times its rate. They are ``t0 + O + D + j * T_in * N / M`` for
+every integer j, with ``t0`` the jitter-free start of frame of the first
+frame listed after the servo starts, ``T_in`` the input period, O the offset
+and D the stamp latency (section "Stamp latency"). Nothing measured in a run
+enters them. The targets are that the servo locks within 16 input frames,
+counted as the input starts of frame from the servo start to
+``SERVO_LOCK``, and that from then on, over 2,000 output frames, no frame
+slips and every output frame start lies within one output line of its ideal
+instant. A slip is a frame start whose nearest ideal instant is not the one
+after that of the frame start before.
 
 Variable Refresh
 ================
