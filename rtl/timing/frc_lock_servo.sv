@@ -46,8 +46,11 @@ module frc_lock_servo
   localparam int unsigned StageCount = 12;
   localparam int unsigned HalfProd = GainBits + ClampBits / 2;
   localparam int unsigned LeadProd = LeadBits + PeriodBits / 2;
+  localparam int unsigned HalfFraction = FracBits / 2;
+  localparam int unsigned PlaceProd = LeadBits + HalfFraction;
 
   typedef logic [RatioBits-1:0] ratio_t;
+  typedef logic [RatioBits:0] phase_t;
   typedef logic [LossBits-1:0] loss_t;
   typedef logic [CountBits-1:0] count_t;
   typedef logic [ScheduleBits-1:0] schedule_t;
@@ -58,10 +61,11 @@ module frc_lock_servo
   typedef logic signed [LeadBits-1:0] lead_t;
   typedef logic signed [HalfProd:0] half_prod_t;
   typedef logic signed [LeadProd:0] lead_prod_t;
+  typedef logic signed [PlaceProd:0] place_prod_t;
 
   localparam stime_t ClampMax = stime_t'((1 << (ClampBits - 1)) - 1);
   localparam stime_t ErrorMax = stime_t'(32'h7FFF_FFFF);
-  localparam acc_t LeadMax = acc_t'((1 << (LeadBits - 1)) - 1) <<< LeadShift;
+  localparam acc_t LeadMax = acc_t'((1 << (LeadBits - 1)) - 1);
   // Measurement numbers stop at 255, so k = made + 1 never wraps.
   localparam logic [ScheduleBits-1:0] ScheduleMax = ScheduleBits'((1 << ScheduleBits) - 2);
 
@@ -107,29 +111,57 @@ module frc_lock_servo
   end
 
   // ==========================================================================
-  // References and target queue
+  // Position of each source in the output frame
   // ==========================================================================
-  ratio_t    ref_count_q;
+  // Source i lies (i * M mod N) / N of an output frame after a frame start.
+  // The sum is reduced by one subtraction of N a cycle, which takes at most
+  // 29 cycles and is over long before the next source is listed.
+  phase_t      phase_q;
+  reciprocal_t reciprocal_q;
+  fraction_t   fraction_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q      <= '0;
+      reciprocal_q <= '0;
+      fraction_q   <= '0;
+    end else begin
+      reciprocal_q <= Reciprocal[ratio_n];
+      fraction_q   <= FracBits'(phase_q[RatioBits-1:0] * reciprocal_q);
+      if (restart) begin
+        phase_q <= '0;
+      end else if (in_valid_i) begin
+        phase_q <= phase_q + phase_t'(ratio_m);
+      end else if (phase_q >= phase_t'(ratio_n)) begin
+        phase_q <= phase_q - phase_t'(ratio_n);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Target queue
+  // ==========================================================================
+  logic      restart_q;
   logic      push_q;
   frc_time_t push_target_q;
-  frc_time_t queue_q       [QueueDepth];
+  fraction_t push_fraction_q;
+  frc_time_t target_q        [QueueDepth];
+  fraction_t place_q         [QueueDepth];
   count_t    queue_count_q;
   logic      pop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ref_count_q   <= '0;
-      push_q        <= 1'b0;
-      push_target_q <= '0;
-    end else if (restart) begin
-      ref_count_q <= '0;
-      push_q      <= 1'b0;
+      restart_q       <= 1'b0;
+      push_q          <= 1'b0;
+      push_target_q   <= '0;
+      push_fraction_q <= '0;
     end else begin
-      push_q <= 1'b0;
+      restart_q <= restart;
+      push_q    <= !restart && in_valid_i;
       if (in_valid_i) begin
-        push_q        <= (ref_count_q == '0);
-        push_target_q <= in_stamp_i + TimeBits'(signed'(cfg_i.offset));
-        ref_count_q   <= (ref_count_q + ratio_t'(1) >= ratio_n) ? '0 : ref_count_q + ratio_t'(1);
+        push_target_q   <= in_stamp_i + TimeBits'(signed'(cfg_i.offset));
+        push_fraction_q <= restart_q ? '0 : fraction_q;
       end
     end
   end
@@ -143,18 +175,21 @@ module frc_lock_servo
     if (!rst_ni) begin
       queue_count_q <= '0;
       for (int i = 0; i < QueueDepth; i++) begin
-        queue_q[i] <= '0;
+        target_q[i] <= '0;
+        place_q[i]  <= '0;
       end
     end else if (restart) begin
       queue_count_q <= '0;
     end else begin
       if (pop) begin
         for (int i = 0; i < QueueDepth - 1; i++) begin
-          queue_q[i] <= queue_q[i+1];
+          target_q[i] <= target_q[i+1];
+          place_q[i]  <= place_q[i+1];
         end
       end
       if (push_q && (queue_count_q != count_t'(QueueDepth) || pop)) begin
-        queue_q[push_slot] <= push_target_q;
+        target_q[push_slot] <= push_target_q;
+        place_q[push_slot] <= push_fraction_q;
         queue_count_q <= queue_count_q + count_t'(1) - count_t'(pop);
       end else if (pop) begin
         queue_count_q <= queue_count_q - count_t'(1);
@@ -165,46 +200,51 @@ module frc_lock_servo
   // ==========================================================================
   // Line accumulator
   // ==========================================================================
-  // The remainder is the low FracBits of F + c taken as signed, so the step
-  // is the rounded line count and needs no adder of its own.
-  frac_t frac_q;
-  acc_t  corr_q;
+  // Each frame pays as much of the owed phase as the trim allows on top of
+  // the integrator's rate. The remainder is the low FracBits of F + c taken
+  // as signed, so the step is the rounded line count with no adder of its
+  // own.
+  acc_t  owed_q;
   acc_t  integ_q;
+  acc_t  want_q;
+  acc_t  corr_q;
+  logic  corr_held_q;
+  acc_t  pay_q;
+  frac_t frac_q;
   acc_t  sum_q;
-  acc_t  sum_hold_q;
   step_t step_q;
   frac_t frac_next_q;
   acc_t  lead_q;
-  acc_t  lead_offset_q;
+  logic  slewing_q;
+  acc_t  limit;
+
+  assign limit = acc_t'({cfg_i.trim, FracBits'(0)});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      want_q      <= '0;
+      corr_q      <= '0;
+      corr_held_q <= 1'b0;
+      pay_q       <= '0;
       sum_q       <= '0;
-      sum_hold_q  <= '0;
       step_q      <= '0;
       frac_next_q <= '0;
     end else begin
+      want_q <= owed_q - integ_q;
+      if (want_q > limit) begin
+        corr_q      <= limit;
+        corr_held_q <= 1'b1;
+      end else if (want_q < -limit) begin
+        corr_q      <= -limit;
+        corr_held_q <= 1'b1;
+      end else begin
+        corr_q      <= want_q;
+        corr_held_q <= 1'b0;
+      end
+      pay_q       <= corr_q + integ_q;
       sum_q       <= acc_t'(frac_q) + corr_q;
-      sum_hold_q  <= sum_q;
       step_q      <= step_t'((sum_q - acc_t'(frac_t'(sum_q[FracBits-1:0]))) >>> FracBits);
       frac_next_q <= frac_t'(sum_q[FracBits-1:0]);
-    end
-  end
-
-  // The lead is the part of the frame's correction beyond the integrator,
-  // with the remainder, less the residual phase still to be slewed, in
-  // lines. Added to the error it gives the innovation of the start after
-  // the committed frame.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      frac_q <= '0;
-      lead_q <= '0;
-    end else if (restart) begin
-      frac_q <= '0;
-      lead_q <= '0;
-    end else if (accept_i) begin
-      frac_q <= frac_next_q;
-      lead_q <= sum_hold_q + lead_offset_q;
     end
   end
 
@@ -232,69 +272,47 @@ module frc_lock_servo
   // Measurement pipeline
   // ==========================================================================
   // One measurement at most per frame start, a stage per cycle:
-  //   0 error against the head target     6 filter output
-  //   1 window and lead products          7 clamp compares
-  //   2 lead                              8 correction, residual and lock
-  //   3 clamp and schedule                9 residual partial products
-  //   4 gain partial products            10 residual phase
-  //   5 gain products summed             11 lead offset
-  logic       [StageCount-1:0] stage_q;
-  stime_t                      diff_q;
-  stime_t                      half_q;
-  lead_t                       lead_base_q;
-  lead_prod_t                  comp_low_q;
-  lead_prod_t                  comp_high_q;
-  stime_t                      comp_q;
-  stime_t                      error_q;
-  clamp_t                      clamped_q;
-  logic       [ ClampBits-1:0] magnitude_q;
-  half_prod_t                  kp_low_q;
-  half_prod_t                  kp_high_q;
-  half_prod_t                  ki_low_q;
-  half_prod_t                  ki_high_q;
-  shift_t                      prop_shift_q;
-  shift_t                      integ_shift_q;
-  logic                        first_q;
-  acc_t                        prop_q;
-  acc_t                        integ_step_q;
-  acc_t                        integ_try_q;
-  acc_t                        prop_resid_q;
-  acc_t                        filter_q;
-  logic                        integ_fits_q;
-  logic                        high_q;
-  logic                        low_q;
-  acc_t                        over_q;
-  acc_t                        under_q;
-  acc_t                        resid_q;
-  acc_t                        resid_low_q;
-  acc_t                        resid_high_q;
-  acc_t                        resid_phase_q;
-  logic                        slewing_q;
-  schedule_t                   made_q;
-  level_t                      level;
-  acc_t                        limit;
-  logic                        late;
-  logic                        in_window;
+  //   0 position products            6 error
+  //   1 position in the frame        7 window, clamp and schedule
+  //   2 lead                         8 gain partial products
+  //   3 lead clamp                   9 gain products summed
+  //   4 lead products               10 integrator sum
+  //   5 lead in core cycles         11 owed phase, integrator and lock
+  logic        [StageCount-1:0] stage_q;
+  stime_t                       diff_q;
+  stime_t                       half_q;
+  fraction_t                    place_hold_q;
+  acc_t                         lead_hold_q;
+  lead_t                        ideal_q;
+  place_prod_t                  place_low_q;
+  place_prod_t                  place_high_q;
+  acc_t                         position_q;
+  acc_t                         lead_sum_q;
+  lead_t                        lead_base_q;
+  lead_prod_t                   comp_low_q;
+  lead_prod_t                   comp_high_q;
+  stime_t                       comp_q;
+  stime_t                       error_q;
+  clamp_t                       clamped_q;
+  logic        [ ClampBits-1:0] magnitude_q;
+  half_prod_t                   kp_low_q;
+  half_prod_t                   kp_high_q;
+  half_prod_t                   ki_low_q;
+  half_prod_t                   ki_high_q;
+  shift_t                       prop_shift_q;
+  shift_t                       integ_shift_q;
+  logic                         first_q;
+  acc_t                         prop_q;
+  acc_t                         integ_step_q;
+  acc_t                         integ_try_q;
+  schedule_t                    made_q;
+  level_t                       level;
+  logic                         late;
+  logic                         in_window;
 
-  assign limit = acc_t'({cfg_i.trim, FracBits'(0)});
-  assign late = diff_q > half_q;
-  assign in_window = !late && (diff_q >= -half_q);
-  assign pop = stage_q[1] && (late || in_window);
-
-  // Both filter sums are formed before the trim test picks one, so the
-  // trim bound only drives the select of the filter register.
-  acc_t filter_try;
-  acc_t filter_hold;
-
-  assign filter_try  = prop_resid_q + integ_try_q;
-  assign filter_hold = prop_resid_q + integ_q;
-
-  // The integrator also waits while the error is beyond the unlock
-  // threshold, so a slew leaves no frequency error behind.
-  logic integ_fits;
-
-  assign integ_fits = (integ_try_q <= limit) && (integ_try_q >= -limit) &&
-      (magnitude_q <= ClampBits'(cfg_i.unlock_thresh));
+  assign late = error_q > half_q;
+  assign in_window = !late && (error_q >= -half_q);
+  assign pop = stage_q[7] && (late || in_window);
 
   // Level of the gain schedule, floor(log2(k)) for the k-th measurement
   always_comb begin
@@ -314,9 +332,18 @@ module frc_lock_servo
     end else begin
       stage_q    <= stage_q << 1;
       stage_q[0] <= start_i && (queue_count_q != '0);
-      if (stage_q[1] && !in_window) begin
-        stage_q[2] <= 1'b0;
+      if (stage_q[7] && !in_window) begin
+        stage_q[8] <= 1'b0;
       end
+    end
+  end
+
+  // Ideal frame length V_TOTAL - I, in 2^-12 lines
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ideal_q <= '0;
+    end else begin
+      ideal_q <= lead_t'((acc_t'({v_total_i, FracBits'(0)}) - integ_q) >>> LeadShift);
     end
   end
 
@@ -324,6 +351,12 @@ module frc_lock_servo
     if (!rst_ni) begin
       diff_q        <= '0;
       half_q        <= '0;
+      place_hold_q  <= '0;
+      lead_hold_q   <= '0;
+      place_low_q   <= '0;
+      place_high_q  <= '0;
+      position_q    <= '0;
+      lead_sum_q    <= '0;
       lead_base_q   <= '0;
       comp_low_q    <= '0;
       comp_high_q   <= '0;
@@ -341,47 +374,60 @@ module frc_lock_servo
       prop_q        <= '0;
       integ_step_q  <= '0;
       integ_try_q   <= '0;
-      prop_resid_q  <= '0;
-      filter_q      <= '0;
-      integ_fits_q  <= 1'b0;
-      high_q        <= 1'b0;
-      low_q         <= 1'b0;
-      over_q        <= '0;
-      under_q       <= '0;
     end else begin
-      // error against the head target
+      // head target against the frame start
       if (start_i) begin
-        diff_q <= stime_t'(stamp_i - queue_q[0]);
-        half_q <= stime_t'(length_i >> 1);
-        if (lead_q > LeadMax) begin
-          lead_base_q <= lead_t'(LeadMax >>> LeadShift);
-        end else if (lead_q < -LeadMax) begin
-          lead_base_q <= lead_t'(-LeadMax >>> LeadShift);
-        end else begin
-          lead_base_q <= lead_t'(lead_q >>> LeadShift);
-        end
+        diff_q       <= stime_t'(stamp_i - target_q[0]);
+        half_q       <= stime_t'(length_i >> 1);
+        place_hold_q <= place_q[0];
+        lead_hold_q  <= lead_q >>> LeadShift;
       end
 
-      // lead in core cycles
+      // position of the target in the frame, at the ideal length
       if (stage_q[0]) begin
+        place_low_q <= place_prod_t'({1'b0, place_hold_q[HalfFraction-1:0]}) *
+            place_prod_t'(ideal_q);
+        place_high_q <= place_prod_t'({1'b0, place_hold_q[FracBits-1:HalfFraction]}) *
+            place_prod_t'(ideal_q);
+      end
+      if (stage_q[1]) begin
+        position_q <= ((acc_t'(place_high_q) <<< HalfFraction) + acc_t'(place_low_q)) >>> FracBits;
+      end
+
+      // lead in lines, then in core cycles
+      if (stage_q[2]) begin
+        lead_sum_q <= lead_hold_q + position_q;
+      end
+      if (stage_q[3]) begin
+        if (lead_sum_q > LeadMax) begin
+          lead_base_q <= lead_t'(LeadMax);
+        end else if (lead_sum_q < -LeadMax) begin
+          lead_base_q <= lead_t'(-LeadMax);
+        end else begin
+          lead_base_q <= lead_t'(lead_sum_q);
+        end
+      end
+      if (stage_q[4]) begin
         comp_low_q <= lead_prod_t'(lead_base_q) * lead_prod_t'({1'b0, period_i[PeriodBits/2-1:0]});
         comp_high_q <= lead_prod_t'(lead_base_q) *
             lead_prod_t'({1'b0, period_i[PeriodBits-1:PeriodBits/2]});
       end
-      if (stage_q[1]) begin
+      if (stage_q[5]) begin
         comp_q <= ((stime_t'(comp_high_q) <<< (PeriodBits / 2)) + stime_t'(comp_low_q)) >>>
             (FracBits - LeadShift + WindowShift);
       end
+      if (stage_q[6]) begin
+        error_q <= diff_q + comp_q;
+      end
 
       // clamp and schedule
-      if (stage_q[2]) begin
-        error_q <= diff_q + comp_q;
-        if (diff_q + comp_q > ClampMax) begin
+      if (stage_q[7]) begin
+        if (error_q > ClampMax) begin
           clamped_q <= clamp_t'(ClampMax);
-        end else if (diff_q + comp_q < -ClampMax) begin
+        end else if (error_q < -ClampMax) begin
           clamped_q <= clamp_t'(-ClampMax);
         end else begin
-          clamped_q <= clamp_t'(diff_q + comp_q);
+          clamped_q <= clamp_t'(error_q);
         end
         first_q <= (made_q == '0);
         if (shift_t'(level) > shift_t'(cfg_i.boost) + shift_t'(1)) begin
@@ -401,7 +447,7 @@ module frc_lock_servo
       end
 
       // gain products in halves
-      if (stage_q[3]) begin
+      if (stage_q[8]) begin
         magnitude_q <= clamped_q[ClampBits-1] ? ClampBits'(-clamped_q) : ClampBits'(clamped_q);
         kp_low_q <= half_prod_t'({1'b0, cfg_i.kp}) *
             half_prod_t'({1'b0, clamped_q[ClampBits/2-1:0]});
@@ -412,82 +458,63 @@ module frc_lock_servo
         ki_high_q <= half_prod_t'({1'b0, cfg_i.ki}) *
             half_prod_t'(signed'(clamped_q[ClampBits-1:ClampBits/2]));
       end
-      if (stage_q[4]) begin
+      if (stage_q[9]) begin
         prop_q <= ((acc_t'(kp_high_q) <<< (ClampBits / 2)) + acc_t'(kp_low_q)) <<<
-            (KpShift + int'(prop_shift_q));
+            int'(prop_shift_q);
         if (first_q) begin
           integ_step_q <= '0;
         end else begin
-          integ_step_q <= ((acc_t'(ki_high_q) <<< (ClampBits / 2)) + acc_t'(ki_low_q)) <<<
-              int'(integ_shift_q);
+          integ_step_q <= (((acc_t'(ki_high_q) <<< (ClampBits / 2)) + acc_t'(ki_low_q)) <<<
+                           int'(integ_shift_q)) >>> KiShift;
         end
       end
-
-      // filter
-      if (stage_q[5]) begin
-        integ_try_q  <= integ_q + integ_step_q;
-        prop_resid_q <= prop_q + resid_q;
-      end
-      if (stage_q[6]) begin
-        integ_fits_q <= integ_fits;
-        filter_q     <= integ_fits ? filter_try : filter_hold;
-      end
-      if (stage_q[7]) begin
-        high_q  <= filter_q > limit;
-        low_q   <= filter_q < -limit;
-        over_q  <= filter_q - limit;
-        under_q <= filter_q + limit;
+      if (stage_q[10]) begin
+        integ_try_q <= integ_q + integ_step_q;
       end
     end
   end
 
   // ==========================================================================
-  // Correction, integrator and residual
+  // Owed phase and integrator
   // ==========================================================================
-  // The residual is the part of the filter output that the trim bound kept
-  // from the correction. Its phase, M times the residual, is taken out of
-  // the next error, so a slew does not disturb the estimate.
-  logic [RatioBits-1:0] ratio_bits;
+  // The lead is the remainder plus the phase still owed when V(n) is formed.
+  // With the target's position it gives the error of the start after frame
+  // n, once every commanded correction has been paid.
+  // The integrator waits while the error is beyond the unlock threshold, so
+  // a phase step does not disturb the rate.
+  logic integ_fits;
 
-  assign ratio_bits = ratio_m;
+  assign integ_fits = (integ_try_q <= limit) && (integ_try_q >= -limit) &&
+      (magnitude_q <= ClampBits'(cfg_i.unlock_thresh));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      integ_q       <= '0;
-      corr_q        <= '0;
-      resid_q       <= '0;
-      slewing_q     <= 1'b0;
-      made_q        <= '0;
-      resid_low_q   <= '0;
-      resid_high_q  <= '0;
-      resid_phase_q <= '0;
-      lead_offset_q <= '0;
+      owed_q    <= '0;
+      integ_q   <= '0;
+      frac_q    <= '0;
+      lead_q    <= '0;
+      slewing_q <= 1'b0;
+      made_q    <= '0;
     end else if (restart) begin
-      integ_q       <= '0;
-      corr_q        <= '0;
-      resid_q       <= '0;
-      slewing_q     <= 1'b0;
-      made_q        <= '0;
-      resid_low_q   <= '0;
-      resid_high_q  <= '0;
-      resid_phase_q <= '0;
-      lead_offset_q <= '0;
+      owed_q    <= '0;
+      integ_q   <= '0;
+      frac_q    <= '0;
+      lead_q    <= '0;
+      slewing_q <= 1'b0;
+      made_q    <= '0;
     end else begin
-      if (stage_q[8]) begin
-        if (integ_fits_q) begin
+      if (accept_i) begin
+        frac_q    <= frac_next_q;
+        lead_q    <= acc_t'(frac_q) + owed_q;
+        owed_q    <= owed_q - pay_q;
+        slewing_q <= corr_held_q;
+      end
+
+      if (stage_q[11]) begin
+        owed_q <= owed_q - prop_q;
+        if (integ_fits) begin
           integ_q <= integ_try_q;
         end
-        if (high_q) begin
-          corr_q  <= -limit;
-          resid_q <= over_q;
-        end else if (low_q) begin
-          corr_q  <= limit;
-          resid_q <= under_q;
-        end else begin
-          corr_q  <= -filter_q;
-          resid_q <= '0;
-        end
-        slewing_q <= high_q || low_q;
 
         // An error beyond the lock threshold takes the schedule back to its
         // third level, so a change of the input rate is followed quickly.
@@ -498,18 +525,18 @@ module frc_lock_servo
           made_q <= made_q + schedule_t'(1);
         end
       end
+    end
+  end
 
-      // residual phase, M times the residual
-      if (stage_q[9]) begin
-        resid_low_q <= (ratio_bits[0] ? resid_q : '0) + (ratio_bits[1] ? resid_q <<< 1 : '0);
-        resid_high_q <= (ratio_bits[2] ? resid_q <<< 2 : '0) + (ratio_bits[3] ? resid_q <<< 3 : '0);
-      end
-      if (stage_q[10]) begin
-        resid_phase_q <= resid_low_q + resid_high_q;
-      end
-      if (stage_q[11]) begin
-        lead_offset_q <= integ_q - resid_phase_q;
-      end
+  // The accumulator registers settle four cycles after the owed phase or
+  // the integrator changes, and no frame start may come before that.
+  logic [3:0] settle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= '0;
+    end else begin
+      settle_q <= {settle_q[2:0], stage_q[11] || accept_i};
     end
   end
 
@@ -528,7 +555,7 @@ module frc_lock_servo
   logic                lock_event_q;
   logic                unlock_event_q;
 
-  // A measurement taken while the correction was held at the trim bound
+  // A measurement made while a frame pays the owed phase at the trim bound
   // never counts toward lock.
   assign near = magnitude_q <= ClampBits'(cfg_i.lock_thresh) &&
       (error_q == stime_t'(clamped_q)) && !slewing_q;
@@ -562,7 +589,7 @@ module frc_lock_servo
         locked_q       <= 1'b0;
         error_out_q    <= '0;
         unlock_event_q <= locked_q;
-      end else if (stage_q[7]) begin
+      end else if (stage_q[11]) begin
         if (error_q > ErrorMax) begin
           error_out_q <= 32'h7FFF_FFFF;
         end else if (error_q < -ErrorMax - stime_t'(1)) begin
@@ -603,12 +630,15 @@ module frc_lock_servo
   `FRC_ASSERT(StepWithinTrim, (step_used <= trim_step) && (step_used >= -trim_step))
   `FRC_ASSERT(QueueBound, queue_count_q <= count_t'(QueueDepth))
   `FRC_ASSERT(OneMeasurement, start_i |-> (stage_q == '0))
+  `FRC_ASSERT(AcceptSettled, accept_i |-> (stage_q == '0) && (settle_q == '0))
   `FRC_ASSERT(PopNeedsEntry, pop |-> queue_count_q != '0)
+  `FRC_ASSERT(PhaseReducedAtPush, push_q && !$past(restart_q) |-> $past
+                                  (phase_q < phase_t'(ratio_n), 2))
   `FRC_COVER(Locked, lock_event_o)
   `FRC_COVER(Unlocked, unlock_event_o)
   `FRC_COVER(Lost, loss_event_o)
-  `FRC_COVER(IntegratorHeld, stage_q[8] && !integ_fits_q)
-  `FRC_COVER(Slewing, stage_q[8] && (high_q || low_q))
+  `FRC_COVER(IntegratorHeld, stage_q[11] && !integ_fits)
+  `FRC_COVER(Slewing, accept_i && corr_held_q)
   `FRC_COVER(LateTarget, pop && late)
 
 endmodule
