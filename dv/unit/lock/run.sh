@@ -51,18 +51,21 @@ fi
 runs=()
 if [[ $set_name == full ]]; then
   seed=3
-  for conv in "60_120 1 2 76" "24_120 1 5 76" "50_100 1 2 92" "50_75 2 3 76"; do
+  for conv in "60_120 1 2 76" "24_120 1 5 76" "50_100 1 2 92" "50_75 2 3 76" "24_60 2 5 76"; do
     set -- $conv
-    for ppm in 100 -100; do
-      runs+=("$1_$ppm tv +MODE=run +N=$2 +M=$3 +HTOTAL=$4 +PPM=$ppm +FRAMES=2000 +SEED=$seed")
-      seed=$((seed + 1))
+    for pattern in uniform alternating; do
+      for ppm in 100 -100; do
+        runs+=("$1_${pattern}_$ppm tv +MODE=run +N=$2 +M=$3 +HTOTAL=$4 +PPM=$ppm +PATTERN=$pattern +FRAMES=2000 +SEED=$seed")
+        seed=$((seed + 1))
+      done
     done
   done
   runs+=("loss tv +MODE=loss +N=1 +M=2 +PPM=100 +FRAMES=200 +SEED=$seed")
   runs+=("vrr gaming +MODE=vrr +PPM=100 +FRAMES=2000 +SEED=$((seed + 1))")
 else
-  runs+=("60_120_100 tv +MODE=run +N=1 +M=2 +PPM=100 +FRAMES=300 +SEED=3")
-  runs+=("50_75_-100 tv +MODE=run +N=2 +M=3 +PPM=-100 +FRAMES=300 +SEED=4")
+  runs+=("60_120_uniform_100 tv +MODE=run +N=1 +M=2 +PPM=100 +PATTERN=uniform +FRAMES=400 +SEED=3")
+  runs+=("50_75_alternating_-100 tv +MODE=run +N=2 +M=3 +PPM=-100 +PATTERN=alternating +FRAMES=400 +SEED=4")
+  runs+=("24_60_alternating_100 tv +MODE=run +N=2 +M=5 +PPM=100 +PATTERN=alternating +FRAMES=400 +SEED=7")
   runs+=("loss tv +MODE=loss +N=1 +M=2 +PPM=-100 +FRAMES=100 +SEED=5")
   runs+=("vrr gaming +MODE=vrr +PPM=100 +FRAMES=300 +SEED=6")
 fi

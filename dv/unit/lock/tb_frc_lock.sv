@@ -43,6 +43,7 @@ module tb_frc_lock;
   int    run_frames;
   int    seed;
   real   jitter_lines;
+  string pattern;
 
   initial begin
     if (!$value$plusargs("MODE=%s", mode)) mode = "run";
@@ -52,6 +53,7 @@ module tb_frc_lock;
     if (!$value$plusargs("FRAMES=%d", run_frames)) run_frames = 300;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("JITTER=%f", jitter_lines)) jitter_lines = 1.0;
+    if (!$value$plusargs("PATTERN=%s", pattern)) pattern = "uniform";
   end
 
   // ==========================================================================
@@ -96,6 +98,9 @@ module tb_frc_lock;
 
   localparam real CorePeriod = 2.5;
   localparam real OutNominal = 1000.0 / 297.0;
+  localparam real InClock = 1000.0 / 148.5;
+  // stamp latency D of the specification, in core cycles
+  localparam real StampLatency = InClock / CorePeriod - 3.0;
 
   real  out_period;
   real  line_ns;
@@ -210,25 +215,37 @@ module tb_frc_lock;
   // ==========================================================================
   // Source model
   // ==========================================================================
-  // Starts of frame come every input period. Each stamp is displaced by a
-  // jitter drawn uniformly over JITTER output lines, centred on the true
-  // start, and the frame is listed one input period after it. While the
-  // source is off the frames are not listed.
+  // Starts of frame come every input period, each displaced by JITTER input
+  // lines from end to end, uniformly or alternating between the two ends.
+  // An input line is the input period over VTotal. The stamp is that of the
+  // core cycle capture would name for a clk_in edge at the displaced start,
+  // and the frame is listed one input period and 40 ns after its true start.
+  // While the source is off the frames are not listed. Variable refresh
+  // keeps its own source, stamped at the start and jittered in output lines.
   real input_period;
   real next_sof;
   real list_delay;
   bit source_on = 1'b0;
   bit source_run = 1'b0;
   int listed = 0;
+  int drawn = 0;
+  real alternate_sign = 1.0;
   real sof_true[$];  // true start of every listed frame, core cycles
   real sof_listed[$];  // listing time, ns
   real sof_stamp[$];  // stamp as listed, core cycles
-  int ref_first = -1;  // index of the first reference after a start
+  int ref_first = -1;  // index of the first frame listed after a start
   int unsigned rng_state;
 
   function automatic real uniform();
     rng_state = rng_state * 1664525 + 1013904223;
     return real'(rng_state >> 8) / 16777216.0;
+  endfunction
+
+  function automatic real draw_jitter();
+    real span = jitter_lines * input_period / real'(VTotal);
+    drawn++;
+    if (pattern == "alternating") return (drawn % 2 == 0 ? 0.5 : -0.5) * alternate_sign * span;
+    return (uniform() - 0.5) * span;
   endfunction
 
   // VRR sources come at intervals drawn between these, in ns
@@ -237,6 +254,7 @@ module tb_frc_lock;
 
   initial begin
     rng_state = 32'd12345 + 32'(seed) * 32'd7919;
+    if (mode != "vrr") alternate_sign = (uniform() < 0.5) ? -1.0 : 1.0;
     wait (source_run);
     forever begin
       real sof;
@@ -247,12 +265,17 @@ module tb_frc_lock;
       end else begin
         next_sof = next_sof + input_period;
       end
-      jitter = (uniform() - 0.5) * jitter_lines * line_ns;
+      jitter = (mode == "vrr") ? (uniform() - 0.5) * jitter_lines * line_ns : draw_jitter();
       while ($realtime < sof + list_delay) @(posedge clk);
       if (source_on && core_known) begin
         @(negedge clk);
         in_frame_valid = 1'b1;
-        in_frame_stamp = frc_time_t'(longint'($floor(to_cycles(sof + jitter))));
+        if (mode == "vrr") begin
+          in_frame_stamp = frc_time_t'(longint'($floor(to_cycles(sof + jitter))));
+        end else begin
+          in_frame_stamp = frc_time_t
+              '(longint'($floor(to_cycles(sof + jitter) + InClock / CorePeriod + 1.0)) + 1);
+        end
         sof_true.push_back(to_cycles(sof));
         sof_stamp.push_back(real'(in_frame_stamp));
         sof_listed.push_back($realtime);
@@ -333,15 +356,15 @@ module tb_frc_lock;
   initial trace = $test$plusargs("TRACE");
 
   always @(posedge clk) begin
-    if (trace && dut.g_servo.u_servo.stage_q[7]) begin
-      $display("%0t servo e=%0d clamp=%0d filter=%0d resid=%0d integ=%0d locked=%0d total=%0d",
-               $time, dut.g_servo.u_servo.error_q, dut.g_servo.u_servo.clamped_q,
-               dut.g_servo.u_servo.filter_q, dut.g_servo.u_servo.resid_q,
-               dut.g_servo.u_servo.integ_q, lock_status.locked, dut.g_servo.u_servo.total_o);
+    if (trace && dut.g_servo.u_servo.stage_q[11]) begin
+      $display("%0t servo e=%0d clamp=%0d owed=%0d integ=%0d k=%0d locked=%0d total=%0d", $time,
+               dut.g_servo.u_servo.error_q, dut.g_servo.u_servo.clamped_q,
+               dut.g_servo.u_servo.owed_q, dut.g_servo.u_servo.integ_q, dut.g_servo.u_servo.made_q,
+               lock_status.locked, dut.g_servo.u_servo.total_o);
     end
     if (trace && frame_start) begin
       $display("%0t start S=%0d E=%0d queue=%0d head=%0d", $time, frame_stamp, frame_length,
-               dut.g_servo.u_servo.queue_count_q, dut.g_servo.u_servo.queue_q[0]);
+               dut.g_servo.u_servo.queue_count_q, dut.g_servo.u_servo.target_q[0]);
     end
   end
 `endif
@@ -349,8 +372,8 @@ module tb_frc_lock;
   // ==========================================================================
   // Figures
   // ==========================================================================
-  // The stamp of a frame start lies a constant number of core cycles after
-  // its raster edge, which ties each stamp to the raster.
+  // The stamp of a frame start names a core cycle that begins more than
+  // four and at most five core cycles after its raster edge.
   real offset_min;
   real offset_max;
 
@@ -379,7 +402,7 @@ module tb_frc_lock;
           matched,
           core_starts.size() - first
           ));
-    check(offset_max - offset_min <= 2.0 * CorePeriod + 0.01, $sformatf(
+    check(offset_min > 4.0 * CorePeriod - 0.01 && offset_max <= 5.0 * CorePeriod + 0.01, $sformatf(
           "%s: stamp offset from the raster %0.2f to %0.2f ns", what, offset_min, offset_max));
   endtask
 
@@ -420,24 +443,26 @@ module tb_frc_lock;
           "%s: E(n) checked for %0d of %0d frames", what, checked, core_starts.size() - first));
   endtask
 
-  // Ideal instants: the unjittered start of the first reference plus the
-  // offset, then every N/M input period.
+  // Ideal instants: the jitter-free start of the anchor frame plus the
+  // offset and the stamp latency, then every N/M input period. Raster frame
+  // starts are taken at the output edge, from the first one after a time.
   real worst_error;
   int  slips;
   int  frames_seen;
 
-  task automatic measure_lock(int first, int ref_index, real offset_cycles, int frames_wanted);
-    real    grid0 = sof_true[ref_index] + offset_cycles;
-    real    step = input_period / CorePeriod * real'(ratio_n) / real'(ratio_m);
+  task automatic measure_lock(real after, int anchor, real offset_cycles, int frames_wanted);
+    real    grid0 = core_origin + CorePeriod * (sof_true[anchor] + offset_cycles + StampLatency);
+    real    step = input_period * real'(ratio_n) / real'(ratio_m);
     longint last_index = 0;
     bit     have_last = 1'b0;
     worst_error = 0.0;
     slips       = 0;
     frames_seen = 0;
-    for (int i = first; i < core_starts.size() && frames_seen < frames_wanted; i++) begin
-      real    at = real'(core_starts[i].stamp);
+    foreach (raster_starts[i]) begin
+      real    at = raster_starts[i];
       longint index = longint'($floor((at - grid0) / step + 0.5));
-      real    error = (at - grid0 - real'(index) * step) / core_line;
+      real    error = (at - grid0 - real'(index) * step) / line_ns;
+      if (at < after || frames_seen >= frames_wanted) continue;
 `ifndef FRC_GAMING
       if (trace) $display("frame %0d index %0d error %0.3f", i, index, error);
 `endif
@@ -479,29 +504,34 @@ module tb_frc_lock;
     real      frame_ns = real'(VTotal * Groups) * OutNominal;
     real      enabled_at;
     real      offset_cycles;
-    int       first_after_lock;
+    real      spread;
+    real      lock_wait;
     int       lock_inputs;
 
-    input_period              = frame_ns * real'(ratio_m) / real'(ratio_n);
-    list_delay                = input_period + 40.0;
-    offset_cycles             = $floor((input_period + frame_ns) / CorePeriod);
+    input_period = frame_ns * real'(ratio_m) / real'(ratio_n);
+    list_delay = input_period + 40.0;
+    offset_cycles = $floor((input_period + 1.5 * frame_ns) / CorePeriod);
+    spread = 0.5 * jitter_lines * input_period / real'(VTotal) / CorePeriod;
 
-    value                     = make_cfg(1'b1);
-    value.servo.enable        = 1'b1;
-    value.servo.ratio_n       = 4'(ratio_n);
-    value.servo.ratio_m       = 4'(ratio_m);
-    value.servo.trim          = 8'(Trim);
-    value.servo.boost         = 3'd4;
-    value.servo.kp            = 16'(longint'(1048576.0 / 16.0 / (real'(ratio_m) * core_line)));
-    value.servo.ki            = 16'(longint'(16777216.0 / 256.0 / (real'(ratio_m) * core_line)));
-    value.servo.offset        = 32'(longint'(offset_cycles));
-    value.servo.lock_thresh   = 16'(longint'(1.5 * core_line));
-    value.servo.unlock_thresh = 16'(longint'(5.0 * core_line));
+    // recommended values, with g = 1/64, h = 1/4096 and the thresholds
+    // raised by half the jitter
+    value = make_cfg(1'b1);
+    value.servo.enable = 1'b1;
+    value.servo.ratio_n = 4'(ratio_n);
+    value.servo.ratio_m = 4'(ratio_m);
+    value.servo.trim = 8'(Trim);
+    value.servo.boost = 3'd6;
+    value.servo.kp = 16'(longint'($floor(262144.0 / core_line + 0.5)));
+    value.servo.ki =
+        16'(longint'($floor(65536.0 * real'(ratio_n) / (real'(ratio_m) * core_line) + 0.5)));
+    value.servo.offset = 32'(longint'(offset_cycles));
+    value.servo.lock_thresh = 16'(longint'(1.5 * core_line + spread));
+    value.servo.unlock_thresh = 16'(longint'(5.0 * core_line + spread));
 
     // source at a random phase, servo and raster started together
-    next_sof                  = $realtime + uniform() * input_period;
-    source_on                 = 1'b1;
-    source_run                = 1'b1;
+    next_sof = $realtime + uniform() * input_period;
+    source_on = 1'b1;
+    source_run = 1'b1;
     @(negedge clk);
     ref_first  = listed;
     cfg        = value;
@@ -512,10 +542,10 @@ module tb_frc_lock;
     lock_inputs = (lock_events != 0) ? inputs_between(enabled_at, locked_at) : 999;
     check(lock_inputs <= 16, $sformatf("%s: locked after %0d input frames", name, lock_inputs));
 
-    first_after_lock = core_starts.size();
-    wait_core_frames(run_frames);
+    lock_wait = $realtime;
+    wait_core_frames(run_frames + 1);
     core_cycles(100);
-    measure_lock(first_after_lock, ref_first, offset_cycles, run_frames);
+    measure_lock(lock_wait, ref_first, offset_cycles, run_frames);
     check(frames_seen == run_frames, $sformatf("%s: %0d frames measured", name, frames_seen));
     check(worst_error <= 1.0, $sformatf("%s: worst start error %0.3f lines", name, worst_error));
     check(slips == 0, $sformatf("%s: %0d slips", name, slips));
@@ -534,6 +564,7 @@ module tb_frc_lock;
   // ==========================================================================
   task automatic loss_run();
     int  mark;
+    real mark_at;
     int  lines_checked = 0;
     real enabled_at;
     real returned_at;
@@ -576,13 +607,13 @@ module tb_frc_lock;
     enabled_at   = $realtime;
     input_period = input_period / 1.0005;
     wait_core_frames(40 * ratio_m);
-    mark = core_starts.size();
+    mark_at = $realtime;
     wait_core_frames(100);
     begin
       // the newest reference, which came at the new rate, anchors the grid
       automatic int index = ref_first;
       for (int i = ref_first; i < sof_true.size(); i += ratio_n) index = i;
-      measure_lock(mark, index, real'(signed'(cfg.servo.offset)), 100);
+      measure_lock(mark_at, index, real'(signed'(cfg.servo.offset)), 100);
     end
     check(lock_status.locked, "locked after the rate change");
     check(worst_error <= 1.0, $sformatf(
@@ -771,9 +802,10 @@ module tb_frc_lock;
 
     case (mode)
       "run":
-      lock_run($sformatf(
-               "%0d_%0d_%0s%0d", ratio_n, ratio_m, ppm < 0 ? "m" : "p", ppm < 0 ? -ppm : ppm),
-               1'b0);
+      lock_run(
+          $sformatf(
+          "%0d_%0d_%0s_%0s%0d", ratio_n, ratio_m, pattern, ppm < 0 ? "m" : "p", ppm < 0 ? -ppm : ppm
+          ), 1'b0);
       "loss": loss_run();
       "vrr": vrr_run();
       default: check(1'b0, {"unknown mode ", mode});
