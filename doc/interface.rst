@@ -829,23 +829,24 @@ Frame Lock
 ==========
 
 In the television build the lock servo adjusts the vertical total of every
-output frame so that the output raster follows the input. Once per
-conversion cycle of ``N`` input frames and ``M`` output frames it measures
-how far the nearest output frame start lies from the start of frame of a
-reference input frame plus ``SERVO_OFFSET``. A PI filter with scheduled
-gains turns the error into a correction in lines per frame, and a fractional
-line accumulator hands the correction to the raster one whole line at a
+output frame so that the output raster follows the input. At every listed
+input frame it measures how far the output lies from the frame's start of
+frame plus ``SERVO_OFFSET``, at the position within an output frame where
+an output at exactly M/N times the input rate would be. A PI filter with
+scheduled gains turns the error into an owed phase and a rate, and a
+fractional line accumulator hands both to the raster one whole line at a
 time, so the output rate is exactly M/N times the input rate in the long
 run. The vertical total of each frame is ``V(n) = V_TOTAL + step(n)`` with
 ``|step(n)| <= TRIM``, and it is sent to the raster in the frame release of
 frame n.
 
-The gains start high and are halved as measurements accumulate, so the
-servo acquires the input phase within a few conversion cycles and then
-averages the jitter of the input stamps over many of them. A correction
-beyond ``TRIM`` is slewed over several frames, and the part still to be
-slewed is carried as a residual, so the measurements made during a slew
-also count toward the average.
+Every input frame is measured with the same weight, so a jitter pattern
+that repeats with the conversion cycle averages out instead of biasing the
+integrator. The gains start high and are halved as measurements accumulate,
+so the servo acquires the input phase within a few input frames and then
+averages the jitter over many of them. A phase beyond ``TRIM`` is paid over
+several frames and stays owed until then, so the measurements made during a
+slew also count toward the average.
 
 The servo runs while the active ``CTRL.ENABLE`` and ``SERVO_CTRL.ENABLE`` are
 both set. In the gaming build it never runs and ``LOCK_STATUS`` reads zero.
@@ -865,12 +866,12 @@ SERVO_CTRL.N           0x064 [7:4]    Input frames per conversion cycle, 0 is ta
 SERVO_CTRL.M           0x064 [11:8]   Output frames per conversion cycle, 0 is taken as 1
 SERVO_CTRL.BOOST       0x064 [14:12]  Depth B of the gain schedule, 0 to 7
 SERVO_CTRL.TRIM        0x064 [23:16]  Largest ``|V(n) - V_TOTAL|`` in lines
-SERVO_GAIN.KP          0x068 [15:0]   Tracking proportional gain, unsigned, in 2^-20
-                                      lines per frame per core cycle of error
-SERVO_GAIN.KI          0x068 [31:16]  Tracking integral gain, unsigned, in 2^-24 lines
+SERVO_GAIN.KP          0x068 [15:0]   Tracking proportional gain, unsigned, in 2^-24
+                                      lines of phase per core cycle of error
+SERVO_GAIN.KI          0x068 [31:16]  Tracking integral gain, unsigned, in 2^-28 lines
                                       per frame per core cycle of error
-SERVO_OFFSET           0x06C [31:0]   Offset O from a reference start of frame to its
-                                      aligned output frame start, signed
+SERVO_OFFSET           0x06C [31:0]   Offset O from an input start of frame to its
+                                      aligned output position, signed
 LOCK_THRESH.LOCK       0x074 [15:0]   Lock threshold in core cycles
 LOCK_THRESH.UNLOCK     0x074 [31:16]  Unlock threshold in core cycles
 =====================  =============  ====================================================
@@ -887,118 +888,113 @@ LOCK_ERROR [31:0]      Error e of the last measurement, signed, saturated
 =====================  ==================================================
 
 Gains follow from the line period ``lp = P64 / 64`` in core cycles. A
-tracking gain g per measurement is ``KP = g * 2^20 / (M * lp)``, and a
-tracking integral gain h is ``KI = h * 2^24 / (M * lp)``. The recommended
-values are listed in the following table. With them the schedule starts at
-g = 1, which cancels the measured error in one conversion cycle.
+tracking gain g, the fraction of a measured phase error that is corrected,
+is ``KP = g * 2^24 / lp``. A tracking integral gain h per measurement is
+``KI = h * 2^28 * N / (M * lp)``. The recommended values are listed in the
+following table. With them the schedule starts at g = 1, which cancels the
+first measured error.
 
 =====================  =================================  ==========================
 Field                  Value                              Reason
 =====================  =================================  ==========================
-SERVO_GAIN.KP          g = 1/16                           Jitter averaged over
-                                                          about 30 measurements
-SERVO_GAIN.KI          h = 1/256                          Critically damped with KP
-SERVO_CTRL.BOOST       4                                  Schedule from g = 1
-LOCK_THRESH.LOCK       1.5 lines                          Lock judged on single
-                                                          measurements
-LOCK_THRESH.UNLOCK     5 lines
-SERVO_OFFSET           One input period plus one output   First measurement as early
-                       frame                              as the listing allows
+SERVO_GAIN.KP          g = 1/64                           Jitter averaged over
+                                                          about 100 measurements
+SERVO_GAIN.KI          h = 1/4096                         Damped with KP
+SERVO_CTRL.BOOST       6                                  Schedule from g = 1
+LOCK_THRESH.LOCK       1.5 output lines plus half an
+                       input line
+LOCK_THRESH.UNLOCK     5 output lines plus half an
+                       input line
+SERVO_OFFSET           One input period plus 1.5 output   Every input frame listed
+                       frames                             before its measurement
 =====================  =================================  ==========================
 
-Where the stamps jitter by more than the line of the lock target (section
-"Lock target"), both thresholds must be raised by the excess, or the servo
-can fail to lock or can unlock on a single stamp.
+The thresholds cover one input line of jitter. Where the stamps jitter by
+more, both must be raised by the excess, or the servo can fail to lock or can
+unlock on a single stamp.
 
 References and measurement
 --------------------------
 
 Every source frame listed by capture (before cadence processing) counts as
-input. The first frame listed after the servo starts is a reference, and then
-every N-th listed frame. A reference with stamp t gives the target
-``X = t + O`` (modulo 2^48), which joins a queue of 4 targets. A reference
-that finds the queue full is dropped.
+input. The i-th frame listed since the servo started (i = 0 for the first)
+has the position ``p = (i * M mod N) / N`` of an output frame, which is its
+place in the ideal output. A frame with stamp t gives the target
+``X = t + O`` (modulo 2^48), which joins a queue of 4 targets together with
+p. A target that finds the queue full is dropped. The position is held as
+``p * round(2^24 / N)`` in 2^-24 frames.
 
 At every output frame start n that the core does not ignore, the oldest
-target X in the queue is compared with ``S(n)``. With ``d = S(n) - X`` taken as
-a signed 48-bit number, the target is handled as given in the following table.
+target in the queue gives the error e, in core cycles, of the start after
+frame n as it will be once every commanded correction has been paid,
+interpolated back to the target's position at the ideal frame length.
+
+.. code-block:: text
+
+   d     = S(n) - X                                (signed 48-bit)
+   ideal = (V_TOTAL * 2^24 - I) >>> 12             (2^-12 lines)
+   lead  = ((F + W) >>> 12) + ((p * ideal) >>> 24)  (F and W as V(n) was formed)
+   lead  = clamp(lead, -(2^25 - 1), 2^25 - 1)
+   e     = d + ((lead * P64) >>> 18)
+
+Here F is the line remainder and W the owed phase, both in 2^-24 lines and
+both taken before frame n paid its part, and I is the integrator. The
+target is then handled as given in the following table. At most one target
+is measured at a frame start, so every input frame is measured only when
+M is at least N.
 
 ================================  ============================================
 Condition                         Action
 ================================  ============================================
-``d < -floor(E(n) / 2)``          Kept for a later frame start
-``|d| <= floor(E(n) / 2)``        Measured against S(n) and removed
-``d > floor(E(n) / 2)``           Removed without a measurement (the target
+``e < -floor(E(n) / 2)``          Kept for a later frame start
+``|e| <= floor(E(n) / 2)``        Measured and removed
+``e > floor(E(n) / 2)``           Removed without a measurement (the target
                                   was listed too late)
 ================================  ============================================
 
-``SERVO_OFFSET`` must therefore exceed the time from a reference's start of
-frame to its listing by at least half an output frame, or no target is ever
-measured.
-
-The error of a measurement is that of the start after frame n, predicted
-from the vertical total already committed for frame n and from the residual
-still to be slewed. It adds to d the remainder F and the part of the
-correction c beyond the integrator I, both as they were when ``V(n)`` was
-formed, and subtracts the residual phase r (section "PI filter and
-accumulator"), so the filter sees neither the quantization to whole lines,
-nor a frame it can no longer change, nor a slew it has already commanded.
-
-.. code-block:: text
-
-   a    = F + c                                    (as V(n) was formed)
-   lead = clamp(a + I - r, -(2^23 - 1) * 2^12, (2^23 - 1) * 2^12) >>> 12
-   e    = d + ((lead * P64) >>> 18)                (signed, arithmetic shifts)
-
-In steady state c equals -I and r is zero, so e is then the error of the
-unquantized start of frame n.
+``SERVO_OFFSET`` must exceed the time from a start of frame to its listing
+by at least half an output frame, or targets are removed unmeasured.
 
 PI filter and accumulator
 -------------------------
 
-Each measurement updates the integrator I, the correction c and the residual
-R, all in 2^-24 lines per frame, and the residual phase ``r = M * R`` in
-2^-24 lines. ``ec`` is the error clamped to ``[-(2^23 - 1), 2^23 - 1]``, k
-is the number of the measurement since the servo started (1 for the first,
-saturating at 255), ``L = floor(log2(k))`` and B is ``SERVO_CTRL.BOOST``. A
-measurement with ``|e| > LOCK_THRESH.LOCK`` and k of at least 4 makes the
-next one number 5, so the gains return to their third level and a change of
-the input rate is followed within a few conversion cycles.
-The proportional gain is raised by ``sp`` and the integral gain by ``si``
-bits.
+Each measurement updates the owed phase W in 2^-24 lines and the integrator
+I in 2^-24 lines per frame. ``ec`` is the error clamped to
+``[-(2^23 - 1), 2^23 - 1]``, k is the number of the measurement since the
+servo started (1 for the first, saturating at 255), ``L = floor(log2(k))``
+and B is ``SERVO_CTRL.BOOST``. The proportional gain is raised by ``sp`` and
+the integral gain by ``si`` bits.
 
 .. code-block:: text
 
    sp = clamp(B + 1 - L, 0, B)
    si = clamp(2 * B + 1 - 2 * L, 0, 2 * B)         (2 * B - 2 for L = 1)
-   P  = (KP * ec * 16) << sp
-   I' = I + ((KI * ec) << si)                      (I' = I for k = 1)
+   W  = W - ((KP * ec) << sp)
+   I' = I + (((KI * ec) << si) >>> 4)              (I' = I for k = 1)
    if |I'| <= TRIM * 2^24 and |ec| <= UNLOCK:  I = I'
-   u  = P + I + R                                  (with the I just formed)
-   c  = -clamp(u, -TRIM * 2^24, TRIM * 2^24)
-   R  = u + c
-   r  = M * R
 
-With B = 4 the proportional gain is 16 times the tracking gain for
-measurements 1 to 3, then 8, 4 and 2 times from measurements 4, 8 and 16,
-and the tracking gain from measurement 32 on. The integral gain is 64, 32,
-8 and 2 times its tracking value over the same ranges, which approximates a
-least-squares fit of phase and rate to every measurement since the start.
+With B = 6 and the recommended gains, measurement 1 corrects the whole
+error, and the proportional gain is 1, 1/2, 1/4 and so on from measurements
+2, 4, 8 onward, down to 1/64 from measurement 128. The integral gain is
+1/4 for measurements 2 and 3, then 1/8, 1/32 and a factor of 4 less for
+each later range, down to 1/4096. This follows
+a least-squares fit of phase and rate to every measurement since the start.
 The first measurement leaves I unchanged because one error holds no rate.
-The integral gain of measurements 2 and 3 is half that of the fit, because
-the rate formed from two or three jittered stamps is less certain than the
-clock tolerance of the lock target.
+The integrator waits while the error is beyond ``LOCK_THRESH.UNLOCK``, so a
+phase step does not disturb the rate. A measurement with
+``|e| > LOCK_THRESH.LOCK`` and k of at least 4 makes the next one number 5,
+so the gains return to their third level and a change of the input rate is
+followed quickly.
 
-A positive error means the output is late, so c is then negative. The
-integrator waits while the error is beyond ``LOCK_THRESH.UNLOCK``, so a
-phase step does not disturb the rate.
-
-At every output frame start n that the core does not ignore, the servo forms
-the vertical total of the frame from the correction of the last measurement
-made before S(n) arrived. The remainder F starts at zero.
+A positive error means the output is late, so W then falls and the frames
+shorten. At every output frame start n that the core does not ignore, the
+servo forms the vertical total of the frame from W and I as they were
+before S(n) arrived, and pays the frame's part of W. F starts at zero.
 
 .. code-block:: text
 
+   c       = clamp(W - I, -TRIM * 2^24, TRIM * 2^24)
+   W       = W - (c + I)
    a       = F + c
    step(n) = floor((a + 2^23) / 2^24)              (nearest line, a tie rounds up)
    F       = a - step(n) * 2^24
@@ -1006,16 +1002,16 @@ made before S(n) arrived. The remainder F starts at zero.
 
 Because ``|c| <= TRIM * 2^24`` and F stays in ``[-2^23, 2^23)``, step(n) never
 exceeds TRIM in magnitude. A frame start that the core ignores has no release
-and does not change F.
+and changes neither F nor W. No frame start may come within 20 core cycles
+of the one before.
 
 Lock
 ----
 
-A measurement is near when ``|e| <= LOCK_THRESH.LOCK`` and the measurement
-before it left no residual (R = 0). The servo is locked by a near
-measurement that follows a near measurement, once at least 12 source frames
-have been listed since the servo started. The wait lets the filter average
-the jitter of 12 stamps before LOCKED is set. While locked, one measurement with
+A measurement is near when ``|e| <= LOCK_THRESH.LOCK`` and the frame before
+it was not held at the trim bound. The servo is locked by a near
+measurement that follows a near measurement, once at least 14 source frames
+have been listed since the servo started. While locked, one measurement with
 ``|e| > LOCK_THRESH.UNLOCK`` unlocks it and restarts the count of near
 measurements. ``SERVO_LOCK`` is counted when LOCKED rises and
 ``SERVO_UNLOCK`` when it falls, whatever the reason. The ``LOCK`` interrupt
@@ -1028,12 +1024,13 @@ The input is lost when more than ``2 * M + 1`` output frame starts that the
 core does not ignore pass without a listed source frame. ``INPUT_LOSS`` is
 then counted once, and the servo restarts. A restart clears the lock, the
 count of near measurements, the count of listed frames, the measurement
-number k, I, c, R, r, F, the target queue and ``LOCK_ERROR``, so the raster
-runs at ``V_TOTAL`` from the next frame start on. The next listed frame is a
-reference. The servo also restarts, without ``INPUT_LOSS``, when it stops
-running and after a reset of either domain. Because c only changes by
-measurement and ``|step(n)| <= TRIM`` always holds, no restart and no change
-of the input rate makes a frame longer or shorter than the bound.
+number k, I, W, F, the position count, the target queue and ``LOCK_ERROR``,
+so the raster runs at ``V_TOTAL`` from the next frame start on. The next
+listed frame has position 0. The servo also restarts, without
+``INPUT_LOSS``, when it stops running and after a reset of either domain.
+Because c only changes by measurement and ``|step(n)| <= TRIM`` always
+holds, no restart and no change of the input rate makes a frame longer or
+shorter than the bound.
 
 Stamp latency
 -------------
