@@ -94,13 +94,16 @@ def ratio(part, whole):
     return part / whole if whole else float("nan")
 
 
-def report_frame(tally, frame, descriptor):
+def report_frame(tally, frame, descriptor, timeline):
     kind = ("black" if not descriptor.has_a else "copy" if descriptor.copy
             else f"k={descriptor.k}")
     pair = f"A {descriptor.frame_a}"
     if descriptor.has_b:
-        pair += f", B {descriptor.frame_b} ({(descriptor.frame_b - descriptor.frame_a) % 65536}"
-        pair += " later)"
+        pair += f", B {descriptor.frame_b}"
+        sources = [timeline.source_of(0, number)
+                   for number in (descriptor.frame_a, descriptor.frame_b)]
+        if None not in sources:
+            pair += f", source frames {sources[0]} and {sources[1]}"
     tally.note(f"seq {frame.seq} ({kind}, {pair}), active lines of "
                f"{frame.last_cycle - frame.first_cycle} cycles: "
                f"{frame['INTERP_GROUPS']} groups in {frame['INTERP_CYCLES']} cycles, "
@@ -123,6 +126,8 @@ def check_active(run, tally, first_seq, end_seq, target):
     """Reports every whole frame from first_seq up to end_seq over its active
     lines, and checks the interpolator's rate of each interpolated one."""
     records = run.epochs().get(0, {})
+    sessions, _ = build_sessions(run)
+    timeline = Timeline(run, sessions)
     frames = [frame for frame in read_active(run)
               if first_seq <= frame.seq < (end_seq if end_seq is not None else frame.seq + 1)]
     measured = 0
@@ -132,7 +137,7 @@ def check_active(run, tally, first_seq, end_seq, target):
                        f"was logged")
             continue
         descriptor = records[frame.seq].descriptor
-        report_frame(tally, frame, descriptor)
+        report_frame(tally, frame, descriptor, timeline)
         if not interpolated(descriptor):
             continue
         measured += 1
@@ -149,12 +154,29 @@ def check_active(run, tally, first_seq, end_seq, target):
                     f"{len(frames)} of the {end_seq - first_seq} frames of the window were "
                     f"measured over their active lines")
     tally.check(measured > 0, "no interpolated frame was measured over its active lines")
-    if measured:
-        shown = [f for f in frames if f.seq in records and interpolated(records[f.seq].descriptor)]
-        groups = sum(f["INTERP_GROUPS"] for f in shown)
-        cycles = sum(f["INTERP_CYCLES"] for f in shown)
-        tally.note(f"{measured} interpolated frames over active lines: {groups} groups in "
-                   f"{cycles} cycles, {4 * groups / max(1, cycles):.3f} pixels per clock")
+    if not measured:
+        return
+    shown = [f for f in frames if f.seq in records and interpolated(records[f.seq].descriptor)]
+    summarize(tally, f"{measured} interpolated frames", shown)
+
+    # Pairs of source frames that are not neighbours, as in film cadences
+    apart = []
+    for frame in shown:
+        descriptor = records[frame.seq].descriptor
+        sources = [timeline.source_of(0, number)
+                   for number in (descriptor.frame_a, descriptor.frame_b)]
+        if None not in sources and sources[1] - sources[0] > 1:
+            apart.append(frame)
+    if apart:
+        summarize(tally, f"{len(apart)} of them with source frames that are not neighbours",
+                  apart)
+
+
+def summarize(tally, label, frames):
+    groups = sum(frame["INTERP_GROUPS"] for frame in frames)
+    cycles = sum(frame["INTERP_CYCLES"] for frame in frames)
+    tally.note(f"{label}, over active lines: {groups} groups in {cycles} cycles, "
+               f"{4 * groups / max(1, cycles):.3f} pixels per clock")
 
 
 def coarse_field_cycles(run, timeline):
