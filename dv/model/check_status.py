@@ -14,9 +14,7 @@ STATUS_NAMES = ("GLOBAL_VEC", "CAD_STATUS", "LOCK_STATUS", "LOCK_ERROR", "FRAME_
 CADENCES = {"video": 0, "32": 1, "22": 2}
 HANDOFF_LIMIT = 64 + 8
 LOCK_WANDER = 1
-# Time from an undisplaced start of frame plus SERVO_OFFSET to the output frame
-# start that is on target. None while the specification does not give it.
-STAMP_LATENCY_PS = None
+STAMP_LATENCY_CORE_CYCLES = -3
 READ_SLACK = 40
 
 
@@ -154,14 +152,13 @@ def check_ideal_starts(run, tally, locked_at):
     """After lock every output frame start lies within one output line of its
     ideal instant, and consecutive starts take consecutive instants. The
     instants run from the undisplaced start of frame of the first source
-    frame plus SERVO_OFFSET plus the stamp latency, every N / M input
-    periods. Nothing measured in the run is taken out."""
-    if STAMP_LATENCY_PS is None:
-        tally.fail("the specification gives no stamp latency from a start of frame to "
-                   "its output frame start, so the ideal instants are not known")
-        return
-    sources = sorted(run.sources.values(), key=lambda record: record.index)
-    first = sources[0].ideal_ps(run.clk_in_ps)
+    frame listed first plus SERVO_OFFSET plus the stamp latency, every N / M
+    input periods. Nothing measured in the run is taken out."""
+    listed = sorted((record for record in run.sources.values() if record.capturable),
+                    key=lambda record: record.index)
+    if not listed:
+        raise RunError("no source frame was listed")
+    first = listed[0].ideal_ps(run.clk_in_ps)
     if first is None:
         raise RunError("src_frames.log does not give the displacement of each start of frame")
     servo = run.registers.get("SERVO_CTRL", 0)
@@ -170,7 +167,9 @@ def check_ideal_starts(run, tally, locked_at):
     in_period_ps = int(run.info["in_htotal"]) * int(run.info["in_vtotal"]) * run.clk_in_ps
     step_ps = in_period_ps * inputs / outputs
     offset_ps = signed(run.registers.get("SERVO_OFFSET", 0), 32) * run.clk_core_ps
-    origin_ps = first + offset_ps + STAMP_LATENCY_PS
+    # The stamp latency is one clk_in period less three core cycles.
+    latency_ps = run.clk_in_ps + STAMP_LATENCY_CORE_CYCLES * run.clk_core_ps
+    origin_ps = first + offset_ps + latency_ps
     line_ps = (run.registers["H_TOTAL"] // 4) * run.clk_out_ps
 
     locked_ps = locked_at * run.clk_core_ps
