@@ -1097,7 +1097,7 @@ class frc_tb_scenario_lib;
           12'h10C,
           12'h148,
           12'h1FC,
-          12'h2B0,
+          12'h2BC,
           12'h2FC,
           12'hFFC,
           12'h005,
