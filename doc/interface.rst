@@ -265,8 +265,8 @@ a page number, and each buffer's region must not overlap another's.
 Capture
 =======
 
-Capture takes a frame only while ``CTRL.ENABLE`` is set. At a start of frame it
-takes a free buffer. It numbers every start of frame it sees while enabled,
+Capture takes a frame only while ``CTRL.ENABLE`` is set and ``CTRL.STOP`` is
+clear (section "Stop and idle"). At a start of frame it takes a free buffer. It numbers every start of frame it sees while enabled,
 starting at 0 after a core reset, and that number is the source frame number.
 The frame start is stamped with the core timebase, a free-running 48-bit
 counter of core cycles reset by the core reset.
@@ -2863,20 +2863,57 @@ R beats of different IDs                             Passed on in arrival order
 Stop and idle
 -------------
 
-While ``CTRL.STOP`` is set, no read or write is granted. An AR or AW already
-presented stays until its handshake, the W beats of every issued AW are sent,
-and R and B responses are still accepted and delivered. Read requests wait,
-while write requests and write data are still taken into the port's queues as
-long as there is space.
+``CTRL.STOP`` brings the memory traffic to rest, for example before a core
+reset that must leave the interconnect running. While it is set no client
+starts new work, and the work that the port has already accepted drains. A
+read request is accepted in the cycle of its grant. A write request and a
+write data beat are accepted at their handshakes (``wr_req_ready``,
+``wr_data_ready``). The port takes write requests and data beats whenever its
+queues have space, whether ``CTRL.STOP`` is set or not.
 
-``STATUS.IDLE`` is high when no read is outstanding, no write request or data
-beat is queued, no AW or W is presented, no write awaits its B response and no
-response is being delivered to a client. It has this meaning whether
-``CTRL.STOP`` is set or not. Note that a write burst queued in the port while
-``CTRL.STOP`` is set keeps IDLE low until STOP is cleared, so the write clients
-must stop producing bursts before software waits for IDLE. The coarse
-estimator begins no field write burst while ``CTRL.STOP`` is set, and capture
-stops when its source stops.
+Each client stops at the point given in the following table.
+
+=====================  ==========================================================
+Client                 Behaviour while ``CTRL.STOP`` is set
+=====================  ==========================================================
+Cache, rescue reader,  The port grants no read, so ``rd_req_ready`` stays low and
+coarse reads           the request waits at its client.
+Coarse writes          The estimator begins no field row burst. A row burst that
+                       has begun hands its request and every data beat to the
+                       port.
+Capture                No new frame is taken. ``CTRL.STOP`` travels with
+                       ``CTRL.ENABLE`` to the input domain, and a start of frame
+                       that finds it there is ignored as with ``CTRL.ENABLE``
+                       clear. A frame taken before is captured to its end and
+                       every burst of it is written.
+=====================  ==========================================================
+
+Accepted work runs on as without ``CTRL.STOP``. An AR or AW already presented
+stays until its handshake, every write burst whose request and data beats are
+all in the port is arbitrated and issued on AW and W, and R and B responses
+are accepted and delivered.
+
+``STATUS.IDLE`` is high in a cycle in which all of the following hold, and
+low otherwise. The rule does not depend on ``CTRL.STOP``.
+
+* No read is outstanding.
+* No write request or data beat is queued in the port, and no AW or W is
+  presented.
+* No write awaits its B response, and no response is being delivered to a
+  client.
+* Capture holds no frame that can still write. A frame can write from the
+  core cycle after its start of frame is read from the capture FIFO until it
+  has ended and every burst it requested has had its response.
+
+The capture condition reaches IDLE one core cycle late. After ``CTRL.STOP`` is set, IDLE rises once the accepted work and
+the frame being captured, if any, have been written and answered, and it
+stays high until ``CTRL.STOP`` is cleared. The one exception is a start of
+frame that the input domain accepts before ``CTRL.STOP`` has reached it. Its
+frame is taken and lowers IDLE again until it has been written.
+``CTRL.STOP`` reaches the input domain, and such a start of frame lowers IDLE,
+within 16 ``clk_in_i`` cycles plus 24 core cycles after the write that sets
+the bit. Software that waits for IDLE before a core reset therefore takes a
+value read after this time as final.
 
 Memory port counters
 --------------------
@@ -3278,5 +3315,6 @@ rst_out_ni     The raster stops at once and creates no frame start. DE, HSYNC,
 =============  ==============================================================
 
 For a core reset that must leave the interconnect running, software sets
-``CTRL.STOP`` and waits for ``STATUS.IDLE``, which is set only while no AXI
-transaction is outstanding.
+``CTRL.STOP`` and waits for ``STATUS.IDLE`` as described in section "Stop and
+idle". No AXI transaction is then outstanding, and none starts before the
+reset.
