@@ -51,7 +51,8 @@ module frc_cap_frame
     input frc_cap_slot_ev_t                   diff_valid_i,
     input logic             [DiffSumBits-1:0] diff_i,
 
-    output frc_events_t events_o
+    output frc_events_t events_o,
+    output logic        quiet_o
 );
 
   localparam int unsigned ProductBits = BufBits + 20;
@@ -394,6 +395,30 @@ module frc_cap_frame
       end
     end
   end
+
+  // ==========================================================================
+  // Quiet flag
+  // ==========================================================================
+  // A frame stops writing once it is closed and every job and burst of it is
+  // done. Its hand-off may still wait for the sequencer.
+  logic [SlotCount-1:0] slot_quiet;
+  logic                 quiet_q;
+
+  always_comb begin
+    for (int unsigned s = 0; s < SlotCount; s++) begin
+      slot_quiet[s] = !busy_q[s] || (closed_q[s] && work_q[s] == '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_q <= 1'b1;
+    end else begin
+      quiet_q <= &slot_quiet && !is_sof;
+    end
+  end
+
+  assign quiet_o = quiet_q;
 
   always_ff @(posedge clk_i) begin
     if (take) begin

@@ -49,7 +49,8 @@ module frc_capture
     input  logic         wr_rsp_valid_i,
     input  frc_wr_rsp_t  wr_rsp_i,
 
-    output frc_events_t events_o
+    output frc_events_t events_o,
+    output logic        idle_o
 );
 
   localparam int unsigned FifoDepth = 16;
@@ -65,7 +66,7 @@ module frc_capture
   logic           setup_arrived;
 
   assign setup_core.live   = 1'b1;
-  assign setup_core.enable = cfg_i.enable;
+  assign setup_core.enable = cfg_i.enable && !cfg_i.stop;
   assign setup_core.width  = cfg_i.width;
   assign setup_core.height = cfg_i.height;
 
@@ -192,7 +193,8 @@ module frc_capture
       .rsp_i          (rsp),
       .diff_valid_i   (diff_valid),
       .diff_i         (diff),
-      .events_o       (events_o)
+      .events_o       (events_o),
+      .quiet_o        (idle_o)
   );
 
   // ==========================================================================

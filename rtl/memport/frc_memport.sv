@@ -118,7 +118,6 @@ module frc_memport
   frc_memport_wr u_wr (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .stop_i         (cfg_i.stop),
       .qos_i          (wr_qos),
       .wr_req_valid_i (wr_req_valid_i),
       .wr_req_ready_o (wr_req_ready_o),

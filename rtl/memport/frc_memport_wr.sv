@@ -17,7 +17,6 @@ module frc_memport_wr
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    input logic                         stop_i,
     input logic [NumWrClients-1:0][3:0] qos_i,
 
     input  logic         [NumWrClients-1:0] wr_req_valid_i,
@@ -206,7 +205,8 @@ module frc_memport_wr
   // ==========================================================================
   // Arbitration
   // ==========================================================================
-  // A burst is offered only once all its beats are buffered.
+  // A burst is offered only once all its beats are buffered. STOP is not
+  // applied here, because every burst in the port must drain for IDLE.
   logic                              aw_valid_q;
   logic                              aw_slot_free;
   logic                              order_space;
@@ -220,7 +220,7 @@ module frc_memport_wr
 
   always_comb begin
     for (int unsigned c = 0; c < NumWrClients; c++) begin
-      eligible[c] = req_avail[c] && bursts_q[c] != '0 && live_q && !stop_i && aw_slot_free &&
+      eligible[c] = req_avail[c] && bursts_q[c] != '0 && live_q && aw_slot_free &&
           order_space && writes_q < write_count_t'(MaxWritesOut);
     end
   end
@@ -403,7 +403,6 @@ module frc_memport_wr
   `FRC_ASSERT_STABLE(AwStable, aw_valid_o, aw_ready_i, aw_o)
   `FRC_ASSERT_STABLE(WStable, w_valid_o, w_ready_i, w_o)
   `FRC_ASSERT(WritesBound, writes_q <= write_count_t'(MaxWritesOut))
-  `FRC_ASSERT(NoGrantWhenStopped, stop_i |-> grant == '0)
   `FRC_ASSERT(BufferedBeat, w_sendable && w_slot_free |-> data_avail[order_head.client])
   `FRC_ASSERT(LastMatchesLen, w_load |-> data_head[order_head.client].last == w_last)
 

@@ -141,6 +141,8 @@ module frc_top
   logic src_discard;
   frc_source_t src;
   logic cap_valid;
+  logic cap_idle;
+  logic mem_idle;
   logic cap_ready;
   logic cap_discard;
   frc_source_t cap_src;
@@ -250,7 +252,8 @@ module frc_top
       .wr_data_o      (wr_data[FRC_WR_CAPTURE]),
       .wr_rsp_valid_i (wr_rsp_valid[FRC_WR_CAPTURE]),
       .wr_rsp_i       (wr_rsp),
-      .events_o       (ev_capture)
+      .events_o       (ev_capture),
+      .idle_o         (cap_idle)
   );
 
   // ==========================================================================
@@ -555,7 +558,7 @@ module frc_top
       .r_valid_i      (m_axi_rvalid_i),
       .r_ready_o      (m_axi_rready_o),
       .r_i            (axi_r),
-      .idle_o         (status.mem_idle),
+      .idle_o         (mem_idle),
       .events_o       (ev_memport)
   );
 
@@ -593,6 +596,7 @@ module frc_top
   // Each event index is driven by exactly one unit, so an OR merges them.
   assign events = ev_capture | ev_sequencer | ev_output | ev_cache | ev_interp | ev_memport |
       ev_cadence | ev_coarse | ev_refine | ev_occlusion;
+  assign status.mem_idle = mem_idle && cap_idle;
   assign status.running = cfg.enable;
   assign status.global_vec = global_vec;
 

@@ -131,6 +131,7 @@ module tb_frc_capture;
   logic         wr_rsp_valid;
   frc_wr_rsp_t  wr_rsp;
   frc_events_t  events;
+  logic         idle;
 
   frc_capture u_dut (
       .clk_in_i       (clk_in),
@@ -159,7 +160,8 @@ module tb_frc_capture;
       .wr_data_o      (wr_data),
       .wr_rsp_valid_i (wr_rsp_valid),
       .wr_rsp_i       (wr_rsp),
-      .events_o       (events)
+      .events_o       (events),
+      .idle_o         (idle)
   );
 
   // ==========================================================================

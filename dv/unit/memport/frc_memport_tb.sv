@@ -273,6 +273,8 @@ module frc_memport_tb;
   int req_first = 0;
   int stop_idle = 0;
   int stop_blocked = 0;
+  int stop_drains = 0;
+  int stop_queued = 0;
   int interleaves = 0;
   int after_reset_grants = 0;
   int resets = 0;
@@ -652,7 +654,9 @@ module frc_memport_tb;
       return;
     end
     `TB_CHECK(snap_wr_ready[g], "AW issued before its request and all its data were taken")
-    `TB_CHECK(!snap_stop, "AW issued while stopped")
+    if (snap_stop) begin
+      stop_drains++;
+    end
 
     o = 1 - g;
     if (snap_wr_ready[o]) begin
@@ -891,6 +895,9 @@ module frc_memport_tb;
           last_coarse_valid = 1'b1;
         end
         burst.req_cycle = cycle;
+        if (cfg.stop && c == CoarseWr) begin
+          stop_queued++;
+        end
         req_acc_n[c]++;
         issued_q[c].push_back(burst);
         b_wait[c][burst.tag].push_back(burst);
@@ -1287,6 +1294,8 @@ module frc_memport_tb;
   initial begin
     int unsigned seed;
     int          stop_idle_before;
+    int          stop_queued_before;
+    int unsigned waited;
     if ($value$plusargs("SEED=%d", seed)) begin
       rng_state = seed == 0 ? 1 : seed;
     end
@@ -1379,6 +1388,30 @@ module frc_memport_tb;
     `TB_CHECK(stop_idle > stop_idle_before, "idle_o never rose while stopped")
     cfg.stop  = 1'b0;
 
+    // field write queued under stop, idle reached, then a core reset
+    wait_drained(20000, "writes before the stopped field write", 1'b0);
+    cfg.stop = 1'b1;
+    wait_cycles(3);
+    stop_queued_before = stop_queued;
+    data_rate = '{30, 30};
+    gen_coarse_write();
+    waited = 0;
+    while (!(idle && wr_open == 0 && wr_req_q[CoarseWr].size() == 0 &&
+             wr_data_q[CoarseWr].size() == 0 && rd_total == 0) && waited < 6000) begin
+      @(negedge clk);
+      waited++;
+    end
+    `TB_CHECK(stop_queued > stop_queued_before, "no field write was queued while stopped")
+    `TB_CHECK(waited < 6000, "idle_o never rose after a field write queued while stopped")
+    `TB_CHECK(rd_req_valid != '0, "no read waited on the stop")
+    wait_cycles(200);
+    `TB_CHECK(idle && rd_total == 0 && wr_open == 0, "work started while stopped and idle")
+    `TB_CHECK(!ar_valid && !aw_valid && !w_valid, "AXI request presented while stopped and idle")
+    core_reset(4);
+    wait_cycles(5);
+    cfg.stop  = 1'b0;
+    data_rate = '{70, 70};
+
     // on a quiet port, buffered data alone and a request alone keep it busy
     gen_reads = 1'b0;
     wait (rd_cur[Cache] == null && rd_cur[Rescue] == null && rd_cur[Coarse] == null);
@@ -1424,7 +1457,7 @@ module frc_memport_tb;
     `TB_CHECK(idle, "idle_o low after the drain")
 
     // every check above must have had work to do
-    `TB_CHECK(resets == 3, $sformatf("%0d resets", resets))
+    `TB_CHECK(resets == 4, $sformatf("%0d resets", resets))
     `TB_CHECK(qos_checks_rd > 100 && qos_checks_wr > 20, $sformatf(
               "QoS checks %0d read, %0d write", qos_checks_rd, qos_checks_wr))
     `TB_CHECK(rr_checks_rd > 100 && rr_checks_wr > 20, $sformatf(
@@ -1436,6 +1469,7 @@ module frc_memport_tb;
     `TB_CHECK(data_first > 20 && req_first > 20, $sformatf(
               "data first %0d, request first %0d", data_first, req_first))
     `TB_CHECK(stop_blocked > 100, "stop never held a read")
+    `TB_CHECK(stop_drains > 10, $sformatf("%0d write bursts drained while stopped", stop_drains))
     `TB_CHECK(interleaves > 100, "R bursts never interleaved")
     `TB_CHECK(after_reset_grants > 0, "no read granted right after a reset")
     `TB_CHECK(rd_beats_checked > 10000 && w_beats_checked > 10000, $sformatf(
