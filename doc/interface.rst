@@ -3314,6 +3314,37 @@ rst_out_ni     The raster stops at once and creates no frame start. DE, HSYNC,
                (section "Restart after an output reset").
 =============  ==============================================================
 
+Derived resets
+--------------
+
+Some flops are reset by more than one domain reset. Each such reset is the
+AND of its domain resets, which takes hold at once. Its release passes through
+a reset synchronizer in the clock of the flops it resets, and the AND is
+applied again after the synchronizer, so the flops are in reset from the
+first instant whatever state the synchronizer starts in. The derived resets
+are listed in the following table.
+
+=========================  ===========  ======================  ==============================
+Reset                      Clock        Formed from             Flops reset
+=========================  ===========  ======================  ==============================
+Source half of a crossing  source       both resets of the      Every flop of the half, its
+                                        crossing                synchronizers included
+Destination half of a      destination  both resets of the      Every flop of the half, its
+crossing                                crossing                synchronizers included
+Output link                clk_core     rst_core_ni and         Core side of the frame timer,
+                                        rst_out_ni              lock servo and variable refresh
+=========================  ===========  ======================  ==============================
+
+The crossings with two resets are the picture setup to the input domain and
+the capture FIFO in capture, and the frame and line pulses, the raster
+configuration, the frame release and the word FIFO in the output unit.
+
+The interpolator learns of an output reset from the word FIFO. Its write side
+reports a live level in clk_core, which is low while the write half is in
+reset and in the first cycle after its release. A fall of this level while a
+frame is in progress makes the interpolator replay the frame (section "Frame
+retirement").
+
 For a core reset that must leave the interconnect running, software sets
 ``CTRL.STOP`` and waits for ``STATUS.IDLE`` as described in section "Stop and
 idle". No AXI transaction is then outstanding, and none starts before the

@@ -126,8 +126,10 @@ module frc_capture
       .wr_ready_o(push_ready),
       .wr_data_i (push_entry),
       /* verilator lint_off PINCONNECTEMPTY */
-      // TREADY never waits on the FIFO level.
+      // TREADY never waits on the FIFO level, and the input side sees its
+      // own reset through the setup crossing.
       .wr_count_o(),
+      .wr_live_o (),
       /* verilator lint_on PINCONNECTEMPTY */
       .rd_clk_i  (clk_i),
       .rd_rst_ni (rst_ni),

@@ -14,6 +14,7 @@ module frc_async_fifo #(
     output logic                   wr_ready_o,
     input  logic [      Width-1:0] wr_data_i,
     output logic [$clog2(Depth):0] wr_count_o,
+    output logic                   wr_live_o,
 
     input  logic             rd_clk_i,
     input  logic             rd_rst_ni,
@@ -122,6 +123,7 @@ module frc_async_fifo #(
   assign wr_count_o = wr_bin_q - gray_to_bin(wr_rd_gray);
   assign full       = wr_gray_q == (wr_rd_gray ^ FullMask);
   assign wr_ready_o = wr_live_q && !full;
+  assign wr_live_o  = wr_live_q;
   assign push       = wr_valid_i && wr_ready_o;
   assign wr_bin_d   = wr_bin_q + ptr_t'(push);
 

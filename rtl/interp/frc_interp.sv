@@ -46,6 +46,7 @@ module frc_interp
     output logic          out_valid_o,
     input  logic          out_ready_i,
     input  logic          out_low_i,
+    input  logic          out_live_i,
     output frc_out_word_t out_o,
     input  logic          active_soon_i,
 
@@ -131,9 +132,8 @@ module frc_interp
   assign finish_frame  = (state_q == ST_FLUSH) && quiet && discard_q;
   assign restart_frame = finish_frame && replay_q && (pending_q == '0) && !frame_start_i;
 
-  // The word crossing is ready with fewer than 16 words in it except while
-  // an output reset flushes it.
-  assign link_lost = !out_ready_i && out_low_i && !link_down_q && (state_q != ST_IDLE);
+  // The word crossing is live only while both of its resets are released.
+  assign link_lost = !out_live_i && !link_down_q && (state_q != ST_IDLE);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -148,7 +148,7 @@ module frc_interp
     end else begin
       begin_q     <= 1'b0;
       retire_q    <= skip_frame || (finish_frame && !restart_frame);
-      link_down_q <= !out_ready_i && out_low_i;
+      link_down_q <= !out_live_i;
 
       if (frame_start_i && !start_frame && !skip_frame && (pending_q != '1)) begin
         pending_q <= pending_q + PendBits'(1);

@@ -40,6 +40,7 @@ module frc_output
     output logic          word_ready_o,
     input  frc_out_word_t word_i,
     output logic          word_low_o,
+    output logic          word_live_o,
 
     // video out, clk_out
     output logic                 vid_de_o,
@@ -161,6 +162,7 @@ module frc_output
       .wr_ready_o(word_ready_o),
       .wr_data_i (word_i),
       .wr_count_o(word_count),
+      .wr_live_o (word_live_o),
       .rd_clk_i  (clk_out_i),
       .rd_rst_ni (rst_out_ni),
       .rd_valid_o(word_out_valid),

@@ -209,6 +209,7 @@ module frc_top
   logic out_valid;
   logic out_ready;
   logic out_low;
+  logic out_live;
   logic active_soon;
   frc_out_word_t out_word;
 
@@ -339,6 +340,7 @@ module frc_top
       .word_ready_o    (out_ready),
       .word_i          (out_word),
       .word_low_o      (out_low),
+      .word_live_o     (out_live),
       .active_soon_o   (active_soon),
       .vid_de_o        (vid_de_o),
       .vid_hsync_o     (vid_hsync_o),
@@ -509,6 +511,7 @@ module frc_top
       .out_valid_o    (out_valid),
       .out_ready_i    (out_ready),
       .out_low_i      (out_low),
+      .out_live_i     (out_live),
       .active_soon_i  (active_soon),
       .out_o          (out_word),
       .retire_o       (retire),

@@ -32,6 +32,7 @@ module frc_cdc_fifo_check #(
   logic                   wr_ready;
   logic [      Width-1:0] wr_data = '0;
   logic [$clog2(Depth):0] wr_count;
+  logic                   wr_live;
   logic                   rd_valid;
   logic                   rd_ready = 1'b0;
   logic [      Width-1:0] rd_data;
@@ -46,6 +47,7 @@ module frc_cdc_fifo_check #(
       .wr_ready_o(wr_ready),
       .wr_data_i (wr_data),
       .wr_count_o(wr_count),
+      .wr_live_o (wr_live),
       .rd_clk_i  (dst_clk_i),
       .rd_rst_ni (dst_rst_ni),
       .rd_valid_o(rd_valid),
@@ -80,6 +82,7 @@ module frc_cdc_fifo_check #(
     if (!src_rst_ni || !dst_rst_ni) begin
       if (src_settled) begin
         `TB_CHECK(!wr_ready, "wr_ready_o high while a side is in reset")
+        `TB_CHECK(!wr_live, "wr_live_o high while a side is in reset")
       end
       since_release = 0;
       ready_seen = 1'b0;
@@ -94,6 +97,10 @@ module frc_cdc_fifo_check #(
       if (since_release == 8) begin
         `TB_CHECK(ready_seen, "wr_ready_o still low eight cycles after reset")
       end
+      if (since_release >= 8) begin
+        `TB_CHECK(wr_live, "wr_live_o low eight cycles after reset")
+      end
+      `TB_CHECK(!wr_ready || wr_live, "wr_ready_o high with wr_live_o low")
       // The write-side level lags pops but never misses an entry.
       `TB_CHECK(32'(wr_count) >= expected.size() && 32'(wr_count) <= Depth, $sformatf(
                 "wr_count_o %0d with %0d stored", wr_count, expected.size()))

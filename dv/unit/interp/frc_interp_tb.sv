@@ -52,6 +52,7 @@ module frc_interp_tb;
   logic                                out_valid;
   logic                                out_ready = 1'b0;
   logic                                out_low = 1'b0;
+  logic                                out_live = 1'b0;
   frc_out_word_t                       out_word;
   logic                                active_soon = 1'b0;
   logic                                retire;
@@ -80,6 +81,7 @@ module frc_interp_tb;
       .out_valid_o    (out_valid),
       .out_ready_i    (out_ready),
       .out_low_i      (out_low),
+      .out_live_i     (out_live),
       .out_o          (out_word),
       .active_soon_i  (active_soon),
       .retire_o       (retire),
@@ -566,6 +568,7 @@ module frc_interp_tb;
       out_ready <= rng.chance(ready_pct) && !link_down;
       out_low   <= link_down;
     end
+    out_live <= !link_down;
   end
 
   // ==========================================================================

@@ -157,6 +157,7 @@ module tb_frc_lock;
       .word_ready_o    (word_ready),
       .word_i          ('0),
       .word_low_o      (word_low),
+      .word_live_o     (),
       .vid_de_o        (vid_de),
       .vid_hsync_o     (vid_hsync),
       .vid_vsync_o     (vid_vsync),

@@ -65,6 +65,7 @@ module tb_frc_output;
   logic                             word_ready;
   frc_out_word_t                    word;
   logic                             word_low;
+  logic                             word_live;
   logic                             vid_de;
   logic                             vid_hsync;
   logic                             vid_vsync;
@@ -93,6 +94,7 @@ module tb_frc_output;
       .word_ready_o    (word_ready),
       .word_i          (word),
       .word_low_o      (word_low),
+      .word_live_o     (word_live),
       .vid_de_o        (vid_de),
       .vid_hsync_o     (vid_hsync),
       .vid_vsync_o     (vid_vsync),
@@ -873,6 +875,19 @@ module tb_frc_output;
   int unsigned soon_rises_checked = 0;
 
   always @(negedge rst_n or negedge rst_out_n) reset_at = $realtime;
+
+  // Word crossing live level
+  realtime release_at = 0;
+
+  always @(posedge rst_n or posedge rst_out_n) release_at = $realtime;
+
+  always @(posedge clk) begin
+    if (!rst_n || !rst_out_n) begin
+      cycle_check(!word_live, "word_live high while a domain is in reset");
+    end else if ($realtime - release_at > 30.0) begin
+      cycle_check(word_live, "word_live low after both resets ended");
+    end
+  end
 
   always @(posedge clk) begin
     bit settled;
