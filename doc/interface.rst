@@ -423,7 +423,8 @@ Capture FIFO full                        The discard entry or the next start
                                          of frame is processed
 Band or quarter line buffer full         The first beat of the band or quarter
                                          line that does not fit is processed
-Write response SLVERR or DECERR          The response arrives
+Write response SLVERR or DECERR          The core cycle after the response
+                                         arrives
 =======================================  ======================================
 
 A write response error on a frame that is already discarded is not counted

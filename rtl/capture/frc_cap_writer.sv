@@ -181,12 +181,25 @@ module frc_cap_writer
   // ==========================================================================
   // Responses
   // ==========================================================================
-  frc_cap_tag_t rsp_tag;
+  // The response reaches the frame unit one cycle late. The path from the
+  // memory port's response register through the drop count to the event
+  // counters does not fit one cycle at 400 MHz.
+  frc_cap_tag_t    rsp_tag;
+  frc_cap_rsp_ev_t rsp_q;
 
-  assign rsp_tag     = frc_cap_tag_t'(wr_rsp_i.tag);
-  assign rsp_o.valid = wr_rsp_valid_i;
-  assign rsp_o.slot  = tag_slot_q[rsp_tag];
-  assign rsp_o.error = wr_rsp_i.resp == FRC_RESP_SLVERR || wr_rsp_i.resp == FRC_RESP_DECERR;
+  assign rsp_tag = frc_cap_tag_t'(wr_rsp_i.tag);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_q <= '0;
+    end else begin
+      rsp_q.valid <= wr_rsp_valid_i;
+      rsp_q.slot  <= tag_slot_q[rsp_tag];
+      rsp_q.error <= wr_rsp_i.resp == FRC_RESP_SLVERR || wr_rsp_i.resp == FRC_RESP_DECERR;
+    end
+  end
+
+  assign rsp_o = rsp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
