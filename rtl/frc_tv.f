@@ -65,8 +65,11 @@ memport/frc_memport.sv
 memport/frc_memport_arb.sv
 memport/frc_memport_rd.sv
 memport/frc_memport_wr.sv
-regs/frc_regs.sv
 regs/frc_regs_stat.sv
+regs/frc_regs_bus.sv
+regs/frc_regs_shadow.sv
+regs/frc_regs_irq.sv
+regs/frc_regs.sv
 seq/frc_seq_bufmgr.sv
 seq/frc_seq_divider.sv
 seq/frc_seq_list.sv

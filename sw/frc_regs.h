@@ -64,6 +64,7 @@
 #define FRC_REG_FADE_CTRL                     0x09Cu
 #define FRC_REG_CAD_CTRL                      0x0A0u
 #define FRC_REG_CAD_THRESH                    0x0A4u
+#define FRC_REG_COARSE_PENALTY                0x0A8u
 
 /* estimator, cadence and lock status */
 #define FRC_REG_GLOBAL_VEC                    0x0C0u
@@ -250,6 +251,14 @@
 #define FRC_CAD_CTRL_LOCK_PERIODS_MASK        0x0000000Fu
 #define FRC_CAD_THRESH_VALUE_SHIFT            0u
 #define FRC_CAD_THRESH_VALUE_MASK             0xFFFFFFFFu
+#define FRC_COARSE_PENALTY_SPATIAL_SHIFT      0u
+#define FRC_COARSE_PENALTY_SPATIAL_MASK       0x000000FFu
+#define FRC_COARSE_PENALTY_TEMPORAL_SHIFT     8u
+#define FRC_COARSE_PENALTY_TEMPORAL_MASK      0x0000FF00u
+#define FRC_COARSE_PENALTY_ZERO_SHIFT         16u
+#define FRC_COARSE_PENALTY_ZERO_MASK          0x00FF0000u
+#define FRC_COARSE_PENALTY_GLOBAL_SHIFT       24u
+#define FRC_COARSE_PENALTY_GLOBAL_MASK        0xFF000000u
 
 #define FRC_GLOBAL_VEC_X_SHIFT                0u
 #define FRC_GLOBAL_VEC_X_MASK                 0x000001FFu
@@ -353,6 +362,7 @@
 #define FRC_FADE_CTRL_RESET                   0x00001FFFu
 #define FRC_CAD_CTRL_RESET                    0x00000004u
 #define FRC_CAD_THRESH_RESET                  0x00000000u
+#define FRC_COARSE_PENALTY_RESET              0x00000000u
 #define FRC_GLOBAL_VEC_RESET                  0x00000000u
 #define FRC_CAD_STATUS_RESET                  0x00000000u
 #define FRC_LOCK_STATUS_RESET                 0x00000000u

@@ -69,6 +69,7 @@ package frc_reg_pkg;
     FRC_REG_FADE_CTRL   = 12'h09C,
     FRC_REG_CAD_CTRL    = 12'h0A0,
     FRC_REG_CAD_THRESH  = 12'h0A4,
+    FRC_REG_COARSE_PENALTY = 12'h0A8,
 
     // status of the estimators, cadence and lock, read only
     FRC_REG_GLOBAL_VEC  = 12'h0C0,
@@ -191,12 +192,16 @@ package frc_reg_pkg;
   // ==========================================================================
   // Unit configuration groups
   // ==========================================================================
-  // Coarse estimator: a block whose best SAD is above thresh is unreliable,
-  // and penalty is added to the SAD of the two random updates.
+  // Coarse estimator: a block whose best cost is above thresh is unreliable.
+  // penalty goes to the two random updates, the others to their own kind.
   typedef struct packed {
     logic [SadBits-1:0] thresh;
     logic [7:0]         penalty;
     logic [31:0]        seed;
+    logic [7:0]         spatial_penalty;
+    logic [7:0]         temporal_penalty;
+    logic [7:0]         zero_penalty;
+    logic [7:0]         global_penalty;
   } frc_coarse_cfg_t;
 
   // Refinement: K in 1/256 from 0 to 64, penalty centre zero or coarse
@@ -281,6 +286,53 @@ package frc_reg_pkg;
     logic [5:0]  limit_rescue;
     logic [5:0]  limit_coarse;
   } frc_cfg_t;
+
+  // ==========================================================================
+  // Register file contents
+  // ==========================================================================
+  // Shadowed fields as software writes them
+  typedef struct packed {
+    logic                    enable;
+    logic                    film_mode;
+    frc_coord_t              width;
+    frc_coord_t              height;
+    logic [BufCountBits-1:0] num_buffers;
+    logic [27:0]             fb_base;
+    logic [19:0]             fb_stride;
+    logic [27:0]             qtr_base;
+    logic [19:0]             qtr_stride;
+    logic [27:0]             field_base;
+    logic [31:0]             latency;
+    frc_step_e               phase_step;
+    logic [31:0]             cut_threshold;
+    logic [HTimeBits-1:0]    h_total;
+    logic [HTimeBits-1:0]    h_sync_start;
+    logic [HTimeBits-1:0]    h_sync_end;
+    logic [VTimeBits-1:0]    v_total;
+    logic [VTimeBits-1:0]    v_sync_start;
+    logic [VTimeBits-1:0]    v_sync_end;
+    logic                    hsync_high;
+    logic                    vsync_high;
+    logic [2:0]              rescue_mark;
+    frc_search_t             search;
+    frc_coarse_cfg_t         coarse;
+    frc_refine_cfg_t         refine;
+    frc_occ_cfg_t            occ;
+    frc_cadence_cfg_t        cadence;
+    frc_servo_cfg_t          servo;
+  } frc_reg_shadow_t;
+
+  // Memory port fields, never shadowed
+  typedef struct packed {
+    logic [3:0] qos_capture;
+    logic [3:0] qos_cache;
+    logic [3:0] qos_rescue;
+    logic [3:0] qos_coarse_rd;
+    logic [3:0] qos_coarse_wr;
+    logic [5:0] limit_cache;
+    logic [5:0] limit_rescue;
+    logic [5:0] limit_coarse;
+  } frc_reg_mem_t;
 
   // Cadence state as the detector reports it
   typedef enum logic [1:0] {

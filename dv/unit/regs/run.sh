@@ -14,6 +14,9 @@ rtl=(
   "${RTL_ROOT:-$root/rtl}/pkg/frc_pkg.sv"
   "${RTL_ROOT:-$root/rtl}/pkg/frc_reg_pkg.sv"
   "${RTL_ROOT:-$root/rtl}/regs/frc_regs_stat.sv"
+  "${RTL_ROOT:-$root/rtl}/regs/frc_regs_bus.sv"
+  "${RTL_ROOT:-$root/rtl}/regs/frc_regs_shadow.sv"
+  "${RTL_ROOT:-$root/rtl}/regs/frc_regs_irq.sv"
   "${RTL_ROOT:-$root/rtl}/regs/frc_regs.sv"
 )
 
