@@ -65,26 +65,26 @@ module frc_coarse
   // ==========================================================================
   // Sampled when a field begins. The picture, bases and search settings
   // change only at frame starts, which end the field anyway.
-  frc_phase_t                      k_q;
-  frc_range_t                      range_q;
-  frc_qline_t                      qw_q;
-  frc_qline_t                      qh_q;
-  frc_block_col_t                  bw_q;
-  frc_brow_t                       bh_q;
-  frc_cost_t                       thresh_q;
-  logic           [           7:0] penalty_q;
-  logic           [          31:0] seed_q;
-  logic           [AxiLenBits-1:0] len_q;
-  logic           [ RowWordBits:0] words_q;
-  page_t                           page_a_q;
-  page_t                           page_b_q;
-  page_t                           pass1_page_q;
-  page_t                           final_page_q;
-  page_t                           prev_page_q;
-  frc_fslot_t                      final_slot_q;
-  logic                            has_prev_q;
-  frc_cand_t                       global_q;
-  logic           [  HistBits-1:0] rank_q;
+  frc_phase_t                          k_q;
+  frc_range_t                          range_q;
+  frc_qline_t                          qw_q;
+  frc_qline_t                          qh_q;
+  frc_block_col_t                      bw_q;
+  frc_brow_t                           bh_q;
+  frc_cost_t                           thresh_q;
+  frc_penalty_table_t                  penalty_q;
+  logic               [          31:0] seed_q;
+  logic               [AxiLenBits-1:0] len_q;
+  logic               [ RowWordBits:0] words_q;
+  page_t                               page_a_q;
+  page_t                               page_b_q;
+  page_t                               pass1_page_q;
+  page_t                               final_page_q;
+  page_t                               prev_page_q;
+  frc_fslot_t                          final_slot_q;
+  logic                                has_prev_q;
+  frc_cand_t                           global_q;
+  logic               [  HistBits-1:0] rank_q;
 
   // ==========================================================================
   // Field control
@@ -92,33 +92,33 @@ module frc_coarse
   // A schedule of an interpolated frame is taken when next_desc_valid
   // rises. The field begins once every read and write of an abandoned field
   // has been answered and the median of the last final field is known.
-  logic                            desc_valid_q;
-  logic                            pending_q;
-  frc_phase_t                      desc_k_q;
-  frc_buf_t                        desc_a_q;
-  frc_buf_t                        desc_b_q;
-  logic                            setup_q;
-  logic                            start_q;
-  logic                            run_q;
-  logic                            ready_q;
-  logic                            prev_valid_q;
-  frc_fslot_t                      prev_slot_q;
-  frc_cand_t                       median_q;
-  logic                            median_wait_q;
-  logic                            cur_valid_q;
-  frc_fslot_t                      cur_slot_q;
-  logic                            estimated;
-  logic                            quiet;
-  logic                            fill_idle;
-  logic                            field_idle;
-  logic                            search_busy;
-  logic                            search_done;
-  logic                            median_busy;
-  frc_cand_t                       median;
-  logic                            field_done;
-  logic                            field_err;
-  logic                            success;
-  logic                            abandon;
+  logic                                desc_valid_q;
+  logic                                pending_q;
+  frc_phase_t                          desc_k_q;
+  frc_buf_t                            desc_a_q;
+  frc_buf_t                            desc_b_q;
+  logic                                setup_q;
+  logic                                start_q;
+  logic                                run_q;
+  logic                                ready_q;
+  logic                                prev_valid_q;
+  frc_fslot_t                          prev_slot_q;
+  frc_cand_t                           median_q;
+  logic                                median_wait_q;
+  logic                                cur_valid_q;
+  frc_fslot_t                          cur_slot_q;
+  logic                                estimated;
+  logic                                quiet;
+  logic                                fill_idle;
+  logic                                field_idle;
+  logic                                search_busy;
+  logic                                search_done;
+  logic                                median_busy;
+  frc_cand_t                           median;
+  logic                                field_done;
+  logic                                field_err;
+  logic                                success;
+  logic                                abandon;
 
   assign estimated = next_desc_i.has_a && next_desc_i.has_b && !next_desc_i.copy
       && next_desc_i.k != '0;
@@ -246,7 +246,16 @@ module frc_coarse
       bw_q <= frc_block_col_t'(cfg_i.width >> 3);
       bh_q <= frc_brow_t'(cfg_i.height >> 3);
       thresh_q <= cfg_i.coarse.thresh;
-      penalty_q <= cfg_i.coarse.penalty;
+      penalty_q <= {
+        cfg_i.coarse.spatial_penalty,
+        cfg_i.coarse.penalty,
+        cfg_i.coarse.penalty,
+        cfg_i.coarse.spatial_penalty,
+        cfg_i.coarse.temporal_penalty,
+        cfg_i.coarse.temporal_penalty,
+        cfg_i.coarse.global_penalty,
+        cfg_i.coarse.zero_penalty
+      };
       seed_q <= cfg_i.coarse.seed;
       len_q <= AxiLenBits'((cfg_i.width >> 6) - 1'b1);
       words_q <= (RowWordBits + 1)'((cfg_i.width + 12'd127) >> 7);

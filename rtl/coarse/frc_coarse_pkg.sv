@@ -72,6 +72,11 @@ package frc_coarse_pkg;
   localparam int unsigned CostBits = SadBits;
   localparam logic [CostBits-1:0] CostMax = '1;
 
+  // Penalty of each candidate, indexed by its place in the block's order
+  localparam int unsigned NumCands = 8;
+
+  typedef logic [NumCands-1:0][7:0] frc_penalty_table_t;
+
   typedef logic [RowWordBits-1:0] frc_row_word_t;
   typedef logic [RowAddrBits-1:0] frc_row_addr_t;
   typedef frc_cvec_t [RowEntries-1:0] frc_row_data_t;

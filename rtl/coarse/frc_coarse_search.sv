@@ -12,19 +12,19 @@ module frc_coarse_search
     input logic rst_ni,
 
     // field
-    input logic                  start_i,
-    input logic                  run_i,
-    input frc_phase_t            k_i,
-    input frc_range_t            range_i,
-    input frc_qline_t            qw_i,
-    input frc_qline_t            qh_i,
-    input frc_block_col_t        bw_i,
-    input frc_brow_t             bh_i,
-    input frc_cost_t             thresh_i,
-    input logic           [ 7:0] penalty_i,
-    input logic           [31:0] seed_i,
-    input frc_cand_t             global_i,
-    input logic                  has_prev_i,
+    input logic                      start_i,
+    input logic                      run_i,
+    input frc_phase_t                k_i,
+    input frc_range_t                range_i,
+    input frc_qline_t                qw_i,
+    input frc_qline_t                qh_i,
+    input frc_block_col_t            bw_i,
+    input frc_brow_t                 bh_i,
+    input frc_cost_t                 thresh_i,
+    input frc_penalty_table_t        penalty_i,
+    input logic               [31:0] seed_i,
+    input frc_cand_t                 global_i,
+    input logic                      has_prev_i,
 
     // block rows
     output frc_seq_t seq_o,
@@ -440,6 +440,7 @@ module frc_coarse_search
   logic             p5_valid_q;
   logic             p5_unmatched_q;
   logic  [3:0][9:0] partial_q;
+  logic  [7:0]      p5_penalty_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -469,6 +470,7 @@ module frc_coarse_search
       p5_q           <= p4_q;
       p5_unmatched_q <= p4_unmatched_q;
       partial_q      <= partial;
+      p5_penalty_q   <= penalty_i[p4_q.index];
     end
   end
 
@@ -476,7 +478,8 @@ module frc_coarse_search
   // Cost and choice
   // ==========================================================================
   // Of equal costs the earlier candidate stays, so only a strictly lower
-  // cost replaces the best.
+  // cost replaces the best. The penalty is looked up a stage earlier, so
+  // the candidate loop is no longer than without it.
   frc_cost_t cost;
   frc_cand_t best_vec_q;
   frc_cost_t best_cost_q;
@@ -484,10 +487,8 @@ module frc_coarse_search
 
   always_comb begin
     logic [13:0] total;
-    total = 14'(partial_q[0]) + 14'(partial_q[1]) + 14'(partial_q[2]) + 14'(partial_q[3]);
-    if (p5_q.index == 3'd5 || p5_q.index == 3'd6) begin
-      total = total + 14'(penalty_i);
-    end
+    total = 14'(partial_q[0]) + 14'(partial_q[1]) + 14'(partial_q[2]) + 14'(partial_q[3]) +
+        14'(p5_penalty_q);
     if (p5_unmatched_q || total > 14'(CostMax)) begin
       cost = CostMax;
     end else begin

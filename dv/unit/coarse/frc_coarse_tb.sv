@@ -118,6 +118,10 @@ module frc_coarse_tb;
   int             search_y;
   int             thresh;
   int             penalty;
+  int             spatial_penalty = 0;
+  int             temporal_penalty = 0;
+  int             zero_penalty = 0;
+  int             global_penalty = 0;
   longint         seed;
   longint         qtr_base;
   longint         qtr_stride;
@@ -199,6 +203,10 @@ module frc_coarse_tb;
             data_ready_pct
         );
         "bus": code = $fscanf(fd, "%d %d", rd_limit, rd_others);
+        "penalty":
+        code = $fscanf(
+            fd, "%d %d %d %d", spatial_penalty, temporal_penalty, zero_penalty, global_penalty
+        );
         "vport": code = $fscanf(fd, "%d %d %d", pf_pct, rf_pct, vport_rows);
         "rderr": begin
           code = $fscanf(fd, "%d %d", rderr_lo[num_rderr], rderr_hi[num_rderr]);
@@ -779,6 +787,10 @@ module frc_coarse_tb;
     cfg.search.y       = 7'(search_y);
     cfg.coarse.thresh  = SadBits'(thresh);
     cfg.coarse.penalty = 8'(penalty);
+    cfg.coarse.spatial_penalty = 8'(spatial_penalty);
+    cfg.coarse.temporal_penalty = 8'(temporal_penalty);
+    cfg.coarse.zero_penalty = 8'(zero_penalty);
+    cfg.coarse.global_penalty = 8'(global_penalty);
     cfg.coarse.seed    = 32'(seed);
   endtask
 
