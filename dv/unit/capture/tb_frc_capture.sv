@@ -825,7 +825,9 @@ module tb_frc_capture;
   // ==========================================================================
   // Scenarios
   // ==========================================================================
-  frame_rec rec;
+  frame_rec    rec;
+  int unsigned stop_waited;
+  int unsigned stop_busy;
 
   initial begin
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -1028,6 +1030,36 @@ module tb_frc_capture;
     rec = send(128, 32, FateListed);
     wait_quiet(400000);
     check_fates("disabled");
+
+    // STOP lets the frame being taken finish and be written, takes no later
+    // frame, and idle_o rises once the taken frame has its responses.
+    $display("-- stop");
+    rec = send(128, 32, FateListed);
+    while (beat_queue.size() > 128 * 32 / 4 / 2) @(posedge clk_in);
+    check(!idle, "idle_o low while a frame is captured");
+    cfg.stop = 1'b1;
+    core_cycles(100);
+    enabled = 1'b0;
+    repeat (2) rec = send(128, 32, FateNone);
+    enabled = 1'b1;
+    stop_waited = 0;
+    while (!idle && stop_waited < 400000) begin
+      @(posedge clk_core);
+      stop_waited++;
+    end
+    check(idle, "idle_o rose while stopped");
+    stop_busy = 0;
+    while (beat_queue.size() > 0 || tvalid || gap_left > 0) begin
+      @(posedge clk_core);
+      stop_busy += int'(!idle || wr_req_valid || wr_data_valid);
+    end
+    check(stop_busy == 0, "capture wrote or left idle while stopped with frames on the input");
+    cfg.stop = 1'b0;
+    core_cycles(100);
+    rec = send(128, 32, FateListed);
+    rec = send(128, 32, FateListed);
+    wait_quiet(400000);
+    check_fates("stop");
 
     // input reset in mid-frame, discarded with no later start of frame
     $display("-- input reset");
