@@ -266,8 +266,9 @@ Capture
 =======
 
 Capture takes a frame only while ``CTRL.ENABLE`` is set and ``CTRL.STOP`` is
-clear (section "Stop and idle"). At a start of frame it takes a free buffer. It numbers every start of frame it sees while enabled,
-starting at 0 after a core reset, and that number is the source frame number.
+clear (section "Stop and idle"). At a start of frame it takes a free buffer.
+It numbers every start of frame it sees while enabled, starting at 0 after a
+core reset, and that number is the source frame number.
 The frame start is stamped with the core timebase, a free-running 48-bit
 counter of core cycles reset by the core reset.
 
@@ -2903,12 +2904,14 @@ low otherwise. The rule does not depend on ``CTRL.STOP``.
 * No write awaits its B response, and no response is being delivered to a
   client.
 * Capture holds no frame that can still write. A frame can write from the
-  core cycle after its start of frame is read from the capture FIFO until it
-  has ended and every burst it requested has had its response.
+  core cycle after its start of frame is read from the capture FIFO until its
+  last beat has passed the band and quarter-line buffers and every burst it
+  requested has had its response.
 
-The capture condition reaches IDLE one core cycle late. After ``CTRL.STOP`` is set, IDLE rises once the accepted work and
-the frame being captured, if any, have been written and answered, and it
-stays high until ``CTRL.STOP`` is cleared. The one exception is a start of
+The capture condition reaches IDLE one core cycle late. After ``CTRL.STOP``
+is set, IDLE rises once the accepted work and the frame being captured, if
+any, have been written and answered, and it stays high until ``CTRL.STOP`` is
+cleared. The one exception is a start of
 frame that the input domain accepts before ``CTRL.STOP`` has reached it. Its
 frame is taken and lowers IDLE again until it has been written.
 ``CTRL.STOP`` reaches the input domain, and such a start of frame lowers IDLE,
@@ -3315,6 +3318,11 @@ rst_out_ni     The raster stops at once and creates no frame start. DE, HSYNC,
                (section "Restart after an output reset").
 =============  ==============================================================
 
+For a core reset that must leave the interconnect running, software sets
+``CTRL.STOP`` and waits for ``STATUS.IDLE`` as described in section "Stop and
+idle". No AXI transaction is then outstanding, and none starts before the
+reset.
+
 Derived resets
 --------------
 
@@ -3346,7 +3354,3 @@ reset and in the first cycle after its release. A fall of this level while a
 frame is in progress makes the interpolator replay the frame (section "Frame
 retirement").
 
-For a core reset that must leave the interconnect running, software sets
-``CTRL.STOP`` and waits for ``STATUS.IDLE`` as described in section "Stop and
-idle". No AXI transaction is then outstanding, and none starts before the
-reset.
