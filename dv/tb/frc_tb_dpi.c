@@ -91,6 +91,9 @@ static const struct {
 #ifdef FRC_REG_CAD_THRESH
   FRC_TB_REG(CAD_THRESH)
 #endif
+#ifdef FRC_REG_COARSE_PENALTY
+  FRC_TB_REG(COARSE_PENALTY)
+#endif
 #ifdef FRC_REG_GLOBAL_VEC
   FRC_TB_REG(GLOBAL_VEC)
 #endif
