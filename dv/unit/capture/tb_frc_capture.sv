@@ -825,6 +825,61 @@ module tb_frc_capture;
   // ==========================================================================
   // Scenarios
   // ==========================================================================
+  // ==========================================================================
+  // Stop and idle latencies
+  // ==========================================================================
+  // STOP must reach the input domain within 14 clk_in plus 12 core cycles,
+  // and a taken frame must lower idle_o within 2 clk_in plus 8 core cycles
+  // of its start of frame. Together they stay inside the specified 16 clk_in
+  // plus 24 core cycles from the register write.
+  longint      stop_seen_at = -1;
+  bit          stop_arrived = 1'b0;
+  int unsigned stop_arrivals = 0;
+  longint      sof_at = -1;
+  bit          sof_taken = 1'b0;
+  int unsigned sof_idle_checks = 0;
+  longint      stop_worst = 0;
+  longint      sof_idle_worst = 0;
+
+  function automatic longint in_cycles(int unsigned count);
+    return longint'(count) * 2 * in_half_ps;
+  endfunction
+
+  function automatic longint core_time(int unsigned count);
+    return longint'(count) * 2 * core_half_ps;
+  endfunction
+
+  always @(posedge clk_core) begin
+    if (!cfg.stop || !rst_core_n) begin
+      stop_seen_at = -1;
+      stop_arrived = 1'b0;
+    end else if (stop_seen_at < 0) begin
+      stop_seen_at = $time;
+    end
+    if (sof_at >= 0 && free_take) sof_taken = 1'b1;
+    if (sof_at >= 0 && sof_taken && !idle) begin
+      check($time - sof_at <= in_cycles(2) + core_time(8), $sformatf(
+            "idle_o fell %0d ps after a taken start of frame", $time - sof_at));
+      sof_idle_checks++;
+      if ($time - sof_at > sof_idle_worst) sof_idle_worst = $time - sof_at;
+      sof_at = -1;
+    end
+  end
+
+  always @(posedge clk_in) begin
+    if (stop_seen_at >= 0 && !stop_arrived && rst_in_n && !u_dut.setup_in.enable) begin
+      check($time - stop_seen_at <= in_cycles(14) + core_time(12), $sformatf(
+            "STOP reached the input domain %0d ps after it was set", $time - stop_seen_at));
+      stop_arrived = 1'b1;
+      stop_arrivals++;
+      if ($time - stop_seen_at > stop_worst) stop_worst = $time - stop_seen_at;
+    end
+    if (tvalid && tready && tuser && idle && rst_core_n) begin
+      sof_at    = $time;
+      sof_taken = 1'b0;
+    end
+  end
+
   frame_rec    rec;
   int unsigned stop_waited;
   int unsigned stop_busy;
@@ -1056,6 +1111,14 @@ module tb_frc_capture;
     check(stop_busy == 0, "capture wrote or left idle while stopped with frames on the input");
     cfg.stop = 1'b0;
     core_cycles(100);
+    repeat (24) begin
+      #($urandom_range(0, 2 * in_half_ps));
+      cfg.stop = 1'b1;
+      core_cycles(80);
+      cfg.stop = 1'b0;
+      core_cycles(80);
+    end
+    check(stop_arrivals >= 25, $sformatf("STOP latency measured %0d times", stop_arrivals));
     rec = send(128, 32, FateListed);
     rec = send(128, 32, FateListed);
     wait_quiet(400000);
@@ -1152,6 +1215,9 @@ module tb_frc_capture;
     wait_quiet(400000);
     check_fates("128x32 again");
 
+    check(sof_idle_checks > 10, $sformatf("idle_o latency measured %0d times", sof_idle_checks));
+    $display("STOP to the input domain at most %0d ps, start of frame to idle_o low at most %0d ps",
+             stop_worst, sof_idle_worst);
     check(!ready_fault, "TREADY low only in reset");
     check(!other_events, "capture drives only its own events");
     $display("stamp offset %0d to %0d ps", stamp_min, stamp_max);
