@@ -141,6 +141,8 @@ module frc_top
   logic src_discard;
   frc_source_t src;
   logic cap_valid;
+  logic cap_idle;
+  logic mem_idle;
   logic cap_ready;
   logic cap_discard;
   frc_source_t cap_src;
@@ -207,6 +209,7 @@ module frc_top
   logic out_valid;
   logic out_ready;
   logic out_low;
+  logic out_live;
   logic active_soon;
   frc_out_word_t out_word;
 
@@ -250,7 +253,8 @@ module frc_top
       .wr_data_o      (wr_data[FRC_WR_CAPTURE]),
       .wr_rsp_valid_i (wr_rsp_valid[FRC_WR_CAPTURE]),
       .wr_rsp_i       (wr_rsp),
-      .events_o       (ev_capture)
+      .events_o       (ev_capture),
+      .idle_o         (cap_idle)
   );
 
   // ==========================================================================
@@ -336,6 +340,7 @@ module frc_top
       .word_ready_o    (out_ready),
       .word_i          (out_word),
       .word_low_o      (out_low),
+      .word_live_o     (out_live),
       .active_soon_o   (active_soon),
       .vid_de_o        (vid_de_o),
       .vid_hsync_o     (vid_hsync_o),
@@ -506,6 +511,7 @@ module frc_top
       .out_valid_o    (out_valid),
       .out_ready_i    (out_ready),
       .out_low_i      (out_low),
+      .out_live_i     (out_live),
       .active_soon_i  (active_soon),
       .out_o          (out_word),
       .retire_o       (retire),
@@ -555,7 +561,7 @@ module frc_top
       .r_valid_i      (m_axi_rvalid_i),
       .r_ready_o      (m_axi_rready_o),
       .r_i            (axi_r),
-      .idle_o         (status.mem_idle),
+      .idle_o         (mem_idle),
       .events_o       (ev_memport)
   );
 
@@ -593,6 +599,7 @@ module frc_top
   // Each event index is driven by exactly one unit, so an OR merges them.
   assign events = ev_capture | ev_sequencer | ev_output | ev_cache | ev_interp | ev_memport |
       ev_cadence | ev_coarse | ev_refine | ev_occlusion;
+  assign status.mem_idle = mem_idle && cap_idle;
   assign status.running = cfg.enable;
   assign status.global_vec = global_vec;
 
