@@ -8,7 +8,7 @@ import numpy as np
 
 from capture import QUARTER_LINE_BYTES
 from interp import Motion
-from motion import MotionConfig, coarse_estimate, global_vector, motion
+from motion import COARSE_PENALTY_RESET, MotionConfig, coarse_estimate, global_vector, motion
 from runlog import RunError, last_capture
 
 FIELD_SLOT_PAGES = 68
@@ -19,8 +19,8 @@ COARSE_WRITE_CLIENT = 0b01
 COARSE_READ_CLIENT = 0b10
 
 
-RESET_VALUES = {"SEARCH": 0x400080, "COARSE_CTRL": 0xFFF, "COARSE_SEED": 1, "REFINE_CTRL": 0,
-                "OCC_CTRL": 0x1FFF, "FADE_CTRL": 0x1FFF}
+RESET_VALUES = {"SEARCH": 0x400080, "COARSE_CTRL": 0xFFF, "COARSE_PENALTY": COARSE_PENALTY_RESET,
+                "COARSE_SEED": 1, "REFINE_CTRL": 0, "OCC_CTRL": 0x1FFF, "FADE_CTRL": 0x1FFF}
 
 
 def with_reset_value(run, name):
@@ -220,7 +220,8 @@ class Estimation:
         return coarse_estimate(qa, qb, d.k, cfg.search_x, cfg.search_y, cfg.thresh,
                                cfg.penalty, cfg.seed, self.prev_final,
                                sorted(bad.get(d.buffer_a, ())),
-                               sorted(bad.get(d.buffer_b, ())))
+                               sorted(bad.get(d.buffer_b, ())),
+                               kind_penalties=cfg.kind_penalties())
 
     def run_chain(self):
         for epoch, records in sorted(self.run.epochs().items()):

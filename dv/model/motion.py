@@ -15,6 +15,9 @@ REFINE_REACH = 8
 SEGMENTS = 4
 FADE_ONE = 16
 
+# COARSE_PENALTY at reset, [7:0] SPATIAL, [15:8] TEMPORAL, [23:16] ZERO, [31:24] GLOBAL
+COARSE_PENALTY_RESET = 0x00000000
+
 FETCH_BIDIRECTIONAL = 0
 FETCH_PREVIOUS = 1
 FETCH_NEXT = 2
@@ -39,6 +42,10 @@ class MotionConfig:
     search_y: int = 64
     thresh: int = 0xFFF
     penalty: int = 0
+    penalty_spatial: int = COARSE_PENALTY_RESET & 0xFF
+    penalty_temporal: int = COARSE_PENALTY_RESET >> 8 & 0xFF
+    penalty_zero: int = COARSE_PENALTY_RESET >> 16 & 0xFF
+    penalty_global: int = COARSE_PENALTY_RESET >> 24 & 0xFF
     seed: int = 1
     k_weight: int = 0
     center: bool = False
@@ -50,15 +57,19 @@ class MotionConfig:
 
     @classmethod
     def from_registers(cls, registers):
-        """Fields of SEARCH, COARSE_CTRL, COARSE_SEED, REFINE_CTRL, OCC_CTRL
-        and FADE_CTRL from a dict of register words, reset values if absent."""
+        """Fields of SEARCH, COARSE_CTRL, COARSE_PENALTY, COARSE_SEED,
+        REFINE_CTRL, OCC_CTRL and FADE_CTRL from a dict of register words,
+        reset values if absent."""
         search = registers.get("SEARCH", 0x400080)
         coarse = registers.get("COARSE_CTRL", 0xFFF)
+        kinds = registers.get("COARSE_PENALTY", COARSE_PENALTY_RESET)
         refine_ctrl = registers.get("REFINE_CTRL", 0)
         occ = registers.get("OCC_CTRL", 0x1FFF)
         fade = registers.get("FADE_CTRL", 0x1FFF)
         return cls(search_x=search & 0xFF, search_y=search >> 16 & 0x7F,
                    thresh=coarse & 0xFFF, penalty=coarse >> 16 & 0xFF,
+                   penalty_spatial=kinds & 0xFF, penalty_temporal=kinds >> 8 & 0xFF,
+                   penalty_zero=kinds >> 16 & 0xFF, penalty_global=kinds >> 24 & 0xFF,
                    seed=registers.get("COARSE_SEED", 1) & 0xFFFFFFFF,
                    k_weight=refine_ctrl & 0x7F, center=bool(refine_ctrl >> 8 & 1),
                    occ_bme=occ & 0x1FFF, occ_div=occ >> 16 & 0x7FF,
@@ -68,11 +79,17 @@ class MotionConfig:
     def registers(self):
         return {"SEARCH": self.search_x | self.search_y << 16,
                 "COARSE_CTRL": self.thresh | self.penalty << 16,
+                "COARSE_PENALTY": (self.penalty_spatial | self.penalty_temporal << 8
+                                   | self.penalty_zero << 16 | self.penalty_global << 24),
                 "COARSE_SEED": self.seed,
                 "REFINE_CTRL": self.k_weight | int(self.center) << 8,
                 "OCC_CTRL": self.occ_bme | self.occ_div << 16,
                 "FADE_CTRL": (self.fade_bme | self.fade_shift << 16
                               | self.fade_unreliable << 24)}
+
+    def kind_penalties(self):
+        return {"zero": self.penalty_zero, "global": self.penalty_global,
+                "temporal": self.penalty_temporal, "spatial": self.penalty_spatial}
 
 
 def config_value(cfg, name):
@@ -233,8 +250,17 @@ def take(field, bx, by):
     return np.where(inside[:, None], values, 0)
 
 
+def candidate_penalties(penalty, kind_penalties):
+    """Penalty of each candidate in search order: zero, G, two temporal,
+    spatial 2, two random updates, spatial 1."""
+    kinds = {"zero": 0, "global": 0, "temporal": 0, "spatial": 0}
+    kinds.update(kind_penalties or {})
+    return np.array([kinds["zero"], kinds["global"], kinds["temporal"], kinds["temporal"],
+                     kinds["spatial"], penalty, penalty, kinds["spatial"]], dtype=np.int64)
+
+
 def coarse_pass(matcher, second, fields, global_vec, updates, cfg_pass):
-    range_x, range_y, thresh, penalty = cfg_pass
+    range_x, range_y, thresh, penalties = cfg_pass
     blocks_h, blocks_w = fields["out"].shape[:2]
     result = fields["out"]
     d1, d2 = updates
@@ -262,7 +288,7 @@ def coarse_pass(matcher, second, fields, global_vec, updates, cfg_pass):
 
         # the block keeps the clamped candidate
         cost = matcher.sad(bx, by, candidates)
-        cost[:, 5:7] = np.minimum(cost[:, 5:7] + penalty, COST_MAX)
+        cost = np.minimum(cost + penalties, COST_MAX)
         best = np.argmin(cost, axis=1)
         chosen = np.arange(n)
         result[by, bx, :2] = candidates[chosen, best]
@@ -271,7 +297,10 @@ def coarse_pass(matcher, second, fields, global_vec, updates, cfg_pass):
 
 
 def coarse_estimate(qa, qb, k, search_x, search_y, thresh, penalty, seed,
-                    prev_final=None, bad_a=(), bad_b=()):
+                    prev_final=None, bad_a=(), bad_b=(), kind_penalties=None):
+    """penalty is COARSE_CTRL.PENALTY of the random updates. kind_penalties
+    maps zero, global, temporal and spatial to the COARSE_PENALTY fields and
+    is all zero when absent."""
     qa = np.asarray(qa, dtype=np.int64)
     qb = np.asarray(qb, dtype=np.int64)
     quarter_h, quarter_w = qa.shape
@@ -290,7 +319,8 @@ def coarse_estimate(qa, qb, k, search_x, search_y, thresh, penalty, seed,
     first = states[:count].reshape(blocks_h, blocks_w)
     second = states[count:][::-1].reshape(blocks_h, blocks_w)
 
-    cfg_pass = (range_x, range_y, int(thresh), int(penalty))
+    penalties = candidate_penalties(int(penalty), kind_penalties)
+    cfg_pass = (range_x, range_y, int(thresh), penalties)
     pass1 = np.zeros((blocks_h, blocks_w, 3), dtype=np.int64)
     coarse_pass(matcher, False, {"out": pass1, "prev": prev, "pass1": None},
                 global_vec, random_updates(first), cfg_pass)

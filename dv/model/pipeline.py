@@ -397,7 +397,8 @@ class Pipeline:
         settings = MotionConfig.from_registers(config.registers)
         result = coarse_estimate(quarter_copy(frame_a), quarter_copy(frame_b), descriptor.k,
                                  settings.search_x, settings.search_y, settings.thresh,
-                                 settings.penalty, settings.seed, self.prev_final)
+                                 settings.penalty, settings.seed, self.prev_final,
+                                 kind_penalties=settings.kind_penalties())
         slot = 1 if self.prev_slot in (None, 2) else 2
         geometry = FieldLayout(config.registers, config.width, config.height)
         write_cycle = cycle - 4 * geometry.blocks_h - 200

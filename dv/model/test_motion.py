@@ -9,11 +9,11 @@ import numpy as np
 
 from checklib import Tally
 from interp import Motion, interpolate
-from motion import (CoarseMatcher, MotionConfig, a_shift, block_neighbours, coarse_estimate,
-                    divergence, field_from_words, field_words, global_vector, median, motion,
-                    occlusion, paper_scene, quarter, random_states, random_updates, refine,
-                    FETCH_BIDIRECTIONAL, FETCH_NEXT, FETCH_PREVIOUS, PAPER_HEIGHT,
-                    PAPER_SCALE, PAPER_WIDTH)
+from motion import (COARSE_PENALTY_RESET, CoarseMatcher, MotionConfig, a_shift,
+                    block_neighbours, coarse_estimate, divergence, field_from_words,
+                    field_words, global_vector, median, motion, occlusion, paper_scene,
+                    quarter, random_states, random_updates, refine, FETCH_BIDIRECTIONAL,
+                    FETCH_NEXT, FETCH_PREVIOUS, PAPER_HEIGHT, PAPER_SCALE, PAPER_WIDTH)
 from video import Frame
 
 tally = Tally("test_motion")
@@ -53,8 +53,10 @@ def loop_sad(qa, qb, k, bx, by, ux, uy, bad_a, bad_b):
     return total
 
 
-def loop_coarse(qa, qb, k, search_x, search_y, thresh, penalty, seed, prev, bad_a, bad_b):
+def loop_coarse(qa, qb, k, search_x, search_y, thresh, penalty, seed, prev, bad_a, bad_b,
+                kinds):
     table = (-3, -2, -1, 0, 0, 1, 2, 3)
+    kind_of = ("zero", "global", "temporal", "temporal", "spatial", None, None, "spatial")
     blocks_h, blocks_w = qa.shape[0] // 4, qa.shape[1] // 4
     rx, ry = min(search_x, 128) >> 1, min(search_y, 64) >> 1
     state = seed & 0xFFFFFFFF or 1
@@ -96,8 +98,8 @@ def loop_coarse(qa, qb, k, search_x, search_y, thresh, penalty, seed, prev, bad_
                 for order, (ux, uy) in enumerate(candidates):
                     ux, uy = clamp(ux, -rx, rx), clamp(uy, -ry, ry)
                     cost = loop_sad(qa, qb, k, bx, by, ux, uy, bad_a, bad_b)
-                    if order in (5, 6):
-                        cost = min(cost + penalty, 4095)
+                    extra = penalty if kind_of[order] is None else kinds[kind_of[order]]
+                    cost = min(cost + extra, 4095)
                     if best is None or cost < best[0]:
                         best = (cost, ux, uy)
                 out[by, bx] = (best[1], best[2], int(best[0] <= thresh))
@@ -305,9 +307,18 @@ def test_random_candidate():
     equal("penalty below the zero SAD wins", result["pass1"][0, 0, :2], [-2, 0])
 
 
+def draw_penalty(generator):
+    choice = int(generator.integers(0, 4))
+    if choice == 0:
+        return 0
+    if choice == 1:
+        return 255
+    return int(generator.integers(0, 256))
+
+
 def test_coarse_against_loops():
     generator = np.random.default_rng(21)
-    for trial in range(12):
+    for trial in range(16):
         blocks_w, blocks_h = generator.integers(1, 7), generator.integers(1, 6)
         height, width = 4 * blocks_h, 4 * blocks_w
         smooth = generator.integers(0, 256, (height + 20, width + 20))
@@ -325,14 +336,55 @@ def test_coarse_against_loops():
             prev[..., 2] &= 1
         bad_a = set(generator.integers(0, height, 1).tolist()) if trial % 4 == 1 else set()
         bad_b = set(generator.integers(0, height, 2).tolist()) if trial % 4 == 2 else set()
+        kinds = {name: draw_penalty(generator)
+                 for name in ("zero", "global", "temporal", "spatial")}
+
+        # Sparse white dots on black against their inverse put most SADs at
+        # 3570 to 4080, where the penalties saturate.
+        if trial >= 12:
+            dots = np.where(generator.random((height + 20, width + 20)) < 0.05, 255, 0)
+            qa = dots[10:10 + height, 10:10 + width]
+            qb = 255 - dots[10 - step[1]:10 - step[1] + height,
+                            10 - step[0]:10 - step[0] + width]
+            thresh = int(generator.integers(4000, 4096))
+
         expected = loop_coarse(qa, qb, k, search_x, search_y, thresh, penalty, seed, prev,
-                               bad_a, bad_b)
+                               bad_a, bad_b, kinds)
         result = coarse_estimate(qa, qb, k, search_x, search_y, thresh, penalty, seed,
-                                 prev_final=prev, bad_a=bad_a, bad_b=bad_b)
+                                 prev_final=prev, bad_a=bad_a, bad_b=bad_b,
+                                 kind_penalties=kinds)
         tally.check(np.array_equal(result["pass1"], expected[0])
                     and np.array_equal(result["final"], expected[1]),
                     f"coarse trial {trial} differs from the per-block loop")
 
+
+def test_kind_penalties():
+    # A black A and a white B give every candidate SAD 4080, so only the
+    # penalties and the order choose.
+    dark = np.zeros((8, 8), dtype=np.int64)
+    bright = np.full((8, 8), 255)
+    prev = np.zeros((2, 2, 3), dtype=np.int64)
+    prev[..., :2] = (5, -2)
+    prev[0, 0, :2] = (3, 1)
+
+    def first_block(zero, glob, temporal, spatial, random, thresh=4095):
+        kinds = {"zero": zero, "global": glob, "temporal": temporal, "spatial": spatial}
+        result = coarse_estimate(dark, bright, 0, 128, 64, thresh, random, 1, prev_final=prev,
+                                 kind_penalties=kinds)
+        return result["pass1"][0, 0].tolist()
+
+    # block (0, 0) of pass 1: G (5, -2), Vt (3, 1), S1 and S2 zero, D1 (-2, 0)
+    equal("no penalty, zero", first_block(0, 0, 0, 0, 0), [0, 0, 1])
+    equal("ZERO 1, global", first_block(1, 0, 0, 0, 0), [5, -2, 1])
+    equal("ZERO and GLOBAL 1, temporal", first_block(1, 1, 0, 0, 0), [3, 1, 1])
+    equal("random below all", first_block(3, 3, 3, 3, 2), [-2, 0, 1])
+    equal("spatial cost 4080 at THRESH 4080", first_block(10, 10, 10, 0, 10, 4080), [0, 0, 1])
+    equal("zero cost 4090 at THRESH 4080", first_block(10, 11, 11, 11, 11, 4080), [0, 0, 0])
+    equal("random 4094 below saturation", first_block(16, 16, 16, 16, 14), [-2, 0, 1])
+    equal("all saturated, zero first", first_block(16, 16, 255, 16, 15), [0, 0, 1])
+    equal("saturated at THRESH 4094", first_block(16, 16, 255, 16, 15, 4094), [0, 0, 0])
+    equal("ZERO 255, GLOBAL 15 ties zero", first_block(255, 15, 16, 16, 16), [0, 0, 1])
+    equal("GLOBAL 14 under saturation", first_block(255, 14, 16, 16, 16), [5, -2, 1])
 
 # ============================================================================
 # Refinement rules
@@ -583,6 +635,7 @@ def test_paper_example():
 
 def test_config():
     config = MotionConfig.from_registers({"SEARCH": 0x200030, "COARSE_CTRL": 0x400123,
+                                          "COARSE_PENALTY": 0xC3B2A190,
                                           "REFINE_CTRL": 0x10D, "OCC_CTRL": 0x00070100,
                                           "FADE_CTRL": 0x05020040})
     equal("register fields", [config.search_x, config.search_y, config.thresh, config.penalty,
@@ -590,13 +643,19 @@ def test_config():
                               config.occ_div, config.fade_bme, config.fade_shift,
                               config.fade_unreliable],
           [48, 32, 0x123, 0x40, 13, 1, 0x100, 7, 0x40, 2, 5])
+    equal("COARSE_PENALTY fields", config.kind_penalties(),
+          {"zero": 0xB2, "global": 0xC3, "temporal": 0xA1, "spatial": 0x90})
     equal("registers round trip", MotionConfig.from_registers(config.registers()), config)
+
+    reset = MotionConfig.from_registers({})
+    equal("COARSE_PENALTY at reset", reset.registers()["COARSE_PENALTY"], COARSE_PENALTY_RESET)
 
 
 def main():
     tests = [test_shift, test_quarter, test_field_words, test_random_sequence,
              test_global_median, test_edge_replication, test_candidate_order, test_clamping,
              test_penalty_and_threshold, test_random_candidate, test_coarse_against_loops,
+             test_kind_penalties,
              test_neighbours, test_quincunx, test_refine_ties, test_refine_clamp,
              test_refine_empty_box, test_refine_against_loops, test_median, test_divergence, test_occlusion,
              test_fade, test_even_pan, test_paper_example, test_config]

@@ -22,8 +22,9 @@ sys.path.insert(0, HERE)
 
 from checklib import Tally  # noqa: E402
 from interp import Motion, interpolate  # noqa: E402
-from motion import (BLOCK, REFINE_REACH, CoarseMatcher, MotionConfig,  # noqa: E402
-                    a_shift, coarse_estimate, coarse_range, median, motion, quarter, refine)
+from motion import (BLOCK, COARSE_PENALTY_RESET, REFINE_REACH, CoarseMatcher,  # noqa: E402
+                    MotionConfig, a_shift, coarse_estimate, coarse_range, median, motion,
+                    quarter, refine)
 from scenes import PHASE_ONE, Renderer, read_entry  # noqa: E402
 
 # ----------------------------------------------------------------------------
@@ -37,12 +38,13 @@ TARGET_MARGIN = 1.0
 # Register values of every quality run
 # ----------------------------------------------------------------------------
 REGISTERS = {
-    "SEARCH":      0x00400080,
-    "COARSE_CTRL": 0x00100200,
-    "COARSE_SEED": 0x00000001,
-    "REFINE_CTRL": 0x0000010D,
-    "OCC_CTRL":    0x00040800,
-    "FADE_CTRL":   0x00061000,
+    "SEARCH":         0x00400080,
+    "COARSE_CTRL":    0x00100200,
+    "COARSE_PENALTY": COARSE_PENALTY_RESET,
+    "COARSE_SEED":    0x00000001,
+    "REFINE_CTRL":    0x0000010D,
+    "OCC_CTRL":       0x00040800,
+    "FADE_CTRL":      0x00061000,
 }
 
 TEXTURE_GRADIENT = 8
@@ -330,7 +332,8 @@ def measure_clip(path, config, work, log, diagnose=False):
         for k in scene.phases:
             estimate = coarse_estimate(quarter_a, quarter_b, k, config.search_x,
                                        config.search_y, config.thresh, config.penalty,
-                                       config.seed, prev_final=previous)
+                                       config.seed, prev_final=previous,
+                                       kind_penalties=config.kind_penalties())
             previous = estimate["final"]
             vectors, fetch, fade = motion(frame_a.luma, frame_b.luma, k, previous, config)
             output = interpolate(frame_a, frame_b, k,
