@@ -96,6 +96,8 @@ def main():
     blocks_w, blocks_h = width // 8, height // 8
     search_x, search_y = case["search"]
     wrerr_fields = {entry["field"] for entry in case.get("wrerr", [])}
+    spatial, temporal, zero, glob = case["kinds"]
+    kind_penalties = {"zero": zero, "global": glob, "temporal": temporal, "spatial": spatial}
 
     ready = {}
     resets = set()
@@ -116,6 +118,7 @@ def main():
 
     prev_final = None
     prev_slot = None
+    kinds_shown = False
     fields = 0
     unreliable = 0
     exact_unreliable = True
@@ -144,7 +147,14 @@ def main():
         model = coarse_estimate(pictures[frame["a"]], pictures[frame["b"]], frame["k"],
                                 search_x, search_y, case["thresh"], case["penalty"],
                                 case["rng_seed"], prev_final=prev_final, bad_a=bad_a,
-                                bad_b=bad_b)
+                                bad_b=bad_b, kind_penalties=kind_penalties)
+        if case.get("kinds_matter") and not kinds_shown:
+            plain = coarse_estimate(pictures[frame["a"]], pictures[frame["b"]], frame["k"],
+                                    search_x, search_y, case["thresh"], case["penalty"],
+                                    case["rng_seed"], prev_final=prev_final, bad_a=bad_a,
+                                    bad_b=bad_b)
+            kinds_shown = not all(np.array_equal(model[part], plain[part])
+                                  for part in ("pass1", "final"))
         final_slot = 2 if prev_slot == 1 else 1
         info = ready[index]
         tally.check(info["slot"] == final_slot, f"field {index} final slot {info['slot']} "
@@ -177,6 +187,9 @@ def main():
         tally.check(int(events[4]) == unreliable,
                     f"COARSE_UNRELIABLE {events[4]} for {unreliable} unreliable blocks")
     tally.check(fields > 0 or case["name"] == "none", "some field was compared")
+    if case.get("kinds_matter"):
+        tally.check(kinds_shown, "COARSE_PENALTY at zero gives the same fields, so the case "
+                                 "does not show the kind penalties")
     print(f"{tally.passed} passed, {tally.failed} failed")
     return 0 if tally.failed == 0 else 1
 

@@ -118,6 +118,10 @@ module frc_coarse_tb;
   int             search_y;
   int             thresh;
   int             penalty;
+  int             penalty_spatial = 0;
+  int             penalty_temporal = 0;
+  int             penalty_zero = 0;
+  int             penalty_global = 0;
   longint         seed;
   longint         qtr_base;
   longint         qtr_stride;
@@ -197,6 +201,10 @@ module frc_coarse_tb;
             rd_ready_pct,
             wr_ready_pct,
             data_ready_pct
+        );
+        "kinds":
+        code = $fscanf(
+            fd, "%d %d %d %d", penalty_spatial, penalty_temporal, penalty_zero, penalty_global
         );
         "bus": code = $fscanf(fd, "%d %d", rd_limit, rd_others);
         "vport": code = $fscanf(fd, "%d %d %d", pf_pct, rf_pct, vport_rows);
@@ -780,6 +788,12 @@ module frc_coarse_tb;
     cfg.coarse.thresh  = SadBits'(thresh);
     cfg.coarse.penalty = 8'(penalty);
     cfg.coarse.seed    = 32'(seed);
+
+    // COARSE_PENALTY
+    cfg.coarse.penalty_spatial  = 8'(penalty_spatial);
+    cfg.coarse.penalty_temporal = 8'(penalty_temporal);
+    cfg.coarse.penalty_zero     = 8'(penalty_zero);
+    cfg.coarse.penalty_global   = 8'(penalty_global);
   endtask
 
   task automatic do_reset();

@@ -87,6 +87,22 @@ def scene_cut(rng, qw, qh, frames, cut):
     return [first[t] if t < cut else second[t] for t in range(frames)]
 
 
+def flicker(rng, qw, qh, frames):
+    """A textured square panning over a field that is black in even frames
+    and white in odd ones, where every candidate has SAD 4080 and the
+    penalties decide alone, mostly saturated."""
+    size = max(8, min(qw, qh) // 3)
+    square = texture(rng, size, size, 0.6)
+    pictures = []
+    for t in range(frames):
+        picture = np.full((qh, qw), 255 * (t % 2), dtype=np.int64)
+        x, y = 4 + 5 * t, qh // 4 + t
+        x1, y1 = min(qw, x + size), min(qh, y + size)
+        picture[y:y1, x:x1] = square[:y1 - y, :x1 - x]
+        pictures.append(picture)
+    return pictures
+
+
 # ============================================================================
 # Cases
 # ============================================================================
@@ -101,6 +117,21 @@ def chain(ks, mode=WAIT_READY, cycles=4000000):
 FAST = dict(rd_lat=(4, 40), wr_lat=(4, 40), rd_ready=70, wr_ready=70, data_ready=70)
 SLOW = dict(rd_lat=(200, 400), wr_lat=(200, 400), rd_ready=50, wr_ready=50, data_ready=50)
 QUICK = dict(rd_lat=(2, 6), wr_lat=(2, 6), rd_ready=100, wr_ready=100, data_ready=100)
+
+
+def draw_penalty(rng):
+    """Zero, the largest value or any value, a third of the time each."""
+    choice = int(rng.integers(0, 3))
+    if choice == 0:
+        return 0
+    if choice == 1:
+        return 255
+    return int(rng.integers(0, 256))
+
+
+def draw_kinds(rng):
+    """SPATIAL, TEMPORAL, ZERO and GLOBAL of COARSE_PENALTY."""
+    return [draw_penalty(rng) for _ in range(4)]
 
 
 def random_case(seed):
@@ -123,8 +154,8 @@ def random_case(seed):
                data_ready=int(rng.integers(20, 101)))
     return dict(width=width, height=height, scene=scene, seed=seed, frames=chain(ks),
                 mem=mem, search=(int(rng.integers(0, 256)), int(rng.integers(0, 128))),
-                thresh=int(rng.integers(0, 4096)), penalty=int(rng.integers(0, 256)),
-                rng_seed=int(rng.integers(0, 1 << 32)), vport=(20, 20))
+                thresh=int(rng.integers(0, 4096)), penalty=draw_penalty(rng),
+                rng_seed=int(rng.integers(0, 1 << 32)), vport=(20, 20), kinds=draw_kinds(rng))
 
 
 def cases():
@@ -194,8 +225,28 @@ def cases():
                                                       data_ready=100))
     c["tiny"] = dict(width=64, height=16, scene=("pan", 1, 1), seed=30,
                      frames=chain([3, 13, 8]), mem=FAST, vport=(40, 40))
-    for index, seed in enumerate((101, 202, 303)):
+    for index, seed in enumerate((101, 202, 303, 404, 505)):
         c[f"random_{index}"] = random_case(seed)
+
+    # COARSE_PENALTY, given as SPATIAL, TEMPORAL, ZERO and GLOBAL
+    c["kinds_off"] = dict(width=256, height=128, scene=("pan", 7, -3), seed=33,
+                          frames=chain([8, 4, 12]), mem=FAST, penalty=12, kinds=[0, 0, 0, 0])
+    c["kinds_max"] = dict(width=320, height=160, scene=("crossing",), seed=34,
+                          frames=chain([6, 10, 3]), mem=FAST, thresh=2000, penalty=255,
+                          kinds=[255, 255, 255, 255], kinds_matter=True)
+    c["kinds_zero"] = dict(width=384, height=144, scene=("pan", -11, 5), seed=35,
+                           frames=chain([8, 5, 11]), mem=FAST, thresh=600, penalty=30,
+                           kinds=[2, 6, 90, 10], kinds_matter=True)
+    # In the flicker scene every saturated cost ties at 4095, where the zero
+    # candidate wins by its order, while TEMPORAL 15 and SPATIAL 16 would win
+    # without saturation.
+    c["saturate"] = dict(width=256, height=128, scene=("flicker",), seed=36,
+                         frames=chain([8, 3, 13]), mem=FAST, thresh=4094, penalty=17,
+                         kinds=[255, 15, 16, 200], kinds_matter=True)
+    c["saturate_all"] = dict(width=256, height=128, scene=("flicker",), seed=37,
+                             frames=chain([5, 9, 12]), mem=FAST, thresh=4094, penalty=17,
+                             kinds=[16, 40, 255, 90], kinds_matter=True)
+
     # The memory port's default coarse limit of 4 reads, and 20 always-ready
     # bursts of other clients sharing the read data as in the top-level pan.
     c["perf4k_shared"] = dict(width=3840, height=256, scene=("pan", 11, 3), seed=32,
@@ -220,6 +271,8 @@ def pictures_for(case, rng):
         return crossing(rng, qw, qh, count)
     if kind == "noise":
         return noise_scene(rng, qw, qh, count)
+    if kind == "flicker":
+        return flicker(rng, qw, qh, count)
     return scene_cut(rng, qw, qh, count, case["scene"][1])
 
 
@@ -239,6 +292,8 @@ def write_case(name, case, out):
     search = case.get("search", (128, 64))
     thresh = case.get("thresh", 0xFFF)
     penalty = case.get("penalty", 0)
+    # Cases that do not name the kind penalties draw them from their seed.
+    kinds = case.get("kinds") or draw_kinds(np.random.default_rng([case["seed"], 1]))
     rng_seed = case.get("rng_seed", 1)
     mem = case["mem"]
 
@@ -255,7 +310,8 @@ def write_case(name, case, out):
     lines = [f"cfg {width} {height} {search[0]} {search[1]} {thresh} {penalty} {rng_seed} "
              f"{QTR_BASE} {QTR_STRIDE} {FIELD_BASE}",
              f"mem {mem['rd_lat'][0]} {mem['rd_lat'][1]} {mem['wr_lat'][0]} {mem['wr_lat'][1]} "
-             f"{mem['rd_ready']} {mem['wr_ready']} {mem['data_ready']}"]
+             f"{mem['rd_ready']} {mem['wr_ready']} {mem['data_ready']}",
+             "kinds " + " ".join(str(value) for value in kinds)]
     if "bus" in case:
         lines.append(f"bus {case['bus'][0]} {case['bus'][1]}")
     vport = case.get("vport", (0, 0))
@@ -283,6 +339,7 @@ def write_case(name, case, out):
     description["search"] = list(search)
     description["thresh"] = thresh
     description["penalty"] = penalty
+    description["kinds"] = list(kinds)
     description["rng_seed"] = rng_seed
     with open(os.path.join(out, "case.json"), "w") as handle:
         json.dump(description, handle, indent=1)
