@@ -120,16 +120,18 @@ with the following options.
 
 The model runs with the register values of the following table.
 
-===============  ============  ===============================================
-Register         Value         Fields
-===============  ============  ===============================================
-``SEARCH``       0x00400080    X = 128, Y = 64
-``COARSE_CTRL``  0x00100200    THRESH = 512, PENALTY = 16
-``COARSE_SEED``  0x00000001
-``REFINE_CTRL``  0x0000010D    K = 13, CENTER = 1
-``OCC_CTRL``     0x00040800    BME = 2048, DIV = 4
-``FADE_CTRL``    0x00061000    BME = 4096, SHIFT = 6, UNRELIABLE = 0
-===============  ============  ===============================================
+==================  ============  ============================================
+Register            Value         Fields
+==================  ============  ============================================
+``SEARCH``          0x00400080    X = 128, Y = 64
+``COARSE_CTRL``     0x00100200    THRESH = 512, PENALTY = 16
+``COARSE_PENALTY``  0x00C01804    SPATIAL = 4, TEMPORAL = 24, ZERO = 192,
+                                  GLOBAL = 0 (the reset value)
+``COARSE_SEED``     0x00000001
+``REFINE_CTRL``     0x0000010D    K = 13, CENTER = 1
+``OCC_CTRL``        0x00040800    BME = 2048, DIV = 4
+``FADE_CTRL``       0x00061000    BME = 4096, SHIFT = 6, UNRELIABLE = 0
+==================  ============  ============================================
 
 Targets
 -------
@@ -178,6 +180,90 @@ quality_short_cross     99.14%   30.83        31.42       29.58         33.67 / 
 The 97% target is missed on three clips and the 38 dB target on eight, and the
 model is within 1 dB of minterpolate or better on every clip. The test
 ``quality_short`` therefore fails on the PSNR of both of its clips.
+
+Coarse penalties
+================
+
+The reset value of ``COARSE_PENALTY`` was chosen on the model with clips of
+its own, which share no texture or motion with the measured clips. The
+measured clips were not run while the value was chosen.
+
+Tuning clips
+------------
+
+The tuning clips are entries in ``dv/tests/cases`` named ``tune_*.clip``,
+rendered and scored as the quality clips are. They are listed in the
+following table. Mandelbrot A is centred on (-1.25066, 0.02012) with a scale
+of 0.0004, B on (-0.16070135, 1.0375665) with a scale of 0.0005 and C on
+(-0.7453, 0.1127) with a scale of 0.0008. Perlin n is ffmpeg's perlin source
+with 6 octaves, a persistence of 0.9, a scale of 12 and seed n, equalised by
+histeq at a strength of 0.4.
+
+=====================  ========  ==========  ====================  ======================================
+Clip                   Size      Phases      Background            Objects
+=====================  ========  ==========  ====================  ======================================
+tune_pan_m91_47        512x256   8           Mandelbrot A,         None
+                                             (-91, 47)
+tune_pan_117_m57       512x256   8           Mandelbrot C,         None
+                                             (117, -57)
+tune_pan_25_m9         512x256   8           Mandelbrot B, (25,    None
+                                             -9)
+tune_pan_5_m3          512x256   8           Perlin 19, (5, -3)    None
+tune_pan_110_m54       512x256   4, 8, 12    Mandelbrot B,         None
+                                             (110, -54)
+tune_pan_m40_20        512x256   4, 8, 12    Perlin 23, (-40, 20)  None
+tune_cross_pan         512x256   8           Perlin 31, (-5, 1)    144x96 Mandelbrot C (21, -1),
+                                                                   112x112 Mandelbrot A (-27, 3)
+tune_cross_still       512x256   4, 8, 12    Mandelbrot A, still   144x104 Perlin 7 (26, -2),
+                                                                   120x120 Mandelbrot B (-18, 2)
+=====================  ========  ==========  ====================  ======================================
+
+Sweep
+-----
+
+``dv/quality/tune.py`` runs the model on every tuning clip for each
+combination of the penalty values given to it, with the other registers of
+section "Scoring", and prints the share of scored pixels with the true
+vector per clip. A setting is written below as SPATIAL, TEMPORAL, ZERO,
+GLOBAL. The sweep went in the following steps.
+
+1. ZERO alone, from 0 to 255. The share rose with ZERO on every odd pan,
+   and the lowest clip went from 86.61% at 0 to 96.75% at 255.
+2. SPATIAL and TEMPORAL at 0, 24, 64 and 128 with ZERO at 255, then SPATIAL
+   at 0, 4 and 8 and TEMPORAL at 8, 16 and 32. SPATIAL at or above 8 lets
+   a full-range pan settle on a wrong vector in some settings (down to
+   27.25% on ``tune_pan_117_m57``), so SPATIAL was kept below the random
+   update penalty of 16.
+3. The best settings again with ``COARSE_SEED`` at 2 and 3. The full-range
+   pans settle from the zero field through the random updates, and the
+   outcome depends on the seed. (0, 0, 255, 0) scored 96.75% at seed 1 and
+   0.00% at seed 2, where ``tune_pan_m91_47`` settled on a wrong vector.
+4. ZERO at 64, 128 and 192 and TEMPORAL at 8, 24 and 40 with SPATIAL at 4,
+   at all three seeds.
+
+GLOBAL was held at 0, so G stays the cheapest candidate of a pan. The
+setting with the highest lowest share over every tuning clip and all three
+seeds was taken. The candidates that came closest are given in the
+following table, with the lowest share over the clips at each seed.
+
+=====================  =======  =======  =======  ===============
+Setting                Seed 1   Seed 2   Seed 3   Mean of every
+                                                  clip and seed
+=====================  =======  =======  =======  ===============
+(4, 24, 192, 0)        96.91%   95.02%   95.40%   98.61%
+(4, 40, 255, 0)        96.88%   94.56%   97.10%   98.78%
+(4, 40, 192, 0)        96.33%   94.47%   95.96%   98.66%
+(4, 24, 255, 0)        97.12%   94.35%   95.89%   98.64%
+(4, 8, 255, 0)         96.98%   87.63%   95.63%   98.38%
+(0, 24, 255, 0)        96.93%   86.57%   95.19%   98.31%
+(0, 0, 255, 0)         96.75%   0.00%    97.29%   94.51%
+=====================  =======  =======  =======  ===============
+
+The reset value is therefore 0x00C01804 (SPATIAL 4, TEMPORAL 24, ZERO 192,
+GLOBAL 0). Note that the first four settings lie within 0.7% of each other
+on the lowest share, which is about the spread between seeds, so the
+choice among them is not sharp. No setting reached 97% on every tuning clip
+at every seed.
 
 Causes of the missed targets
 ============================
