@@ -165,21 +165,22 @@ Clip                    True     Worst frame  Pooled      minterpolate  True vec
                         vectors  PSNR (dB)    PSNR (dB)   PSNR (dB)     pooled / worst
 ======================  =======  ===========  ==========  ============  =================
 quality_pan_2_0         100.00%  36.38        38.19       31.02         38.19 / 36.38
-quality_pan_3_1         99.03%   32.52        32.59       27.46         33.27 / 33.26
-quality_pan_m12_6       98.58%   47.23        51.01       40.40         57.67 / 55.32
-quality_pan_33_m15      94.59%   29.05        29.26       25.11         33.32 / 33.29
-quality_pan_64_32       100.00%  66.70        68.93       25.94         exact
-quality_pan_m127_63     91.15%   27.23        28.67       22.87         34.17 / 33.39
-quality_pan_128_m64     100.00%  54.20        58.04       23.80         exact
-quality_cross_still     99.98%   31.24        32.42       31.98         34.64 / 32.90
-quality_cross_pan       92.31%   26.78        28.29       28.78         28.05 / 27.01
-quality_short_pan_7_m3  98.33%   32.32        33.17       26.22         34.71 / 34.55
-quality_short_cross     99.14%   30.83        31.42       29.58         33.67 / 33.00
+quality_pan_3_1         99.06%   32.25        32.48       27.46         33.27 / 33.26
+quality_pan_m12_6       97.81%   45.15        50.68       40.40         57.67 / 55.32
+quality_pan_33_m15      98.89%   31.90        32.20       25.11         33.32 / 33.29
+quality_pan_64_32       100.00%  63.08        66.55       25.94         exact
+quality_pan_m127_63     98.35%   31.25        32.31       22.87         34.17 / 33.39
+quality_pan_128_m64     100.00%  53.90        58.75       23.80         exact
+quality_cross_still     99.97%   30.65        32.37       31.98         34.64 / 32.90
+quality_cross_pan       90.76%   26.74        28.22       28.78         28.05 / 27.01
+quality_short_pan_7_m3  98.69%   32.93        33.50       26.22         34.71 / 34.55
+quality_short_cross     99.11%   30.51        31.28       29.58         33.67 / 33.00
 ======================  =======  ===========  ==========  ============  =================
 
-The 97% target is missed on three clips and the 38 dB target on eight, and the
-model is within 1 dB of minterpolate or better on every clip. The test
-``quality_short`` therefore fails on the PSNR of both of its clips.
+The 97% target is missed on ``quality_cross_pan`` only and the 38 dB target
+on eight clips, and the model is within 1 dB of minterpolate or better on
+every clip. The test ``quality_short`` therefore fails on the PSNR of both of
+its clips, whose true-vector shares meet the target.
 
 Coarse penalties
 ================
@@ -284,93 +285,67 @@ Clip                    Coarse    Refined    Median   Misses  Coarse  Refine  Me
                         in reach  true       true                                     border
 ======================  ========  =========  =======  ======  ======  ======  ======  ======
 quality_pan_2_0         100.00%   100.00%    100.00%  0       0       0       0       0 / 0
-quality_pan_3_1         99.67%    98.92%     99.03%   2417    790     1495    132     0 / 589
-quality_pan_m12_6       98.72%    98.47%     98.58%   165     142     16      7       0 / 151
-quality_pan_33_m15      95.06%    94.19%     94.59%   11863   10540   1270    53      0 / 1103
+quality_pan_3_1         99.68%    98.95%     99.06%   2349    778     1475    96      0 / 699
+quality_pan_m12_6       97.93%    97.70%     97.81%   254     230     16      8       0 / 160
+quality_pan_33_m15      99.48%    98.79%     98.89%   2427    1103    1292    32      0 / 814
 quality_pan_64_32       100.00%   100.00%    100.00%  0       0       0       0       0 / 0
-quality_pan_m127_63     91.72%    90.78%     91.15%   9842    9032    753     57      0 / 1540
+quality_pan_m127_63     98.60%    98.29%     98.35%   1837    1549    272     16      0 / 844
 quality_pan_128_m64     100.00%   100.00%    100.00%  0       0       0       0       0 / 0
-quality_cross_still     99.98%    99.98%     99.98%   151     150     0       1       151 / 0
-quality_cross_pan       93.34%    91.85%     92.31%   3094    2634    422     38      630 / 358
-quality_short_pan_7_m3  99.48%    98.14%     98.33%   726     224     460     42      0 / 517
-quality_short_cross     99.18%    99.08%     99.14%   330     302     26      2       161 / 0
+quality_cross_still     99.97%    99.97%     99.97%   197     196     0       1       157 / 0
+quality_cross_pan       92.05%    90.33%     90.76%   3716    3152    547     17      632 / 398
+quality_short_pan_7_m3  99.52%    98.56%     98.69%   569     205     344     20      0 / 382
+quality_short_cross     99.14%    99.04%     99.11%   344     316     26      2       164 / 0
 ======================  ========  =========  =======  ======  ======  ======  ======  ======
 
 True vectors
 ------------
 
-On the three clips below 97%, most misses are lost in the coarse field. The
-coarse vector of the pixel's block lies more than 8 pixels from the true
-vector, and the refinement cannot leave C +/- 8, which also clamps the H and
-V candidates that hold the true vector. The refinement and the median lose
-little, and about one miss in ten has an end near the border. The misses
-are not a matter of convergence either. The global vector is next to the
-true motion from the second pair on, the scored frames start at the fifth
-pair, and the share of true vectors in the three scored frames is 93.8%,
-94.3% and 95.7% in ``quality_pan_33_m15`` and 94.4%, 89.9% and 88.0% in
-``quality_pan_m127_63`` (``frames.log`` of the quality run).
+Most misses are lost in the coarse field. The coarse vector of the pixel's
+block lies more than 8 pixels from the true vector, and the refinement
+cannot leave C +/- 8, which also clamps the H and V candidates that hold the
+true vector. The odd pans move by half a sample at quarter resolution, so no
+coarse candidate matches them exactly, and on isolated blocks of detailed
+texture another candidate can cost less than the vectors next to the true
+motion. With the zero candidate penalised, these pans reach 98.35% to 99.06%.
+On ``quality_pan_3_1``, ``quality_pan_33_m15`` and
+``quality_short_pan_7_m3`` the refinement now loses more than the coarse
+field, and 30% to 67% of the misses of the odd pans have an end near the
+border.
 
-The wrong blocks are isolated blocks inside the texture. Every clip below
-target moves by odd vectors, which are half a sample at quarter resolution,
-so no coarse candidate matches exactly. The following table gives, for the
-blocks of the scored frames whose centre pixel is scored and out of reach,
-how many hold the zero vector and the median SAD of three vectors. These are
-the vector chosen, the best quarter vector within one quarter sample of the
-true motion, and the best vector of the whole range.
+The following table gives, for the blocks of the scored frames whose centre
+pixel is scored and out of reach, how many hold the zero vector and the
+median SAD of three vectors. These are the vector chosen, the best quarter
+vector within one quarter sample of the true motion, and the best vector of
+the whole range.
 
 ======================  ======  ====  ======  ==========  ========
 Clip                    Blocks  Zero  Chosen  Near true   Best in
                                       SAD     motion SAD  range SAD
 ======================  ======  ====  ======  ==========  ========
-quality_pan_3_1         14      0     234     248         98
-quality_pan_33_m15      174     149   245     256         88
-quality_pan_m127_63     150     91    219     251         51
-quality_cross_pan       41      13    110     187         0
-quality_short_pan_7_m3  3       0     304     270         50
+quality_pan_3_1         14      0     222     260         87
+quality_pan_m12_6       2       2     2       0           0
+quality_pan_33_m15      20      1     215     248         79
+quality_pan_m127_63     27      8     103     228         25
+quality_cross_pan       50      16    126     187         0
+quality_short_pan_7_m3  3       0     261     216         114
 quality_short_cross     2       2     159     166         60
 ======================  ======  ====  ======  ==========  ========
 
-On the three clips below target the best vector next to the true motion
-costs more than the chosen one in the median, and far more than the best
-vector of the range, so the match cost itself points away from the motion
-and a wider search would not help. Most of these blocks in the odd pans hold
-the zero vector. The pans by even vectors, whose quarter-resolution motion
-is whole, reach 98.6% to 100%.
+In the odd pans the best vector next to the true motion still costs more
+than the chosen one in the median, so the match cost points away from the
+motion on these blocks. With every penalty at zero there were 174 such blocks
+in ``quality_pan_33_m15`` and 150 in ``quality_pan_m127_63``, most of them
+holding the zero vector. Far fewer remain, because the zero vector now needs
+a SAD at least 192 lower than that of G, which carries the pan.
 
-No register value removes the cause, because no register adds a cost to the
-zero candidate or changes the SAD of the others. On
-``quality_pan_33_m15`` the following values were tried one at a time from
-those of the register table, with the true-vector share shown.
-
-=============================  ============
-Value                          True vectors
-=============================  ============
-As in the register table       94.59%
-PENALTY = 0                    93.57%
-PENALTY = 64                   94.20%
-PENALTY = 255                  0.00%
-K = 0                          93.67%
-K = 64                         94.56%
-=============================  ============
-
-With a penalty of 255 the random updates never win, so the field never
-leaves zero. A cost of 64 added to the zero candidate, which the
-specification does not provide, was tried on a copy of the model outside the
-repository. It raised ``quality_pan_33_m15`` to 98.26% and
-``quality_pan_m127_63`` to 95.06%, and left ``quality_cross_pan``,
-``quality_cross_still`` and ``quality_short_cross`` unchanged, because their
-global vector is zero and the global candidate carries no cost.
-
-In ``quality_cross_pan`` the objects moving by (17, 1) and (-31, -3) lose
-vectors as the odd pans do. The testsrc2 background is scored on about 1,300
-pixels a frame, in its lower right corner, and in the sixth pair 565 of its
-1,309 scored pixels lose the true vector (3, 0). Their blocks hold vectors
-near (-30, 2), which spread there from the object that starts in that corner,
-because a mostly flat block matches such a candidate as well as the
-background motion.
-
-On ``quality_pan_3_1`` and ``quality_short_pan_7_m3`` the refinement loses
-more than the coarse field, but both clips reach the target.
+``quality_cross_pan`` stays below target, with 90.66%, 91.49% and 90.14% in
+its three scored frames (``frames.log`` of the quality run), against 92.31%
+over the clip with every penalty at zero. Its global vector is zero, because
+most blocks of the flat testsrc2 background hold the zero vector, so G
+offers the zero vector at no cost and ZERO has no effect. The objects moving
+by (17, 1) and (-31, -3) lose vectors as the odd pans do, and 632 of its
+3,716 misses lie within 8 pixels of a layer edge. The drop against the
+setting with every penalty at zero was not analysed further.
 
 PSNR
 ----
@@ -390,8 +365,10 @@ Mandelbrot detail reach only 27.0 to 36.4 dB in their worst frames (last
 column of the results table), while the test pattern pan reaches 55.3 dB.
 The 38 dB target therefore cannot be met on these clips with the bilinear sum
 of the interface specification (section "Pixel arithmetic"), even with the
-true vectors. The model's worst frames lie up to 6.2 dB below the true-vector
-figure, mostly because of the wrong vectors of section "True vectors". The
+true vectors. On the clips below 38 dB the model's worst frames lie up to
+2.5 dB below the true-vector figure, because of the wrong vectors of section
+"True vectors". The best worst frame among them is 36.38 dB
+(``quality_pan_2_0``), equal to its true-vector figure. The
 pans whose ends are whole samples at every measured phase
 (``quality_pan_64_32`` and ``quality_pan_128_m64``) and the test pattern pan
 pass.
