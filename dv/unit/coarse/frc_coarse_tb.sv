@@ -202,11 +202,11 @@ module frc_coarse_tb;
             wr_ready_pct,
             data_ready_pct
         );
-        "bus": code = $fscanf(fd, "%d %d", rd_limit, rd_others);
-        "penalty":
+        "kinds":
         code = $fscanf(
             fd, "%d %d %d %d", spatial_penalty, temporal_penalty, zero_penalty, global_penalty
         );
+        "bus": code = $fscanf(fd, "%d %d", rd_limit, rd_others);
         "vport": code = $fscanf(fd, "%d %d %d", pf_pct, rf_pct, vport_rows);
         "rderr": begin
           code = $fscanf(fd, "%d %d", rderr_lo[num_rderr], rderr_hi[num_rderr]);
@@ -787,11 +787,13 @@ module frc_coarse_tb;
     cfg.search.y       = 7'(search_y);
     cfg.coarse.thresh  = SadBits'(thresh);
     cfg.coarse.penalty = 8'(penalty);
-    cfg.coarse.spatial_penalty = 8'(spatial_penalty);
-    cfg.coarse.temporal_penalty = 8'(temporal_penalty);
-    cfg.coarse.zero_penalty = 8'(zero_penalty);
-    cfg.coarse.global_penalty = 8'(global_penalty);
     cfg.coarse.seed    = 32'(seed);
+
+    // COARSE_PENALTY
+    cfg.coarse.spatial_penalty  = 8'(spatial_penalty);
+    cfg.coarse.temporal_penalty = 8'(temporal_penalty);
+    cfg.coarse.zero_penalty     = 8'(zero_penalty);
+    cfg.coarse.global_penalty   = 8'(global_penalty);
   endtask
 
   task automatic do_reset();
