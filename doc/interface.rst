@@ -3075,7 +3075,7 @@ Offset   Name             Type  Fields                                          
 0x09C    FADE_CTRL        S     [12:0] BME, [19:16] SHIFT, [28:24] UNRELIABLE       0x1FFF
 0x0A0    CAD_CTRL         S     [3:0] LOCK_PERIODS                                  4
 0x0A4    CAD_THRESH       S     [31:0] VALUE, highest difference of a repeat        0
-0x0A8    COARSE_PENALTY   S     [7:0] SPATIAL, [15:8] TEMPORAL, [23:16] ZERO,       0
+0x0A8    COARSE_PENALTY   S     [7:0] SPATIAL, [15:8] TEMPORAL, [23:16] ZERO,       0x00C01804
                                 [31:24] GLOBAL
 0x0C0    GLOBAL_VEC       RO    [8:0] X, [23:16] Y, signed, full-resolution pixels  0
 0x0C4    CAD_STATUS       RO    [1:0] CADENCE, [4] LOCKED, [11:8] POSITION          0

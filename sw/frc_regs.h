@@ -362,7 +362,7 @@
 #define FRC_FADE_CTRL_RESET                   0x00001FFFu
 #define FRC_CAD_CTRL_RESET                    0x00000004u
 #define FRC_CAD_THRESH_RESET                  0x00000000u
-#define FRC_COARSE_PENALTY_RESET              0x00000000u
+#define FRC_COARSE_PENALTY_RESET              0x00C01804u
 #define FRC_GLOBAL_VEC_RESET                  0x00000000u
 #define FRC_CAD_STATUS_RESET                  0x00000000u
 #define FRC_LOCK_STATUS_RESET                 0x00000000u

@@ -971,7 +971,7 @@ class frc_tb_scenario_lib;
     rw_regs.push_back('{"FADE_CTRL", 32'h0000_1FFF, 32'h1F0F_1FFF});
     rw_regs.push_back('{"CAD_CTRL", 32'h4, 32'h0000_000F});
     rw_regs.push_back('{"CAD_THRESH", 32'h0, 32'hFFFF_FFFF});
-    rw_regs.push_back('{"COARSE_PENALTY", 32'h0, 32'hFFFF_FFFF});
+    rw_regs.push_back('{"COARSE_PENALTY", 32'h00C0_1804, 32'hFFFF_FFFF});
     foreach (rw_regs[i]) begin
       u_apb.expect_reg(rw_regs[i].name, rw_regs[i].reset);
       u_apb.write_reg(rw_regs[i].name, 32'hA5A5_5A5A & ~32'h1);

@@ -58,10 +58,10 @@ module frc_regs_shadow
           thresh: '1,
           penalty: '0,
           seed: 32'd1,
-          spatial_penalty: '0,
-          temporal_penalty: '0,
-          zero_penalty: '0,
-          global_penalty: '0
+          spatial_penalty: 8'd4,
+          temporal_penalty: 8'd24,
+          zero_penalty: 8'd192,
+          global_penalty: 8'd0
       },
       refine: '{k: '0, center_coarse: 1'b0},
       occ: '{occ_bme: '1, occ_div: '0, fade_bme: '1, fade_shift: '0, fade_unreliable: '0},

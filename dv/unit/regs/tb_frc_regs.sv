@@ -134,7 +134,7 @@ module tb_frc_regs;
     add("FADE_CTRL", 'h09C, ACC_RW, 32'h1F0F_1FFF, 32'h1F0F_1FFF, 32'h0000_1FFF);
     add("CAD_CTRL", 'h0A0, ACC_RW, 32'hF, 32'hF, 4);
     add("CAD_THRESH", 'h0A4, ACC_RW, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 0);
-    add("COARSE_PENALTY", 'h0A8, ACC_RW, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 0);
+    add("COARSE_PENALTY", 'h0A8, ACC_RW, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'h00C0_1804);
     add("GLOBAL_VEC", 'h0C0, ACC_RO, 0, 0, 0);
     add("CAD_STATUS", 'h0C4, ACC_RO, 0, 0, 0);
     add("LOCK_STATUS", 'h0C8, ACC_RO, 0, 0, 0);
