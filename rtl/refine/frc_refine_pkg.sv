@@ -62,6 +62,23 @@ package frc_refine_pkg;
   typedef frc_sample_t [ChunkWidth-1:0] frc_chunk_data_t;
 
   // ==========================================================================
+  // Search windows
+  // ==========================================================================
+  // Every segment has two windows per frame, chosen by the parity of the
+  // step. Sample (p, y) of the picture sits at [y mod 32][p mod 32], and
+  // positions outside the picture hold the nearest edge sample.
+  localparam int unsigned WinBanks = 2;
+  localparam int unsigned WinCols = 32;
+  localparam int unsigned WinColBits = 5;
+  localparam int unsigned WinLines = 32;
+  localparam int unsigned WinLineBits = 5;
+
+  typedef logic [WinColBits-1:0] frc_win_col_t;
+  typedef logic [WinLineBits-1:0] frc_win_line_t;
+  typedef frc_sample_t [WinCols-1:0] frc_win_row_t;
+  typedef frc_win_row_t [WinLines-1:0] frc_window_t;
+
+  // ==========================================================================
   // Block steps
   // ==========================================================================
   // A step is one block of every segment for the four lines of a group.
@@ -94,13 +111,13 @@ package frc_refine_pkg;
     frc_refine_nb_t nb;
   } frc_refine_blk_t;
 
-  // Lines and chunks that one frame's window must hold for a block
+  // Picture area that one frame's window must hold for a block and group,
+  // in picture columns and lines before clamping into the picture
   typedef struct packed {
-    frc_chunk_t          chunk_lo;
-    logic [2:0]          chunk_last;
-    frc_line_t           line_lo;
-    frc_line_t           line_hi;
-    logic [PairBits-1:0] pairs;
+    frc_line_t col_lo;
+    frc_line_t col_hi;
+    frc_line_t line_lo;
+    frc_line_t line_hi;
   } frc_reach_t;
 
   // Per-offset tables of one component. Ring positions are those of the
