@@ -16,6 +16,7 @@ sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 
 SEQ_FULL, SEQ_COPY, SEQ_ABORT, SEQ_RESET, SEQ_STILL = range(5)
 LEVEL = 4  # 8-bit levels scaled to 10 bits
+HIT_LATENCY = 6
 
 
 # ============================================================================
@@ -62,7 +63,8 @@ def random_field(rng, height, width, search_x, search_y):
 # ============================================================================
 def base(width, height, k, **extra):
     case = dict(width=width, height=height, k=k, search_x=128, search_y=64, k_weight=0, center=0,
-                ready_pct=100, stall_pct=0, cvec_lat_max=8, win_extra_max=0, seq=[(SEQ_FULL, 0)], err=[])
+                ready_pct=100, stall_pct=0, cvec_lat_max=8, hit_latency=HIT_LATENCY, tile_extra_max=0,
+                seq=[(SEQ_FULL, 0)], err=[])
     case.update(extra)
     return case
 
@@ -155,7 +157,7 @@ def case_special(name):
     elif name == "reset":
         case["seq"] = [(SEQ_RESET, 900), (SEQ_FULL, 0)]
     elif name == "backpressure":
-        case.update(ready_pct=35, stall_pct=30, win_extra_max=24, cvec_lat_max=40)
+        case.update(ready_pct=35, stall_pct=30, tile_extra_max=24, cvec_lat_max=40)
         case["seq"] = [(SEQ_FULL, 0), (SEQ_FULL, 0)]
     elif name == "skip":
         case["seq"] = [(SEQ_COPY, 2000), (SEQ_STILL, 2000), (SEQ_FULL, 0)]
@@ -248,7 +250,7 @@ def write(folder, case, ya, yb, field):
     os.makedirs(folder, exist_ok=True)
     with open(os.path.join(folder, "case.txt"), "w") as out:
         for key in ("width", "height", "k", "search_x", "search_y", "k_weight", "center", "ready_pct",
-                    "stall_pct", "cvec_lat_max", "win_extra_max"):
+                    "stall_pct", "cvec_lat_max", "hit_latency", "tile_extra_max"):
             out.write(f"{key} {case[key]}\n")
         if "paper" in case:
             out.write(f"paper {case['paper']}\n")

@@ -18,6 +18,8 @@ import motion  # noqa: E402
 
 SEQ_FULL, SEQ_COPY, SEQ_ABORT, SEQ_RESET, SEQ_STILL = range(5)
 UNMATCHED = 8191
+MEASURE_FIELDS = ("cycles", "first", "requests_a", "requests_b", "stalls_a", "stalls_b", "answers_a",
+                  "answers_b", "latency_a", "latency_b", "wait")
 TILE_W, TILE_H = 32, 8
 
 
@@ -30,6 +32,8 @@ def read_case(folder):
                 continue
             if words[0] == "err":
                 case["err"].append(tuple(int(v) for v in words[1:4]))
+            elif words[0] == "rate_target":
+                case["rate_target"] = float(words[1])
             elif words[0] == "seq":
                 case["seq"].append(tuple(int(v) for v in words[1:3]))
             else:
@@ -43,7 +47,7 @@ def read_dump(folder):
         for line in src:
             words = line.split()
             if words[0] == "F":
-                frames[int(words[1])] = {"kind": int(words[2]), "pixels": [], "events": None}
+                frames[int(words[1])] = {"kind": int(words[2]), "pixels": [], "events": None, "measure": None}
             elif words[0] == "P":
                 frame, x, y = (int(v) for v in words[1:4])
                 lanes = [int(v) for v in words[4:]]
@@ -52,7 +56,42 @@ def read_dump(folder):
                     frames[frame]["pixels"].append((x, y + lane, vx, vy, bme, rel))
             elif words[0] == "E":
                 frames[int(words[1])]["events"] = int(words[2])
+            elif words[0] == "R":
+                frames[int(words[1])]["measure"] = dict(zip(MEASURE_FIELDS, (int(v) for v in words[2:])))
     return frames
+
+
+# ============================================================================
+# Measurement
+# ============================================================================
+def measure(name, case, frames):
+    """One line of figures over the full frames, and the rate check."""
+    width, height = case["width"], case["height"]
+    steps = (height // 4) * (width // 32)
+    full = [frame["measure"] for frame in frames.values() if frame["kind"] == SEQ_FULL]
+    errors = []
+    if not full or any(figures is None for figures in full):
+        if "rate_target" in case:
+            errors.append("no rate measured")
+        return errors
+    total = {key: sum(figures[key] for figures in full) for key in MEASURE_FIELDS}
+    rate = len(full) * width * height / total["cycles"]
+    line = [f"case={name}", f"rate={rate:.3f}"]
+    for side, port in enumerate("ab"):
+        answers = total[f"answers_{port}"]
+        latency = total[f"latency_{port}"] / answers if answers else 0.0
+        line += [f"stall_{port}={total[f'stalls_{port}']}", f"latency_{port}={latency:.2f}",
+                 f"tiles_{port}={total[f'requests_{port}']}",
+                 f"tiles_per_step_{port}={total[f'requests_{port}'] / (len(full) * steps):.2f}"]
+    line += [f"refine_wait={total['wait']}", f"frames={len(full)}"]
+    print("measure: " + " ".join(line))
+    if "rate_target" in case:
+        for index, figures in enumerate(full):
+            frame_rate = width * height / figures["cycles"]
+            if frame_rate < case["rate_target"]:
+                errors.append(f"full frame {index} at {frame_rate:.3f} pixels per clock, "
+                              f"below {case['rate_target']}")
+    return errors
 
 
 # ============================================================================
@@ -198,6 +237,9 @@ def main():
             failed += 1
         else:
             passed += 1
+    for message in measure(os.path.basename(os.path.normpath(args.dir)), case, frames):
+        print(f"FAIL rate: {message}")
+        failed += 1
     for note in notes:
         print(note)
     if not frames:

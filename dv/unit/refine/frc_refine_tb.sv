@@ -14,6 +14,7 @@ module frc_refine_tb;
   localparam int MaxTiles = 120 * 8;
   localparam int MaxSeq = 8;
   localparam int HitLatency = 6;
+  localparam int TileLimit = 16;
   localparam int CvecLimit = 8;
   localparam int BufA = 1;
   localparam int BufB = 2;
@@ -45,16 +46,17 @@ module frc_refine_tb;
   int                  ready_pct = 100;
   int                  stall_pct = 0;
   int                  cvec_lat_max = 8;
-  int                  win_extra_max = 0;
+  int                  hit_latency = HitLatency;
+  int                  tile_extra_max = 0;
   int                  max_cycles = 2000000;
   int                  paper = 0;
-  int                  seq_kind             [MaxSeq];
-  int                  seq_arg              [MaxSeq];
+  int                  seq_kind                 [MaxSeq];
+  int                  seq_arg                  [MaxSeq];
   int                  seq_count = 0;
-  bit                  err_tile             [     2] [MaxTiles];
-  logic  [PixBits-1:0] img_a                [MaxPix];
-  logic  [PixBits-1:0] img_b                [MaxPix];
-  logic  [       15:0] field                [MaxBlk];
+  bit                  err_tile                 [     2] [MaxTiles];
+  logic  [PixBits-1:0] img_a                    [MaxPix];
+  logic  [PixBits-1:0] img_b                    [MaxPix];
+  logic  [       15:0] field                    [MaxBlk];
   int                  failures = 0;
   int                  dump;
 
@@ -89,6 +91,9 @@ module frc_refine_tb;
       if (key == "err") begin
         n = $fscanf(fd, "%d %d %d", side, tx, ty);
         err_tile[side][ty*120+tx] = 1'b1;
+      end else if (key == "rate_target") begin
+        // read by the checker only
+        n = $fscanf(fd, "%s", key);
       end else if (key == "seq") begin
         n = $fscanf(fd, "%d %d", seq_kind[seq_count], seq_arg[seq_count]);
         seq_count++;
@@ -96,20 +101,21 @@ module frc_refine_tb;
         n = $fscanf(fd, "%d", value);
         if (n != 1) $fatal(1, "bad value for %s", key);
         case (key)
-          "width":         width = value;
-          "height":        height = value;
-          "k":             k = value;
-          "search_x":      search_x = value;
-          "search_y":      search_y = value;
-          "k_weight":      k_weight = value;
-          "center":        center = value;
-          "ready_pct":     ready_pct = value;
-          "stall_pct":     stall_pct = value;
-          "cvec_lat_max":  cvec_lat_max = value;
-          "win_extra_max": win_extra_max = value;
-          "max_cycles":    max_cycles = value;
-          "paper":         paper = value;
-          default:         $fatal(1, "unknown key %s", key);
+          "width":          width = value;
+          "height":         height = value;
+          "k":              k = value;
+          "search_x":       search_x = value;
+          "search_y":       search_y = value;
+          "k_weight":       k_weight = value;
+          "center":         center = value;
+          "ready_pct":      ready_pct = value;
+          "stall_pct":      stall_pct = value;
+          "cvec_lat_max":   cvec_lat_max = value;
+          "hit_latency":    hit_latency = value;
+          "tile_extra_max": tile_extra_max = value;
+          "max_cycles":     max_cycles = value;
+          "paper":          paper = value;
+          default:          $fatal(1, "unknown key %s", key);
         endcase
       end
     end
@@ -130,11 +136,11 @@ module frc_refine_tb;
   frc_block_col_t        cvec_req_col;
   logic                  cvec_rsp_valid = 1'b0;
   frc_cvec_t             cvec_rsp = '0;
-  logic            [1:0] win_req_valid;
-  logic            [1:0] win_req_ready = '0;
-  frc_win_req_t    [1:0] win_req;
-  logic            [1:0] win_rsp_valid = '0;
-  frc_win_rsp_t    [1:0] win_rsp = '0;
+  logic            [1:0] tile_req_valid;
+  logic            [1:0] tile_req_ready = '0;
+  frc_tile_req_t   [1:0] tile_req;
+  logic            [1:0] tile_rsp_valid = '0;
+  frc_tile_rsp_t   [1:0] tile_rsp = '0;
   logic                  out_valid;
   logic                  out_ready = 1'b0;
   frc_refine_out_t       out;
@@ -151,11 +157,11 @@ module frc_refine_tb;
       .cvec_req_col_o  (cvec_req_col),
       .cvec_rsp_valid_i(cvec_rsp_valid),
       .cvec_rsp_i      (cvec_rsp),
-      .win_req_valid_o (win_req_valid),
-      .win_req_ready_i (win_req_ready),
-      .win_req_o       (win_req),
-      .win_rsp_valid_i (win_rsp_valid),
-      .win_rsp_i       (win_rsp),
+      .tile_req_valid_o(tile_req_valid),
+      .tile_req_ready_i(tile_req_ready),
+      .tile_req_o      (tile_req),
+      .tile_rsp_valid_i(tile_rsp_valid),
+      .tile_rsp_i      (tile_rsp),
       .out_valid_o     (out_valid),
       .out_ready_i     (out_ready),
       .out_o           (out),
@@ -206,29 +212,41 @@ module frc_refine_tb;
   end
 
   // ==========================================================================
-  // Cache model
+  // Cache tile ports
   // ==========================================================================
+  // Every accepted request is answered after hit_latency cycles plus a random
+  // extra, one answer a cycle per port, the earliest due first.
   typedef struct {
-    longint       due;
-    frc_win_req_t req;
-  } win_pend_t;
+    longint        accepted;
+    longint        due;
+    frc_tile_req_t req;
+  } tile_pend_t;
 
-  win_pend_t win_queue[2][$];
-  longint    win_last_due[2] = '{0, 0};
-  longint    win_count[2] = '{0, 0};
+  tile_pend_t    tile_queue      [2]           [       $];
+  bit            tag_busy        [2]           [TileTags];
+  longint        tile_count      [2] = '{0, 0};
+  bit            tile_held       [2] = '{0, 0};
+  frc_tile_req_t tile_held_req   [2];
 
-  function automatic frc_win_rsp_t answer(int side, frc_win_req_t req);
-    frc_win_rsp_t rsp;
-    int x;
-    int y;
-    x   = int'(req.x);
-    y   = int'(req.y);
-    rsp = '0;
-    for (int r = 0; r < WinHeight; r++) begin
-      for (int c = 0; c < WinWidth; c++) begin
-        rsp.pix[r][c].y = side == 0 ? img_a[(y+r)*width+x+c] : img_b[(y+r)*width+x+c];
-        rsp.pix[r][c].c = 10'd512;
-        if (err_tile[side][((y+r)/8)*120+(x+c)/32]) rsp.err = 1'b1;
+  // Per frame measurement
+  longint        tile_requests   [2] = '{0, 0};
+  longint        tile_stalls     [2] = '{0, 0};
+  longint        tile_answers    [2] = '{0, 0};
+  longint        tile_latency    [2] = '{0, 0};
+  longint        wait_events = 0;
+
+  function automatic frc_tile_rsp_t answer(int side, frc_tile_req_t req);
+    frc_tile_rsp_t rsp;
+    int            x0;
+    int            y0;
+    x0      = TileWidth * int'(req.tile.col);
+    y0      = TileHeight * int'(req.tile.row);
+    rsp     = '0;
+    rsp.tag = req.tag;
+    rsp.err = err_tile[side][int'(req.tile.row)*120+int'(req.tile.col)];
+    for (int r = 0; r < TileHeight; r++) begin
+      for (int c = 0; c < TileWidth; c++) begin
+        rsp.luma[r][c] = side == 0 ? img_a[(y0+r)*width+x0+c] : img_b[(y0+r)*width+x0+c];
       end
     end
     return rsp;
@@ -236,35 +254,65 @@ module frc_refine_tb;
 
   for (genvar side = 0; side < 2; side++) begin : gen_cache
     always @(posedge clk) begin
-      win_rsp_valid[side] <= 1'b0;
+      tile_rsp_valid[side] <= 1'b0;
       if (!rst_n) begin
-        win_queue[side].delete();
-        win_req_ready[side] <= 1'b0;
+        tile_queue[side].delete();
+        for (int t = 0; t < TileTags; t++) tag_busy[side][t] = 1'b0;
+        tile_held[side] = 1'b0;
+        tile_req_ready[side] <= 1'b0;
       end else begin
-        if (win_req_valid[side] && win_req_ready[side]) begin
-          win_pend_t pend;
-          longint due;
-          frc_win_req_t req;
-          req = win_req[side];
-          if (int'(req.buf_idx) != (side == 0 ? BufA : BufB))
-            fail("window request for the wrong buffer");
-          if (req.x[0] || int'(req.x) + WinWidth > width || int'(req.y) + WinHeight > height)
-            fail($sformatf("window request outside the picture (%0d, %0d)", req.x, req.y));
-          due = cycle + HitLatency - 1 + longint'($urandom_range(win_extra_max, 0));
-          if (due <= win_last_due[side]) due = win_last_due[side] + 1;
-          win_last_due[side] = due;
-          pend.due = due;
+        // Held request
+        if (tile_held[side] && !(tile_req_valid[side] && tile_req[side] == tile_held_req[side]))
+          fail($sformatf("tile request of port %0d dropped or changed before ready", side));
+        tile_held[side]     = tile_req_valid[side] && !tile_req_ready[side];
+        tile_held_req[side] = tile_req[side];
+        if (tile_held[side]) tile_stalls[side]++;
+
+        // Accept
+        if (tile_req_valid[side] && tile_req_ready[side]) begin
+          tile_pend_t    pend;
+          frc_tile_req_t req;
+          req = tile_req[side];
+          if (int'(req.tile.buf_idx) != (side == 0 ? BufA : BufB))
+            fail($sformatf("tile request of port %0d for buffer %0d", side, req.tile.buf_idx));
+          if (int'(req.tile.col) >= width / TileWidth || int'(req.tile.row) >= height / TileHeight)
+            fail($sformatf(
+                 "port %0d tile (%0d, %0d) outside the picture", side, req.tile.col, req.tile.row));
+          if (tag_busy[side][req.tag])
+            fail($sformatf("tag %0d of port %0d reused while unanswered", req.tag, side));
+          tag_busy[side][req.tag] = 1'b1;
+          pend.accepted = cycle;
+          pend.due = cycle + hit_latency - 1 + longint'($urandom_range(tile_extra_max, 0));
           pend.req = req;
-          win_queue[side].push_back(pend);
-          win_count[side]++;
+          tile_queue[side].push_back(pend);
+          if (tile_queue[side].size() > TileLimit)
+            fail($sformatf("more than %0d tile requests of port %0d unanswered", TileLimit, side));
+          tile_count[side]++;
+          tile_requests[side]++;
         end
-        if (win_queue[side].size() > 0 && win_queue[side][0].due <= cycle) begin
-          win_pend_t pend;
-          pend = win_queue[side].pop_front();
-          win_rsp_valid[side] <= 1'b1;
-          win_rsp[side]       <= answer(side, pend.req);
+
+        // Answer
+        begin
+          int pick;
+          pick = -1;
+          for (int i = 0; i < tile_queue[side].size(); i++) begin
+            if (tile_queue[side][i].due <= cycle &&
+                (pick < 0 || tile_queue[side][i].due < tile_queue[side][pick].due))
+              pick = i;
+          end
+          if (pick >= 0) begin
+            tile_pend_t pend;
+            pend = tile_queue[side][pick];
+            tile_queue[side].delete(pick);
+            tag_busy[side][pend.req.tag] = 1'b0;
+            tile_rsp_valid[side] <= 1'b1;
+            tile_rsp[side]       <= answer(side, pend.req);
+            tile_answers[side]++;
+            tile_latency[side] += cycle + 1 - pend.accepted;
+          end
         end
-        win_req_ready[side] <= $urandom_range(99, 0) >= stall_pct;
+
+        tile_req_ready[side] <= $urandom_range(99, 0) >= stall_pct;
       end
     end
   end
@@ -286,10 +334,12 @@ module frc_refine_tb;
     if (rst_n) begin
       out_ready <= $urandom_range(99, 0) < ready_pct;
       for (int ev = 0; ev < NumEvents; ev++) begin
-        if (ev != FRC_EV_REFINE_RRESP_ERR && events[ev] != '0)
-          fail("event other than REFINE_RRESP_ERR");
+        if (ev != FRC_EV_REFINE_RRESP_ERR && ev != FRC_EV_REFINE_WAIT && events[ev] != '0)
+          fail($sformatf("event %0d is not one of the refinement", ev));
       end
+      if (int'(events[FRC_EV_REFINE_WAIT]) > 1) fail("REFINE_WAIT stepped by more than one");
       err_events += int'(events[FRC_EV_REFINE_RRESP_ERR]);
+      wait_events += longint'(events[FRC_EV_REFINE_WAIT]);
       if (out_valid && out_ready) begin
         int x;
         int y;
@@ -352,6 +402,13 @@ module frc_refine_tb;
     group_cols  = 0;
     words       = 0;
     err_events  = 0;
+    wait_events = 0;
+    for (int side = 0; side < 2; side++) begin
+      tile_requests[side] = 0;
+      tile_stalls[side]   = 0;
+      tile_answers[side]  = 0;
+      tile_latency[side]  = 0;
+    end
     frame_begin = cycle;
     frame_start <= 1'b1;
     @(posedge clk);
@@ -378,12 +435,10 @@ module frc_refine_tb;
     if (words != longint'(width / 4 * height)) begin
       fail($sformatf("frame %0d delivered %0d of %0d words", frame_idx, words, width / 4 * height));
     end else begin
-      real rate;
-      rate = real'(width * height) / real'(last_out - frame_begin + 1);
-      $display("rate: %0d pixels in %0d cycles from the frame start, %0.3f pixels per clock",
-               width * height, last_out - frame_begin + 1, rate);
-      $fdisplay(dump, "R %0d %0d %0d", frame_idx, last_out - frame_begin + 1,
-                first_out - frame_begin);
+      $fdisplay(dump, "R %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", frame_idx,
+                last_out - frame_begin + 1, first_out - frame_begin, tile_requests[0],
+                tile_requests[1], tile_stalls[0], tile_stalls[1], tile_answers[0], tile_answers[1],
+                tile_latency[0], tile_latency[1], wait_events);
     end
   endtask
 
@@ -413,14 +468,14 @@ module frc_refine_tb;
           run_full();
         end
         SeqCopy, SeqStill: begin
-          longint win_before;
+          longint tile_before;
           int     cvec_before;
           start_frame(seq_kind[s]);
-          win_before  = win_count[0] + win_count[1];
+          tile_before = tile_count[0] + tile_count[1];
           cvec_before = cvec_count;
           run_cycles(seq_arg[s]);
           // A request held on a port across the frame start may still be taken.
-          if (win_count[0] + win_count[1] - win_before > 2 || cvec_count != cvec_before)
+          if (tile_count[0] + tile_count[1] - tile_before > 2 || cvec_count != cvec_before)
             fail("requests in a frame that is not interpolated");
         end
         SeqAbort: begin
