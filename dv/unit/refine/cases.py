@@ -14,9 +14,16 @@ import numpy as np
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 
+import clamp_cases  # noqa: E402
+
 SEQ_FULL, SEQ_COPY, SEQ_ABORT, SEQ_RESET, SEQ_STILL = range(5)
 LEVEL = 4  # 8-bit levels scaled to 10 bits
 HIT_LATENCY = 6
+
+# Pixels per core clock that the refinement must deliver at the top level
+RATE_TARGET = 3.2
+RATE_CASES = ("perf_pan4k_mixed", "perf_jitter", "random_a", "random_b", "perf_small_k1", "perf_vary_k1",
+              "perf_vary_k15")
 
 
 # ============================================================================
@@ -187,6 +194,17 @@ def case_perf(name):
         field[..., 0] += rng.integers(0, 2, size=field.shape[:2])
         field[..., 1] += rng.integers(0, 2, size=field.shape[:2])
         return base(width, height, k, k_weight=13), ya, yb, field
+    if name in ("perf_vary_k1", "perf_vary_k15"):
+        # Every other block keeps the true vector and the blocks between take
+        # small vectors, so no block shares its coarse vector with a neighbour.
+        width, height, k, vx, vy = 3840, 32, int(name[len("perf_vary_k"):]), 128, 64
+        ya = texture(rng, height, width, smooth=1)
+        yb = shifted(ya, vx, vy)
+        field = uniform_field(height, width, vx // 2, vy // 2)
+        shape = field[:, 1::2, 0].shape
+        field[:, 1::2, 0] = rng.integers(-10, 8, size=shape)
+        field[:, 1::2, 1] = rng.integers(-8, 8, size=shape)
+        return base(width, height, k, k_weight=13), ya, yb, field
     if name == "perf_pan4k":
         width, height, k, vx, vy = 3840, 32, 8, 128, 64
     elif name == "perf_pan4k_k15":
@@ -211,7 +229,7 @@ CASES = ["paper", "paper_coarse", "pan_even", "pan_odd", "pan_wide", "thin_line_
          "random_a", "random_b", "random_wide", "min_size", "random_center", "k_max", "k_zero", "search_y_zero",
          "k_phase_1", "k_phase_15", "ties", "rresp_err", "abort", "reset", "backpressure", "skip", "perf_pan4k",
          "perf_small_k1", "perf_jitter", "clip_pan", "clip_cross", "perf_pan4k_k15",
-         "perf_pan4k_mixed"]
+         "perf_pan4k_mixed", "perf_vary_k1", "perf_vary_k15"] + clamp_cases.CASES
 
 
 def make(name):
@@ -235,6 +253,8 @@ def make(name):
     if name.startswith("clip_"):
         import clip_cases
         return clip_cases.case_clip(name, base)
+    if name in clamp_cases.CASES:
+        return clamp_cases.case_clamp(name, sys.modules[__name__])
     raise SystemExit(f"unknown case {name}")
 
 
@@ -252,8 +272,9 @@ def write(folder, case, ya, yb, field):
         for key in ("width", "height", "k", "search_x", "search_y", "k_weight", "center", "ready_pct",
                     "stall_pct", "cvec_lat_max", "hit_latency", "tile_extra_max"):
             out.write(f"{key} {case[key]}\n")
-        if "paper" in case:
-            out.write(f"paper {case['paper']}\n")
+        for key in ("paper", "rate_target"):
+            if key in case:
+                out.write(f"{key} {case[key]}\n")
         for kind, arg in case["seq"]:
             out.write(f"seq {kind} {arg}\n")
         for side, tx, ty in case["err"]:
@@ -277,6 +298,8 @@ def main():
         print("\n".join(CASES))
         return
     case, ya, yb, field = make(args.make)
+    if args.make in RATE_CASES:
+        case["rate_target"] = RATE_TARGET
     write(args.dir, case, ya, yb, field)
 
 

@@ -61,7 +61,6 @@ for test in "${tests[@]}"; do
     fail=$((fail + 1))
     echo "FAIL $test (exit $status/$check_status, testbench ${tb_summary:-no summary}, checker ${check_summary:-no summary})"
     grep -E 'FAIL|Error|Assertion|%Warning|Traceback' "$log" "$dir/check.log" | head -n 10
-    grep -hE '^measure:' "$dir/check.log" || true
     # A mutant run needs only the first failing case
     [ -n "${FRC_STOP_ON_FAIL:-}" ] && break
   fi
