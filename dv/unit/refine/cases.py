@@ -154,6 +154,28 @@ def case_ties():
     return base(width, height, 8, search_x=16, search_y=8, k_weight=0), ya, yb, field
 
 
+def case_read_error(name):
+    rng = np.random.default_rng(41)
+    if name == "rresp_err_far":
+        # A full-range pan, so reaches run far from the block into bad tiles
+        width, height = 512, 32
+        ya = texture(rng, height, width, smooth=1)
+        yb = shifted(ya, 128, 64)
+        field = uniform_field(height, width, 64, 32)
+        field[:, 1::2, 0] = rng.integers(-64, 65, size=field[:, 1::2, 0].shape)
+        case = base(width, height, 9, k_weight=13, center=1, err=[(1, 15, 3), (0, 2, 0), (1, 9, 1)])
+        return case, ya, yb, field
+    case, ya, yb, field = case_random("random_b", 23)
+    if name == "rresp_err_edges":
+        # corner tiles, reached only after clamping into the picture
+        case["err"] = [(0, 0, 0), (1, 3, 3), (0, 3, 0), (1, 0, 3)]
+    else:
+        case.update(ready_pct=60, stall_pct=25, tile_extra_max=30, cvec_lat_max=20)
+        case["err"] = [(0, 1, 2), (1, 2, 1), (1, 1, 1)]
+        case["seq"] = [(SEQ_FULL, 0), (SEQ_ABORT, 500), (SEQ_FULL, 0)]
+    return case, ya, yb, field
+
+
 def case_special(name):
     case, ya, yb, field = case_random("random_a", 21)
     if name == "rresp_err":
@@ -229,7 +251,8 @@ CASES = ["paper", "paper_coarse", "pan_even", "pan_odd", "pan_wide", "thin_line_
          "random_a", "random_b", "random_wide", "min_size", "random_center", "k_max", "k_zero", "search_y_zero",
          "k_phase_1", "k_phase_15", "ties", "rresp_err", "abort", "reset", "backpressure", "skip", "perf_pan4k",
          "perf_small_k1", "perf_jitter", "clip_pan", "clip_cross", "perf_pan4k_k15",
-         "perf_pan4k_mixed", "perf_vary_k1", "perf_vary_k15"] + clamp_cases.CASES
+         "perf_pan4k_mixed", "perf_vary_k1", "perf_vary_k15", "rresp_err_edges", "rresp_err_far",
+         "rresp_err_stall"] + clamp_cases.CASES
 
 
 def make(name):
@@ -248,6 +271,8 @@ def make(name):
         return case_ties()
     if name in ("rresp_err", "abort", "reset", "backpressure", "skip"):
         return case_special(name)
+    if name.startswith("rresp_err_"):
+        return case_read_error(name)
     if name.startswith("perf_"):
         return case_perf(name)
     if name.startswith("clip_"):
