@@ -51,6 +51,7 @@ interp/frc_interp_geom.sv
 interp/frc_outbuf.sv
 interp/frc_rescue.sv
 refine/frc_refine.sv
+refine/frc_refine_band.sv
 refine/frc_refine_fill.sv
 refine/frc_refine_loop.sv
 refine/frc_refine_prep.sv

@@ -14,6 +14,8 @@ module frc_fifo #(
     /* verilator lint_off SYNCASYNCNET */
     input  logic                 rst_ni,
     /* verilator lint_on SYNCASYNCNET */
+    // Empties the FIFO. Words pushed or popped in the same cycle are dropped.
+    input  logic                 flush_i = 1'b0,
     input  logic                 in_valid_i,
     output logic                 in_ready_o,
     input  logic [    Width-1:0] in_data_i,
@@ -43,8 +45,8 @@ module frc_fifo #(
   logic   pop;
   count_t count_q;
 
-  assign push       = in_valid_i && in_ready_o;
-  assign pop        = out_valid_o && out_ready_i;
+  assign push       = in_valid_i && in_ready_o && !flush_i;
+  assign pop        = out_valid_o && out_ready_i && !flush_i;
   assign in_ready_o = live_q && count_q != count_t'(Depth);
   assign count_o    = count_q;
 
@@ -54,7 +56,7 @@ module frc_fifo #(
       count_q <= '0;
     end else begin
       live_q  <= 1'b1;
-      count_q <= count_q + count_t'(push) - count_t'(pop);
+      count_q <= flush_i ? '0 : count_q + count_t'(push) - count_t'(pop);
     end
   end
 
@@ -76,6 +78,9 @@ module frc_fifo #(
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
+        wr_addr_q <= '0;
+        rd_addr_q <= '0;
+      end else if (flush_i) begin
         wr_addr_q <= '0;
         rd_addr_q <= '0;
       end else begin
@@ -142,6 +147,14 @@ module frc_fifo #(
         out_wr_q    <= '0;
         out_rd_q    <= '0;
         out_count_q <= '0;
+      end else if (flush_i) begin
+        wr_addr_q   <= '0;
+        rd_addr_q   <= '0;
+        ram_count_q <= '0;
+        pending_q   <= 1'b0;
+        out_wr_q    <= '0;
+        out_rd_q    <= '0;
+        out_count_q <= '0;
       end else begin
         if (push) begin
           wr_addr_q <= next_addr(wr_addr_q);
@@ -180,7 +193,8 @@ module frc_fifo #(
   // Assertions
   // ==========================================================================
   `FRC_ASSERT(CountBound, 32'(count_q) <= Depth)
-  `FRC_ASSERT_STABLE(OutStable, out_valid_o, out_ready_i, out_data_o)
+  `FRC_ASSERT(OutStable, out_valid_o && !out_ready_i && !flush_i |=> out_valid_o
+                        && $stable(out_data_o))
   `FRC_COVER(Full, count_q == count_t'(Depth))
 
 endmodule

@@ -30,12 +30,12 @@ module frc_refine
     input  logic           cvec_rsp_valid_i,
     input  frc_cvec_t      cvec_rsp_i,
 
-    // luma windows through the cache, 0 from A and 1 from B
-    output logic         [1:0] win_req_valid_o,
-    input  logic         [1:0] win_req_ready_i,
-    output frc_win_req_t [1:0] win_req_o,
-    input  logic         [1:0] win_rsp_valid_i,
-    input  frc_win_rsp_t [1:0] win_rsp_i,
+    // luma tiles through the cache, 0 from A and 1 from B
+    output logic          [1:0] tile_req_valid_o,
+    input  logic          [1:0] tile_req_ready_i,
+    output frc_tile_req_t [1:0] tile_req_o,
+    input  logic          [1:0] tile_rsp_valid_i,
+    input  frc_tile_rsp_t [1:0] tile_rsp_i,
 
     // refined vectors, lane l is pixel (x, y + l)
     output logic            out_valid_o,
@@ -48,7 +48,8 @@ module frc_refine
   localparam int unsigned OutDepth = 8;
   localparam int unsigned OutBits = 3;
   localparam int unsigned Sides = 2;
-  localparam int unsigned DrainCycles = 3;
+  localparam int unsigned OutCountBits = $clog2(OutDepth + 1);
+  localparam int unsigned DrainCycles = 2;
 
   // ==========================================================================
   // Frame setup
@@ -155,6 +156,7 @@ module frc_refine
       .search_x_i     (search_x_q),
       .search_y_i     (search_y_q),
       .center_coarse_i(center_q),
+      .k_weight_i     (k_weight_q),
       .blk_valid_i    (blk_valid),
       .blk_ready_o    (blk_ready),
       .blk_i          (blk),
@@ -166,25 +168,34 @@ module frc_refine
   // ==========================================================================
   // Step ring
   // ==========================================================================
-  // An entry holds the four blocks of a step from the last table written
-  // until its last pixel has read the windows.
-  frc_refine_desc_t [      Steps-1:0][RefineSegs-1:0] step_desc_q;
-  logic             [      Steps-1:0]                 full_q;
-  logic             [      Sides-1:0][     Steps-1:0] filled_q;
-  frc_step_t                                          wr_step_q;
-  frc_seg_t                                           wr_seg_q;
-  frc_step_t        [      Sides-1:0]                 fill_step_q;
-  frc_step_t                                          cur_step_q;
+  // Step n sits in slot n mod 4 from its last block record until its last
+  // pixel has read the windows, and uses window bank n mod 2. A slot passes
+  // to the fills, then to the band reader, then to pixel issue.
+  frc_refine_desc_t [Steps-1:0][RefineSegs-1:0] step_desc_q;
+  logic             [Steps-1:0]                 full_q;
+  logic             [Sides-1:0][     Steps-1:0] handed_q;
+  logic             [Steps-1:0]                 banded_q;
+  frc_step_t                                    wr_step_q;
+  frc_seg_t                                     wr_seg_q;
+  frc_step_t        [Sides-1:0]                 fill_step_q;
+  frc_step_t                                    band_step_q;
+  frc_step_t                                    cur_step_q;
 
-  logic             [      Sides-1:0]                 fill_valid;
-  logic             [      Sides-1:0]                 fill_done;
-  logic             [      Sides-1:0][     Steps-1:0] pending;
-  frc_reach_t       [      Sides-1:0][RefineSegs-1:0] fill_reach;
-  frc_reach_t       [      Sides-1:0][RefineSegs-1:0] check_reach;
-  logic             [      Sides-1:0][RefineSegs-1:0] side_bad;
-  logic             [DrainCycles-1:0]                 retire_q;
-  frc_step_t        [DrainCycles-1:0]                 retire_step_q;
-  logic                                               step_end;
+  logic             [Sides-1:0]                 fill_valid;
+  logic             [Sides-1:0]                 fill_ready;
+  frc_reach_t       [Sides-1:0][RefineSegs-1:0] fill_reach;
+  logic             [Sides-1:0][  WinBanks-1:0][RefineSegs-1:0] filled;
+  logic             [Sides-1:0][  WinBanks-1:0][RefineSegs-1:0] bad;
+  logic             [  WinBanks-1:0]            release_bank;
+  logic             [DrainCycles-1:0]           retire_q;
+  frc_step_t        [DrainCycles-1:0]           retire_step_q;
+  logic                                         step_end;
+
+  logic                                         band_valid;
+  logic                                         band_taken;
+  logic                                         band_done;
+  frc_step_t                                    band_done_step;
+  logic             [RefineSegs-1:0]            band_filled;
 
   assign desc_ready = !full_q[wr_step_q];
 
@@ -197,19 +208,23 @@ module frc_refine
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       full_q        <= '0;
-      filled_q      <= '0;
+      handed_q      <= '0;
+      banded_q      <= '0;
       wr_step_q     <= '0;
       wr_seg_q      <= '0;
       fill_step_q   <= '0;
+      band_step_q   <= '0;
       cur_step_q    <= '0;
       retire_q      <= '0;
       retire_step_q <= '0;
     end else if (flush) begin
       full_q      <= '0;
-      filled_q    <= '0;
+      handed_q    <= '0;
+      banded_q    <= '0;
       wr_step_q   <= '0;
       wr_seg_q    <= '0;
       fill_step_q <= '0;
+      band_step_q <= '0;
       cur_step_q  <= '0;
       retire_q    <= '0;
     end else begin
@@ -221,10 +236,16 @@ module frc_refine
         end
       end
       for (int side = 0; side < Sides; side++) begin
-        if (fill_done[side]) begin
-          filled_q[side][fill_step_q[side]] <= 1'b1;
+        if (fill_valid[side] && fill_ready[side]) begin
+          handed_q[side][fill_step_q[side]] <= 1'b1;
           fill_step_q[side]                 <= fill_step_q[side] + 1'b1;
         end
+      end
+      if (band_taken) begin
+        band_step_q <= band_step_q + 1'b1;
+      end
+      if (band_done) begin
+        banded_q[band_done_step] <= 1'b1;
       end
       if (step_end) begin
         cur_step_q <= cur_step_q + 1'b1;
@@ -232,74 +253,112 @@ module frc_refine
       retire_q      <= {retire_q[DrainCycles-2:0], step_end};
       retire_step_q <= {retire_step_q[DrainCycles-2:0], cur_step_q};
       if (retire_q[DrainCycles-1]) begin
-        full_q[retire_step_q[DrainCycles-1]] <= 1'b0;
+        full_q[retire_step_q[DrainCycles-1]]   <= 1'b0;
+        banded_q[retire_step_q[DrainCycles-1]] <= 1'b0;
         for (int side = 0; side < Sides; side++) begin
-          filled_q[side][retire_step_q[DrainCycles-1]] <= 1'b0;
+          handed_q[side][retire_step_q[DrainCycles-1]] <= 1'b0;
         end
       end
+    end
+  end
+
+  // The last pixel of a step reads the windows two cycles after its issue,
+  // and the bank is released in that cycle.
+  always_comb begin
+    release_bank = '0;
+    if (retire_q[DrainCycles-1]) begin
+      release_bank[retire_step_q[DrainCycles-1][0]] = 1'b1;
     end
   end
 
   // ==========================================================================
   // Window fills
   // ==========================================================================
-  frc_chunk_data_t ring_a[RefineSegs][RingRows][ChunkSlots];
-  frc_chunk_data_t ring_b[RefineSegs][RingRows][ChunkSlots];
+  frc_window_t win_a[RefineSegs][WinBanks];
+  frc_window_t win_b[RefineSegs][WinBanks];
 
   always_comb begin
     for (int side = 0; side < Sides; side++) begin
-      fill_valid[side] = full_q[fill_step_q[side]] && !filled_q[side][fill_step_q[side]];
+      fill_valid[side] = full_q[fill_step_q[side]] && !handed_q[side][fill_step_q[side]];
       for (int seg = 0; seg < RefineSegs; seg++) begin
-        fill_reach[side][seg]  = step_desc_q[fill_step_q[side]][seg].reach[side];
-        check_reach[side][seg] = step_desc_q[cur_step_q][seg].reach[side];
+        fill_reach[side][seg] = step_desc_q[fill_step_q[side]][seg].reach[side];
       end
     end
   end
 
   frc_refine_fill u_fill_a (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .flush_i        (flush),
-      .buf_i          (buf_q[0]),
-      .width_i        (width_q),
-      .height_i       (height_q),
-      .step_valid_i   (fill_valid[0]),
-      .step_i         (fill_step_q[0]),
-      .step_reach_i   (fill_reach[0]),
-      .step_done_o    (fill_done[0]),
-      .live_i         (filled_q[0]),
-      .pending_o      (pending[0]),
-      .check_reach_i  (check_reach[0]),
-      .bad_o          (side_bad[0]),
-      .win_req_valid_o(win_req_valid_o[0]),
-      .win_req_ready_i(win_req_ready_i[0]),
-      .win_req_o      (win_req_o[0]),
-      .win_rsp_valid_i(win_rsp_valid_i[0]),
-      .win_rsp_i      (win_rsp_i[0]),
-      .ring_o         (ring_a)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (flush),
+      .buf_i           (buf_q[0]),
+      .width_i         (width_q),
+      .height_i        (height_q),
+      .step_valid_i    (fill_valid[0]),
+      .step_ready_o    (fill_ready[0]),
+      .step_reach_i    (fill_reach[0]),
+      .filled_o        (filled[0]),
+      .bad_o           (bad[0]),
+      .release_i       (release_bank),
+      .tile_req_valid_o(tile_req_valid_o[0]),
+      .tile_req_ready_i(tile_req_ready_i[0]),
+      .tile_req_o      (tile_req_o[0]),
+      .tile_rsp_valid_i(tile_rsp_valid_i[0]),
+      .tile_rsp_i      (tile_rsp_i[0]),
+      .win_o           (win_a)
   );
 
   frc_refine_fill u_fill_b (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .flush_i        (flush),
-      .buf_i          (buf_q[1]),
-      .width_i        (width_q),
-      .height_i       (height_q),
-      .step_valid_i   (fill_valid[1]),
-      .step_i         (fill_step_q[1]),
-      .step_reach_i   (fill_reach[1]),
-      .step_done_o    (fill_done[1]),
-      .live_i         (filled_q[1]),
-      .pending_o      (pending[1]),
-      .check_reach_i  (check_reach[1]),
-      .bad_o          (side_bad[1]),
-      .win_req_valid_o(win_req_valid_o[1]),
-      .win_req_ready_i(win_req_ready_i[1]),
-      .win_req_o      (win_req_o[1]),
-      .win_rsp_valid_i(win_rsp_valid_i[1]),
-      .win_rsp_i      (win_rsp_i[1]),
-      .ring_o         (ring_b)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (flush),
+      .buf_i           (buf_q[1]),
+      .width_i         (width_q),
+      .height_i        (height_q),
+      .step_valid_i    (fill_valid[1]),
+      .step_ready_o    (fill_ready[1]),
+      .step_reach_i    (fill_reach[1]),
+      .filled_o        (filled[1]),
+      .bad_o           (bad[1]),
+      .release_i       (release_bank),
+      .tile_req_valid_o(tile_req_valid_o[1]),
+      .tile_req_ready_i(tile_req_ready_i[1]),
+      .tile_req_o      (tile_req_o[1]),
+      .tile_rsp_valid_i(tile_rsp_valid_i[1]),
+      .tile_rsp_i      (tile_rsp_i[1]),
+      .win_o           (win_b)
+  );
+
+  // ==========================================================================
+  // Bands
+  // ==========================================================================
+  // The band reader takes a step once both fills hold it, and reads each
+  // segment once both of its windows are filled.
+  logic                                           fetch_bank;
+  frc_seg_t                                       fetch_seg;
+  logic             [PixelBits-1:0]               fetch_pixel;
+  frc_bme_t         [BandKinds-1:0][RefineLanes-1:0] fetch_bme;
+
+  assign band_valid  = full_q[band_step_q] && handed_q[0][band_step_q] && handed_q[1][band_step_q]
+                       && !banded_q[band_step_q];
+  assign band_filled = filled[0][band_step_q[0]] & filled[1][band_step_q[0]];
+
+  frc_refine_band u_band (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush),
+      .step_valid_i (band_valid),
+      .step_slot_i  (band_step_q),
+      .desc_i       (step_desc_q[band_step_q]),
+      .filled_i     (band_filled),
+      .step_taken_o (band_taken),
+      .done_o       (band_done),
+      .done_slot_o  (band_done_step),
+      .win_a_i      (win_a),
+      .win_b_i      (win_b),
+      .fetch_bank_i (fetch_bank),
+      .fetch_seg_i  (fetch_seg),
+      .fetch_pixel_i(fetch_pixel),
+      .fetch_bme_o  (fetch_bme)
   );
 
   // ==========================================================================
@@ -309,17 +368,23 @@ module frc_refine
   // no sooner than four cycles after the last, when its left neighbour has
   // left the compare. A gap only delays the rotation.
   logic            [IssueBits-1:0] issue_pos_q;
+  logic                            cur_bank;
+  frc_seg_t                        issue_seg;
   logic                            step_ready;
+  logic                            room;
   logic                            issue;
   logic            [    OutBits:0] credit_q;
   logic                            out_push;
   logic                            out_pop;
   frc_refine_out_t                 loop_out;
 
-  assign step_ready = full_q[cur_step_q] && filled_q[0][cur_step_q] && filled_q[1][cur_step_q]
-                      && !pending[0][cur_step_q] && !pending[1][cur_step_q];
-  assign issue = step_ready && credit_q < (OutBits + 1)'(OutDepth) && !flush;
-  assign step_end = issue && issue_pos_q == '1;
+  assign cur_bank   = cur_step_q[0];
+  assign issue_seg  = frc_seg_t'(issue_pos_q);
+  assign step_ready = full_q[cur_step_q] && banded_q[cur_step_q]
+                      && &filled[0][cur_bank] && &filled[1][cur_bank];
+  assign room       = credit_q < (OutBits + 1)'(OutDepth);
+  assign issue      = step_ready && room && !flush;
+  assign step_end   = issue && issue_pos_q == '1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -335,60 +400,55 @@ module frc_refine
   end
 
   frc_refine_loop u_loop (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .flush_i(flush),
-      .k_weight_i(k_weight_q),
-      .issue_i(issue),
-      .issue_step_i(cur_step_q),
-      .issue_seg_i(frc_seg_t'(issue_pos_q)),
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush),
+      .issue_i      (issue),
+      .issue_slot_i (cur_step_q),
+      .issue_seg_i  (issue_seg),
       .issue_pixel_i(issue_pos_q[IssueBits-1:SegBits]),
-      .issue_bad_i(side_bad[0][issue_pos_q[SegBits-1:0]] || side_bad[1][issue_pos_q[SegBits-1:0]]),
-      .desc_i(step_desc_q),
-      .ring_a_i(ring_a),
-      .ring_b_i(ring_b),
-      .out_valid_o(out_push),
-      .out_o(loop_out)
+      .issue_bad_i  (bad[0][cur_bank][issue_seg] || bad[1][cur_bank][issue_seg]),
+      .desc_i       (step_desc_q),
+      .fetch_bank_o (fetch_bank),
+      .fetch_seg_o  (fetch_seg),
+      .fetch_pixel_o(fetch_pixel),
+      .fetch_bme_i  (fetch_bme),
+      .win_a_i      (win_a),
+      .win_b_i      (win_b),
+      .out_valid_o  (out_push),
+      .out_o        (loop_out)
   );
 
   // ==========================================================================
   // Output queue
   // ==========================================================================
   // Issue takes a credit for every pixel, so the queue never overflows.
-  frc_refine_out_t               queue_q       [OutDepth];
-  logic            [OutBits-1:0] queue_wr_q;
-  logic            [OutBits-1:0] queue_rd_q;
-  logic            [  OutBits:0] queue_count_q;
+  logic                 queue_ready;
+  logic [OutCountBits-1:0] queue_count;
 
-  assign out_valid_o = queue_count_q != '0 && !flush;
-  assign out_o       = queue_q[queue_rd_q];
-  assign out_pop     = out_valid_o && out_ready_i;
+  frc_fifo #(
+      .Width($bits(frc_refine_out_t)),
+      .Depth(OutDepth)
+  ) u_out_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush),
+      .in_valid_i (out_push),
+      .in_ready_o (queue_ready),
+      .in_data_i  (loop_out),
+      .out_valid_o(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .out_data_o (out_o),
+      .count_o    (queue_count)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (out_push) begin
-      queue_q[queue_wr_q] <= loop_out;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queue_wr_q    <= '0;
-      queue_rd_q    <= '0;
-      queue_count_q <= '0;
-    end else if (flush) begin
-      queue_wr_q    <= '0;
-      queue_rd_q    <= '0;
-      queue_count_q <= '0;
-    end else begin
-      queue_wr_q    <= queue_wr_q + OutBits'(out_push);
-      queue_rd_q    <= queue_rd_q + OutBits'(out_pop);
-      queue_count_q <= queue_count_q + (OutBits + 1)'(out_push) - (OutBits + 1)'(out_pop);
-    end
-  end
+  assign out_pop = out_valid_o && out_ready_i;
 
   // ==========================================================================
   // Events
   // ==========================================================================
+  // A step waits when it is complete and has output room but its windows or
+  // bands are not ready.
   always_comb begin
     events_o = '0;
     if (out_pop) begin
@@ -396,6 +456,8 @@ module frc_refine
         events_o[FRC_EV_REFINE_RRESP_ERR] += EventIncBits'(out_o.pix[lane].bme == BmeUnmatched);
       end
     end
+    events_o[FRC_EV_REFINE_WAIT] = EventIncBits'(full_q[cur_step_q] && room && !step_ready
+                                                 && !flush);
   end
 
   // ==========================================================================
@@ -404,9 +466,10 @@ module frc_refine
   // A frame start withdraws the output at once.
   `FRC_ASSERT(OutStable, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_o)
                          || frame_start_i)
-  `FRC_ASSERT(QueueBound, queue_count_q <= (OutBits + 1)'(OutDepth))
-  `FRC_ASSERT(QueueNoOverflow, out_push |-> queue_count_q < (OutBits + 1)'(OutDepth) || out_pop)
-  `FRC_ASSERT(CreditCovers, queue_count_q <= credit_q)
+  `FRC_ASSERT(QueueNoOverflow, out_push |-> queue_ready)
+  `FRC_ASSERT(CreditCovers, queue_count <= credit_q)
   `FRC_ASSERT(IssueOnReady, issue |-> step_ready)
+  `FRC_ASSERT(BandsInOrder, band_done |-> full_q[band_done_step])
+  `FRC_ASSERT(ReleaseOne, $onehot0(release_bank))
 
 endmodule

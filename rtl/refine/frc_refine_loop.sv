@@ -8,22 +8,26 @@ module frc_refine_loop
   import frc_pkg::*;
   import frc_refine_pkg::*;
 (
-    input logic             clk_i,
-    input logic             rst_ni,
-    input logic             flush_i,
-    input logic [KBits-1:0] k_weight_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic flush_i,
 
     // pixel issue
     input logic                                             issue_i,
-    input frc_step_t                                        issue_step_i,
+    input frc_step_t                                        issue_slot_i,
     input frc_seg_t                                         issue_seg_i,
     input logic             [PixelBits-1:0]                 issue_pixel_i,
     input logic                                             issue_bad_i,
     input frc_refine_desc_t [    Steps-1:0][RefineSegs-1:0] desc_i,
 
-    // segment windows of A and B
-    input frc_chunk_data_t ring_a_i[RefineSegs][RingRows][ChunkSlots],
-    input frc_chunk_data_t ring_b_i[RefineSegs][RingRows][ChunkSlots],
+    // BME of C, H and V from the bands
+    output logic                                          fetch_bank_o,
+    output frc_seg_t                                      fetch_seg_o,
+    output logic     [PixelBits-1:0]                      fetch_pixel_o,
+    input  frc_bme_t [BandKinds-1:0][RefineLanes-1:0]     fetch_bme_i,
+
+    input frc_window_t win_a_i[RefineSegs][WinBanks],
+    input frc_window_t win_b_i[RefineSegs][WinBanks],
 
     // one column of four lines
     output logic            out_valid_o,
@@ -32,56 +36,88 @@ module frc_refine_loop
 
   localparam int signed QuinX[QuinSamples] = '{-1, 1, -2, 0, 2, -2, 0, 2};
   localparam int signed QuinY[QuinSamples] = '{0, 0, -1, -1, -1, 1, 1, 1};
-  localparam int unsigned MagBits = DistBits;
   localparam int unsigned WeightOne = 256;
+  localparam int unsigned HalfBlock = BlockSize / 2;
+  localparam int unsigned Top = Offsets - 1;
+  localparam int unsigned RelBits = VecXBits + 2;
+  localparam int unsigned PatchMidCol = PatchCols / 2;
+  localparam int unsigned PatchMidLine = PatchLines / 2;
 
+  typedef logic signed [RelBits-1:0] rel_t;
   typedef logic [PixBits-1:0] diff_t;
+  typedef logic [WciBits-1:0] wci_t;
+  typedef logic [DistBits-1:0] dist_t;
 
-  // Per-pixel state carried down the stages
+  // Pixel state carried down the stages
   typedef struct packed {
     logic       valid;
     frc_seg_t   seg;
+    logic       bank;
     logic       bad;
     logic       reliable;
     frc_coord_t x;
     frc_coord_t y;
   } pix_t;
 
-  // Stage 2 input of one candidate
+  // Candidate that does not depend on L
   typedef struct packed {
-    frc_ring_col_t col_a;
-    frc_ring_col_t col_b;
-    frc_ring_row_t row_a;
-    frc_ring_row_t row_b;
-    frc_square_t   dist_x;
-    frc_square_t   dist_y;
-    frc_square_t   mag_x;
-    frc_square_t   mag_y;
-    frc_vec_t      vec;
-  } addr_t;
+    frc_vec_t    vec;
+    frc_weight_t weight;
+    dist_t       mag;
+  } fixed_t;
 
-  // Stage 3 input of one candidate
+  // Neighbourhood of clamp(L) in one lane
+  typedef struct packed {
+    frc_win_line_t [1:0]    line;
+    frc_win_col_t [1:0]     col;
+    logic [1:0]             rise_x;
+    logic [1:0]             rise_y;
+    logic [NeighCands-1:0]  keep;
+    frc_vec_t               centre;
+    frc_penalty_t [2:0]     pen_x;
+    frc_penalty_t [2:0]     pen_y;
+    frc_square_t [2:0]      mag_x;
+    frc_square_t [2:0]      mag_y;
+  } near_t;
+
+  // One candidate after the window read
   typedef struct packed {
     diff_t [QuinSamples-1:0] diff;
-    logic [WeightBits-1:0]   weight;
-    logic [MagBits-1:0]      mag;
-    frc_vec_t                vec;
-  } match_t;
+    frc_weight_t             weight;
+    dist_t                   mag;
+  } read_t;
 
-  // Stage 4 input of one candidate
+  // One candidate ready for the compare
   typedef struct packed {
-    logic [WciBits-1:0] wci;
-    logic [BmeBits-1:0] bme;
-    logic [MagBits-1:0] mag;
-    frc_vec_t           vec;
+    logic     drop;
+    wci_t     wci;
+    dist_t    mag;
+    frc_bme_t bme;
+    frc_vec_t vec;
   } score_t;
 
+  // Clamp of one component of L into the box and the table entries around it
+  typedef struct packed {
+    frc_offset_t  pos;
+    logic         keep_lo;
+    logic         keep_hi;
+  } clamp_t;
+
+  function automatic clamp_t clamp_comp(rel_t rel, frc_offset_t top);
+    clamp_t result;
+    logic   in_box;
+    in_box         = rel >= 0 && rel <= rel_t'(top);
+    result.pos     = rel < 0 ? '0 : (rel > rel_t'(top) ? top : OffsetBits'(rel));
+    result.keep_lo = in_box && rel != 0;
+    result.keep_hi = in_box && rel != rel_t'(top);
+    return result;
+  endfunction
+
   // ==========================================================================
-  // Stage 1: address
+  // Stage 1: clamp L and look up the tables
   // ==========================================================================
-  // Registers loaded at issue
   logic                      s1_valid_q;
-  frc_step_t                 s1_step_q;
+  frc_step_t                 s1_slot_q;
   frc_seg_t                  s1_seg_q;
   logic      [PixelBits-1:0] s1_pixel_q;
   logic                      s1_bad_q;
@@ -89,14 +125,14 @@ module frc_refine_loop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
-      s1_step_q  <= '0;
+      s1_slot_q  <= '0;
       s1_seg_q   <= '0;
       s1_pixel_q <= '0;
       s1_bad_q   <= 1'b0;
     end else begin
       s1_valid_q <= issue_i && !flush_i;
       if (issue_i) begin
-        s1_step_q  <= issue_step_i;
+        s1_slot_q  <= issue_slot_i;
         s1_seg_q   <= issue_seg_i;
         s1_pixel_q <= issue_pixel_i;
         s1_bad_q   <= issue_bad_i;
@@ -104,197 +140,277 @@ module frc_refine_loop
     end
   end
 
-  frc_vec_t         [ RefineSegs-1:0][RefineLanes-1:0] left_q;
-  // The window reach of the block is for the fills only.
-  /* verilator lint_off UNUSEDSIGNAL */
-  frc_refine_desc_t                                    desc;
-  /* verilator lint_on UNUSEDSIGNAL */
-  pix_t                                                s1_pix;
-  addr_t            [RefineLanes-1:0][      Cands-1:0] s1_addr;
+  assign fetch_bank_o  = s1_slot_q[0];
+  assign fetch_seg_o   = s1_seg_q;
+  assign fetch_pixel_o = s1_pixel_q;
 
-  assign desc = desc_i[s1_step_q][s1_seg_q];
+  frc_vec_t         [RefineSegs-1:0][RefineLanes-1:0] left_q;
+  // The reach of the block is for the fills and the band origins for the
+  // band reader.
+  /* verilator lint_off UNUSEDSIGNAL */
+  frc_refine_desc_t                                   desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  pix_t                                               s1_pix;
+  near_t            [RefineLanes-1:0]                 s1_near;
+  fixed_t           [  BandKinds-1:0]                 s1_fixed;
+
+  assign desc = desc_i[s1_slot_q][s1_seg_q];
 
   always_comb begin
+    frc_coord_t x;
+
+    x               = desc.x + CoordBits'(s1_pixel_q);
     s1_pix.valid    = s1_valid_q;
     s1_pix.seg      = s1_seg_q;
+    s1_pix.bank     = s1_slot_q[0];
     s1_pix.bad      = s1_bad_q;
     s1_pix.reliable = desc.reliable;
-    s1_pix.x        = desc.x + CoordBits'(s1_pixel_q);
+    s1_pix.x        = x;
     s1_pix.y        = desc.y;
 
+    s1_fixed[0].vec    = desc.fixed[FixC].vec;
+    s1_fixed[0].weight = desc.fixed[FixC].weight;
+    s1_fixed[0].mag    = desc.fixed[FixC].mag;
+    if (s1_pixel_q < PixelBits'(HalfBlock)) begin
+      s1_fixed[1].vec    = desc.fixed[FixLeft].vec;
+      s1_fixed[1].weight = desc.fixed[FixLeft].weight;
+      s1_fixed[1].mag    = desc.fixed[FixLeft].mag;
+    end else begin
+      s1_fixed[1].vec    = desc.fixed[FixRight].vec;
+      s1_fixed[1].weight = desc.fixed[FixRight].weight;
+      s1_fixed[1].mag    = desc.fixed[FixRight].mag;
+    end
+    s1_fixed[2].vec    = desc.fixed[FixVert].vec;
+    s1_fixed[2].weight = desc.fixed[FixVert].weight;
+    s1_fixed[2].mag    = desc.fixed[FixVert].mag;
+
     for (int lane = 0; lane < RefineLanes; lane++) begin
-      frc_vec_t                 left;
-      logic signed [VecXBits:0] rel_x;
-      logic signed [VecXBits:0] rel_y;
-      frc_offset_t [       2:0] near_x;
-      frc_offset_t [       2:0] near_y;
-      frc_offset_t [ Cands-1:0] ox;
-      frc_offset_t [ Cands-1:0] oy;
+      frc_vec_t    left;
+      clamp_t      cx;
+      clamp_t      cy;
+      frc_offset_t lo_x;
+      frc_offset_t hi_x;
+      frc_offset_t lo_y;
+      frc_offset_t hi_y;
+      frc_shift_t  fx;
+      frc_shift_t  fy;
 
       // The first pixel of a segment starts from C.
-      left  = (desc.first && s1_pixel_q == '0) ? desc.coarse : left_q[s1_seg_q][lane];
-      rel_x = (VecXBits + 1)'(left.x) - (VecXBits + 1)'(desc.base.x);
-      rel_y = (VecXBits + 1)'(left.y) - (VecXBits + 1)'(desc.base.y);
-      for (int d = 0; d < 3; d++) begin
-        logic signed [VecXBits:0] px;
-        logic signed [VecXBits:0] py;
-        px = rel_x + (VecXBits + 1)'(d - 1);
-        py = rel_y + (VecXBits + 1)'(d - 1);
-        near_x[d] = px < 0 ? '0 : (px > (VecXBits + 1)'(desc.top_x) ? desc.top_x : OffsetBits'(px));
-        near_y[d] = py < 0 ? '0 : (py > (VecXBits + 1)'(desc.top_y) ? desc.top_y : OffsetBits'(py));
-      end
+      left = (desc.first && s1_pixel_q == '0) ? desc.coarse : left_q[s1_seg_q][lane];
+      cx   = clamp_comp(rel_t'(left.x) - rel_t'(desc.base.x), desc.top_x);
+      cy   = clamp_comp(rel_t'(left.y) - rel_t'(desc.base.y), desc.top_y);
+      lo_x = cx.pos == '0 ? '0 : cx.pos - 1'b1;
+      hi_x = cx.pos == OffsetBits'(Top) ? cx.pos : cx.pos + 1'b1;
+      lo_y = cy.pos == '0 ? '0 : cy.pos - 1'b1;
+      hi_y = cy.pos == OffsetBits'(Top) ? cy.pos : cy.pos + 1'b1;
+      fx   = desc.tab_x.shift[cx.pos];
+      fy   = desc.tab_y.shift[cy.pos];
 
-      // candidates 0 to 8 around L, then C, H and V
+      s1_near[lane].centre.x  = desc.base.x + VecXBits'(cx.pos);
+      s1_near[lane].centre.y  = desc.base.y + VecYBits'(cy.pos);
+      s1_near[lane].rise_x[0] = cx.pos != '0 && desc.tab_x.rise[lo_x];
+      s1_near[lane].rise_x[1] = cx.pos != OffsetBits'(Top) && desc.tab_x.rise[cx.pos];
+      s1_near[lane].rise_y[0] = cy.pos != '0 && desc.tab_y.rise[lo_y];
+      s1_near[lane].rise_y[1] = cy.pos != OffsetBits'(Top) && desc.tab_y.rise[cy.pos];
+      s1_near[lane].pen_x     = {desc.tab_x.penalty[hi_x], desc.tab_x.penalty[cx.pos],
+                                 desc.tab_x.penalty[lo_x]};
+      s1_near[lane].pen_y     = {desc.tab_y.penalty[hi_y], desc.tab_y.penalty[cy.pos],
+                                 desc.tab_y.penalty[lo_y]};
+      s1_near[lane].mag_x     = {desc.tab_x.mag[hi_x], desc.tab_x.mag[cx.pos],
+                                 desc.tab_x.mag[lo_x]};
+      s1_near[lane].mag_y     = {desc.tab_y.mag[hi_y], desc.tab_y.mag[cy.pos],
+                                 desc.tab_y.mag[lo_y]};
+
+      // A neighbour that the clamp moves repeats another candidate exactly.
       for (int c = 0; c < NeighCands; c++) begin
-        ox[c] = near_x[c%3];
-        oy[c] = near_y[c/3];
+        logic keep_x;
+        logic keep_y;
+        case (c % 3)
+          0:       keep_x = cx.keep_lo;
+          2:       keep_x = cx.keep_hi;
+          default: keep_x = 1'b1;
+        endcase
+        case (c / 3)
+          0:       keep_y = cy.keep_lo;
+          2:       keep_y = cy.keep_hi;
+          default: keep_y = 1'b1;
+        endcase
+        s1_near[lane].keep[c] = keep_x && keep_y;
       end
-      ox[CandC]   = desc.cand_x[NbC];
-      oy[CandC]   = desc.cand_y[NbC];
-      ox[CandC+1] = s1_pixel_q < 3'd4 ? desc.cand_x[NbLeft] : desc.cand_x[NbRight];
-      oy[CandC+1] = s1_pixel_q < 3'd4 ? desc.cand_y[NbLeft] : desc.cand_y[NbRight];
-      ox[CandC+2] = desc.cand_x[NbVert];
-      oy[CandC+2] = desc.cand_y[NbVert];
 
-      for (int c = 0; c < Cands; c++) begin
-        s1_addr[lane][c].col_a  = desc.tab_x.ring_a[ox[c]] + RingColBits'(s1_pixel_q);
-        s1_addr[lane][c].col_b  = desc.tab_x.ring_b[ox[c]] + RingColBits'(s1_pixel_q);
-        s1_addr[lane][c].row_a  = RingRowBits'(desc.tab_y.ring_a[oy[c]]) + RingRowBits'(lane);
-        s1_addr[lane][c].row_b  = RingRowBits'(desc.tab_y.ring_b[oy[c]]) + RingRowBits'(lane);
-        s1_addr[lane][c].dist_x = desc.tab_x.distance[ox[c]];
-        s1_addr[lane][c].dist_y = desc.tab_y.distance[oy[c]];
-        s1_addr[lane][c].mag_x  = desc.tab_x.mag[ox[c]];
-        s1_addr[lane][c].mag_y  = desc.tab_y.mag[oy[c]];
-        s1_addr[lane][c].vec.x  = desc.base.x + VecXBits'(ox[c]);
-        s1_addr[lane][c].vec.y  = desc.base.y + VecYBits'(oy[c]);
-      end
+      // Patch origins, picture position modulo the window
+      s1_near[lane].col[0]  = WinColBits'(x) - WinColBits'(fx) - WinColBits'(PatchMidCol);
+      s1_near[lane].col[1]  = WinColBits'(x) + WinColBits'(s1_near[lane].centre.x)
+                              - WinColBits'(fx) - WinColBits'(PatchMidCol);
+      s1_near[lane].line[0] = WinLineBits'(desc.y) + WinLineBits'(lane) - WinLineBits'(fy)
+                              - WinLineBits'(PatchMidLine);
+      s1_near[lane].line[1] = WinLineBits'(desc.y) + WinLineBits'(lane)
+                              + WinLineBits'(s1_near[lane].centre.y) - WinLineBits'(fy)
+                              - WinLineBits'(PatchMidLine);
     end
   end
 
   // ==========================================================================
-  // Stage 2: window read and weights
+  // Stage 2: patch read, differences and weights
   // ==========================================================================
-  pix_t                                s2_pix_q;
-  addr_t  [RefineLanes-1:0][Cands-1:0] s2_addr_q;
-  match_t [RefineLanes-1:0][Cands-1:0] s2_match;
+  pix_t                                     s2_pix_q;
+  near_t    [RefineLanes-1:0]               s2_near_q;
+  fixed_t   [  BandKinds-1:0]               s2_fixed_q;
+  frc_bme_t [  BandKinds-1:0][RefineLanes-1:0] s2_fixed_bme_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s2_pix_q  <= '0;
-      s2_addr_q <= '0;
+      s2_pix_q <= '0;
     end else begin
       s2_pix_q       <= s1_pix;
       s2_pix_q.valid <= s1_pix.valid && !flush_i;
-      if (s1_pix.valid) begin
-        s2_addr_q <= s1_addr;
-      end
     end
   end
 
-  // The window of the segment in stage 2 is selected once. Each candidate
-  // then takes the three lines of its quincunx as whole ring lines and picks
-  // its samples from them, which keeps every read to one 32-way and one
-  // 64-way select.
-  typedef frc_sample_t [RingCols-1:0] ring_line_t;
+  always_ff @(posedge clk_i) begin
+    if (s1_pix.valid) begin
+      s2_near_q      <= s1_near;
+      s2_fixed_q     <= s1_fixed;
+      s2_fixed_bme_q <= fetch_bme_i;
+    end
+  end
 
-  ring_line_t [RingRows-1:0] cur_a;
-  ring_line_t [RingRows-1:0] cur_b;
+  // Rotations run from the top bit down, so every stage keeps only the lines
+  // and columns that later stages still reach.
+  function automatic frc_patch_t extract(frc_window_t win, frc_win_line_t line, frc_win_col_t col);
+    frc_window_t                   rows;
+    frc_win_row_t [PatchLines-1:0] picked;
+    frc_patch_t                    patch;
 
-  // Every index is a constant here, so the selection is a 4-way mux per
-  // sample rather than an indexed read of the whole ring.
-  always_comb begin
-    for (int row = 0; row < RingRows; row++) begin
-      for (int slot = 0; slot < ChunkSlots; slot++) begin
-        case (s2_pix_q.seg)
-          2'd0: begin
-            cur_a[row][slot*ChunkWidth+:ChunkWidth] = ring_a_i[0][row][slot];
-            cur_b[row][slot*ChunkWidth+:ChunkWidth] = ring_b_i[0][row][slot];
-          end
-          2'd1: begin
-            cur_a[row][slot*ChunkWidth+:ChunkWidth] = ring_a_i[1][row][slot];
-            cur_b[row][slot*ChunkWidth+:ChunkWidth] = ring_b_i[1][row][slot];
-          end
-          2'd2: begin
-            cur_a[row][slot*ChunkWidth+:ChunkWidth] = ring_a_i[2][row][slot];
-            cur_b[row][slot*ChunkWidth+:ChunkWidth] = ring_b_i[2][row][slot];
-          end
-          default: begin
-            cur_a[row][slot*ChunkWidth+:ChunkWidth] = ring_a_i[3][row][slot];
-            cur_b[row][slot*ChunkWidth+:ChunkWidth] = ring_b_i[3][row][slot];
-          end
+    rows = win;
+    for (int bit_idx = WinLineBits - 1; bit_idx >= 0; bit_idx--) begin
+      if (line[bit_idx]) begin
+        rows = frc_window_t'({rows, rows} >> (WinCols * PixBits * (1 << bit_idx)));
+      end
+    end
+    picked = rows[PatchLines-1:0];
+    for (int r = 0; r < PatchLines; r++) begin
+      frc_win_row_t row;
+      row = picked[r];
+      for (int bit_idx = WinColBits - 1; bit_idx >= 0; bit_idx--) begin
+        if (col[bit_idx]) begin
+          row = frc_win_row_t'({row, row} >> (PixBits * (1 << bit_idx)));
+        end
+      end
+      patch[r] = row[PatchCols-1:0];
+    end
+    return patch;
+  endfunction
+
+  frc_window_t                                cur_a;
+  frc_window_t                                cur_b;
+  read_t       [RefineLanes-1:0][NeighCands-1:0] s2_read;
+
+  assign cur_a = win_a_i[s2_pix_q.seg][s2_pix_q.bank];
+  assign cur_b = win_b_i[s2_pix_q.seg][s2_pix_q.bank];
+
+  for (genvar lane = 0; lane < RefineLanes; lane++) begin : gen_read
+    near_t      near;
+    frc_patch_t patch_a;
+    frc_patch_t patch_b;
+
+    assign near    = s2_near_q[lane];
+    assign patch_a = extract(cur_a, near.line[0], near.col[0]);
+    assign patch_b = extract(cur_b, near.line[1], near.col[1]);
+
+    // A sample of neighbour d sits one step of f off the centre when f
+    // rises between clamp(L) and clamp(L) + d, and the B end moves the
+    // other way.
+    for (genvar c = 0; c < NeighCands; c++) begin : gen_cand
+      localparam int DX = c % 3 - 1;
+      localparam int DY = c / 3 - 1;
+
+      int shift_ax;
+      int shift_ay;
+      int shift_bx;
+      int shift_by;
+
+      always_comb begin
+        case (DX)
+          -1:      shift_ax = int'(near.rise_x[0]);
+          1:       shift_ax = -int'(near.rise_x[1]);
+          default: shift_ax = 0;
         endcase
-      end
-    end
-  end
-
-  for (genvar lane = 0; lane < RefineLanes; lane++) begin : gen_read_lane
-    for (genvar c = 0; c < Cands; c++) begin : gen_read_cand
-      addr_t                         addr;
-      ring_line_t  [            2:0] band_a;
-      ring_line_t  [            2:0] band_b;
-      frc_sample_t [QuinSamples-1:0] sample_a;
-      frc_sample_t [QuinSamples-1:0] sample_b;
-      logic        [   DistBits-1:0] distance;
-
-      assign addr = s2_addr_q[lane][c];
-
-      for (genvar dy = 0; dy < 3; dy++) begin : gen_band
-        assign band_a[dy] = cur_a[addr.row_a+RingRowBits'(dy-1)];
-        assign band_b[dy] = cur_b[addr.row_b+RingRowBits'(dy-1)];
+        case (DY)
+          -1:      shift_ay = int'(near.rise_y[0]);
+          1:       shift_ay = -int'(near.rise_y[1]);
+          default: shift_ay = 0;
+        endcase
+        shift_bx = DX + shift_ax;
+        shift_by = DY + shift_ay;
       end
 
-      for (genvar q = 0; q < QuinSamples; q++) begin : gen_sample
-        assign sample_a[q] = band_a[QuinY[q]+1][addr.col_a+RingColBits'(QuinX[q])];
-        assign sample_b[q] = band_b[QuinY[q]+1][addr.col_b+RingColBits'(QuinX[q])];
-        assign s2_match[lane][c].diff[q] = sample_a[q] > sample_b[q] ? sample_a[q] - sample_b[q]
-                                                                     : sample_b[q] - sample_a[q];
+      always_comb begin
+        for (int q = 0; q < QuinSamples; q++) begin
+          frc_sample_t sample_a;
+          frc_sample_t sample_b;
+          sample_a = patch_a[PatchMidLine+QuinY[q]+shift_ay][PatchMidCol+QuinX[q]+shift_ax];
+          sample_b = patch_b[PatchMidLine+QuinY[q]+shift_by][PatchMidCol+QuinX[q]+shift_bx];
+          s2_read[lane][c].diff[q] = sample_a > sample_b ? sample_a - sample_b
+                                                         : sample_b - sample_a;
+        end
+        s2_read[lane][c].weight = WeightBits'(WeightOne) + WeightBits'(near.pen_x[DX+1])
+                                  + WeightBits'(near.pen_y[DY+1]);
+        s2_read[lane][c].mag = DistBits'(near.mag_x[DX+1]) + DistBits'(near.mag_y[DY+1]);
       end
-
-      assign distance = DistBits'(addr.dist_x) + DistBits'(addr.dist_y);
-      assign s2_match[lane][c].weight = WeightBits'(WeightOne)
-                                        + WeightBits'(k_weight_i) * WeightBits'(distance);
-      assign s2_match[lane][c].mag = MagBits'(addr.mag_x) + MagBits'(addr.mag_y);
-      assign s2_match[lane][c].vec = addr.vec;
     end
   end
 
   // ==========================================================================
   // Stage 3: BME and weighted index
   // ==========================================================================
-  // The eight differences and the product form one carry-save tree, so the
-  // BME is resolved only for the output.
-  pix_t                                s3_pix_q;
-  match_t [RefineLanes-1:0][Cands-1:0] s3_match_q;
-  score_t [RefineLanes-1:0][Cands-1:0] s3_score;
+  pix_t                                           s3_pix_q;
+  near_t    [RefineLanes-1:0]                     s3_near_q;
+  read_t    [RefineLanes-1:0][NeighCands-1:0]     s3_read_q;
+  fixed_t   [  BandKinds-1:0]                     s3_fixed_q;
+  frc_bme_t [  BandKinds-1:0][RefineLanes-1:0]    s3_fixed_bme_q;
+  score_t   [RefineLanes-1:0][      Cands-1:0]    s3_score;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s3_pix_q   <= '0;
-      s3_match_q <= '0;
+      s3_pix_q <= '0;
     end else begin
       s3_pix_q       <= s2_pix_q;
       s3_pix_q.valid <= s2_pix_q.valid && !flush_i;
-      if (s2_pix_q.valid) begin
-        s3_match_q <= s2_match;
-      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_pix_q.valid) begin
+      s3_near_q      <= s2_near_q;
+      s3_read_q      <= s2_read;
+      s3_fixed_q     <= s2_fixed_q;
+      s3_fixed_bme_q <= s2_fixed_bme_q;
     end
   end
 
   always_comb begin
     for (int lane = 0; lane < RefineLanes; lane++) begin
-      for (int c = 0; c < Cands; c++) begin
-        logic [BmeBits-1:0] bme;
-        logic [WciBits-1:0] wci;
+      for (int c = 0; c < NeighCands; c++) begin
+        frc_bme_t bme;
         bme = '0;
-        wci = '0;
         for (int q = 0; q < QuinSamples; q++) begin
-          bme = bme + BmeBits'(s3_match_q[lane][c].diff[q]);
-          wci = wci + WciBits'(s3_match_q[lane][c].diff[q]) * WciBits'(s3_match_q[lane][c].weight);
+          bme += BmeBits'(s3_read_q[lane][c].diff[q]);
         end
-        s3_score[lane][c].wci = wci;
-        s3_score[lane][c].bme = bme;
-        s3_score[lane][c].mag = s3_match_q[lane][c].mag;
-        s3_score[lane][c].vec = s3_match_q[lane][c].vec;
+        s3_score[lane][c].drop  = !s3_near_q[lane].keep[c];
+        s3_score[lane][c].bme   = bme;
+        s3_score[lane][c].wci   = WciBits'(bme) * WciBits'(s3_read_q[lane][c].weight);
+        s3_score[lane][c].mag   = s3_read_q[lane][c].mag;
+        s3_score[lane][c].vec.x = s3_near_q[lane].centre.x + VecXBits'(c % 3 - 1);
+        s3_score[lane][c].vec.y = s3_near_q[lane].centre.y + VecYBits'(c / 3 - 1);
+      end
+      for (int n = 0; n < BandKinds; n++) begin
+        s3_score[lane][CandC+n].drop = 1'b0;
+        s3_score[lane][CandC+n].bme  = s3_fixed_bme_q[n][lane];
+        s3_score[lane][CandC+n].wci  = WciBits'(s3_fixed_bme_q[n][lane])
+                                       * WciBits'(s3_fixed_q[n].weight);
+        s3_score[lane][CandC+n].mag  = s3_fixed_q[n].mag;
+        s3_score[lane][CandC+n].vec  = s3_fixed_q[n].vec;
       end
     end
   end
@@ -303,21 +419,23 @@ module frc_refine_loop
   // Stage 4: compare and select
   // ==========================================================================
   // Every pair is compared at once. A candidate wins when it is below every
-  // later one and not above any earlier one, on WCI and then length.
+  // later one and not above any earlier one, on the drop flag, WCI and length.
   pix_t                                   s4_pix_q;
   score_t    [RefineLanes-1:0][Cands-1:0] s4_score_q;
   frc_rvec_t [RefineLanes-1:0]            s4_result;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s4_pix_q   <= '0;
-      s4_score_q <= '0;
+      s4_pix_q <= '0;
     end else begin
       s4_pix_q       <= s3_pix_q;
       s4_pix_q.valid <= s3_pix_q.valid && !flush_i;
-      if (s3_pix_q.valid) begin
-        s4_score_q <= s3_score;
-      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s3_pix_q.valid) begin
+      s4_score_q <= s3_score;
     end
   end
 
@@ -327,15 +445,13 @@ module frc_refine_loop
       logic      [Cands-1:0]            win;
       frc_rvec_t                        result;
 
-      for (int i = 0; i < Cands; i++) begin
-        for (int j = 0; j < Cands; j++) begin
-          ahead[i][j] = 1'b0;
-        end
-      end
+      ahead = '0;
       for (int i = 0; i < Cands; i++) begin
         for (int j = i + 1; j < Cands; j++) begin
-          ahead[i][j] = {s4_score_q[lane][i].wci, s4_score_q[lane][i].mag}
-                         <= {s4_score_q[lane][j].wci, s4_score_q[lane][j].mag};
+          ahead[i][j] = {s4_score_q[lane][i].drop, s4_score_q[lane][i].wci,
+                         s4_score_q[lane][i].mag}
+                        <= {s4_score_q[lane][j].drop, s4_score_q[lane][j].wci,
+                            s4_score_q[lane][j].mag};
           ahead[j][i] = !ahead[i][j];
         end
       end
@@ -364,6 +480,9 @@ module frc_refine_loop
     end
   end
 
+  // ==========================================================================
+  // Output
+  // ==========================================================================
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       left_q      <= '0;
@@ -391,18 +510,24 @@ module frc_refine_loop
       for (int i = 0; i < Cands; i++) begin
         win_check[i] = 1'b1;
         for (int j = 0; j < Cands; j++) begin
-          if (j < i && {s4_score_q[lane][j].wci, s4_score_q[lane][j].mag}
-                       <= {s4_score_q[lane][i].wci, s4_score_q[lane][i].mag}) begin
+          if (j < i && {s4_score_q[lane][j].drop, s4_score_q[lane][j].wci,
+                        s4_score_q[lane][j].mag}
+                       <= {s4_score_q[lane][i].drop, s4_score_q[lane][i].wci,
+                           s4_score_q[lane][i].mag}) begin
             win_check[i] = 1'b0;
           end
-          if (j > i && {s4_score_q[lane][j].wci, s4_score_q[lane][j].mag}
-                       < {s4_score_q[lane][i].wci, s4_score_q[lane][i].mag}) begin
+          if (j > i && {s4_score_q[lane][j].drop, s4_score_q[lane][j].wci,
+                        s4_score_q[lane][j].mag}
+                       < {s4_score_q[lane][i].drop, s4_score_q[lane][i].wci,
+                          s4_score_q[lane][i].mag}) begin
             win_check[i] = 1'b0;
           end
         end
       end
     end
     `FRC_ASSERT(OneWinner, s4_pix_q.valid |-> $onehot(win_check))
+    // The centre of the neighbourhood is never a repeat.
+    `FRC_ASSERT(CentreKept, s4_pix_q.valid |-> !s4_score_q[lane][NeighCands/2].drop)
   end
 
 endmodule

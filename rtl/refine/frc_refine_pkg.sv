@@ -24,14 +24,19 @@ package frc_refine_pkg;
   localparam int unsigned SquareBits = 17;
   localparam int unsigned DistBits = 18;
   localparam int unsigned KBits = 7;
+  localparam int unsigned PenaltyBits = 23;
   localparam int unsigned WeightBits = 26;
   localparam int unsigned WciBits = BmeBits + WeightBits;
+  localparam int unsigned ShiftBits = 9;
 
   localparam logic [BmeBits-1:0] BmeUnmatched = '1;
 
   typedef logic [OffsetBits-1:0] frc_offset_t;
   typedef logic [CandBits-1:0] frc_cand_t;
   typedef logic [SquareBits-1:0] frc_square_t;
+  typedef logic [PenaltyBits-1:0] frc_penalty_t;
+  typedef logic [WeightBits-1:0] frc_weight_t;
+  typedef logic signed [ShiftBits-1:0] frc_shift_t;
 
   // ==========================================================================
   // Segment windows
@@ -120,37 +125,66 @@ package frc_refine_pkg;
     frc_line_t line_hi;
   } frc_reach_t;
 
-  // Per-offset tables of one component. Ring positions are those of the
-  // first pixel of the block in its first line.
+  // Per-offset tables of one component, for u = base + o: f(u), the rise
+  // f(u + 1) - f(u), K (u - p)^2 and u^2
   typedef struct packed {
-    logic [Offsets-1:0][RingColBits-1:0] ring_a;
-    logic [Offsets-1:0][RingColBits-1:0] ring_b;
-    frc_square_t [Offsets-1:0]           distance;
-    frc_square_t [Offsets-1:0]           mag;
+    frc_shift_t [Offsets-1:0]   shift;
+    logic [Offsets-2:0]         rise;
+    frc_penalty_t [Offsets-1:0] penalty;
+    frc_square_t [Offsets-1:0]  mag;
   } frc_refine_tab_t;
 
-  // Everything the loop and the fills need of one block
+  // Candidates that do not depend on L, with the band origin of each frame
+  // as window line and column
+  localparam int unsigned Fixed = 4;
+  localparam int unsigned FixC = 0;
+  localparam int unsigned FixLeft = 1;
+  localparam int unsigned FixRight = 2;
+  localparam int unsigned FixVert = 3;
+
   typedef struct packed {
-    frc_vec_t          coarse;
-    frc_vec_t          base;
-    frc_offset_t       top_x;
-    frc_offset_t       top_y;
-    frc_offset_t [3:0] cand_x;
-    frc_offset_t [3:0] cand_y;
-    logic              reliable;
-    logic              first;
-    frc_coord_t        x;
-    frc_coord_t        y;
-    frc_refine_tab_t   tab_x;
-    frc_refine_tab_t   tab_y;
-    frc_reach_t [1:0]  reach;
+    frc_vec_t                      vec;
+    frc_weight_t                   weight;
+    logic [DistBits-1:0]           mag;
+    frc_win_line_t [1:0]           band_line;
+    frc_win_col_t [1:0]            band_col;
+  } frc_refine_fixed_t;
+
+  // Everything the loop, the bands and the fills need of one block
+  typedef struct packed {
+    frc_vec_t                      coarse;
+    frc_vec_t                      base;
+    frc_offset_t                   top_x;
+    frc_offset_t                   top_y;
+    frc_refine_fixed_t [Fixed-1:0] fixed;
+    logic                          reliable;
+    logic                          first;
+    frc_coord_t                    x;
+    frc_coord_t                    y;
+    frc_refine_tab_t               tab_x;
+    frc_refine_tab_t               tab_y;
+    frc_reach_t [1:0]              reach;
   } frc_refine_desc_t;
 
-  // Index of C, left, right and vertical in cand_x and cand_y
+  // Index of C, left, right and vertical neighbour in the box stage
   localparam int unsigned NbC = 3;
   localparam int unsigned NbLeft = 2;
   localparam int unsigned NbRight = 1;
   localparam int unsigned NbVert = 0;
+
+  // Bands of the fixed candidates: six lines by twelve columns per frame
+  localparam int unsigned BandLines = RefineLanes + 2;
+  localparam int unsigned BandCols = BlockSize + 4;
+  localparam int unsigned BandKinds = 3;
+
+  typedef frc_sample_t [BandLines-1:0][BandCols-1:0] frc_band_t;
+  typedef logic [BmeBits-1:0] frc_bme_t;
+
+  // Patch of the loop: seven columns by five lines around the end of clamp(L)
+  localparam int unsigned PatchLines = 5;
+  localparam int unsigned PatchCols = 7;
+
+  typedef frc_sample_t [PatchLines-1:0][PatchCols-1:0] frc_patch_t;
 
   /* verilator lint_on UNUSEDPARAM */
 

@@ -15,6 +15,7 @@ module frc_refine_prep
     input logic       [7:0] search_x_i,
     input logic       [6:0] search_y_i,
     input logic             center_coarse_i,
+    input logic [KBits-1:0] k_weight_i,
 
     input  logic            blk_valid_i,
     output logic            blk_ready_o,
@@ -34,6 +35,7 @@ module frc_refine_prep
   localparam wide_t LineEnd = wide_t'(RefineLanes);
   localparam wide_t QuinReachX = wide_t'(2);
   localparam wide_t QuinReachY = wide_t'(1);
+  localparam int unsigned WeightOne = 256;
 
   // ==========================================================================
   // Arithmetic helpers
@@ -149,61 +151,74 @@ module frc_refine_prep
   end
 
   // ==========================================================================
-  // Stage 2: tables and reach
+  // Stage 2: shift tables, squares, reach and band origins
   // ==========================================================================
-  frc_refine_desc_t desc;
+  typedef struct packed {
+    frc_refine_desc_t               desc;
+    frc_square_t [Offsets-1:0]      dist_x;
+    frc_square_t [Offsets-1:0]      dist_y;
+    logic [Fixed-1:0][DistBits-1:0] fixed_dist;
+  } mid_t;
+
+  logic mid_valid_q;
+  mid_t mid_q;
+  mid_t mid;
+  logic mid_ready;
 
   always_comb begin
-    wide_t x0;
-    wide_t y0;
-    wide_t base_x;
-    wide_t base_y;
-    wide_t centre_x;
-    wide_t centre_y;
-    wide_t fx[Offsets];
-    wide_t fy[Offsets];
-    wide_t gx[Offsets];
-    wide_t gy[Offsets];
-    wide_t col_lo[2];
-    wide_t col_hi[2];
-    wide_t line_lo[2];
-    wide_t line_hi[2];
+    wide_t     x0;
+    wide_t     y0;
+    wide_t     base_x;
+    wide_t     base_y;
+    wide_t     centre_x;
+    wide_t     centre_y;
+    wide_t     fx       [Offsets];
+    wide_t     fy       [Offsets];
+    wide_t     gx       [Offsets];
+    wide_t     gy       [Offsets];
+    wide_t     col_lo   [2];
+    wide_t     col_hi   [2];
+    wide_t     line_lo  [2];
+    wide_t     line_hi  [2];
+    frc_offset_t fix_x  [Fixed];
+    frc_offset_t fix_y  [Fixed];
 
-    x0            = wide_t'({box_q.bx, 3'b000});
-    y0            = wide_t'({box_q.group, 2'b00});
-    base_x        = wide_t'(box_q.base.x);
-    base_y        = wide_t'(box_q.base.y);
-    centre_x      = center_coarse_i ? wide_t'(box_q.coarse.x) : '0;
-    centre_y      = center_coarse_i ? wide_t'(box_q.coarse.y) : '0;
+    x0                 = wide_t'({box_q.bx, 3'b000});
+    y0                 = wide_t'({box_q.group, 2'b00});
+    base_x             = wide_t'(box_q.base.x);
+    base_y             = wide_t'(box_q.base.y);
+    centre_x           = center_coarse_i ? wide_t'(box_q.coarse.x) : '0;
+    centre_y           = center_coarse_i ? wide_t'(box_q.coarse.y) : '0;
 
-    desc.coarse   = box_q.coarse;
-    desc.base     = box_q.base;
-    desc.top_x    = box_q.top_x;
-    desc.top_y    = box_q.top_y;
-    desc.cand_x   = box_q.cand_x;
-    desc.cand_y   = box_q.cand_y;
-    desc.reliable = box_q.reliable;
-    desc.first    = box_q.first;
-    desc.x        = CoordBits'(x0);
-    desc.y        = CoordBits'(y0);
+    mid                = '0;
+    mid.desc.coarse    = box_q.coarse;
+    mid.desc.base      = box_q.base;
+    mid.desc.top_x     = box_q.top_x;
+    mid.desc.top_y     = box_q.top_y;
+    mid.desc.reliable  = box_q.reliable;
+    mid.desc.first     = box_q.first;
+    mid.desc.x         = CoordBits'(x0);
+    mid.desc.y         = CoordBits'(y0);
 
     for (int o = 0; o < Offsets; o++) begin
       wide_t ux;
       wide_t uy;
-      ux    = base_x + wide_t'(o);
-      uy    = base_y + wide_t'(o);
-      fx[o] = shift_a(k_i, ux);
-      fy[o] = shift_a(k_i, uy);
-      gx[o] = ux - fx[o];
-      gy[o] = uy - fy[o];
-      desc.tab_x.ring_a[o] = RingColBits'(x0 - fx[o]);
-      desc.tab_x.ring_b[o] = RingColBits'(x0 + gx[o]);
-      desc.tab_y.ring_a[o] = RingColBits'(y0 - fy[o]);
-      desc.tab_y.ring_b[o] = RingColBits'(y0 + gy[o]);
-      desc.tab_x.distance[o]   = square(ux - centre_x);
-      desc.tab_y.distance[o]   = square(uy - centre_y);
-      desc.tab_x.mag[o]    = square(ux);
-      desc.tab_y.mag[o]    = square(uy);
+      ux                        = base_x + wide_t'(o);
+      uy                        = base_y + wide_t'(o);
+      fx[o]                     = shift_a(k_i, ux);
+      fy[o]                     = shift_a(k_i, uy);
+      gx[o]                     = ux - fx[o];
+      gy[o]                     = uy - fy[o];
+      mid.desc.tab_x.shift[o]   = ShiftBits'(fx[o]);
+      mid.desc.tab_y.shift[o]   = ShiftBits'(fy[o]);
+      mid.desc.tab_x.mag[o]     = square(ux);
+      mid.desc.tab_y.mag[o]     = square(uy);
+      mid.dist_x[o]             = square(ux - centre_x);
+      mid.dist_y[o]             = square(uy - centre_y);
+    end
+    for (int o = 0; o < Offsets - 1; o++) begin
+      mid.desc.tab_x.rise[o] = fx[o+1] != fx[o];
+      mid.desc.tab_y.rise[o] = fy[o+1] != fy[o];
     end
 
     // The quincunx reaches two columns and one line beyond the block.
@@ -215,21 +230,73 @@ module frc_refine_prep
     line_hi[0] = y0 + LineEnd - fy[0];
     line_lo[1] = y0 + gy[0] - QuinReachY;
     line_hi[1] = y0 + LineEnd + gy[box_q.top_y];
-
     for (int side = 0; side < 2; side++) begin
-      wide_t chunk_lo;
-      wide_t chunk_hi;
-      chunk_lo                    = col_lo[side] >>> 3;
-      chunk_hi                    = col_hi[side] >>> 3;
-      desc.reach[side].chunk_lo   = ChunkBits'(chunk_lo);
-      desc.reach[side].chunk_last = 3'(chunk_hi - chunk_lo);
-      desc.reach[side].line_lo    = LineBits'(line_lo[side]);
-      desc.reach[side].line_hi    = LineBits'(line_hi[side]);
-      desc.reach[side].pairs      = PairBits'((line_hi[side] - line_lo[side] + wide_t'(2)) >>> 1);
+      mid.desc.reach[side].col_lo  = LineBits'(col_lo[side]);
+      mid.desc.reach[side].col_hi  = LineBits'(col_hi[side]);
+      mid.desc.reach[side].line_lo = LineBits'(line_lo[side]);
+      mid.desc.reach[side].line_hi = LineBits'(line_hi[side]);
+    end
+
+    // C, H left, H right and V, clamped into the box
+    fix_x[FixC]     = box_q.cand_x[NbC];
+    fix_y[FixC]     = box_q.cand_y[NbC];
+    fix_x[FixLeft]  = box_q.cand_x[NbLeft];
+    fix_y[FixLeft]  = box_q.cand_y[NbLeft];
+    fix_x[FixRight] = box_q.cand_x[NbRight];
+    fix_y[FixRight] = box_q.cand_y[NbRight];
+    fix_x[FixVert]  = box_q.cand_x[NbVert];
+    fix_y[FixVert]  = box_q.cand_y[NbVert];
+    for (int n = 0; n < Fixed; n++) begin
+      wide_t vx;
+      wide_t vy;
+      vx = base_x + wide_t'(fix_x[n]);
+      vy = base_y + wide_t'(fix_y[n]);
+      mid.desc.fixed[n].vec.x        = VecXBits'(vx);
+      mid.desc.fixed[n].vec.y        = VecYBits'(vy);
+      mid.desc.fixed[n].mag          = DistBits'(square(vx)) + DistBits'(square(vy));
+      mid.desc.fixed[n].band_col[0]  = WinColBits'(x0 - fx[fix_x[n]] - QuinReachX);
+      mid.desc.fixed[n].band_col[1]  = WinColBits'(x0 + gx[fix_x[n]] - QuinReachX);
+      mid.desc.fixed[n].band_line[0] = WinLineBits'(y0 - fy[fix_y[n]] - QuinReachY);
+      mid.desc.fixed[n].band_line[1] = WinLineBits'(y0 + gy[fix_y[n]] - QuinReachY);
+      mid.fixed_dist[n]              = DistBits'(mid.dist_x[fix_x[n]])
+                                       + DistBits'(mid.dist_y[fix_y[n]]);
     end
   end
 
-  assign box_ready = !desc_valid_o || desc_ready_i;
+  assign box_ready = !mid_valid_q || mid_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mid_valid_q <= 1'b0;
+      mid_q       <= '0;
+    end else if (flush_i) begin
+      mid_valid_q <= 1'b0;
+    end else if (box_ready) begin
+      mid_valid_q <= box_valid_q;
+      if (box_valid_q) begin
+        mid_q <= mid;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stage 3: penalties and weights
+  // ==========================================================================
+  frc_refine_desc_t desc;
+
+  always_comb begin
+    desc = mid_q.desc;
+    for (int o = 0; o < Offsets; o++) begin
+      desc.tab_x.penalty[o] = PenaltyBits'(k_weight_i) * PenaltyBits'(mid_q.dist_x[o]);
+      desc.tab_y.penalty[o] = PenaltyBits'(k_weight_i) * PenaltyBits'(mid_q.dist_y[o]);
+    end
+    for (int n = 0; n < Fixed; n++) begin
+      desc.fixed[n].weight = WeightBits'(WeightOne)
+                             + WeightBits'(k_weight_i) * WeightBits'(mid_q.fixed_dist[n]);
+    end
+  end
+
+  assign mid_ready = !desc_valid_o || desc_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -237,9 +304,9 @@ module frc_refine_prep
       desc_o       <= '0;
     end else if (flush_i) begin
       desc_valid_o <= 1'b0;
-    end else if (box_ready) begin
-      desc_valid_o <= box_valid_q;
-      if (box_valid_q) begin
+    end else if (mid_ready) begin
+      desc_valid_o <= mid_valid_q;
+      if (mid_valid_q) begin
         desc_o <= desc;
       end
     end
@@ -252,10 +319,14 @@ module frc_refine_prep
 
   assign desc_held = desc_valid_o && !desc_ready_i && !flush_i;
 
-  `FRC_ASSERT(ReachChunksA, desc_valid_o |-> desc_o.reach[0].chunk_last < 3'(MaxChunks))
-  `FRC_ASSERT(ReachChunksB, desc_valid_o |-> desc_o.reach[1].chunk_last < 3'(MaxChunks))
-  `FRC_ASSERT(ReachPairsA, desc_valid_o |-> desc_o.reach[0].pairs <= PairBits'(MaxPairs))
-  `FRC_ASSERT(ReachPairsB, desc_valid_o |-> desc_o.reach[1].pairs <= PairBits'(MaxPairs))
+  `FRC_ASSERT(ReachColsA, desc_valid_o |->
+                          desc_o.reach[0].col_hi - desc_o.reach[0].col_lo < LineBits'(WinCols))
+  `FRC_ASSERT(ReachColsB, desc_valid_o |->
+                          desc_o.reach[1].col_hi - desc_o.reach[1].col_lo < LineBits'(WinCols))
+  `FRC_ASSERT(ReachLinesA, desc_valid_o |->
+                           desc_o.reach[0].line_hi - desc_o.reach[0].line_lo < LineBits'(WinLines))
+  `FRC_ASSERT(ReachLinesB, desc_valid_o |->
+                           desc_o.reach[1].line_hi - desc_o.reach[1].line_lo < LineBits'(WinLines))
   `FRC_ASSERT(DescStable, desc_held |=> desc_valid_o && $stable(desc_o) || flush_i)
 
 endmodule

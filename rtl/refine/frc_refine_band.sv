@@ -1,0 +1,217 @@
+// ============================================================================
+// frc_refine_band.sv : BME of C, H and V from per-block bands
+// ============================================================================
+
+`include "frc_assert.svh"
+
+module frc_refine_band
+  import frc_pkg::*;
+  import frc_refine_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic flush_i,
+
+    // step whose bands are read, held until taken
+    input  logic                                    step_valid_i,
+    input  frc_step_t                               step_slot_i,
+    input  frc_refine_desc_t [      RefineSegs-1:0] desc_i,
+    input  logic             [      RefineSegs-1:0] filled_i,
+    output logic                                    step_taken_o,
+    output logic                                    done_o,
+    output frc_step_t                               done_slot_o,
+
+    input frc_window_t win_a_i[RefineSegs][WinBanks],
+    input frc_window_t win_b_i[RefineSegs][WinBanks],
+
+    // BME of C, H and V for one pixel of every lane
+    input  logic                                         fetch_bank_i,
+    input  frc_seg_t                                     fetch_seg_i,
+    input  logic     [  PixelBits-1:0]                   fetch_pixel_i,
+    output frc_bme_t [  BandKinds-1:0][RefineLanes-1:0]  fetch_bme_o
+);
+
+  localparam int signed QuinX[QuinSamples] = '{-1, 1, -2, 0, 2, -2, 0, 2};
+  localparam int signed QuinY[QuinSamples] = '{0, 0, -1, -1, -1, 1, 1, 1};
+  localparam int unsigned KindBits = 2;
+  localparam int unsigned HalfBlock = BlockSize / 2;
+
+  // Kinds of the store, H holding the left band for pixels 0 to 3 and the
+  // right band for 4 to 7
+  localparam int unsigned StoreC = 0;
+  localparam int unsigned StoreH = 1;
+  localparam int unsigned StoreV = 2;
+
+  typedef logic [KindBits-1:0] kind_t;
+
+  // ==========================================================================
+  // Read order
+  // ==========================================================================
+  // Each segment is read as soon as both of its windows are filled, kinds in
+  // the order of the fixed candidates.
+  frc_seg_t seg_q;
+  kind_t    kind_q;
+  logic     read;
+  logic     last;
+
+  assign read         = step_valid_i && filled_i[seg_q] && !flush_i;
+  assign last         = seg_q == frc_seg_t'(RefineSegs - 1) && kind_q == kind_t'(Fixed - 1);
+  assign step_taken_o = read && last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seg_q  <= '0;
+      kind_q <= '0;
+    end else if (flush_i) begin
+      seg_q  <= '0;
+      kind_q <= '0;
+    end else if (read) begin
+      kind_q <= kind_q + 1'b1;
+      if (kind_q == kind_t'(Fixed - 1)) begin
+        seg_q <= seg_q + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Band read
+  // ==========================================================================
+  frc_refine_fixed_t fixed;
+  frc_window_t       cur_a;
+  frc_window_t       cur_b;
+  frc_band_t         band_a;
+  frc_band_t         band_b;
+
+  assign fixed = desc_i[seg_q].fixed[kind_q];
+  assign cur_a = win_a_i[seg_q][step_slot_i[0]];
+  assign cur_b = win_b_i[seg_q][step_slot_i[0]];
+
+  // Rotations run from the top bit down, so every stage keeps only the lines
+  // and columns that later stages still reach.
+  function automatic frc_band_t extract(frc_window_t win, frc_win_line_t line, frc_win_col_t col);
+    frc_window_t rows;
+    frc_win_row_t [BandLines-1:0] picked;
+    frc_band_t band;
+
+    rows = win;
+    for (int bit_idx = WinLineBits - 1; bit_idx >= 0; bit_idx--) begin
+      if (line[bit_idx]) begin
+        rows = {rows, rows} >> (WinCols * PixBits * (1 << bit_idx));
+      end
+    end
+    picked = rows[BandLines-1:0];
+    for (int r = 0; r < BandLines; r++) begin
+      frc_win_row_t row;
+      row = picked[r];
+      for (int bit_idx = WinColBits - 1; bit_idx >= 0; bit_idx--) begin
+        if (col[bit_idx]) begin
+          row = {row, row} >> (PixBits * (1 << bit_idx));
+        end
+      end
+      band[r] = row[BandCols-1:0];
+    end
+    return band;
+  endfunction
+
+  assign band_a = extract(cur_a, fixed.band_line[0], fixed.band_col[0]);
+  assign band_b = extract(cur_b, fixed.band_line[1], fixed.band_col[1]);
+
+  logic      band_valid_q;
+  logic      band_last_q;
+  logic      band_bank_q;
+  frc_seg_t  band_seg_q;
+  kind_t     band_kind_q;
+  frc_step_t band_slot_q;
+  frc_band_t band_a_q;
+  frc_band_t band_b_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      band_valid_q <= 1'b0;
+      band_last_q  <= 1'b0;
+      band_bank_q  <= 1'b0;
+      band_seg_q   <= '0;
+      band_kind_q  <= '0;
+      band_slot_q  <= '0;
+    end else begin
+      band_valid_q <= read;
+      band_last_q  <= read && last;
+      if (read) begin
+        band_bank_q <= step_slot_i[0];
+        band_seg_q  <= seg_q;
+        band_kind_q <= kind_q;
+        band_slot_q <= step_slot_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read) begin
+      band_a_q <= band_a;
+      band_b_q <= band_b;
+    end
+  end
+
+  // ==========================================================================
+  // Scoring
+  // ==========================================================================
+  // Pixel p of lane l takes the band from column p and line l.
+  frc_bme_t [BlockSize-1:0][RefineLanes-1:0] score;
+
+  always_comb begin
+    for (int p = 0; p < BlockSize; p++) begin
+      for (int lane = 0; lane < RefineLanes; lane++) begin
+        frc_bme_t sum;
+        sum = '0;
+        for (int q = 0; q < QuinSamples; q++) begin
+          frc_sample_t sample_a;
+          frc_sample_t sample_b;
+          sample_a = band_a_q[lane+1+QuinY[q]][p+2+QuinX[q]];
+          sample_b = band_b_q[lane+1+QuinY[q]][p+2+QuinX[q]];
+          sum += BmeBits'(sample_a > sample_b ? sample_a - sample_b : sample_b - sample_a);
+        end
+        score[p][lane] = sum;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // BME store
+  // ==========================================================================
+  // One bank per window bank. A bank is written for step n + 2 only after
+  // step n has been released, and its pixels fetch before their window read.
+  frc_bme_t [RefineLanes-1:0] store_q[WinBanks][RefineSegs][BandKinds][BlockSize];
+
+  always_ff @(posedge clk_i) begin
+    if (band_valid_q) begin
+      for (int p = 0; p < BlockSize; p++) begin
+        case (band_kind_q)
+          kind_t'(FixC): store_q[band_bank_q][band_seg_q][StoreC][p] <= score[p];
+          kind_t'(FixLeft): begin
+            if (p < HalfBlock) store_q[band_bank_q][band_seg_q][StoreH][p] <= score[p];
+          end
+          kind_t'(FixRight): begin
+            if (p >= HalfBlock) store_q[band_bank_q][band_seg_q][StoreH][p] <= score[p];
+          end
+          default: store_q[band_bank_q][band_seg_q][StoreV][p] <= score[p];
+        endcase
+      end
+    end
+  end
+
+  assign done_o      = band_last_q && !flush_i;
+  assign done_slot_o = band_slot_q;
+
+  always_comb begin
+    for (int kind = 0; kind < BandKinds; kind++) begin
+      fetch_bme_o[kind] = store_q[fetch_bank_i][fetch_seg_i][kind][fetch_pixel_i];
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  `FRC_ASSERT(SlotHeld, step_valid_i && !step_taken_o && (seg_q != '0 || kind_q != '0)
+                        |=> $stable(step_slot_i) || flush_i || $past(flush_i))
+
+endmodule
