@@ -423,7 +423,8 @@ module frc_refine
   // Output queue
   // ==========================================================================
   // Issue takes a credit for every pixel, so the queue never overflows.
-  logic                 queue_ready;
+  logic                    queue_ready;
+  logic                    queue_valid;
   logic [OutCountBits-1:0] queue_count;
 
   frc_fifo #(
@@ -436,13 +437,15 @@ module frc_refine
       .in_valid_i (out_push),
       .in_ready_o (queue_ready),
       .in_data_i  (loop_out),
-      .out_valid_o(out_valid_o),
+      .out_valid_o(queue_valid),
       .out_ready_i(out_ready_i),
       .out_data_o (out_o),
       .count_o    (queue_count)
   );
 
-  assign out_pop = out_valid_o && out_ready_i;
+  // The output drops in the cycle of a frame start.
+  assign out_valid_o = queue_valid && !flush;
+  assign out_pop     = out_valid_o && out_ready_i;
 
   // ==========================================================================
   // Events

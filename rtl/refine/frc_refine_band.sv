@@ -76,13 +76,15 @@ module frc_refine_band
   // ==========================================================================
   // Band read
   // ==========================================================================
-  frc_refine_fixed_t fixed;
+  frc_win_line_t [1:0] band_line;
+  frc_win_col_t  [1:0] band_col;
   frc_window_t       cur_a;
   frc_window_t       cur_b;
   frc_band_t         band_a;
   frc_band_t         band_b;
 
-  assign fixed = desc_i[seg_q].fixed[kind_q];
+  assign band_line = desc_i[seg_q].fixed[kind_q].band_line;
+  assign band_col  = desc_i[seg_q].fixed[kind_q].band_col;
   assign cur_a = win_a_i[seg_q][step_slot_i[0]];
   assign cur_b = win_b_i[seg_q][step_slot_i[0]];
 
@@ -96,7 +98,7 @@ module frc_refine_band
     rows = win;
     for (int bit_idx = WinLineBits - 1; bit_idx >= 0; bit_idx--) begin
       if (line[bit_idx]) begin
-        rows = {rows, rows} >> (WinCols * PixBits * (1 << bit_idx));
+        rows = frc_window_t'({rows, rows} >> (WinCols * PixBits * (1 << bit_idx)));
       end
     end
     picked = rows[BandLines-1:0];
@@ -105,7 +107,7 @@ module frc_refine_band
       row = picked[r];
       for (int bit_idx = WinColBits - 1; bit_idx >= 0; bit_idx--) begin
         if (col[bit_idx]) begin
-          row = {row, row} >> (PixBits * (1 << bit_idx));
+          row = frc_win_row_t'({row, row} >> (PixBits * (1 << bit_idx)));
         end
       end
       band[r] = row[BandCols-1:0];
@@ -113,8 +115,8 @@ module frc_refine_band
     return band;
   endfunction
 
-  assign band_a = extract(cur_a, fixed.band_line[0], fixed.band_col[0]);
-  assign band_b = extract(cur_b, fixed.band_line[1], fixed.band_col[1]);
+  assign band_a = extract(cur_a, band_line[0], band_col[0]);
+  assign band_b = extract(cur_b, band_line[1], band_col[1]);
 
   logic      band_valid_q;
   logic      band_last_q;
@@ -168,7 +170,8 @@ module frc_refine_band
           frc_sample_t sample_b;
           sample_a = band_a_q[lane+1+QuinY[q]][p+2+QuinX[q]];
           sample_b = band_b_q[lane+1+QuinY[q]][p+2+QuinX[q]];
-          sum += BmeBits'(sample_a > sample_b ? sample_a - sample_b : sample_b - sample_a);
+          sum += BmeBits'(sample_a > sample_b ? PixBits'(sample_a - sample_b)
+                                              : PixBits'(sample_b - sample_a));
         end
         score[p][lane] = sum;
       end

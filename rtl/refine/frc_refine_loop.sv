@@ -40,6 +40,7 @@ module frc_refine_loop
   localparam int unsigned HalfBlock = BlockSize / 2;
   localparam int unsigned Top = Offsets - 1;
   localparam int unsigned RelBits = VecXBits + 2;
+  localparam int unsigned RiseBits = OffsetBits - 1;
   localparam int unsigned PatchMidCol = PatchCols / 2;
   localparam int unsigned PatchMidLine = PatchLines / 2;
 
@@ -192,8 +193,8 @@ module frc_refine_loop
       frc_offset_t hi_x;
       frc_offset_t lo_y;
       frc_offset_t hi_y;
-      frc_shift_t  fx;
-      frc_shift_t  fy;
+      frc_win_col_t  fx;
+      frc_win_line_t fy;
 
       // The first pixel of a segment starts from C.
       left = (desc.first && s1_pixel_q == '0) ? desc.coarse : left_q[s1_seg_q][lane];
@@ -203,15 +204,15 @@ module frc_refine_loop
       hi_x = cx.pos == OffsetBits'(Top) ? cx.pos : cx.pos + 1'b1;
       lo_y = cy.pos == '0 ? '0 : cy.pos - 1'b1;
       hi_y = cy.pos == OffsetBits'(Top) ? cy.pos : cy.pos + 1'b1;
-      fx   = desc.tab_x.shift[cx.pos];
-      fy   = desc.tab_y.shift[cy.pos];
+      fx   = WinColBits'(desc.tab_x.shift[cx.pos]);
+      fy   = WinLineBits'(desc.tab_y.shift[cy.pos]);
 
       s1_near[lane].centre.x  = desc.base.x + VecXBits'(cx.pos);
       s1_near[lane].centre.y  = desc.base.y + VecYBits'(cy.pos);
-      s1_near[lane].rise_x[0] = cx.pos != '0 && desc.tab_x.rise[lo_x];
-      s1_near[lane].rise_x[1] = cx.pos != OffsetBits'(Top) && desc.tab_x.rise[cx.pos];
-      s1_near[lane].rise_y[0] = cy.pos != '0 && desc.tab_y.rise[lo_y];
-      s1_near[lane].rise_y[1] = cy.pos != OffsetBits'(Top) && desc.tab_y.rise[cy.pos];
+      s1_near[lane].rise_x[0] = cx.pos != '0 && desc.tab_x.rise[RiseBits'(lo_x)];
+      s1_near[lane].rise_x[1] = cx.pos != OffsetBits'(Top) && desc.tab_x.rise[RiseBits'(cx.pos)];
+      s1_near[lane].rise_y[0] = cy.pos != '0 && desc.tab_y.rise[RiseBits'(lo_y)];
+      s1_near[lane].rise_y[1] = cy.pos != OffsetBits'(Top) && desc.tab_y.rise[RiseBits'(cy.pos)];
       s1_near[lane].pen_x     = {desc.tab_x.penalty[hi_x], desc.tab_x.penalty[cx.pos],
                                  desc.tab_x.penalty[lo_x]};
       s1_near[lane].pen_y     = {desc.tab_y.penalty[hi_y], desc.tab_y.penalty[cy.pos],
@@ -239,13 +240,13 @@ module frc_refine_loop
       end
 
       // Patch origins, picture position modulo the window
-      s1_near[lane].col[0]  = WinColBits'(x) - WinColBits'(fx) - WinColBits'(PatchMidCol);
-      s1_near[lane].col[1]  = WinColBits'(x) + WinColBits'(s1_near[lane].centre.x)
-                              - WinColBits'(fx) - WinColBits'(PatchMidCol);
-      s1_near[lane].line[0] = WinLineBits'(desc.y) + WinLineBits'(lane) - WinLineBits'(fy)
+      s1_near[lane].col[0]  = WinColBits'(x) - fx - WinColBits'(PatchMidCol);
+      s1_near[lane].col[1]  = WinColBits'(x) + WinColBits'(s1_near[lane].centre.x) - fx
+                              - WinColBits'(PatchMidCol);
+      s1_near[lane].line[0] = WinLineBits'(desc.y) + WinLineBits'(lane) - fy
                               - WinLineBits'(PatchMidLine);
       s1_near[lane].line[1] = WinLineBits'(desc.y) + WinLineBits'(lane)
-                              + WinLineBits'(s1_near[lane].centre.y) - WinLineBits'(fy)
+                              + WinLineBits'(s1_near[lane].centre.y) - fy
                               - WinLineBits'(PatchMidLine);
     end
   end
@@ -310,7 +311,10 @@ module frc_refine_loop
   assign cur_b = win_b_i[s2_pix_q.seg][s2_pix_q.bank];
 
   for (genvar lane = 0; lane < RefineLanes; lane++) begin : gen_read
+    // The centre and the masks are used in stage 3.
+    /* verilator lint_off UNUSEDSIGNAL */
     near_t      near;
+    /* verilator lint_on UNUSEDSIGNAL */
     frc_patch_t patch_a;
     frc_patch_t patch_b;
 
@@ -420,7 +424,10 @@ module frc_refine_loop
   // ==========================================================================
   // Every pair is compared at once. A candidate wins when it is below every
   // later one and not above any earlier one, on the drop flag, WCI and length.
+  // The window bank is of no use after the read.
+  /* verilator lint_off UNUSEDSIGNAL */
   pix_t                                   s4_pix_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   score_t    [RefineLanes-1:0][Cands-1:0] s4_score_q;
   frc_rvec_t [RefineLanes-1:0]            s4_result;
 
