@@ -56,7 +56,6 @@ refine/frc_refine_fill.sv
 refine/frc_refine_loop.sv
 refine/frc_refine_prep.sv
 refine/frc_refine_walk.sv
-median/frc_median_queue.sv
 median/frc_vec_window.sv
 median/frc_median_filter.sv
 median/frc_median.sv

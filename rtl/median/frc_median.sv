@@ -193,6 +193,7 @@ module frc_median
   logic                                  flush_done_q;
   flight_t                               flight_q;
   logic             [QueueCountBits-1:0] queue_count;
+  logic                                  queue_ready;
   logic                                  credit;
   logic                                  rd_lines_left;
   logic                                  issue;
@@ -399,7 +400,7 @@ module frc_median
       .out_o      (filtered)
   );
 
-  frc_median_queue #(
+  frc_fifo #(
       .Width($bits(frc_vec_group_t)),
       .Depth(QueueDepth)
   ) u_queue (
@@ -407,6 +408,7 @@ module frc_median
       .rst_ni     (rst_ni),
       .flush_i    (frame_start_i),
       .in_valid_i (push),
+      .in_ready_o (queue_ready),
       .in_data_i  (filtered),
       .out_valid_o(out_valid_o),
       .out_ready_i(out_ready_i),
@@ -424,6 +426,8 @@ module frc_median
   `FRC_ASSERT(InBand, accept |-> in_i.y == wr_line_q)
   `FRC_ASSERT(InColumn, accept |-> in_i.x <= last_col_q)
   `FRC_ASSERT(SlotOneSide, (slot_read & slot_write) == '0)
+  // Credits reserve room before a group enters the pipeline.
+  `FRC_ASSERT(QueueRoom, push |-> queue_ready)
   `FRC_ASSERT(FlightBound, 32'(flight_q) + 32'(queue_count) <= QueueDepth)
   `FRC_ASSERT(ReadyLinesBound, ready_lines_q <= height_q)
   `FRC_ASSERT(OutHeld, out_wait |=> out_valid_o && $stable(out_o))

@@ -91,6 +91,7 @@ module frc_occlusion
   logic                                  first_q;
   flight_t                               flight_q;
   logic             [QueueCountBits-1:0] queue_count;
+  logic                                  queue_ready;
   logic                                  credit;
   logic                                  input_phase;
   logic                                  fill_phase;
@@ -295,7 +296,7 @@ module frc_occlusion
       .out_o      (decided)
   );
 
-  frc_median_queue #(
+  frc_fifo #(
       .Width($bits(frc_group_motion_t)),
       .Depth(QueueDepth)
   ) u_queue (
@@ -303,6 +304,7 @@ module frc_occlusion
       .rst_ni     (rst_ni),
       .flush_i    (frame_start_i),
       .in_valid_i (push),
+      .in_ready_o (queue_ready),
       .in_data_i  (decided),
       .out_valid_o(motion_valid_o),
       .out_ready_i(motion_ready_i),
@@ -355,6 +357,8 @@ module frc_occlusion
 
   `FRC_ASSERT(InLine, accept |-> line_t'(in_i.y) == line_q)
   `FRC_ASSERT(InGroup, accept |-> in_i.x == frc_coord_t'({group_q, 2'b00}))
+  // Credits reserve room before a group enters the pipeline.
+  `FRC_ASSERT(QueueRoom, push |-> queue_ready)
   `FRC_ASSERT(FlightBound, 32'(flight_q) + 32'(queue_count) <= QueueDepth)
   `FRC_ASSERT(WriteAhead, wr_valid_q && (accept || fill) |-> wr_group_q != group_q)
   `FRC_ASSERT(MotionHeld, motion_wait |=> motion_valid_o && $stable(motion_o))

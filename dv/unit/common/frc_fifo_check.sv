@@ -27,6 +27,7 @@ module frc_fifo_check #(
   int unsigned rng_state = Seed;
   `TB_RAND_FUNCTIONS
 
+  logic                 flush = 1'b0;
   logic                 in_valid = 1'b0;
   logic                 in_ready;
   logic [    Width-1:0] in_data = '0;
@@ -41,6 +42,7 @@ module frc_fifo_check #(
   ) u_dut (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .flush_i    (flush),
       .in_valid_i (in_valid),
       .in_ready_o (in_ready),
       .in_data_i  (in_data),
@@ -71,6 +73,9 @@ module frc_fifo_check #(
   int                 full_rate_cycles = 0;
   int                 in_percent = 50;
   int                 out_percent = 50;
+  int                 flush_percent = 0;
+  int                 flushes = 0;
+  int                 flushed_words = 0;
 
   always @(posedge clk_i) begin
     cycle++;
@@ -105,13 +110,18 @@ module frc_fifo_check #(
         stream_cycles = 0;
       end
 
-      // handshakes
-      if (out_valid && out_ready && model.size() != 0) begin
+      // A flush empties the FIFO and drops the push and pop of its cycle.
+      if (flush) begin
+        flushes++;
+        flushed_words += model.size();
+        model.delete();
+        pushed_at.delete();
+      end else if (out_valid && out_ready && model.size() != 0) begin
         void'(model.pop_front());
         void'(pushed_at.pop_front());
         transfers++;
       end
-      if (in_valid && in_ready) begin
+      if (in_valid && in_ready && !flush) begin
         model.push_back(in_data);
         pushed_at.push_back(cycle);
       end
@@ -123,9 +133,11 @@ module frc_fifo_check #(
 
     // next drive, with the push and pop rates moving between phases
     if (cycle % 500 == 0) begin
-      in_percent  = pick(10, 100);
-      out_percent = pick(10, 100);
+      in_percent    = pick(10, 100);
+      out_percent   = pick(10, 100);
+      flush_percent = chance(50) ? 0 : pick(1, 5);
     end
+    flush     <= !stream_i && chance(flush_percent);
     in_valid  <= stream_i || chance(in_percent);
     in_data   <= random_word();
     out_ready <= stream_i || chance(out_percent);
@@ -134,6 +146,8 @@ module frc_fifo_check #(
   task automatic finish();
     `TB_CHECK(transfers > 2000, $sformatf("only %0d transfers", transfers))
     `TB_CHECK(full_cycles > 10, "FIFO never full")
+    `TB_CHECK(flushes > 20 && flushed_words > 20,
+              $sformatf("%0d flushes of %0d words", flushes, flushed_words))
     if (FullRate) begin
       `TB_CHECK(full_rate_cycles > 100, "no full-rate stream checked")
     end

@@ -26,7 +26,7 @@ verilator --binary --timing --assert -O2 -j 2 \
   "$rtl/median/frc_median_pkg.sv" \
   "$rtl/common/frc_ram_1p.sv" \
   "$rtl/common/frc_ram_1r1w.sv" \
-  "$rtl/median/frc_median_queue.sv" \
+  "$rtl/common/frc_fifo.sv" \
   "$rtl/median/frc_vec_window.sv" \
   "$rtl/median/frc_median_filter.sv" \
   "$rtl/median/frc_median.sv" \
