@@ -50,6 +50,8 @@ def read_dump(folder):
                 frames[int(words[1])] = {"kind": int(words[2]), "pixels": [], "events": None, "measure": None}
             elif words[0] == "P":
                 frame, x, y = (int(v) for v in words[1:4])
+                if frame not in frames:
+                    raise SystemExit(f"FAIL output ({x}, {y}) outside every frame")
                 lanes = [int(v) for v in words[4:]]
                 for lane in range(4):
                     vx, vy, bme, rel = lanes[4 * lane:4 * lane + 4]

@@ -340,6 +340,7 @@ module frc_refine_tb;
       if (int'(events[FRC_EV_REFINE_WAIT]) > 1) fail("REFINE_WAIT stepped by more than one");
       err_events += int'(events[FRC_EV_REFINE_RRESP_ERR]);
       wait_events += longint'(events[FRC_EV_REFINE_WAIT]);
+      if (frame_start && out_valid) fail("output valid in the cycle of a frame start");
       if (out_valid && out_ready) begin
         int x;
         int y;
@@ -391,11 +392,11 @@ module frc_refine_tb;
   // ==========================================================================
   longint frame_begin;
 
+  // Frame bookkeeping changes on the falling edge, so the sink and the port
+  // models, which sample on the rising edge, see it without a race.
   task automatic start_frame(int kind);
-    if (frame_idx >= 0) begin
-      $fdisplay(dump, "E %0d %0d", frame_idx, err_events);
-    end
-    @(posedge clk);
+    @(negedge clk);
+    if (frame_idx >= 0) $fdisplay(dump, "E %0d %0d", frame_idx, err_events);
     frame_idx++;
     frame_kind  = kind;
     group_y     = -1;
@@ -410,17 +411,18 @@ module frc_refine_tb;
       tile_latency[side]  = 0;
     end
     frame_begin = cycle;
-    frame_start <= 1'b1;
-    @(posedge clk);
-    frame_start <= 1'b0;
-    desc        <= '0;
-    desc.has_a  <= 1'b1;
-    desc.has_b  <= 1'b1;
-    desc.copy   <= kind == SeqCopy;
-    desc.k      <= kind == SeqStill ? '0 : frc_phase_t'(k);
-    desc.buf_a  <= frc_buf_t'(BufA);
-    desc.buf_b  <= frc_buf_t'(BufB);
+    frame_start = 1'b1;
     $fdisplay(dump, "F %0d %0d", frame_idx, kind);
+
+    @(negedge clk);
+    frame_start = 1'b0;
+    desc        = '0;
+    desc.has_a  = 1'b1;
+    desc.has_b  = 1'b1;
+    desc.copy   = kind == SeqCopy;
+    desc.k      = kind == SeqStill ? '0 : frc_phase_t'(k);
+    desc.buf_a  = frc_buf_t'(BufA);
+    desc.buf_b  = frc_buf_t'(BufB);
   endtask
 
   task automatic run_cycles(int count);
