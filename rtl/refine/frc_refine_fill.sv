@@ -83,13 +83,13 @@ module frc_refine_fill
   // rows, one per quarter) holds columns col_lo..col_hi. Part 0 is the
   // tile column of col_lo and part 1 the one after it.
   typedef struct packed {
-    logic                             valid;
-    frc_line_t                        col_lo;
-    frc_line_t                        col_hi;
-    ext_row_t                         row_lo;
-    ext_row_t                         row_hi;
-    logic [Quarters-1:0][Parts-1:0]   bad;
-    logic [Quarters-1:0][Parts-1:0]   used;
+    logic                           valid;
+    frc_line_t                      col_lo;
+    frc_line_t                      col_hi;
+    ext_row_t                       row_lo;
+    ext_row_t                       row_hi;
+    logic [Quarters-1:0][Parts-1:0] bad;
+    logic [Quarters-1:0][Parts-1:0] used;
   } hold_t;
 
   // Plan of one window between its two stages
@@ -155,7 +155,7 @@ module frc_refine_fill
   // Banks and steps
   // ==========================================================================
   logic                        next_bank_q;
-  logic [WinBanks-1:0]         busy_q;
+  logic       [  WinBanks-1:0] busy_q;
   logic                        step_valid_q;
   logic                        step_bank_q;
   frc_reach_t [RefineSegs-1:0] step_reach_q;
@@ -190,12 +190,12 @@ module frc_refine_fill
         end
       end
       if (step_take) begin
-        next_bank_q          <= !next_bank_q;
-        busy_q[next_bank_q]  <= 1'b1;
-        step_valid_q         <= 1'b1;
-        step_bank_q          <= next_bank_q;
-        step_reach_q         <= step_reach_i;
-        seg_q                <= '0;
+        next_bank_q         <= !next_bank_q;
+        busy_q[next_bank_q] <= 1'b1;
+        step_valid_q        <= 1'b1;
+        step_bank_q         <= next_bank_q;
+        step_reach_q        <= step_reach_i;
+        seg_q               <= '0;
       end
     end
   end
@@ -206,36 +206,36 @@ module frc_refine_fill
   // The held columns are used again when they contain the reach or overlap
   // it at one end. Only rows held already take part, and new rows read
   // every tile column of the reach.
-  hold_t hold_q[WinBanks][RefineSegs];
+  hold_t hold_q [WinBanks][RefineSegs];
   plan_t plan_q;
   plan_t plan;
   logic  p2_go;
 
   always_comb begin
-    frc_reach_t                     reach;
+    frc_reach_t             reach;
     // The reach marks of the held area are not needed to plan.
     /* verilator lint_off UNUSEDSIGNAL */
-    hold_t                          hold;
+    hold_t                  hold;
     /* verilator lint_on UNUSEDSIGNAL */
-    ext_col_t                       col_lo_tile;
-    ext_col_t                       col_hi_tile;
-    ext_col_t                       hold_tile;
-    ext_col_t                       after_tile;
-    ext_col_t                       before_tile;
-    logic                           contained;
-    logic                           right;
-    logic                           left;
-    logic                           any_kept;
-    logic                           any_new;
-    ext_row_t                       row;
-    logic [Parts-1:0]               shifted;
+    ext_col_t               col_lo_tile;
+    ext_col_t               col_hi_tile;
+    ext_col_t               hold_tile;
+    ext_col_t               after_tile;
+    ext_col_t               before_tile;
+    logic                   contained;
+    logic                   right;
+    logic                   left;
+    logic                   any_kept;
+    logic                   any_new;
+    ext_row_t               row;
+    logic       [Parts-1:0] shifted;
 
-    reach       = step_reach_q[seg_q];
-    hold        = hold_q[step_bank_q][seg_q];
+    reach = step_reach_q[seg_q];
+    hold = hold_q[step_bank_q][seg_q];
     col_lo_tile = ext_col_t'(reach.col_lo >>> 5);
     col_hi_tile = ext_col_t'(reach.col_hi >>> 5);
-    hold_tile   = ext_col_t'(hold.col_lo >>> 5);
-    after_tile  = ext_col_t'((hold.col_hi + frc_line_t'(1)) >>> 5);
+    hold_tile = ext_col_t'(hold.col_lo >>> 5);
+    after_tile = ext_col_t'((hold.col_hi + frc_line_t'(1)) >>> 5);
     before_tile = ext_col_t'((hold.col_lo - frc_line_t'(1)) >>> 5);
 
     contained = hold.valid && hold.col_lo <= reach.col_lo && reach.col_hi <= hold.col_hi;
@@ -244,26 +244,26 @@ module frc_refine_fill
     left   = hold.valid && reach.col_lo < hold.col_lo && hold.col_lo <= reach.col_hi
              && reach.col_hi <= hold.col_hi;
 
-    plan          = '0;
-    plan.valid    = 1'b1;
-    plan.bank     = step_bank_q;
-    plan.seg      = seg_q;
+    plan = '0;
+    plan.valid = 1'b1;
+    plan.bank = step_bank_q;
+    plan.seg = seg_q;
     plan.col_tile = col_lo_tile;
-    plan.two      = col_hi_tile != col_lo_tile;
-    plan.row_lo   = ext_row_t'(reach.line_lo >>> 3);
-    plan.row_hi   = ext_row_t'(reach.line_hi >>> 3);
-    plan.col_cap  = reach.col_lo + LineBits'(WinCols - 1);
+    plan.two = col_hi_tile != col_lo_tile;
+    plan.row_lo = ext_row_t'(reach.line_lo >>> 3);
+    plan.row_hi = ext_row_t'(reach.line_hi >>> 3);
+    plan.col_cap = reach.col_lo + LineBits'(WinCols - 1);
 
     // Rows held already
     any_kept = 1'b0;
-    any_new  = 1'b0;
+    any_new = 1'b0;
     for (int i = 0; i < Quarters; i++) begin
-      row            = plan.row_lo + ExtRowBits'(i);
+      row = plan.row_lo + ExtRowBits'(i);
       plan.row_on[i] = row <= plan.row_hi;
       plan.kept[i]   = plan.row_on[i] && (contained || right || left)
                        && hold.row_lo <= row && row <= hold.row_hi;
-      any_kept       = any_kept | plan.kept[i];
-      any_new        = any_new | (plan.row_on[i] && !plan.kept[i]);
+      any_kept = any_kept | plan.kept[i];
+      any_new = any_new | (plan.row_on[i] && !plan.kept[i]);
     end
 
     // Tile columns that held rows still miss
@@ -307,26 +307,26 @@ module frc_refine_fill
   // ==========================================================================
   // Plan, second stage: held area and requests
   // ==========================================================================
-  frc_line_t   new_hi;
-  frc_line_t   new_lo;
-  slot_t [Slots-1:0] slots;
-  hold_t       hold_new;
-  count_t      slot_count;
+  frc_line_t             new_hi;
+  frc_line_t             new_lo;
+  slot_t     [Slots-1:0] slots;
+  hold_t                 hold_new;
+  count_t                slot_count;
 
   always_comb begin
-    ext_row_t                         row         [Quarters];
-    logic     [Quarters-1:0]          above;
-    logic     [Quarters-1:0]          below;
+    ext_row_t                           row            [Quarters];
+    logic     [Quarters-1:0]            above;
+    logic     [Quarters-1:0]            below;
     logic     [Quarters-1:0][Parts-1:0] need;
-    logic     [Parts-1:0]             need_above;
-    logic     [Parts-1:0]             need_below;
-    logic     [Quarters-1:0]          quarters_above;
-    logic     [Quarters-1:0]          quarters_below;
-    logic                             merge;
-    logic                             leader;
-    logic     [Parts-1:0]             group_need;
-    logic     [Quarters-1:0]          group_quarters;
-    ext_col_t                         col;
+    logic     [   Parts-1:0]            need_above;
+    logic     [   Parts-1:0]            need_below;
+    logic     [Quarters-1:0]            quarters_above;
+    logic     [Quarters-1:0]            quarters_below;
+    logic                               merge;
+    logic                               leader;
+    logic     [   Parts-1:0]            group_need;
+    logic     [Quarters-1:0]            group_quarters;
+    ext_col_t                           col;
 
     new_hi = plan_q.avail_hi < plan_q.col_cap ? plan_q.avail_hi : plan_q.col_cap;
     new_lo = new_hi - LineBits'(WinCols - 1);
@@ -352,12 +352,12 @@ module frc_refine_fill
         need[i] = {plan_q.two, 1'b1};
       end
       if (above[i]) begin
-        need_above                    = need_above | need[i];
-        quarters_above[row[i][1:0]]   = 1'b1;
+        need_above                  = need_above | need[i];
+        quarters_above[row[i][1:0]] = 1'b1;
       end
       if (below[i]) begin
-        need_below                    = need_below | need[i];
-        quarters_below[row[i][1:0]]   = 1'b1;
+        need_below                  = need_below | need[i];
+        quarters_below[row[i][1:0]] = 1'b1;
       end
     end
 
@@ -382,21 +382,21 @@ module frc_refine_fill
 
       for (int part = 0; part < Parts; part++) begin
         slot_t slot;
-        col                        = plan_q.col_tile + ext_col_t'(part);
-        slot                       = '0;
-        slot.row                   = clamp_row(row[i], last_row);
-        slot.col                   = clamp_col(col, last_col);
-        slot.target.bank           = plan_q.bank;
-        slot.target.seg            = plan_q.seg;
-        slot.target.quarters       = group_quarters;
-        slot.target.row_edge       = row_edge(row[i], last_row);
-        slot.target.col_edge       = col_edge(col, last_col);
+        col                  = plan_q.col_tile + ext_col_t'(part);
+        slot                 = '0;
+        slot.row             = clamp_row(row[i], last_row);
+        slot.col             = clamp_col(col, last_col);
+        slot.target.bank     = plan_q.bank;
+        slot.target.seg      = plan_q.seg;
+        slot.target.quarters = group_quarters;
+        slot.target.row_edge = row_edge(row[i], last_row);
+        slot.target.col_edge = col_edge(col, last_col);
         if (merge) begin
-          slot.valid             = leader && part == 0 && group_need != '0;
-          slot.target.parts      = group_need;
+          slot.valid        = leader && part == 0 && group_need != '0;
+          slot.target.parts = group_need;
         end else begin
-          slot.valid             = leader && group_need[part];
-          slot.target.parts      = Parts'(1) << part;
+          slot.valid        = leader && group_need[part];
+          slot.target.parts = Parts'(1) << part;
         end
 
         // Window columns of the parts, wrapping when both are written
@@ -441,19 +441,19 @@ module frc_refine_fill
   // ==========================================================================
   // Request slots
   // ==========================================================================
-  slot_t [Slots-1:0]  slot_q;
-  logic  [Slots-1:0]  slot_valid;
-  logic  [Slots-1:0]  slot_pick;
-  logic  [ Slots-1:0] slot_left;
+  slot_t         [   Slots-1:0] slot_q;
+  logic          [   Slots-1:0] slot_valid;
+  logic          [   Slots-1:0] slot_pick;
+  logic          [   Slots-1:0] slot_left;
   // The valid bit of the picked slot is implied by the pick.
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_t              pick;
+  slot_t                        pick;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic  [TileTags-1:0] tag_busy_q;
-  frc_tile_tag_t      tag_free;
-  logic               tag_any;
-  logic               out_free;
-  logic               issue;
+  logic          [TileTags-1:0] tag_busy_q;
+  frc_tile_tag_t                tag_free;
+  logic                         tag_any;
+  logic                         out_free;
+  logic                         issue;
 
   always_comb begin
     for (int index = 0; index < Slots; index++) begin
@@ -515,7 +515,7 @@ module frc_refine_fill
   // its answer is dropped like every other answer still due.
   logic          req_valid_q;
   frc_tile_req_t req_q;
-  target_t       tag_info_q [TileTags];
+  target_t       tag_info_q  [TileTags];
   target_t       rsp_info;
   logic          rsp_live;
 
@@ -540,13 +540,13 @@ module frc_refine_fill
         tag_busy_q[tile_rsp_i.tag] <= 1'b0;
       end
       if (issue) begin
-        req_valid_q              <= 1'b1;
-        req_q.tag                <= tag_free;
-        req_q.tile.buf_idx       <= buf_i;
-        req_q.tile.row           <= pick.row;
-        req_q.tile.col           <= pick.col;
-        tag_busy_q[tag_free]     <= 1'b1;
-        tag_info_q[tag_free]     <= pick.target;
+        req_valid_q          <= 1'b1;
+        req_q.tag            <= tag_free;
+        req_q.tile.buf_idx   <= buf_i;
+        req_q.tile.row       <= pick.row;
+        req_q.tile.col       <= pick.col;
+        tag_busy_q[tag_free] <= 1'b1;
+        tag_info_q[tag_free] <= pick.target;
       end
       if (flush_i) begin
         for (int tag = 0; tag < TileTags; tag++) begin
@@ -595,14 +595,14 @@ module frc_refine_fill
   end
 
   // Write stage
-  logic                wr_valid_q;
-  logic                wr_bank_q;
-  frc_seg_t            wr_seg_q;
-  logic [Quarters-1:0] wr_quarters_q;
-  logic [Parts-1:0]    wr_parts_q;
-  logic [WinCols-1:0]  wr_cols_q;
-  logic                wr_err_q;
-  tile_luma_t          wr_block_q;
+  logic                      wr_valid_q;
+  logic                      wr_bank_q;
+  frc_seg_t                  wr_seg_q;
+  logic       [Quarters-1:0] wr_quarters_q;
+  logic       [   Parts-1:0] wr_parts_q;
+  logic       [ WinCols-1:0] wr_cols_q;
+  logic                      wr_err_q;
+  tile_luma_t                wr_block_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -729,8 +729,8 @@ module frc_refine_fill
     end
   end
 
-  `FRC_ASSERT(ReqStable, tile_req_valid_o && !tile_req_ready_i |=> tile_req_valid_o
-              && $stable(tile_req_o))
+  `FRC_ASSERT(ReqStable, tile_req_valid_o && !tile_req_ready_i |=> tile_req_valid_o && $stable
+                         (tile_req_o))
   `FRC_ASSERT(TagUnique, issue |-> !tag_busy_q[tag_free])
   `FRC_ASSERT(TagKnown, tile_rsp_valid_i |-> tag_busy_q[tile_rsp_i.tag])
   `FRC_ASSERT(ReqTagBusy, tile_req_valid_o |-> tag_busy_q[tile_req_o.tag])
@@ -747,11 +747,14 @@ module frc_refine_fill
   end
 
   `FRC_ASSERT(ReleaseFilled, (release_i & ~bank_filled) == '0)
-  `FRC_ASSERT(ReachCols, p1_go |-> plan.col_cap >= step_reach_q[seg_q].col_hi
-              && step_reach_q[seg_q].col_lo <= step_reach_q[seg_q].col_hi)
-  `FRC_ASSERT(ReachRows, p1_go |-> plan.row_hi - plan.row_lo < ExtRowBits'(Quarters)
-              && plan.row_lo <= plan.row_hi)
-  `FRC_ASSERT(HeldReach, p1_go |-> plan.avail_lo <= step_reach_q[seg_q].col_lo
-              && plan.avail_hi >= step_reach_q[seg_q].col_hi)
+  `FRC_ASSERT(
+      ReachCols,
+      p1_go |-> plan.col_cap >= step_reach_q[seg_q].col_hi && step_reach_q[seg_q].col_lo <= step_reach_q[seg_q].col_hi)
+  `FRC_ASSERT(
+      ReachRows,
+      p1_go |-> plan.row_hi - plan.row_lo < ExtRowBits'(Quarters) && plan.row_lo <= plan.row_hi)
+  `FRC_ASSERT(
+      HeldReach,
+      p1_go |-> plan.avail_lo <= step_reach_q[seg_q].col_lo && plan.avail_hi >= step_reach_q[seg_q].col_hi)
 
 endmodule
