@@ -1750,12 +1750,44 @@ pixel to the candidates of its right neighbour.
 
 The unit works through the frame in steps. A step is one block of every
 segment for the four lines of a group, and the steps of a group are taken
-from the left block of each segment to the right. Every segment keeps its
-own window of A and of B in registers. A window holds a ring of eight chunks
-of 8 columns and 32 lines and is filled through the cache ahead of use, so
-that it covers every sample that a candidate inside the block's search box
-can reach. Up to four steps are held at once, the one being issued and the
-three behind it being filled.
+from the left block of each segment to the right. Every segment has two
+windows of A and two of B in registers, one for the step being searched and
+one for the step being filled, used by step n from bank n mod 2. A window
+holds 32 x 32 luma samples, and sample (p, y) of the picture is placed at
+line ``y mod 32`` and column ``p mod 32``. It is filled through the cache
+tile ports so that it holds the reach of its block (section "Window fills").
+Up to four steps are held in the unit, from the last coarse vector of the
+step until its last pixel has read the windows.
+
+The nine neighbours of L are read from a patch. Clamping moves a vector by
+no more than it moves its argument, and f(u) changes by at most one when u
+changes by one, so every quincunx sample of the nine clamped neighbours lies
+within 7 columns by 5 lines of A centred on the A end of clamp(L), and
+within the same patch of B centred on its B end. Each lane extracts these
+two patches from the windows of its segment with a rotation of the lines
+followed by a rotation of the columns. A neighbour takes its samples from
+fixed patch positions, moved by one when f rises between clamp(L) and the
+neighbour, so the select is one bit per component.
+
+A neighbour that the clamp moves, that is clamp(L + d) differing from
+clamp(L) + d, is masked out of the compare. This happens at the edge of the
+box and whenever L lies outside the box of the new block. Such a neighbour
+repeats the candidate clamp(L) + d' exactly, where d' equals d in every
+component that the clamp leaves alone and is zero in the others, so masking
+it leaves the vector and the BME of the result unchanged. The centre
+clamp(L) itself is never masked.
+
+C, H and V do not depend on L and are scored ahead of the loop from bands. A
+band of a vector U holds, per frame, the 6 lines and 12 columns that the
+quincunx of the 8 pixels and 4 lanes of a block reads for U, starting at A
+column ``x0 - f(ux) - 2`` and line ``y0 - f(uy) - 1`` and at B column
+``x0 + g(ux) - 2`` and line ``y0 + g(uy) - 1``, with x0 and y0 as in section
+"Window fills". Pixel p of lane l takes the band from column p and line l, so
+the 32 BME values of a band are formed in one cycle. The bands of a segment
+are read in the order C, left neighbour, right neighbour and V, one per cycle,
+as soon as both windows of the segment are filled. H takes the BME of the
+left band for pixels 0 to 3 and of the right band for pixels 4 to 7. The
+results are held per window bank until the pixels of the step fetch them.
 
 Unit interface
 ~~~~~~~~~~~~~~
@@ -1780,7 +1812,7 @@ tile_rsp_i[1:0]          in    Tag, luma of the tile and ``err``
 out_valid_o              out   Refined vectors of one column of a group
 out_ready_i              in    The vector median takes them
 out_o                    out   x, y = 4g and the result of pixel (x, y + l) in lane l
-events_o                 out   ``REFINE_RRESP_ERR`` only
+events_o                 out   ``REFINE_RRESP_ERR`` and ``REFINE_WAIT``
 =======================  ====  ==========================================================
 
 Operation
@@ -1796,8 +1828,8 @@ column is delivered exactly once, and columns come in step order, that is by
 block, then by pixel within the block, then by segment. ``out_valid_o`` is
 low in the cycle of ``frame_start_i``, and nothing of a frame is delivered
 after its frame start. Requests still unanswered at a frame start are
-answered normally and their answers are dropped. A window request that is
-waiting for ``win_req_ready_i`` stays valid across the frame start until the
+answered normally and their answers are dropped. A tile request that is
+waiting for ``tile_req_ready_i`` stays valid across the frame start until the
 cache takes it.
 
 ``SEARCH.X`` above 128 and ``SEARCH.Y`` above 64 are taken as 128 and 64.
@@ -1807,6 +1839,12 @@ outside the search range), every candidate takes the upper end of the box,
 ``min(Cx + 8, SX)`` for x and ``min(Cy + 8, SY)`` for y. The coarse estimator
 never produces such vectors, but a field can meet a new ``SEARCH`` value
 after a register change.
+
+A step is issued once both fills hold every window of it and all its bands
+have been scored. ``REFINE_WAIT`` steps by one in every cycle in which the
+next step has all its coarse vectors and the output has room (fewer than 8
+pixels issued and not yet taken) but the step cannot be issued for its
+windows or bands. Output backpressure is not counted.
 
 Coarse vectors
 ~~~~~~~~~~~~~~
@@ -1887,39 +1925,55 @@ next pixel of the segment enters stage 1.
 Stage  Name         Work
 =====  ===========  =============================================================
 0      Issue        Choose segment and pixel, take an output credit
-1      Address      Clamp L + (dx, dy), look up f, ring positions and squares
-                    for the 17 offsets of the box from the block's tables
-2      Read         Read the 8 + 8 samples of the 12 candidates from the window
-                    registers, absolute differences, weight
-                    ``256 + K * ((ux - px)^2 + (uy - py)^2)`` and length
-3      Match        BME and the weighted index as one sum of eight products
-4      Select       All 66 pairs of candidates compared at once on WCI and
-                    length, the winner taken by a one-hot select
+1      Clamp        Clamp L into the box, mask the moved neighbours, look up f,
+                    its rise on either side, ``K (u - p)^2`` and ``u^2`` around
+                    clamp(L) in the block's tables, patch origins, fetch the BME
+                    of C, H and V
+2      Read         Select the segment's windows, rotate lines and columns to
+                    the two patches of each lane, quincunx samples of the nine
+                    neighbours, absolute differences, weights and lengths
+3      Match        BME of the nine neighbours, then the WCI of all twelve
+                    candidates as one product of BME and weight each
+4      Select       All 66 pairs of candidates compared at once on the mask,
+                    WCI and length, the winner taken by a one-hot select
 5      Output       Result into the 8-entry output queue
 =====  ===========  =============================================================
 
-The tables are formed per block while the block waits to be filled, so the
-loop has no multiplier of a vector by k and no square.
+The block's tables are formed while its step waits for its windows. For
+every offset o of the box and u = base + o they hold f(u), the rise
+``f(u + 1) - f(u)``, ``K (u - p)^2`` and ``u^2``, so the loop has no
+multiplier other than the BME by its weight. Stage 3 holds the longest path
+of the loop, an eight-input sum followed by a 13 x 26 bit multiply. The
+window bank of a step is released in the cycle in which its last pixel is in
+stage 2.
 
 Throughput
 ~~~~~~~~~~
 
-The peak is four pixels per cycle, one step every 32 cycles. Each port reads
-one window a cycle, and the fill of a step spends one compare cycle per
-segment and one cycle per window on each port. In a uniform pan every block
-needs one new chunk per frame and segment, that is ``ceil(lines / 2)``
-windows, so the fills keep pace while a chunk needs at most 7 windows.
+The peak is four pixels per cycle, one step every 32 cycles. The fill of
+step n + 2 can start once step n has released its bank, so the windows of a
+step are filled while the step before it is being issued, and its band
+reads take 16 cycles once its windows are filled. A step therefore waits
+when its fill and band reads together take longer than the issue of the step
+before it.
 
-In the full-range pan (128, 64) the box is clipped to 9 values in each
-component, the reach has 10 lines in A and in B, and the unit delivers 3.92
-pixels per cycle (3840x32, k = 8, 6-cycle hits). With a full box of 17
-values the reach has 6 + k lines in A and 22 - k lines in B, so a pan with
-small vectors at k = 1 or k = 15 needs 11 windows a chunk on one port and is
-limited by the fills to 2.53 pixels per cycle (3840x16, vector (6, 2),
-k = 1). One port per frame bounds such a pan at about 3.05 pixels per cycle
-even without the compare cycles. Coarse fields that change from block to
-block make most chunks miss, and on the small pictures of the unit tests the
-rate is then 0.6 to 0.9 pixels per cycle.
+The rates measured in the unit test (6-cycle hits) are given in the
+following table.
+
+================  ============  ==  ====================================  =============
+Case              Picture       k   Field                                 Pixels/cycle
+================  ============  ==  ====================================  =============
+perf_pan4k        3840 x 32     8   Uniform pan (128, 64)                 3.96
+perf_pan4k_k15    3840 x 32     15  Uniform pan (128, 64)                 3.93
+perf_pan4k_mixed  3840 x 32     7   Pan (128, 64), 37% small vectors      3.85
+perf_vary_k1      3840 x 32     1   Pan (128, 64) and small vectors,      3.67
+                                    alternating block by block
+perf_vary_k15     3840 x 32     15  As perf_vary_k1                       3.68
+perf_small_k1     3840 x 16     1   Uniform pan (6, 2)                    3.58
+perf_jitter       256 x 32      8   Pan (5, 3), C rounding either way     3.61
+random_a          128 x 32      5   Random                                3.55
+random_b          128 x 32      1   Random                                3.58
+================  ============  ==  ====================================  =============
 
 Two-object example
 ------------------
