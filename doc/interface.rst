@@ -1872,44 +1872,65 @@ A      x0 - f(hi_x) - 2 to x0 + 9 - f(lo_x)     y0 - f(hi_y) - 1 to y0 + 4 - f(l
 B      x0 + g(lo_x) - 2 to x0 + 9 + g(hi_x)     y0 + g(lo_y) - 1 to y0 + 4 + g(hi_y)
 =====  =======================================  =======================================
 
-The columns are widened to whole chunks of 8 columns (chunk c holds columns
-8c to 8c + 7), and the lines to an even count from the first line. A chunk is
-read as windows at ``x = clamp(8c, 0, WIDTH - 8)`` and
-``y = clamp(line, 0, HEIGHT - 2)``, one window for every pair of lines, and
-the samples outside the picture take the value of the nearest edge sample.
-A chunk already held for the same segment with every line of the reach is
-used again without a read. A chunk that holds some of the lines keeps them
-when the lines held and the lines of the reach together span at most 31. The
-pairs missing below the held lines are then read upwards from the pair that
-ends just above them, and the pairs missing above from the line after them,
-so no held line is read again. When lines are missing on both sides, the
-whole reach is read. The chunk then holds the union. Otherwise the chunk is
-read whole, and if a step still held in the unit uses its slot, the fill
-waits until that step has been issued. A reach spans at most 5 chunks and 11
-pairs of lines.
+Every sample of the reach is held in the window of its segment, frame and
+bank at line ``y mod 32`` and column ``x mod 32``. A position outside the
+picture holds the sample at column ``clamp(x, 0, WIDTH - 1)`` and line
+``clamp(y, 0, HEIGHT - 1)``. A reach spans at most 32 columns and 4 tile rows,
+so no two of its positions share a place. Step n of a frame is taken into
+bank n mod 2 once that bank is free, that is not yet used in the frame or
+released by the search of step n - 2. A window is filled when every sample of
+its reach is in place, and from then until its bank is released it is not
+written.
+
+A window is filled from the tile port of its frame, one tile at a time. The
+reach, clamped into the picture, touches at most 2 tile columns and 4 tile
+rows, so at most 8 tiles per segment and 32 per step and port are read. One
+request is issued per cycle, with a tag that no other unanswered request of
+the port carries. An answer is written in the cycle after it arrives. Tile
+line r and column c go to window line ``(8 ty + r) mod 32`` and column c,
+and for a tile row or column of the reach outside the picture the first or
+last line or column of the edge tile is written instead. All tile rows above
+the picture are read with one request per tile column, and likewise the rows
+below it and two tile columns on the same side outside the picture. A tile
+needed by several segments is read once for each of them.
+
+A window keeps its samples after its bank is released, and the next step of
+the same bank reads only what its reach adds. Each window records the tile
+rows it holds and one interval of at most 32 columns that every one of those
+rows holds. For a new reach, a held tile row whose columns contain the
+reach's columns needs no read. A held tile row whose columns overlap the
+reach at one end reads only the tile columns of the missing end. Every other
+tile row of the reach reads all of its tile columns. The window then holds
+the tile rows of the reach. Its columns end at the last column that every
+row holds or has read, but at most 31 columns past the first column of the
+reach, and they begin 31 columns before that end or at the first column
+that every row holds or has read, whichever lies further right. Columns left
+of the first tile column of the reach are given up. Because the steps of a
+group move to the right, a uniform pan reads about one tile column per
+segment and step.
+
+A frame start forgets the held samples and the steps of the frame. Answers
+still due are dropped as they arrive, and their tags stay in use until
+then.
 
 Read errors
 ~~~~~~~~~~~
 
-Every line of a chunk that was read in a window answered with ``err`` is
-marked bad, and the mark stays until that line is read again. A pixel is
-unmatched when the reach of its block and group, in A or in B, contains a
-bad line. All 32 pixels of that block and group are then unmatched. An
-unmatched pixel leaves with C clamped to its search box, BME 8191 and the
-reliable flag of C, and that vector is the L of the next pixel of its line.
+A pixel is unmatched when a sample of the reach of its block and group, in A
+or in B, was written from a tile answered with ``err``. A sample outside the
+picture counts as a sample of the edge tile it copies, and a sample kept
+from an earlier step counts with the answer that wrote it. When every answer
+for a tile carries the same ``err``, as it does for a tile whose fill had a
+read error, a checker can take the rule in this form. The pixels of a block
+and group are unmatched exactly when its reach in A or in B, clamped into
+the picture, touches a tile with a read error.
 
-Because a window covers two lines, a line is marked bad when its own tile or
-the tile of the other line of its pair had a read error. For a checker this
-gives the following bound, where the reach is taken with its chunks and
-clamped into the picture.
-
-* The pixels of a block and group are unmatched when the reach touches a
-  tile with a read error.
-* They are not unmatched when the reach, widened by one line above and one
-  below, touches no such tile.
-* Every pixel that is not unmatched matches the refinement of section
-  "Refinement", except the pixels of its line and segment to the right of an
-  unmatched pixel, whose L differs.
+All 32 pixels of an unmatched block and group are unmatched. An unmatched
+pixel leaves with C clamped to its search box, BME 8191 and the reliable flag
+of C, and that vector is the L of the next pixel of its line. Every pixel
+that is not unmatched matches the refinement of section "Refinement", except
+the pixels of its line and segment to the right of an unmatched pixel, whose
+L differs.
 
 ``REFINE_RRESP_ERR`` steps by the number of unmatched pixels in the output
 word, in the cycle in which ``out_valid_o`` and ``out_ready_i`` are high.
