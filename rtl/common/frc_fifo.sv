@@ -193,8 +193,8 @@ module frc_fifo #(
   // Assertions
   // ==========================================================================
   `FRC_ASSERT(CountBound, 32'(count_q) <= Depth)
-  `FRC_ASSERT(OutStable, out_valid_o && !out_ready_i && !flush_i |=> out_valid_o
-                        && $stable(out_data_o))
+  `FRC_ASSERT(OutStable, out_valid_o && !out_ready_i && !flush_i |=> out_valid_o && $stable
+                         (out_data_o))
   `FRC_COVER(Full, count_q == count_t'(Depth))
 
 endmodule

@@ -171,31 +171,31 @@ module frc_refine
   // Step n sits in slot n mod 4 from its last block record until its last
   // pixel has read the windows, and uses window bank n mod 2. A slot passes
   // to the fills, then to the band reader, then to pixel issue.
-  frc_refine_desc_t [Steps-1:0][RefineSegs-1:0] step_desc_q;
-  logic             [Steps-1:0]                 full_q;
-  logic             [Sides-1:0][     Steps-1:0] handed_q;
-  logic             [Steps-1:0]                 banded_q;
-  frc_step_t                                    wr_step_q;
-  frc_seg_t                                     wr_seg_q;
-  frc_step_t        [Sides-1:0]                 fill_step_q;
-  frc_step_t                                    band_step_q;
-  frc_step_t                                    cur_step_q;
+  frc_refine_desc_t [      Steps-1:0][RefineSegs-1:0]                 step_desc_q;
+  logic             [      Steps-1:0]                                 full_q;
+  logic             [      Sides-1:0][     Steps-1:0]                 handed_q;
+  logic             [      Steps-1:0]                                 banded_q;
+  frc_step_t                                                          wr_step_q;
+  frc_seg_t                                                           wr_seg_q;
+  frc_step_t        [      Sides-1:0]                                 fill_step_q;
+  frc_step_t                                                          band_step_q;
+  frc_step_t                                                          cur_step_q;
 
-  logic             [Sides-1:0]                 fill_valid;
-  logic             [Sides-1:0]                 fill_ready;
-  frc_reach_t       [Sides-1:0][RefineSegs-1:0] fill_reach;
-  logic             [Sides-1:0][  WinBanks-1:0][RefineSegs-1:0] filled;
-  logic             [Sides-1:0][  WinBanks-1:0][RefineSegs-1:0] bad;
-  logic             [  WinBanks-1:0]            release_bank;
-  logic             [DrainCycles-1:0]           retire_q;
-  frc_step_t        [DrainCycles-1:0]           retire_step_q;
-  logic                                         step_end;
+  logic             [      Sides-1:0]                                 fill_valid;
+  logic             [      Sides-1:0]                                 fill_ready;
+  frc_reach_t       [      Sides-1:0][RefineSegs-1:0]                 fill_reach;
+  logic             [      Sides-1:0][  WinBanks-1:0][RefineSegs-1:0] filled;
+  logic             [      Sides-1:0][  WinBanks-1:0][RefineSegs-1:0] bad;
+  logic             [   WinBanks-1:0]                                 release_bank;
+  logic             [DrainCycles-1:0]                                 retire_q;
+  frc_step_t        [DrainCycles-1:0]                                 retire_step_q;
+  logic                                                               step_end;
 
-  logic                                         band_valid;
-  logic                                         band_taken;
-  logic                                         band_done;
-  frc_step_t                                    band_done_step;
-  logic             [RefineSegs-1:0]            band_filled;
+  logic                                                               band_valid;
+  logic                                                               band_taken;
+  logic                                                               band_done;
+  frc_step_t                                                          band_done_step;
+  logic             [ RefineSegs-1:0]                                 band_filled;
 
   assign desc_ready = !full_q[wr_step_q];
 
@@ -333,10 +333,10 @@ module frc_refine
   // ==========================================================================
   // The band reader takes a step once both fills hold it, and reads each
   // segment once both of its windows are filled.
-  logic                                           fetch_bank;
-  frc_seg_t                                       fetch_seg;
-  logic             [PixelBits-1:0]               fetch_pixel;
-  frc_bme_t         [BandKinds-1:0][RefineLanes-1:0] fetch_bme;
+  logic                                      fetch_bank;
+  frc_seg_t                                  fetch_seg;
+  logic     [PixelBits-1:0]                  fetch_pixel;
+  frc_bme_t [BandKinds-1:0][RefineLanes-1:0] fetch_bme;
 
   assign band_valid  = full_q[band_step_q] && handed_q[0][band_step_q] && handed_q[1][band_step_q]
                        && !banded_q[band_step_q];
@@ -378,13 +378,13 @@ module frc_refine
   logic                            out_pop;
   frc_refine_out_t                 loop_out;
 
-  assign cur_bank   = cur_step_q[0];
-  assign issue_seg  = frc_seg_t'(issue_pos_q);
+  assign cur_bank = cur_step_q[0];
+  assign issue_seg = frc_seg_t'(issue_pos_q);
   assign step_ready = full_q[cur_step_q] && banded_q[cur_step_q]
                       && &filled[0][cur_bank] && &filled[1][cur_bank];
-  assign room       = credit_q < (OutBits + 1)'(OutDepth);
-  assign issue      = step_ready && room && !flush;
-  assign step_end   = issue && issue_pos_q == '1;
+  assign room = credit_q < (OutBits + 1)'(OutDepth);
+  assign issue = step_ready && room && !flush;
+  assign step_end = issue && issue_pos_q == '1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

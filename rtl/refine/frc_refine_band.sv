@@ -13,22 +13,22 @@ module frc_refine_band
     input logic flush_i,
 
     // step whose bands are read, held until taken
-    input  logic                                    step_valid_i,
-    input  frc_step_t                               step_slot_i,
-    input  frc_refine_desc_t [      RefineSegs-1:0] desc_i,
-    input  logic             [      RefineSegs-1:0] filled_i,
-    output logic                                    step_taken_o,
-    output logic                                    done_o,
-    output frc_step_t                               done_slot_o,
+    input  logic                              step_valid_i,
+    input  frc_step_t                         step_slot_i,
+    input  frc_refine_desc_t [RefineSegs-1:0] desc_i,
+    input  logic             [RefineSegs-1:0] filled_i,
+    output logic                              step_taken_o,
+    output logic                              done_o,
+    output frc_step_t                         done_slot_o,
 
     input frc_window_t win_a_i[RefineSegs][WinBanks],
     input frc_window_t win_b_i[RefineSegs][WinBanks],
 
     // BME of C, H and V for one pixel of every lane
-    input  logic                                         fetch_bank_i,
-    input  frc_seg_t                                     fetch_seg_i,
-    input  logic     [  PixelBits-1:0]                   fetch_pixel_i,
-    output frc_bme_t [  BandKinds-1:0][RefineLanes-1:0]  fetch_bme_o
+    input  logic                                      fetch_bank_i,
+    input  frc_seg_t                                  fetch_seg_i,
+    input  logic     [PixelBits-1:0]                  fetch_pixel_i,
+    output frc_bme_t [BandKinds-1:0][RefineLanes-1:0] fetch_bme_o
 );
 
   localparam int signed QuinX[QuinSamples] = '{-1, 1, -2, 0, 2, -2, 0, 2};
@@ -78,13 +78,13 @@ module frc_refine_band
   // ==========================================================================
   frc_win_line_t [1:0] band_line;
   frc_win_col_t  [1:0] band_col;
-  frc_window_t       cur_a;
-  frc_window_t       cur_b;
-  frc_band_t         band_a;
-  frc_band_t         band_b;
+  frc_window_t         cur_a;
+  frc_window_t         cur_b;
+  frc_band_t           band_a;
+  frc_band_t           band_b;
 
   assign band_line = desc_i[seg_q].fixed[kind_q].band_line;
-  assign band_col  = desc_i[seg_q].fixed[kind_q].band_col;
+  assign band_col = desc_i[seg_q].fixed[kind_q].band_col;
   assign cur_a = win_a_i[seg_q][step_slot_i[0]];
   assign cur_b = win_b_i[seg_q][step_slot_i[0]];
 
@@ -214,7 +214,7 @@ module frc_refine_band
   // ==========================================================================
   // Assertions
   // ==========================================================================
-  `FRC_ASSERT(SlotHeld, step_valid_i && !step_taken_o && (seg_q != '0 || kind_q != '0)
-                        |=> $stable(step_slot_i) || flush_i || $past(flush_i))
+  `FRC_ASSERT(SlotHeld, step_valid_i && !step_taken_o && (seg_q != '0 || kind_q != '0) |=> $stable
+                        (step_slot_i) || flush_i || $past(flush_i))
 
 endmodule

@@ -21,10 +21,10 @@ module frc_refine_loop
     input frc_refine_desc_t [    Steps-1:0][RefineSegs-1:0] desc_i,
 
     // BME of C, H and V from the bands
-    output logic                                          fetch_bank_o,
-    output frc_seg_t                                      fetch_seg_o,
-    output logic     [PixelBits-1:0]                      fetch_pixel_o,
-    input  frc_bme_t [BandKinds-1:0][RefineLanes-1:0]     fetch_bme_i,
+    output logic                                      fetch_bank_o,
+    output frc_seg_t                                  fetch_seg_o,
+    output logic     [PixelBits-1:0]                  fetch_pixel_o,
+    input  frc_bme_t [BandKinds-1:0][RefineLanes-1:0] fetch_bme_i,
 
     input frc_window_t win_a_i[RefineSegs][WinBanks],
     input frc_window_t win_b_i[RefineSegs][WinBanks],
@@ -69,16 +69,16 @@ module frc_refine_loop
 
   // Neighbourhood of clamp(L) in one lane
   typedef struct packed {
-    frc_win_line_t [1:0]    line;
-    frc_win_col_t [1:0]     col;
-    logic [1:0]             rise_x;
-    logic [1:0]             rise_y;
-    logic [NeighCands-1:0]  keep;
-    frc_vec_t               centre;
-    frc_penalty_t [2:0]     pen_x;
-    frc_penalty_t [2:0]     pen_y;
-    frc_square_t [2:0]      mag_x;
-    frc_square_t [2:0]      mag_y;
+    frc_win_line_t [1:0]   line;
+    frc_win_col_t [1:0]    col;
+    logic [1:0]            rise_x;
+    logic [1:0]            rise_y;
+    logic [NeighCands-1:0] keep;
+    frc_vec_t              centre;
+    frc_penalty_t [2:0]    pen_x;
+    frc_penalty_t [2:0]    pen_y;
+    frc_square_t [2:0]     mag_x;
+    frc_square_t [2:0]     mag_y;
   } near_t;
 
   // One candidate after the window read
@@ -99,9 +99,9 @@ module frc_refine_loop
 
   // Clamp of one component of L into the box and the table entries around it
   typedef struct packed {
-    frc_offset_t  pos;
-    logic         keep_lo;
-    logic         keep_hi;
+    frc_offset_t pos;
+    logic        keep_lo;
+    logic        keep_hi;
   } clamp_t;
 
   function automatic clamp_t clamp_comp(rel_t rel, frc_offset_t top);
@@ -145,29 +145,29 @@ module frc_refine_loop
   assign fetch_seg_o   = s1_seg_q;
   assign fetch_pixel_o = s1_pixel_q;
 
-  frc_vec_t         [RefineSegs-1:0][RefineLanes-1:0] left_q;
+  frc_vec_t         [ RefineSegs-1:0][RefineLanes-1:0] left_q;
   // The reach of the block is for the fills and the band origins for the
   // band reader.
   /* verilator lint_off UNUSEDSIGNAL */
-  frc_refine_desc_t                                   desc;
+  frc_refine_desc_t                                    desc;
   /* verilator lint_on UNUSEDSIGNAL */
-  pix_t                                               s1_pix;
-  near_t            [RefineLanes-1:0]                 s1_near;
-  fixed_t           [  BandKinds-1:0]                 s1_fixed;
+  pix_t                                                s1_pix;
+  near_t            [RefineLanes-1:0]                  s1_near;
+  fixed_t           [  BandKinds-1:0]                  s1_fixed;
 
   assign desc = desc_i[s1_slot_q][s1_seg_q];
 
   always_comb begin
     frc_coord_t x;
 
-    x               = desc.x + CoordBits'(s1_pixel_q);
-    s1_pix.valid    = s1_valid_q;
-    s1_pix.seg      = s1_seg_q;
-    s1_pix.bank     = s1_slot_q[0];
-    s1_pix.bad      = s1_bad_q;
-    s1_pix.reliable = desc.reliable;
-    s1_pix.x        = x;
-    s1_pix.y        = desc.y;
+    x                  = desc.x + CoordBits'(s1_pixel_q);
+    s1_pix.valid       = s1_valid_q;
+    s1_pix.seg         = s1_seg_q;
+    s1_pix.bank        = s1_slot_q[0];
+    s1_pix.bad         = s1_bad_q;
+    s1_pix.reliable    = desc.reliable;
+    s1_pix.x           = x;
+    s1_pix.y           = desc.y;
 
     s1_fixed[0].vec    = desc.fixed[FixC].vec;
     s1_fixed[0].weight = desc.fixed[FixC].weight;
@@ -186,41 +186,41 @@ module frc_refine_loop
     s1_fixed[2].mag    = desc.fixed[FixVert].mag;
 
     for (int lane = 0; lane < RefineLanes; lane++) begin
-      frc_vec_t    left;
-      clamp_t      cx;
-      clamp_t      cy;
-      frc_offset_t lo_x;
-      frc_offset_t hi_x;
-      frc_offset_t lo_y;
-      frc_offset_t hi_y;
+      frc_vec_t      left;
+      clamp_t        cx;
+      clamp_t        cy;
+      frc_offset_t   lo_x;
+      frc_offset_t   hi_x;
+      frc_offset_t   lo_y;
+      frc_offset_t   hi_y;
       frc_win_col_t  fx;
       frc_win_line_t fy;
 
       // The first pixel of a segment starts from C.
       left = (desc.first && s1_pixel_q == '0) ? desc.coarse : left_q[s1_seg_q][lane];
-      cx   = clamp_comp(rel_t'(left.x) - rel_t'(desc.base.x), desc.top_x);
-      cy   = clamp_comp(rel_t'(left.y) - rel_t'(desc.base.y), desc.top_y);
+      cx = clamp_comp(rel_t'(left.x) - rel_t'(desc.base.x), desc.top_x);
+      cy = clamp_comp(rel_t'(left.y) - rel_t'(desc.base.y), desc.top_y);
       lo_x = cx.pos == '0 ? '0 : cx.pos - 1'b1;
       hi_x = cx.pos == OffsetBits'(Top) ? cx.pos : cx.pos + 1'b1;
       lo_y = cy.pos == '0 ? '0 : cy.pos - 1'b1;
       hi_y = cy.pos == OffsetBits'(Top) ? cy.pos : cy.pos + 1'b1;
-      fx   = WinColBits'(desc.tab_x.shift[cx.pos]);
-      fy   = WinLineBits'(desc.tab_y.shift[cy.pos]);
+      fx = WinColBits'(desc.tab_x.shift[cx.pos]);
+      fy = WinLineBits'(desc.tab_y.shift[cy.pos]);
 
-      s1_near[lane].centre.x  = desc.base.x + VecXBits'(cx.pos);
-      s1_near[lane].centre.y  = desc.base.y + VecYBits'(cy.pos);
+      s1_near[lane].centre.x = desc.base.x + VecXBits'(cx.pos);
+      s1_near[lane].centre.y = desc.base.y + VecYBits'(cy.pos);
       s1_near[lane].rise_x[0] = cx.pos != '0 && desc.tab_x.rise[RiseBits'(lo_x)];
       s1_near[lane].rise_x[1] = cx.pos != OffsetBits'(Top) && desc.tab_x.rise[RiseBits'(cx.pos)];
       s1_near[lane].rise_y[0] = cy.pos != '0 && desc.tab_y.rise[RiseBits'(lo_y)];
       s1_near[lane].rise_y[1] = cy.pos != OffsetBits'(Top) && desc.tab_y.rise[RiseBits'(cy.pos)];
-      s1_near[lane].pen_x     = {desc.tab_x.penalty[hi_x], desc.tab_x.penalty[cx.pos],
-                                 desc.tab_x.penalty[lo_x]};
-      s1_near[lane].pen_y     = {desc.tab_y.penalty[hi_y], desc.tab_y.penalty[cy.pos],
-                                 desc.tab_y.penalty[lo_y]};
-      s1_near[lane].mag_x     = {desc.tab_x.mag[hi_x], desc.tab_x.mag[cx.pos],
-                                 desc.tab_x.mag[lo_x]};
-      s1_near[lane].mag_y     = {desc.tab_y.mag[hi_y], desc.tab_y.mag[cy.pos],
-                                 desc.tab_y.mag[lo_y]};
+      s1_near[lane].pen_x = {
+        desc.tab_x.penalty[hi_x], desc.tab_x.penalty[cx.pos], desc.tab_x.penalty[lo_x]
+      };
+      s1_near[lane].pen_y = {
+        desc.tab_y.penalty[hi_y], desc.tab_y.penalty[cy.pos], desc.tab_y.penalty[lo_y]
+      };
+      s1_near[lane].mag_x = {desc.tab_x.mag[hi_x], desc.tab_x.mag[cx.pos], desc.tab_x.mag[lo_x]};
+      s1_near[lane].mag_y = {desc.tab_y.mag[hi_y], desc.tab_y.mag[cy.pos], desc.tab_y.mag[lo_y]};
 
       // A neighbour that the clamp moves repeats another candidate exactly.
       for (int c = 0; c < NeighCands; c++) begin
@@ -240,7 +240,7 @@ module frc_refine_loop
       end
 
       // Patch origins, picture position modulo the window
-      s1_near[lane].col[0]  = WinColBits'(x) - fx - WinColBits'(PatchMidCol);
+      s1_near[lane].col[0] = WinColBits'(x) - fx - WinColBits'(PatchMidCol);
       s1_near[lane].col[1]  = WinColBits'(x) + WinColBits'(s1_near[lane].centre.x) - fx
                               - WinColBits'(PatchMidCol);
       s1_near[lane].line[0] = WinLineBits'(desc.y) + WinLineBits'(lane) - fy
@@ -254,9 +254,9 @@ module frc_refine_loop
   // ==========================================================================
   // Stage 2: patch read, differences and weights
   // ==========================================================================
-  pix_t                                     s2_pix_q;
-  near_t    [RefineLanes-1:0]               s2_near_q;
-  fixed_t   [  BandKinds-1:0]               s2_fixed_q;
+  pix_t                                        s2_pix_q;
+  near_t    [RefineLanes-1:0]                  s2_near_q;
+  fixed_t   [  BandKinds-1:0]                  s2_fixed_q;
   frc_bme_t [  BandKinds-1:0][RefineLanes-1:0] s2_fixed_bme_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -303,8 +303,8 @@ module frc_refine_loop
     return patch;
   endfunction
 
-  frc_window_t                                cur_a;
-  frc_window_t                                cur_b;
+  frc_window_t                                   cur_a;
+  frc_window_t                                   cur_b;
   read_t       [RefineLanes-1:0][NeighCands-1:0] s2_read;
 
   assign cur_a = win_a_i[s2_pix_q.seg][s2_pix_q.bank];
@@ -368,12 +368,12 @@ module frc_refine_loop
   // ==========================================================================
   // Stage 3: BME and weighted index
   // ==========================================================================
-  pix_t                                           s3_pix_q;
-  near_t    [RefineLanes-1:0]                     s3_near_q;
-  read_t    [RefineLanes-1:0][NeighCands-1:0]     s3_read_q;
-  fixed_t   [  BandKinds-1:0]                     s3_fixed_q;
-  frc_bme_t [  BandKinds-1:0][RefineLanes-1:0]    s3_fixed_bme_q;
-  score_t   [RefineLanes-1:0][      Cands-1:0]    s3_score;
+  pix_t                                        s3_pix_q;
+  near_t    [RefineLanes-1:0]                  s3_near_q;
+  read_t    [RefineLanes-1:0][ NeighCands-1:0] s3_read_q;
+  fixed_t   [  BandKinds-1:0]                  s3_fixed_q;
+  frc_bme_t [  BandKinds-1:0][RefineLanes-1:0] s3_fixed_bme_q;
+  score_t   [RefineLanes-1:0][      Cands-1:0] s3_score;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -410,11 +410,11 @@ module frc_refine_loop
       end
       for (int n = 0; n < BandKinds; n++) begin
         s3_score[lane][CandC+n].drop = 1'b0;
-        s3_score[lane][CandC+n].bme  = s3_fixed_bme_q[n][lane];
+        s3_score[lane][CandC+n].bme = s3_fixed_bme_q[n][lane];
         s3_score[lane][CandC+n].wci  = WciBits'(s3_fixed_bme_q[n][lane])
                                        * WciBits'(s3_fixed_q[n].weight);
-        s3_score[lane][CandC+n].mag  = s3_fixed_q[n].mag;
-        s3_score[lane][CandC+n].vec  = s3_fixed_q[n].vec;
+        s3_score[lane][CandC+n].mag = s3_fixed_q[n].mag;
+        s3_score[lane][CandC+n].vec = s3_fixed_q[n].vec;
       end
     end
   end

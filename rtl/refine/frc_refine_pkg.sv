@@ -143,11 +143,11 @@ package frc_refine_pkg;
   localparam int unsigned FixVert = 3;
 
   typedef struct packed {
-    frc_vec_t                      vec;
-    frc_weight_t                   weight;
-    logic [DistBits-1:0]           mag;
-    frc_win_line_t [1:0]           band_line;
-    frc_win_col_t [1:0]            band_col;
+    frc_vec_t            vec;
+    frc_weight_t         weight;
+    logic [DistBits-1:0] mag;
+    frc_win_line_t [1:0] band_line;
+    frc_win_col_t [1:0]  band_col;
   } frc_refine_fixed_t;
 
   // Everything the loop, the bands and the fills need of one block

@@ -8,14 +8,14 @@ module frc_refine_prep
   import frc_pkg::*;
   import frc_refine_pkg::*;
 (
-    input logic             clk_i,
-    input logic             rst_ni,
-    input logic             flush_i,
-    input frc_phase_t       k_i,
-    input logic       [7:0] search_x_i,
-    input logic       [6:0] search_y_i,
-    input logic             center_coarse_i,
-    input logic [KBits-1:0] k_weight_i,
+    input logic                   clk_i,
+    input logic                   rst_ni,
+    input logic                   flush_i,
+    input frc_phase_t             k_i,
+    input logic       [      7:0] search_x_i,
+    input logic       [      6:0] search_y_i,
+    input logic                   center_coarse_i,
+    input logic       [KBits-1:0] k_weight_i,
 
     input  logic            blk_valid_i,
     output logic            blk_ready_o,
@@ -166,55 +166,55 @@ module frc_refine_prep
   logic mid_ready;
 
   always_comb begin
-    wide_t     x0;
-    wide_t     y0;
-    wide_t     base_x;
-    wide_t     base_y;
-    wide_t     centre_x;
-    wide_t     centre_y;
-    wide_t     fx       [Offsets];
-    wide_t     fy       [Offsets];
-    wide_t     gx       [Offsets];
-    wide_t     gy       [Offsets];
-    wide_t     col_lo   [2];
-    wide_t     col_hi   [2];
-    wide_t     line_lo  [2];
-    wide_t     line_hi  [2];
-    frc_offset_t fix_x  [Fixed];
-    frc_offset_t fix_y  [Fixed];
+    wide_t       x0;
+    wide_t       y0;
+    wide_t       base_x;
+    wide_t       base_y;
+    wide_t       centre_x;
+    wide_t       centre_y;
+    wide_t       fx       [Offsets];
+    wide_t       fy       [Offsets];
+    wide_t       gx       [Offsets];
+    wide_t       gy       [Offsets];
+    wide_t       col_lo   [      2];
+    wide_t       col_hi   [      2];
+    wide_t       line_lo  [      2];
+    wide_t       line_hi  [      2];
+    frc_offset_t fix_x    [  Fixed];
+    frc_offset_t fix_y    [  Fixed];
 
-    x0                 = wide_t'({box_q.bx, 3'b000});
-    y0                 = wide_t'({box_q.group, 2'b00});
-    base_x             = wide_t'(box_q.base.x);
-    base_y             = wide_t'(box_q.base.y);
-    centre_x           = center_coarse_i ? wide_t'(box_q.coarse.x) : '0;
-    centre_y           = center_coarse_i ? wide_t'(box_q.coarse.y) : '0;
+    x0                = wide_t'({box_q.bx, 3'b000});
+    y0                = wide_t'({box_q.group, 2'b00});
+    base_x            = wide_t'(box_q.base.x);
+    base_y            = wide_t'(box_q.base.y);
+    centre_x          = center_coarse_i ? wide_t'(box_q.coarse.x) : '0;
+    centre_y          = center_coarse_i ? wide_t'(box_q.coarse.y) : '0;
 
-    mid                = '0;
-    mid.desc.coarse    = box_q.coarse;
-    mid.desc.base      = box_q.base;
-    mid.desc.top_x     = box_q.top_x;
-    mid.desc.top_y     = box_q.top_y;
-    mid.desc.reliable  = box_q.reliable;
-    mid.desc.first     = box_q.first;
-    mid.desc.x         = CoordBits'(x0);
-    mid.desc.y         = CoordBits'(y0);
+    mid               = '0;
+    mid.desc.coarse   = box_q.coarse;
+    mid.desc.base     = box_q.base;
+    mid.desc.top_x    = box_q.top_x;
+    mid.desc.top_y    = box_q.top_y;
+    mid.desc.reliable = box_q.reliable;
+    mid.desc.first    = box_q.first;
+    mid.desc.x        = CoordBits'(x0);
+    mid.desc.y        = CoordBits'(y0);
 
     for (int o = 0; o < Offsets; o++) begin
       wide_t ux;
       wide_t uy;
-      ux                        = base_x + wide_t'(o);
-      uy                        = base_y + wide_t'(o);
-      fx[o]                     = shift_a(k_i, ux);
-      fy[o]                     = shift_a(k_i, uy);
-      gx[o]                     = ux - fx[o];
-      gy[o]                     = uy - fy[o];
-      mid.desc.tab_x.shift[o]   = ShiftBits'(fx[o]);
-      mid.desc.tab_y.shift[o]   = ShiftBits'(fy[o]);
-      mid.desc.tab_x.mag[o]     = square(ux);
-      mid.desc.tab_y.mag[o]     = square(uy);
-      mid.dist_x[o]             = square(ux - centre_x);
-      mid.dist_y[o]             = square(uy - centre_y);
+      ux                      = base_x + wide_t'(o);
+      uy                      = base_y + wide_t'(o);
+      fx[o]                   = shift_a(k_i, ux);
+      fy[o]                   = shift_a(k_i, uy);
+      gx[o]                   = ux - fx[o];
+      gy[o]                   = uy - fy[o];
+      mid.desc.tab_x.shift[o] = ShiftBits'(fx[o]);
+      mid.desc.tab_y.shift[o] = ShiftBits'(fy[o]);
+      mid.desc.tab_x.mag[o]   = square(ux);
+      mid.desc.tab_y.mag[o]   = square(uy);
+      mid.dist_x[o]           = square(ux - centre_x);
+      mid.dist_y[o]           = square(uy - centre_y);
     end
     for (int o = 0; o < Offsets - 1; o++) begin
       mid.desc.tab_x.rise[o] = fx[o+1] != fx[o];
@@ -251,15 +251,14 @@ module frc_refine_prep
       wide_t vy;
       vx = base_x + wide_t'(fix_x[n]);
       vy = base_y + wide_t'(fix_y[n]);
-      mid.desc.fixed[n].vec.x        = VecXBits'(vx);
-      mid.desc.fixed[n].vec.y        = VecYBits'(vy);
-      mid.desc.fixed[n].mag          = DistBits'(square(vx)) + DistBits'(square(vy));
-      mid.desc.fixed[n].band_col[0]  = WinColBits'(x0 - fx[fix_x[n]] - QuinReachX);
-      mid.desc.fixed[n].band_col[1]  = WinColBits'(x0 + gx[fix_x[n]] - QuinReachX);
+      mid.desc.fixed[n].vec.x = VecXBits'(vx);
+      mid.desc.fixed[n].vec.y = VecYBits'(vy);
+      mid.desc.fixed[n].mag = DistBits'(square(vx)) + DistBits'(square(vy));
+      mid.desc.fixed[n].band_col[0] = WinColBits'(x0 - fx[fix_x[n]] - QuinReachX);
+      mid.desc.fixed[n].band_col[1] = WinColBits'(x0 + gx[fix_x[n]] - QuinReachX);
       mid.desc.fixed[n].band_line[0] = WinLineBits'(y0 - fy[fix_y[n]] - QuinReachY);
       mid.desc.fixed[n].band_line[1] = WinLineBits'(y0 + gy[fix_y[n]] - QuinReachY);
-      mid.fixed_dist[n]              = DistBits'(mid.dist_x[fix_x[n]])
-                                       + DistBits'(mid.dist_y[fix_y[n]]);
+      mid.fixed_dist[n] = DistBits'(mid.dist_x[fix_x[n]]) + DistBits'(mid.dist_y[fix_y[n]]);
     end
   end
 
@@ -319,14 +318,16 @@ module frc_refine_prep
 
   assign desc_held = desc_valid_o && !desc_ready_i && !flush_i;
 
-  `FRC_ASSERT(ReachColsA, desc_valid_o |->
-                          desc_o.reach[0].col_hi - desc_o.reach[0].col_lo < LineBits'(WinCols))
-  `FRC_ASSERT(ReachColsB, desc_valid_o |->
-                          desc_o.reach[1].col_hi - desc_o.reach[1].col_lo < LineBits'(WinCols))
-  `FRC_ASSERT(ReachLinesA, desc_valid_o |->
-                           desc_o.reach[0].line_hi - desc_o.reach[0].line_lo < LineBits'(WinLines))
-  `FRC_ASSERT(ReachLinesB, desc_valid_o |->
-                           desc_o.reach[1].line_hi - desc_o.reach[1].line_lo < LineBits'(WinLines))
+  `FRC_ASSERT(ReachColsA,
+              desc_valid_o |-> desc_o.reach[0].col_hi - desc_o.reach[0].col_lo < LineBits'(WinCols))
+  `FRC_ASSERT(ReachColsB,
+              desc_valid_o |-> desc_o.reach[1].col_hi - desc_o.reach[1].col_lo < LineBits'(WinCols))
+  `FRC_ASSERT(
+      ReachLinesA,
+      desc_valid_o |-> desc_o.reach[0].line_hi - desc_o.reach[0].line_lo < LineBits'(WinLines))
+  `FRC_ASSERT(
+      ReachLinesB,
+      desc_valid_o |-> desc_o.reach[1].line_hi - desc_o.reach[1].line_lo < LineBits'(WinLines))
   `FRC_ASSERT(DescStable, desc_held |=> desc_valid_o && $stable(desc_o) || flush_i)
 
 endmodule

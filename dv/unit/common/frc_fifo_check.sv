@@ -146,8 +146,8 @@ module frc_fifo_check #(
   task automatic finish();
     `TB_CHECK(transfers > 2000, $sformatf("only %0d transfers", transfers))
     `TB_CHECK(full_cycles > 10, "FIFO never full")
-    `TB_CHECK(flushes > 20 && flushed_words > 20,
-              $sformatf("%0d flushes of %0d words", flushes, flushed_words))
+    `TB_CHECK(flushes > 20 && flushed_words > 20, $sformatf("%0d flushes of %0d words", flushes,
+                                                            flushed_words))
     if (FullRate) begin
       `TB_CHECK(full_rate_cycles > 100, "no full-rate stream checked")
     end
