@@ -15,7 +15,6 @@ package frc_refine_pkg;
   localparam int unsigned Offsets = 2 * RefineReach + 1;
   localparam int unsigned OffsetBits = 5;
   localparam int unsigned Cands = 12;
-  localparam int unsigned CandBits = 4;
   localparam int unsigned NeighCands = 9;
   localparam int unsigned CandC = 9;
   localparam int unsigned QuinSamples = 8;
@@ -32,39 +31,18 @@ package frc_refine_pkg;
   localparam logic [BmeBits-1:0] BmeUnmatched = '1;
 
   typedef logic [OffsetBits-1:0] frc_offset_t;
-  typedef logic [CandBits-1:0] frc_cand_t;
   typedef logic [SquareBits-1:0] frc_square_t;
   typedef logic [PenaltyBits-1:0] frc_penalty_t;
   typedef logic [WeightBits-1:0] frc_weight_t;
   typedef logic signed [ShiftBits-1:0] frc_shift_t;
 
   // ==========================================================================
-  // Segment windows
+  // Picture positions
   // ==========================================================================
-  // Each segment keeps a ring of eight chunks of 8 columns and a ring of 32
-  // rows per frame, addressed by picture column mod 64 and line mod 32.
-  localparam int unsigned ChunkWidth = 8;
-  localparam int unsigned ChunkSlots = 8;
-  localparam int unsigned SlotBits = 3;
-  localparam int unsigned RingCols = ChunkWidth * ChunkSlots;
-  localparam int unsigned RingColBits = 6;
-  localparam int unsigned RingRows = 32;
-  localparam int unsigned RingRowBits = 5;
-  localparam int unsigned MaxChunks = 5;
-  localparam int unsigned ChunkBits = 10;
+  // Signed column or line of the picture, before clamping into it
   localparam int unsigned LineBits = 13;
-  localparam int unsigned PairBits = 4;
-  localparam int unsigned MaxPairs = 11;
 
-  typedef logic [RingColBits-1:0] frc_ring_col_t;
-  typedef logic [RingRowBits-1:0] frc_ring_row_t;
-  typedef logic [SlotBits-1:0] frc_slot_t;
-  typedef logic signed [ChunkBits-1:0] frc_chunk_t;
   typedef logic signed [LineBits-1:0] frc_line_t;
-  typedef logic [ChunkSlots-1:0] frc_slot_mask_t;
-  typedef logic [RingRows-1:0] frc_row_mask_t;
-
-  typedef frc_sample_t [ChunkWidth-1:0] frc_chunk_data_t;
 
   // ==========================================================================
   // Search windows
