@@ -190,6 +190,14 @@ def case_special(name):
         case["seq"] = [(SEQ_FULL, 0), (SEQ_FULL, 0)]
     elif name == "skip":
         case["seq"] = [(SEQ_COPY, 2000), (SEQ_STILL, 2000), (SEQ_FULL, 0)]
+    elif name == "tile_slow":
+        # misses of up to 200 cycles keep every tag of a port in use
+        case.update(tile_extra_max=200)
+        case["seq"] = [(SEQ_FULL, 0), (SEQ_FULL, 0)]
+    elif name == "abort_slow":
+        # answers of the aborted frame land well into the next one
+        case.update(tile_extra_max=200)
+        case["seq"] = [(SEQ_ABORT, 600), (SEQ_FULL, 0), (SEQ_ABORT, 300), (SEQ_FULL, 0)]
     return case, ya, yb, field
 
 
@@ -252,7 +260,7 @@ CASES = ["paper", "paper_coarse", "pan_even", "pan_odd", "pan_wide", "thin_line_
          "k_phase_1", "k_phase_15", "ties", "rresp_err", "abort", "reset", "backpressure", "skip", "perf_pan4k",
          "perf_small_k1", "perf_jitter", "clip_pan", "clip_cross", "perf_pan4k_k15",
          "perf_pan4k_mixed", "perf_vary_k1", "perf_vary_k15", "rresp_err_edges", "rresp_err_far",
-         "rresp_err_stall"] + clamp_cases.CASES
+         "rresp_err_stall", "tile_slow", "abort_slow"] + clamp_cases.CASES
 
 
 def make(name):
@@ -269,7 +277,7 @@ def make(name):
         return case_random(name, 100 + CASES.index(name))
     if name == "ties":
         return case_ties()
-    if name in ("rresp_err", "abort", "reset", "backpressure", "skip"):
+    if name in ("rresp_err", "abort", "reset", "backpressure", "skip", "tile_slow", "abort_slow"):
         return case_special(name)
     if name.startswith("rresp_err_"):
         return case_read_error(name)

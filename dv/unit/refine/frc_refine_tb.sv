@@ -233,6 +233,7 @@ module frc_refine_tb;
   longint        tile_stalls     [2] = '{0, 0};
   longint        tile_answers    [2] = '{0, 0};
   longint        tile_latency    [2] = '{0, 0};
+  int            tile_peak       [2] = '{0, 0};
   longint        wait_events = 0;
 
   function automatic frc_tile_rsp_t answer(int side, frc_tile_req_t req);
@@ -285,6 +286,7 @@ module frc_refine_tb;
           pend.due = cycle + hit_latency - 1 + longint'($urandom_range(tile_extra_max, 0));
           pend.req = req;
           tile_queue[side].push_back(pend);
+          if (tile_queue[side].size() > tile_peak[side]) tile_peak[side] = tile_queue[side].size();
           if (tile_queue[side].size() > TileLimit)
             fail($sformatf("more than %0d tile requests of port %0d unanswered", TileLimit, side));
           tile_count[side]++;
@@ -409,6 +411,7 @@ module frc_refine_tb;
       tile_stalls[side]   = 0;
       tile_answers[side]  = 0;
       tile_latency[side]  = 0;
+      tile_peak[side]     = 0;
     end
     frame_begin = cycle;
     frame_start = 1'b1;
@@ -437,10 +440,10 @@ module frc_refine_tb;
     if (words != longint'(width / 4 * height)) begin
       fail($sformatf("frame %0d delivered %0d of %0d words", frame_idx, words, width / 4 * height));
     end else begin
-      $fdisplay(dump, "R %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", frame_idx,
+      $fdisplay(dump, "R %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", frame_idx,
                 last_out - frame_begin + 1, first_out - frame_begin, tile_requests[0],
                 tile_requests[1], tile_stalls[0], tile_stalls[1], tile_answers[0], tile_answers[1],
-                tile_latency[0], tile_latency[1], wait_events);
+                tile_latency[0], tile_latency[1], wait_events, tile_peak[0], tile_peak[1]);
     end
   endtask
 
