@@ -637,29 +637,29 @@ module frc_refine_fill
   // ==========================================================================
   // Each quarter is written from the registered answer at fixed positions,
   // line 8q + r from tile line r and column c from tile column c.
-  frc_window_t win_q[RefineSegs][WinBanks];
+  for (genvar seg = 0; seg < RefineSegs; seg++) begin : gen_seg
+    for (genvar bank = 0; bank < WinBanks; bank++) begin : gen_bank
+      logic hit;
 
-  always_ff @(posedge clk_i) begin
-    for (int seg = 0; seg < RefineSegs; seg++) begin
-      for (int bank = 0; bank < WinBanks; bank++) begin
-        if (wr_valid_q && wr_seg_q == frc_seg_t'(seg) && wr_bank_q == 1'(bank)) begin
-          for (int quarter = 0; quarter < Quarters; quarter++) begin
-            if (wr_quarters_q[quarter]) begin
-              for (int r = 0; r < TileHeight; r++) begin
-                for (int c = 0; c < WinCols; c++) begin
-                  if (wr_cols_q[c]) begin
-                    win_q[seg][bank][quarter*TileHeight+r][c] <= wr_block_q[r][c];
-                  end
-                end
+      assign hit = wr_valid_q && wr_seg_q == frc_seg_t'(seg) && wr_bank_q == 1'(bank);
+
+      for (genvar line = 0; line < WinLines; line++) begin : gen_line
+        frc_win_row_t line_q;
+
+        always_ff @(posedge clk_i) begin
+          if (hit && wr_quarters_q[line/TileHeight]) begin
+            for (int c = 0; c < WinCols; c++) begin
+              if (wr_cols_q[c]) begin
+                line_q[c] <= wr_block_q[line%TileHeight][c];
               end
             end
           end
         end
+
+        assign win_o[seg][bank][line] = line_q;
       end
     end
   end
-
-  assign win_o = win_q;
 
   // ==========================================================================
   // Held areas, answers due and error marks

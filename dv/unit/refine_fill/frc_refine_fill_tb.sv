@@ -522,6 +522,16 @@ module frc_refine_fill_tb;
       default: $fatal(1, "unknown test %s", test);
     endcase
 
+    // Overrides for measurements
+    void'($value$plusargs("WIDTH=%d", width));
+    void'($value$plusargs("HEIGHT=%d", height));
+    void'($value$plusargs("PHASE=%d", phase));
+    void'($value$plusargs("SIDE=%d", side));
+    void'($value$plusargs("FIELD=%d", field_kind));
+    void'($value$plusargs("SEARCH_X=%d", search_x));
+    void'($value$plusargs("SEARCH_Y=%d", search_y));
+    void'($value$plusargs("SEARCH_CYCLES=%d", search_cycles));
+
     rst_n        = 1'b0;
     flush        = 1'b0;
     buf_idx      = '0;
