@@ -101,16 +101,15 @@ def measure(name, case, frames):
 # Read-error rule
 # ============================================================================
 def error_blocks(case, field, width, height):
-    """Per group half and block: (certain, possible) from the reach of each
-    side, as stated in the specification of the refinement."""
+    """Per group and block, whether its reach in A or B, clamped into the
+    picture, touches a tile answered with err."""
     k = case["k"]
     limit_x, limit_y = motion.full_range(case["search_x"], case["search_y"])
     bad = {(side, tx, ty) for side, tx, ty in case["err"]}
     groups, blocks_w = height // 4, width // 8
-    certain = np.zeros((groups, blocks_w), dtype=bool)
-    possible = np.zeros((groups, blocks_w), dtype=bool)
+    unmatched = np.zeros((groups, blocks_w), dtype=bool)
     if not bad:
-        return certain, possible
+        return unmatched
 
     def f(u):
         return (k * u) >> 4
@@ -119,34 +118,27 @@ def error_blocks(case, field, width, height):
         y0, by = 4 * group, group // 2
         for bx in range(blocks_w):
             cx, cy = 2 * int(field[by, bx, 0]), 2 * int(field[by, bx, 1])
-            lo_x, hi_x = max(cx - 8, -limit_x), min(cx + 8, limit_x)
-            lo_y, hi_y = max(cy - 8, -limit_y), min(cy + 8, limit_y)
-            bxv, txv = min(lo_x, hi_x), hi_x
-            byv, tyv = min(lo_y, hi_y), hi_y
+            # an empty box takes its upper end
+            hi_x, hi_y = min(cx + 8, limit_x), min(cy + 8, limit_y)
+            lo_x, lo_y = min(max(cx - 8, -limit_x), hi_x), min(max(cy - 8, -limit_y), hi_y)
             x0 = 8 * bx
             reach = [
-                (x0 - f(txv) - 2, x0 + 9 - f(bxv), y0 - f(tyv) - 1, y0 + 4 - f(byv)),
-                (x0 + bxv - f(bxv) - 2, x0 + 9 + txv - f(txv), y0 + byv - f(byv) - 1,
-                 y0 + 4 + tyv - f(tyv)),
+                (x0 - f(hi_x) - 2, x0 + 9 - f(lo_x), y0 - f(hi_y) - 1, y0 + 4 - f(lo_y)),
+                (x0 + lo_x - f(lo_x) - 2, x0 + 9 + hi_x - f(hi_x), y0 + lo_y - f(lo_y) - 1,
+                 y0 + 4 + hi_y - f(hi_y)),
             ]
-            for side, (c0, c1, l0, l1) in enumerate(reach):
-                col0 = min(max(8 * (c0 >> 3), 0), width - 8)
-                col1 = min(max(8 * (c1 >> 3), 0), width - 8) + 7
-                tiles_x = range(col0 // TILE_W, col1 // TILE_W + 1)
-                for extra, target in ((0, certain), (1, possible)):
-                    line0 = min(max(l0 - extra, 0), height - 1)
-                    line1 = min(max(l1 + extra, 0), height - 1)
-                    for ty in range(line0 // TILE_H, line1 // TILE_H + 1):
-                        if any((side, tx, ty) in bad for tx in tiles_x):
-                            target[group, bx] = True
-    possible |= certain
-    return certain, possible
+            for side, (col0, col1, line0, line1) in enumerate(reach):
+                col0, col1 = (min(max(c, 0), width - 1) // TILE_W for c in (col0, col1))
+                line0, line1 = (min(max(line, 0), height - 1) // TILE_H for line in (line0, line1))
+                if any((side, tx, ty) in bad for tx in range(col0, col1 + 1) for ty in range(line0, line1 + 1)):
+                    unmatched[group, bx] = True
+    return unmatched
 
 
 # ============================================================================
 # Check
 # ============================================================================
-def check_frame(case, frame, vec, bme, rel, clamped_c, certain, possible, notes):
+def check_frame(case, frame, vec, bme, rel, clamped_c, bad_blocks, notes):
     width, height = case["width"], case["height"]
     segment = width // 4
     errors = []
@@ -172,11 +164,11 @@ def check_frame(case, frame, vec, bme, rel, clamped_c, certain, possible, notes)
         unmatched_value = (int(clamped_c[y, x, 0]), int(clamped_c[y, x, 1]), UNMATCHED, int(rel[y, x]))
         if b == UNMATCHED:
             unmatched += 1
-            if not possible[group, bx]:
-                errors.append(f"({x}, {y}) unmatched outside the error bound")
+            if not bad_blocks[group, bx]:
+                errors.append(f"({x}, {y}) unmatched although its reach touches no bad tile")
             elif (vx, vy, b, r) != unmatched_value:
                 errors.append(f"({x}, {y}) unmatched as {(vx, vy, b, r)}, expected {unmatched_value}")
-        elif certain[group, bx]:
+        elif bad_blocks[group, bx]:
             errors.append(f"({x}, {y}) not unmatched although its reach touches a bad tile")
         elif (vx, vy, b, r) != model and not excused[y, x]:
             errors.append(f"({x}, {y}) got {(vx, vy, b, r)}, model {model}")
@@ -206,7 +198,7 @@ def main():
     low = np.stack([np.maximum(coarse[..., 0] - 8, -limit_x), np.maximum(coarse[..., 1] - 8, -limit_y)], -1)
     high = np.stack([np.minimum(coarse[..., 0] + 8, limit_x), np.minimum(coarse[..., 1] + 8, limit_y)], -1)
     clamped_c = np.minimum(np.maximum(coarse, low), high)
-    certain, possible = error_blocks(case, field, width, height)
+    bad_blocks = error_blocks(case, field, width, height)
 
     frames = read_dump(args.dir)
     passed = failed = 0
@@ -230,7 +222,7 @@ def main():
         if frame["kind"] in (SEQ_COPY, SEQ_STILL):
             errors = [f"{len(frame['pixels'])} pixels in a frame that is not interpolated"] if frame["pixels"] else []
         else:
-            errors = check_frame(case, frame, vec, bme, rel, clamped_c, certain, possible, notes)
+            errors = check_frame(case, frame, vec, bme, rel, clamped_c, bad_blocks, notes)
         for message in errors[:12]:
             print(f"FAIL frame {index}: {message}")
         if len(errors) > 12:
