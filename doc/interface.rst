@@ -1952,7 +1952,8 @@ Stage  Name         Work
                     of C, H and V
 2      Read         Select the segment's windows, rotate lines and columns to
                     the two patches of each lane, quincunx samples of the nine
-                    neighbours, absolute differences, weights and lengths
+                    neighbours, absolute differences added in pairs, weights
+                    and lengths
 3      Match        BME of the nine neighbours, then the WCI of all twelve
                     candidates as one product of BME and weight each
 4      Select       All 66 pairs of candidates compared at once on the mask,
@@ -1964,7 +1965,7 @@ The block's tables are formed while its step waits for its windows. For
 every offset o of the box and u = base + o they hold f(u), the rise
 ``f(u + 1) - f(u)``, ``K (u - p)^2`` and ``u^2``, so the loop has no
 multiplier other than the BME by its weight. Stage 3 holds the longest path
-of the loop, an eight-input sum followed by a 13 x 26 bit multiply. The
+of the loop, a four-input sum followed by a 13 x 26 bit multiply. The
 window bank of a step is released in the cycle in which its last pixel is in
 stage 2.
 

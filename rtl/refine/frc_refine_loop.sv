@@ -46,6 +46,7 @@ module frc_refine_loop
 
   typedef logic signed [RelBits-1:0] rel_t;
   typedef logic [PixBits-1:0] diff_t;
+  typedef logic [PixBits:0] pair_t;
   typedef logic [WciBits-1:0] wci_t;
   typedef logic [DistBits-1:0] dist_t;
 
@@ -83,9 +84,9 @@ module frc_refine_loop
 
   // One candidate after the window read
   typedef struct packed {
-    diff_t [QuinSamples-1:0] diff;
-    frc_weight_t             weight;
-    dist_t                   mag;
+    pair_t [QuinSamples/2-1:0] pair;
+    frc_weight_t               weight;
+    dist_t                     mag;
   } read_t;
 
   // One candidate ready for the compare
@@ -349,14 +350,18 @@ module frc_refine_loop
         shift_by = DY + shift_ay;
       end
 
+      // The differences are added in pairs here to shorten stage 3.
       always_comb begin
+        diff_t [QuinSamples-1:0] diff;
         for (int q = 0; q < QuinSamples; q++) begin
           frc_sample_t sample_a;
           frc_sample_t sample_b;
           sample_a = patch_a[PatchMidLine+QuinY[q]+shift_ay][PatchMidCol+QuinX[q]+shift_ax];
           sample_b = patch_b[PatchMidLine+QuinY[q]+shift_by][PatchMidCol+QuinX[q]+shift_bx];
-          s2_read[lane][c].diff[q] = sample_a > sample_b ? sample_a - sample_b
-                                                         : sample_b - sample_a;
+          diff[q]  = sample_a > sample_b ? sample_a - sample_b : sample_b - sample_a;
+        end
+        for (int q = 0; q < QuinSamples / 2; q++) begin
+          s2_read[lane][c].pair[q] = pair_t'(diff[2*q]) + pair_t'(diff[2*q+1]);
         end
         s2_read[lane][c].weight = WeightBits'(WeightOne) + WeightBits'(near.pen_x[DX+1])
                                   + WeightBits'(near.pen_y[DY+1]);
@@ -398,8 +403,8 @@ module frc_refine_loop
       for (int c = 0; c < NeighCands; c++) begin
         frc_bme_t bme;
         bme = '0;
-        for (int q = 0; q < QuinSamples; q++) begin
-          bme += BmeBits'(s3_read_q[lane][c].diff[q]);
+        for (int q = 0; q < QuinSamples / 2; q++) begin
+          bme += BmeBits'(s3_read_q[lane][c].pair[q]);
         end
         s3_score[lane][c].drop  = !s3_near_q[lane].keep[c];
         s3_score[lane][c].bme   = bme;
