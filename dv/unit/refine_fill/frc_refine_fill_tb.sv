@@ -30,8 +30,7 @@ module frc_refine_fill_tb;
   int    err_tiles;
   int    seed;
 
-  // Coarse fields: uniform pan, a new vector on every block, or a pan with
-  // small vectors on some blocks
+  // Coarse field kinds
   localparam int FieldPan = 0;
   localparam int FieldRandom = 1;
   localparam int FieldMixed = 2;
@@ -350,7 +349,6 @@ module frc_refine_fill_tb;
   int     searched;
   int     wait_cycles;
   bit     searching;
-  bit     abort_now;
   longint frame_start;
   longint step_cycles;
   longint step_count;
@@ -386,7 +384,7 @@ module frc_refine_fill_tb;
       step_reach   = '0;
       port_drive();
 
-      // Search: wait for the bank, check it, keep it for the search time
+      // Search of the oldest step
       if (!searching && searched < offered && filled[searched%2] == '1) begin
         check_step(frame, searched, frame % Buffers, "at fill");
         searching   = 1'b1;
