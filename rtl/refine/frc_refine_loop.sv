@@ -98,7 +98,7 @@ module frc_refine_loop
     frc_vec_t vec;
   } score_t;
 
-  // Clamp of one component of L into the box and the table entries around it
+  // One component of L clamped into the box, with the neighbours it keeps
   typedef struct packed {
     frc_offset_t pos;
     logic        keep_lo;
