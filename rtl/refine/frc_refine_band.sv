@@ -183,7 +183,9 @@ module frc_refine_band
   // ==========================================================================
   // One bank per window bank. A bank is written for step n + 2 only after
   // step n has been released, and its pixels fetch before their window read.
-  frc_bme_t [RefineLanes-1:0] store_q[WinBanks][RefineSegs][BandKinds][BlockSize];
+  // Packed, so synthesis keeps the store in flops rather than inferring a
+  // memory that the flow would reject for its size.
+  frc_bme_t [WinBanks-1:0][RefineSegs-1:0][BandKinds-1:0][BlockSize-1:0][RefineLanes-1:0] store_q;
 
   always_ff @(posedge clk_i) begin
     if (band_valid_q) begin
