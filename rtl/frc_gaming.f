@@ -51,11 +51,11 @@ interp/frc_interp_geom.sv
 interp/frc_outbuf.sv
 interp/frc_rescue.sv
 refine/frc_refine.sv
+refine/frc_refine_band.sv
 refine/frc_refine_fill.sv
 refine/frc_refine_loop.sv
 refine/frc_refine_prep.sv
 refine/frc_refine_walk.sv
-median/frc_median_queue.sv
 median/frc_vec_window.sv
 median/frc_median_filter.sv
 median/frc_median.sv

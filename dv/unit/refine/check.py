@@ -18,6 +18,8 @@ import motion  # noqa: E402
 
 SEQ_FULL, SEQ_COPY, SEQ_ABORT, SEQ_RESET, SEQ_STILL = range(5)
 UNMATCHED = 8191
+MEASURE_FIELDS = ("cycles", "first", "requests_a", "requests_b", "stalls_a", "stalls_b", "answers_a",
+                  "answers_b", "latency_a", "latency_b", "wait", "peak_a", "peak_b")
 TILE_W, TILE_H = 32, 8
 
 
@@ -30,6 +32,8 @@ def read_case(folder):
                 continue
             if words[0] == "err":
                 case["err"].append(tuple(int(v) for v in words[1:4]))
+            elif words[0] == "rate_target":
+                case["rate_target"] = float(words[1])
             elif words[0] == "seq":
                 case["seq"].append(tuple(int(v) for v in words[1:3]))
             else:
@@ -43,32 +47,69 @@ def read_dump(folder):
         for line in src:
             words = line.split()
             if words[0] == "F":
-                frames[int(words[1])] = {"kind": int(words[2]), "pixels": [], "events": None}
+                frames[int(words[1])] = {"kind": int(words[2]), "pixels": [], "events": None, "measure": None}
             elif words[0] == "P":
                 frame, x, y = (int(v) for v in words[1:4])
+                if frame not in frames:
+                    raise SystemExit(f"FAIL output ({x}, {y}) outside every frame")
                 lanes = [int(v) for v in words[4:]]
                 for lane in range(4):
                     vx, vy, bme, rel = lanes[4 * lane:4 * lane + 4]
                     frames[frame]["pixels"].append((x, y + lane, vx, vy, bme, rel))
             elif words[0] == "E":
                 frames[int(words[1])]["events"] = int(words[2])
+            elif words[0] == "R":
+                frames[int(words[1])]["measure"] = dict(zip(MEASURE_FIELDS, (int(v) for v in words[2:])))
     return frames
+
+
+# ============================================================================
+# Measurement
+# ============================================================================
+def measure(name, case, frames):
+    """One line of figures over the full frames, and the rate check."""
+    width, height = case["width"], case["height"]
+    steps = (height // 4) * (width // 32)
+    full = [frame["measure"] for frame in frames.values() if frame["kind"] == SEQ_FULL]
+    errors = []
+    if not full or any(figures is None for figures in full):
+        if "rate_target" in case:
+            errors.append("no rate measured")
+        return errors
+    total = {key: sum(figures[key] for figures in full) for key in MEASURE_FIELDS}
+    rate = len(full) * width * height / total["cycles"]
+    line = [f"case={name}", f"rate={rate:.3f}"]
+    for side, port in enumerate("ab"):
+        answers = total[f"answers_{port}"]
+        latency = total[f"latency_{port}"] / answers if answers else 0.0
+        line += [f"stall_{port}={total[f'stalls_{port}']}", f"latency_{port}={latency:.2f}",
+                 f"tiles_{port}={total[f'requests_{port}']}",
+                 f"tiles_per_step_{port}={total[f'requests_{port}'] / (len(full) * steps):.2f}",
+                 f"unanswered_max_{port}={max(figures[f'peak_{port}'] for figures in full)}"]
+    line += [f"refine_wait={total['wait']}", f"frames={len(full)}"]
+    print("measure: " + " ".join(line))
+    if "rate_target" in case:
+        for index, figures in enumerate(full):
+            frame_rate = width * height / figures["cycles"]
+            if frame_rate < case["rate_target"]:
+                errors.append(f"full frame {index} at {frame_rate:.3f} pixels per clock, "
+                              f"below {case['rate_target']}")
+    return errors
 
 
 # ============================================================================
 # Read-error rule
 # ============================================================================
 def error_blocks(case, field, width, height):
-    """Per group half and block: (certain, possible) from the reach of each
-    side, as stated in the specification of the refinement."""
+    """Per group and block, whether its reach in A or B, clamped into the
+    picture, touches a tile answered with err."""
     k = case["k"]
     limit_x, limit_y = motion.full_range(case["search_x"], case["search_y"])
     bad = {(side, tx, ty) for side, tx, ty in case["err"]}
     groups, blocks_w = height // 4, width // 8
-    certain = np.zeros((groups, blocks_w), dtype=bool)
-    possible = np.zeros((groups, blocks_w), dtype=bool)
+    unmatched = np.zeros((groups, blocks_w), dtype=bool)
     if not bad:
-        return certain, possible
+        return unmatched
 
     def f(u):
         return (k * u) >> 4
@@ -77,34 +118,27 @@ def error_blocks(case, field, width, height):
         y0, by = 4 * group, group // 2
         for bx in range(blocks_w):
             cx, cy = 2 * int(field[by, bx, 0]), 2 * int(field[by, bx, 1])
-            lo_x, hi_x = max(cx - 8, -limit_x), min(cx + 8, limit_x)
-            lo_y, hi_y = max(cy - 8, -limit_y), min(cy + 8, limit_y)
-            bxv, txv = min(lo_x, hi_x), hi_x
-            byv, tyv = min(lo_y, hi_y), hi_y
+            # an empty box takes its upper end
+            hi_x, hi_y = min(cx + 8, limit_x), min(cy + 8, limit_y)
+            lo_x, lo_y = min(max(cx - 8, -limit_x), hi_x), min(max(cy - 8, -limit_y), hi_y)
             x0 = 8 * bx
             reach = [
-                (x0 - f(txv) - 2, x0 + 9 - f(bxv), y0 - f(tyv) - 1, y0 + 4 - f(byv)),
-                (x0 + bxv - f(bxv) - 2, x0 + 9 + txv - f(txv), y0 + byv - f(byv) - 1,
-                 y0 + 4 + tyv - f(tyv)),
+                (x0 - f(hi_x) - 2, x0 + 9 - f(lo_x), y0 - f(hi_y) - 1, y0 + 4 - f(lo_y)),
+                (x0 + lo_x - f(lo_x) - 2, x0 + 9 + hi_x - f(hi_x), y0 + lo_y - f(lo_y) - 1,
+                 y0 + 4 + hi_y - f(hi_y)),
             ]
-            for side, (c0, c1, l0, l1) in enumerate(reach):
-                col0 = min(max(8 * (c0 >> 3), 0), width - 8)
-                col1 = min(max(8 * (c1 >> 3), 0), width - 8) + 7
-                tiles_x = range(col0 // TILE_W, col1 // TILE_W + 1)
-                for extra, target in ((0, certain), (1, possible)):
-                    line0 = min(max(l0 - extra, 0), height - 1)
-                    line1 = min(max(l1 + extra, 0), height - 1)
-                    for ty in range(line0 // TILE_H, line1 // TILE_H + 1):
-                        if any((side, tx, ty) in bad for tx in tiles_x):
-                            target[group, bx] = True
-    possible |= certain
-    return certain, possible
+            for side, (col0, col1, line0, line1) in enumerate(reach):
+                col0, col1 = (min(max(c, 0), width - 1) // TILE_W for c in (col0, col1))
+                line0, line1 = (min(max(line, 0), height - 1) // TILE_H for line in (line0, line1))
+                if any((side, tx, ty) in bad for tx in range(col0, col1 + 1) for ty in range(line0, line1 + 1)):
+                    unmatched[group, bx] = True
+    return unmatched
 
 
 # ============================================================================
 # Check
 # ============================================================================
-def check_frame(case, frame, vec, bme, rel, clamped_c, certain, possible, notes):
+def check_frame(case, frame, vec, bme, rel, clamped_c, bad_blocks, notes):
     width, height = case["width"], case["height"]
     segment = width // 4
     errors = []
@@ -130,11 +164,11 @@ def check_frame(case, frame, vec, bme, rel, clamped_c, certain, possible, notes)
         unmatched_value = (int(clamped_c[y, x, 0]), int(clamped_c[y, x, 1]), UNMATCHED, int(rel[y, x]))
         if b == UNMATCHED:
             unmatched += 1
-            if not possible[group, bx]:
-                errors.append(f"({x}, {y}) unmatched outside the error bound")
+            if not bad_blocks[group, bx]:
+                errors.append(f"({x}, {y}) unmatched although its reach touches no bad tile")
             elif (vx, vy, b, r) != unmatched_value:
                 errors.append(f"({x}, {y}) unmatched as {(vx, vy, b, r)}, expected {unmatched_value}")
-        elif certain[group, bx]:
+        elif bad_blocks[group, bx]:
             errors.append(f"({x}, {y}) not unmatched although its reach touches a bad tile")
         elif (vx, vy, b, r) != model and not excused[y, x]:
             errors.append(f"({x}, {y}) got {(vx, vy, b, r)}, model {model}")
@@ -164,7 +198,7 @@ def main():
     low = np.stack([np.maximum(coarse[..., 0] - 8, -limit_x), np.maximum(coarse[..., 1] - 8, -limit_y)], -1)
     high = np.stack([np.minimum(coarse[..., 0] + 8, limit_x), np.minimum(coarse[..., 1] + 8, limit_y)], -1)
     clamped_c = np.minimum(np.maximum(coarse, low), high)
-    certain, possible = error_blocks(case, field, width, height)
+    bad_blocks = error_blocks(case, field, width, height)
 
     frames = read_dump(args.dir)
     passed = failed = 0
@@ -188,7 +222,7 @@ def main():
         if frame["kind"] in (SEQ_COPY, SEQ_STILL):
             errors = [f"{len(frame['pixels'])} pixels in a frame that is not interpolated"] if frame["pixels"] else []
         else:
-            errors = check_frame(case, frame, vec, bme, rel, clamped_c, certain, possible, notes)
+            errors = check_frame(case, frame, vec, bme, rel, clamped_c, bad_blocks, notes)
         for message in errors[:12]:
             print(f"FAIL frame {index}: {message}")
         if len(errors) > 12:
@@ -198,6 +232,9 @@ def main():
             failed += 1
         else:
             passed += 1
+    for message in measure(os.path.basename(os.path.normpath(args.dir)), case, frames):
+        print(f"FAIL rate: {message}")
+        failed += 1
     for note in notes:
         print(note)
     if not frames:

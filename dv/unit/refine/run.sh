@@ -25,6 +25,7 @@ verilator --binary --timing --assert -O2 -j 2 \
   "$rtl/refine/frc_refine_walk.sv" \
   "$rtl/refine/frc_refine_prep.sv" \
   "$rtl/refine/frc_refine_fill.sv" \
+  "$rtl/refine/frc_refine_band.sv" \
   "$rtl/refine/frc_refine_loop.sv" \
   "$rtl/refine/frc_refine.sv" \
   "$here/frc_refine_tb.sv" > "$build/build.log" 2>&1
@@ -64,7 +65,7 @@ for test in "${tests[@]}"; do
     # A mutant run needs only the first failing case
     [ -n "${FRC_STOP_ON_FAIL:-}" ] && break
   fi
-  grep -hE '^(rate|note):' "$log" "$dir/check.log" || true
+  grep -hE '^(measure|note):' "$log" "$dir/check.log" || true
 done
 
 echo "$pass passed, $fail failed"
