@@ -26,6 +26,7 @@ cache/frc_cache_port.sv
 cache/frc_cache_prefetch.sv
 cache/frc_cache_refetch.sv
 cache/frc_cache_tags.sv
+cache/frc_cache_tport.sv
 capture/frc_cap_band.sv
 capture/frc_cap_frame.sv
 capture/frc_cap_quarter.sv

@@ -25,12 +25,19 @@ module frc_cache
     input logic                       next_desc_valid_i,
     input logic      [MaxBuffers-1:0] buf_bank_i,
 
-    // window ports: 0 and 2 for A, 1 and 3 for B
+    // window ports: 0 for A, 1 for B
     input  logic         [NumPorts-1:0] win_req_valid_i,
     output logic         [NumPorts-1:0] win_req_ready_o,
     input  frc_win_req_t [NumPorts-1:0] win_req_i,
     output logic         [NumPorts-1:0] win_rsp_valid_o,
     output frc_win_rsp_t [NumPorts-1:0] win_rsp_o,
+
+    // tile ports: 0 for A, 1 for B
+    input  logic          [TilePorts-1:0] tile_req_valid_i,
+    output logic          [TilePorts-1:0] tile_req_ready_o,
+    input  frc_tile_req_t [TilePorts-1:0] tile_req_i,
+    output logic          [TilePorts-1:0] tile_rsp_valid_o,
+    output frc_tile_rsp_t [TilePorts-1:0] tile_rsp_o,
 
     // prefetch guidance
     input  logic           [TileRowBits-1:0] consume_row_i,
@@ -57,9 +64,9 @@ module frc_cache
 );
 
   localparam int unsigned PortBits = NumPorts > 1 ? $clog2(NumPorts) : 1;
+  localparam int unsigned Requesters = NumPorts + TilePorts;
 
-  // Four ports at most: interpolator A and B, refinement A and B. The
-  // per-cycle window event increments then stay within EventIncBits.
+  // The per-cycle window event increments stay within EventIncBits.
   if (NumPorts < 1 || NumPorts > 4) begin : gen_bad_ports
     $error("frc_cache supports one to four window ports");
   end
@@ -104,9 +111,9 @@ module frc_cache
   logic              [ NumTagBanks-1:0][        Ways-1:0] line_pending;
   logic              [ NumTagBanks-1:0][        Ways-1:0] line_bad;
 
-  logic              [    NumPorts-1:0]                   demand_valid;
-  logic              [    NumPorts-1:0]                   demand_ready;
-  frc_cache_lookup_t [    NumPorts-1:0]                   demand;
+  logic              [  Requesters-1:0]                   demand_valid;
+  logic              [  Requesters-1:0]                   demand_ready;
+  frc_cache_lookup_t [  Requesters-1:0]                   demand;
 
   logic              [    NumPorts-1:0]                   data_want;
   logic              [    NumPorts-1:0][NumDataBanks-1:0] data_mask;
@@ -158,6 +165,89 @@ module frc_cache
   end
 
   // ==========================================================================
+  // Tile ports
+  // ==========================================================================
+  logic             [TilePorts-1:0]                 tile_lookup_valid;
+  frc_cache_tbank_t [TilePorts-1:0]                 tile_lookup_bank;
+  frc_cache_set_t   [TilePorts-1:0]                 tile_lookup_set;
+  logic             [TilePorts-1:0]                 tile_lookup_gnt;
+  frc_tile_t        [TilePorts-1:0][      Ways-1:0] tile_line_tile;
+  logic             [TilePorts-1:0][      Ways-1:0] tile_line_valid;
+  logic             [TilePorts-1:0][      Ways-1:0] tile_line_pending;
+  logic             [TilePorts-1:0][      Ways-1:0] tile_line_bad;
+  logic             [TilePorts-1:0][TileHeight-1:0] tile_want;
+  logic             [TilePorts-1:0][TileHeight-1:0] tile_gnt;
+  logic             [TilePorts-1:0]                 tile_side;
+  logic             [TilePorts-1:0]                 tile_parity;
+  frc_cache_entry_t [TilePorts-1:0]                 tile_entry;
+  logic             [TilePorts-1:0]                 tile_hit;
+  logic             [TilePorts-1:0]                 tile_miss;
+  logic             [ NumQuads-1:0]                 window_near;
+
+  logic                                             claim;
+  frc_cache_way_t                                   claim_way;
+  frc_cache_loc_t                                   claim_loc;
+  logic                                             done;
+  frc_cache_loc_t                                   done_loc;
+
+  for (genvar port = 0; port < TilePorts; port++) begin : gen_tport
+    frc_cache_tport u_tport (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .width_i       (cfg_i.width),
+        .height_i      (cfg_i.height),
+        .buf_bank_i    (buf_bank_i),
+        .req_valid_i   (tile_req_valid_i[port]),
+        .req_ready_o   (tile_req_ready_o[port]),
+        .req_i         (tile_req_i[port]),
+        .rsp_valid_o   (tile_rsp_valid_o[port]),
+        .rsp_o         (tile_rsp_o[port]),
+        .lookup_valid_o(tile_lookup_valid[port]),
+        .lookup_bank_o (tile_lookup_bank[port]),
+        .lookup_set_o  (tile_lookup_set[port]),
+        .lookup_gnt_i  (tile_lookup_gnt[port]),
+        .line_tile_i   (tile_line_tile[port]),
+        .line_valid_i  (tile_line_valid[port]),
+        .line_pending_i(tile_line_pending[port]),
+        .line_bad_i    (tile_line_bad[port]),
+        .claim_i       (claim),
+        .claim_loc_i   (claim_loc),
+        .done_i        (done),
+        .done_loc_i    (done_loc),
+        .alloc_valid_o (demand_valid[NumPorts+port]),
+        .alloc_ready_i (demand_ready[NumPorts+port]),
+        .alloc_o       (demand[NumPorts+port]),
+        .row_want_o    (tile_want[port]),
+        .row_side_o    (tile_side[port]),
+        .row_parity_o  (tile_parity[port]),
+        .row_entry_o   (tile_entry[port]),
+        .row_gnt_i     (tile_gnt[port]),
+        .window_near_i (window_near),
+        .bank_data_i   (read_data),
+        .hit_o         (tile_hit[port]),
+        .miss_o        (tile_miss[port])
+    );
+  end
+
+  // Sides and column parities whose banks a waiting window holds or will
+  // read, from registers only
+  always_comb begin
+    window_near = '0;
+    for (int port = 0; port < NumPorts; port++) begin
+      for (int bank = 0; bank < NumDataBanks; bank++) begin
+        if (data_mask[port][bank]) begin
+          window_near[QuadBits'(bank>>TileSubRowBits)] = 1'b1;
+        end
+      end
+      for (int slot = 0; slot < NumSlots; slot++) begin
+        if (read_en[port][slot]) begin
+          window_near[read_bank[port][slot][DataBankBits-1:TileSubRowBits]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Data bank grant
   // ==========================================================================
   // A window moves to its bank read only if no port ahead of it in turn
@@ -195,6 +285,44 @@ module frc_cache
     end
   end
 
+  // Tile rows take the banks that neither a window read nor a fill write
+  // holds in this cycle. The fill writes one row per cycle and never the same
+  // bank in two cycles running, so it cannot hold a tile row back for long,
+  // and tile reads never make a fill wait.
+  logic             row_write;
+  frc_cache_dbank_t row_bank;
+  logic             tile_turn_q;
+
+  always_comb begin
+    logic [NumDataBanks-1:0] taken;
+
+    taken = read_busy;
+    if (row_write) begin
+      taken[row_bank] = 1'b1;
+    end
+    tile_gnt = '0;
+    for (int step = 0; step < TilePorts; step++) begin
+      int unsigned port;
+      port = step ^ int'(tile_turn_q);
+      for (int row = 0; row < TileHeight; row++) begin
+        frc_cache_dbank_t bank;
+        bank = {tile_side[port], tile_parity[port], TileSubRowBits'(row)};
+        tile_gnt[port][row] = tile_want[port][row] && !taken[bank];
+        if (tile_gnt[port][row]) begin
+          taken[bank] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tile_turn_q <= 1'b0;
+    end else begin
+      tile_turn_q <= !tile_turn_q;
+    end
+  end
+
   // ==========================================================================
   // Tags and allocation
   // ==========================================================================
@@ -208,8 +336,6 @@ module frc_cache
   frc_cache_tbank_t                   tag_write_bank;
   frc_cache_set_t                     tag_write_set;
   frc_cache_tag_t    [      Ways-1:0] tag_write_tag;
-  logic                               claim;
-  frc_cache_way_t                     claim_way;
   logic                               alloc_block;
   logic                               alloc_idle;
 
@@ -225,48 +351,56 @@ module frc_cache
   logic                               fill_valid;
   frc_cache_fill_t                    fill;
   logic              [MaxBuffers-1:0] fill_busy;
-  logic                               done;
-  frc_cache_loc_t                     done_loc;
   logic                               done_bad;
 
   frc_cache_tags #(
       .NumPorts(NumPorts)
   ) u_tags (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .lookup_valid_i (lookup_valid),
-      .lookup_side_i  (lookup_side),
-      .lookup_set_i   (lookup_set),
-      .lookup_gnt_o   (lookup_gnt),
-      .line_tile_o    (line_tile),
-      .line_valid_o   (line_valid),
-      .line_pending_o (line_pending),
-      .line_bad_o     (line_bad),
-      .alloc_read_i   (alloc_read),
-      .alloc_bank_i   (alloc_bank),
-      .alloc_set_i    (alloc_set),
-      .alloc_tag_o    (alloc_tag),
-      .alloc_valid_o  (alloc_valid),
-      .alloc_pending_o(alloc_pending),
-      .write_i        (tag_write),
-      .write_bank_i   (tag_write_bank),
-      .write_set_i    (tag_write_set),
-      .write_tag_i    (tag_write_tag),
-      .claim_i        (claim),
-      .claim_way_i    (claim_way),
-      .done_i         (done),
-      .done_loc_i     (done_loc),
-      .done_bad_i     (done_bad),
-      .inval_valid_i  (inval_valid_i),
-      .inval_buf_i    (inval_buf_i),
-      .inval_ready_o  (inval_ready_o),
-      .fill_busy_i    (fill_busy),
-      .alloc_block_o  (alloc_block),
-      .alloc_idle_i   (alloc_idle)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .lookup_valid_i     (lookup_valid),
+      .lookup_side_i      (lookup_side),
+      .lookup_set_i       (lookup_set),
+      .lookup_gnt_o       (lookup_gnt),
+      .line_tile_o        (line_tile),
+      .line_valid_o       (line_valid),
+      .line_pending_o     (line_pending),
+      .line_bad_o         (line_bad),
+      .tile_valid_i       (tile_lookup_valid),
+      .tile_bank_i        (tile_lookup_bank),
+      .tile_set_i         (tile_lookup_set),
+      .tile_gnt_o         (tile_lookup_gnt),
+      .tile_line_tile_o   (tile_line_tile),
+      .tile_line_valid_o  (tile_line_valid),
+      .tile_line_pending_o(tile_line_pending),
+      .tile_line_bad_o    (tile_line_bad),
+      .alloc_read_i       (alloc_read),
+      .alloc_bank_i       (alloc_bank),
+      .alloc_set_i        (alloc_set),
+      .alloc_tag_o        (alloc_tag),
+      .alloc_valid_o      (alloc_valid),
+      .alloc_pending_o    (alloc_pending),
+      .write_i            (tag_write),
+      .write_bank_i       (tag_write_bank),
+      .write_set_i        (tag_write_set),
+      .write_tag_i        (tag_write_tag),
+      .claim_i            (claim),
+      .claim_way_i        (claim_way),
+      .done_i             (done),
+      .done_loc_i         (done_loc),
+      .done_bad_i         (done_bad),
+      .inval_valid_i      (inval_valid_i),
+      .inval_buf_i        (inval_buf_i),
+      .inval_ready_o      (inval_ready_o),
+      .fill_busy_i        (fill_busy),
+      .alloc_block_o      (alloc_block),
+      .alloc_idle_i       (alloc_idle)
   );
 
+  assign claim_loc = '{bank: tag_write_bank, set: tag_write_set, way: claim_way};
+
   frc_cache_alloc #(
-      .NumPorts(NumPorts)
+      .NumPorts(Requesters)
   ) u_alloc (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -304,8 +438,6 @@ module frc_cache
   // ==========================================================================
   // Fills and data
   // ==========================================================================
-  logic             row_write;
-  frc_cache_dbank_t row_bank;
   frc_cache_entry_t row_entry;
   frc_cache_row_t   row_data;
   logic             issue;
@@ -359,6 +491,10 @@ module frc_cache
       .read_entry_i (read_entry),
       .read_busy_o  (read_busy),
       .read_data_o  (read_data),
+      .tile_en_i    (tile_gnt),
+      .tile_side_i  (tile_side),
+      .tile_parity_i(tile_parity),
+      .tile_entry_i (tile_entry),
       .write_i      (row_write),
       .write_bank_i (row_bank),
       .write_entry_i(row_entry),
@@ -432,6 +568,10 @@ module frc_cache
       events_o[FRC_EV_CACHE_HIT] += EventIncBits'(port_hit[port]);
       events_o[FRC_EV_CACHE_MISS] += EventIncBits'(port_miss[port]);
       events_o[FRC_EV_CACHE_STALL] += EventIncBits'(port_stall[port]);
+    end
+    for (int port = 0; port < TilePorts; port++) begin
+      events_o[FRC_EV_TILE_HIT] += EventIncBits'(tile_hit[port]);
+      events_o[FRC_EV_TILE_MISS] += EventIncBits'(tile_miss[port]);
     end
     events_o[FRC_EV_CACHE_FILL]      = EventIncBits'(issue);
     events_o[FRC_EV_CACHE_PREFETCH]  = EventIncBits'(issue && issue_prefetch);

@@ -16,12 +16,18 @@ module frc_cache_banks
     input logic rst_ni,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // window reads
+    // window reads, which alone make a bank busy for the fill writes
     input  logic             [    NumPorts-1:0][NumSlots-1:0] read_en_i,
     input  frc_cache_dbank_t [    NumPorts-1:0][NumSlots-1:0] read_bank_i,
     input  frc_cache_entry_t [    NumPorts-1:0][NumSlots-1:0] read_entry_i,
     output logic             [NumDataBanks-1:0]               read_busy_o,
     output frc_cache_row_t   [NumDataBanks-1:0]               read_data_o,
+
+    // tile port reads, granted rows of one side and column parity each
+    input logic             [TilePorts-1:0][TileHeight-1:0] tile_en_i,
+    input logic             [TilePorts-1:0]                 tile_side_i,
+    input logic             [TilePorts-1:0]                 tile_parity_i,
+    input frc_cache_entry_t [TilePorts-1:0]                 tile_entry_i,
 
     // fill writes
     input logic             write_i,
@@ -33,12 +39,24 @@ module frc_cache_banks
   localparam int unsigned NumReaders = NumPorts * NumSlots;
 
   for (genvar bank = 0; bank < NumDataBanks; bank++) begin : gen_bank
+    localparam logic Side = 1'(bank >> (DataBankBits - 1));
+    localparam logic Parity = 1'(bank >> TileSubRowBits);
+    localparam int unsigned Row = bank % TileHeight;
+
     logic             [NumReaders-1:0] hit;
+    logic             [ TilePorts-1:0] tile_hit;
     frc_cache_entry_t                  read_entry;
     logic                              write;
 
     always_comb begin
       read_entry = '0;
+      for (int port = 0; port < TilePorts; port++) begin
+        tile_hit[port] = tile_en_i[port][Row] && tile_side_i[port] == Side
+                         && tile_parity_i[port] == Parity;
+        if (tile_hit[port]) begin
+          read_entry = read_entry | tile_entry_i[port];
+        end
+      end
       for (int port = 0; port < NumPorts; port++) begin
         for (int slot = 0; slot < NumSlots; slot++) begin
           hit[port*NumSlots+slot] = read_en_i[port][slot]
@@ -59,15 +77,15 @@ module frc_cache_banks
     ) u_ram (
         .clk_i  (clk_i),
         .rst_ni  (rst_ni),
-        .req_i  (read_busy_o[bank] || write),
+        .req_i  (read_busy_o[bank] || tile_hit != '0 || write),
         .we_i   (write),
         .addr_i (write ? write_entry_i : read_entry),
         .wdata_i(write_data_i),
         .rdata_o(read_data_o[bank])
     );
 
-    `FRC_ASSERT(OneReader, $onehot0(hit))
-    `FRC_ASSERT(ReadOrWrite, !(read_busy_o[bank] && write))
+    `FRC_ASSERT(OneReader, $onehot0({hit, tile_hit}))
+    `FRC_ASSERT(ReadOrWrite, !((read_busy_o[bank] || tile_hit != '0) && write))
   end
 
 endmodule

@@ -23,6 +23,16 @@ module frc_cache_tags
     output logic           [NumTagBanks-1:0][    Ways-1:0] line_pending_o,
     output logic           [NumTagBanks-1:0][    Ways-1:0] line_bad_o,
 
+    // tile port lookups, one tag bank each
+    input  logic             [TilePorts-1:0]           tile_valid_i,
+    input  frc_cache_tbank_t [TilePorts-1:0]           tile_bank_i,
+    input  frc_cache_set_t   [TilePorts-1:0]           tile_set_i,
+    output logic             [TilePorts-1:0]           tile_gnt_o,
+    output frc_tile_t        [TilePorts-1:0][Ways-1:0] tile_line_tile_o,
+    output logic             [TilePorts-1:0][Ways-1:0] tile_line_valid_o,
+    output logic             [TilePorts-1:0][Ways-1:0] tile_line_pending_o,
+    output logic             [TilePorts-1:0][Ways-1:0] tile_line_bad_o,
+
     // allocator read
     input  logic                        alloc_read_i,
     input  frc_cache_tbank_t            alloc_bank_i,
@@ -146,11 +156,44 @@ module frc_cache_tags
   end
 
   // ==========================================================================
+  // Tile port arbitration
+  // ==========================================================================
+  // The tile ports read their own copy of the tiles. They meet on a bank only
+  // when their buffers carry the same bank bit, and then take turns.
+  logic tile_clash;
+  logic tile_turn_q;
+
+  assign tile_clash    = tile_valid_i == '1 && tile_bank_i[0] == tile_bank_i[1];
+  assign tile_gnt_o[0] = tile_valid_i[0] && !(tile_clash && tile_turn_q);
+  assign tile_gnt_o[1] = tile_valid_i[1] && !(tile_clash && !tile_turn_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tile_turn_q <= 1'b0;
+    end else if (tile_clash) begin
+      tile_turn_q <= !tile_turn_q;
+    end
+  end
+
+  frc_cache_tbank_t [TilePorts-1:0] tile_bank_q;
+  frc_cache_set_t   [TilePorts-1:0] tile_set_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int port = 0; port < TilePorts; port++) begin
+      if (tile_gnt_o[port]) begin
+        tile_bank_q[port] <= tile_bank_i[port];
+        tile_set_q[port]  <= tile_set_i[port];
+      end
+    end
+  end
+
+  // ==========================================================================
   // Tag RAMs
   // ==========================================================================
-  // The lookup copy holds tiles only and serves the window ports. The
-  // allocation copy adds the reserving row and frame and serves the
-  // allocator and the sweep. Both take every write.
+  // The lookup copy holds tiles only and serves the window ports, and the
+  // tile copy the same for the tile ports. The allocation copy adds the
+  // reserving row and frame and serves the allocator and the sweep. All
+  // three take every write.
   inv_state_e     inv_state_q;
   frc_cache_set_t sweep_set_q;
   logic           sweep_read;
@@ -158,6 +201,7 @@ module frc_cache_tags
   assign sweep_read = inv_state_q == InvSweep;
 
   tile_row_t        [NumTagBanks-1:0] lookup_rdata;
+  tile_row_t        [NumTagBanks-1:0] tile_rdata;
   tag_row_t         [NumTagBanks-1:0] alloc_rdata;
   frc_cache_set_t   [NumTagBanks-1:0] lookup_set_q;
   frc_cache_tbank_t                   alloc_bank_q;
@@ -173,12 +217,18 @@ module frc_cache_tags
     frc_cache_set_t alloc_addr;
     logic           write;
     tile_row_t      write_tiles;
+    logic           tile_read;
+    frc_cache_set_t tile_addr;
 
     assign lookup_read = side_gnt[Side];
     assign lookup_addr = lookup_set_i[side_port[Side]][Quad];
-    assign alloc_read  = sweep_read || (alloc_read_i && alloc_bank_i == frc_cache_tbank_t'(bank));
-    assign alloc_addr  = sweep_read ? sweep_set_q : alloc_set_i;
-    assign write       = write_i && write_bank_i == frc_cache_tbank_t'(bank);
+    assign alloc_read = sweep_read || (alloc_read_i && alloc_bank_i == frc_cache_tbank_t'(bank));
+    assign alloc_addr = sweep_read ? sweep_set_q : alloc_set_i;
+    assign write = write_i && write_bank_i == frc_cache_tbank_t'(bank);
+    assign tile_read   = (tile_gnt_o[0] && tile_bank_i[0] == frc_cache_tbank_t'(bank))
+                         || (tile_gnt_o[1] && tile_bank_i[1] == frc_cache_tbank_t'(bank));
+    assign tile_addr   = (tile_gnt_o[0] && tile_bank_i[0] == frc_cache_tbank_t'(bank))
+                         ? tile_set_i[0] : tile_set_i[1];
 
     always_comb begin
       for (int w = 0; w < Ways; w++) begin
@@ -198,6 +248,20 @@ module frc_cache_tags
         .rd_en_i  (lookup_read),
         .rd_addr_i(lookup_addr),
         .rd_data_o(lookup_rdata[bank])
+    );
+
+    frc_ram_1r1w #(
+        .Width($bits(tile_row_t)),
+        .Depth(NumSets)
+    ) u_tile_ram (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .wr_en_i  (write),
+        .wr_addr_i(write_set_i),
+        .wr_data_i(write_tiles),
+        .rd_en_i  (tile_read),
+        .rd_addr_i(tile_addr),
+        .rd_data_o(tile_rdata[bank])
     );
 
     frc_ram_1r1w #(
@@ -235,6 +299,25 @@ module frc_cache_tags
     assign line_valid_o[bank]   = valid_q[bank][lookup_set_q[bank]];
     assign line_pending_o[bank] = pending_q[bank][lookup_set_q[bank]];
     assign line_bad_o[bank]     = bad_q[bank][lookup_set_q[bank]];
+  end
+
+  // ==========================================================================
+  // Tile port lookup results
+  // ==========================================================================
+  for (genvar port = 0; port < TilePorts; port++) begin : gen_tile_result
+    logic forward;
+
+    assign forward = wr_valid_q && wr_bank_q == tile_bank_q[port] && wr_set_q == tile_set_q[port];
+
+    always_comb begin
+      for (int w = 0; w < Ways; w++) begin
+        tile_line_tile_o[port][w] = forward ? wr_tag_q[w].tile : tile_rdata[tile_bank_q[port]][w];
+      end
+    end
+
+    assign tile_line_valid_o[port]   = valid_q[tile_bank_q[port]][tile_set_q[port]];
+    assign tile_line_pending_o[port] = pending_q[tile_bank_q[port]][tile_set_q[port]];
+    assign tile_line_bad_o[port]     = bad_q[tile_bank_q[port]][tile_set_q[port]];
   end
 
   // ==========================================================================
@@ -422,6 +505,7 @@ module frc_cache_tags
   `FRC_ASSERT(InvalReadyNoFill, inval_ready_o |-> !fill_busy_i[BufSelBits'(inval_buf_q)])
   `FRC_ASSERT(InvalHeld, inv_state_q != InvIdle |-> inval_valid_i && inval_buf_i == inval_buf_q)
   `FRC_COVER(SweepDone, inval_ready_o)
+  `FRC_COVER(TileClash, tile_clash)
   `FRC_COVER(LookupConflict, lookup_valid_i != '0 && (lookup_valid_i & ~lookup_gnt_o) != '0)
 
 endmodule
