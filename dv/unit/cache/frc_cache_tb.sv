@@ -10,6 +10,7 @@ module frc_cache_tb;
   import frc_cache_tb_pkg::*;
 
   localparam int NumPorts = 2;
+  localparam int NumTilePorts = 2;
   localparam int TileBeat = 20;
   localparam int ErrorBeat = 7;
 
@@ -55,6 +56,11 @@ module frc_cache_tb;
   frc_win_req_t   [   NumPorts-1:0] win_req;
   logic           [   NumPorts-1:0] win_rsp_valid;
   frc_win_rsp_t   [   NumPorts-1:0] win_rsp;
+  logic           [NumTilePorts-1:0] tile_req_valid;
+  logic           [NumTilePorts-1:0] tile_req_ready;
+  frc_tile_req_t  [NumTilePorts-1:0] tile_req;
+  logic           [NumTilePorts-1:0] tile_rsp_valid;
+  frc_tile_rsp_t  [NumTilePorts-1:0] tile_rsp;
   logic           [TileRowBits-1:0] consume_row;
   logic                             cvec_req_valid;
   logic                             cvec_req_next;
@@ -88,6 +94,11 @@ module frc_cache_tb;
       .win_req_i        (win_req),
       .win_rsp_valid_o  (win_rsp_valid),
       .win_rsp_o        (win_rsp),
+      .tile_req_valid_i (tile_req_valid),
+      .tile_req_ready_o (tile_req_ready),
+      .tile_req_i       (tile_req),
+      .tile_rsp_valid_o (tile_rsp_valid),
+      .tile_rsp_o       (tile_rsp),
       .consume_row_i    (consume_row),
       .cvec_req_valid_o (cvec_req_valid),
       .cvec_req_next_o  (cvec_req_next),
@@ -520,6 +531,209 @@ module frc_cache_tb;
       end
     end
   end
+
+  // ==========================================================================
+  // Tile ports and checker
+  // ==========================================================================
+  // A request takes a random free tag. Expected luma and err come from the
+  // memory image, and each answer must carry a tag that was accepted in an
+  // earlier cycle and not yet answered.
+  typedef struct {
+    int buf_idx;
+    int tx;
+    int ty;
+  } tile_ask_t;
+
+  typedef struct {
+    tile_ask_t   ask;
+    int unsigned gen;
+    longint      cycle;
+    longint      seq;
+  } tile_open_t;
+
+  tile_ask_t  tile_queue    [NumTilePorts] [$];
+  tile_open_t tile_open     [NumTilePorts] [int];
+  int         tile_valid_pct;
+  int         tile_credit;
+  longint     tile_accepts  [NumTilePorts];
+  longint     tile_answers  [NumTilePorts];
+  longint     tile_seq      [NumTilePorts];
+  longint     tile_lat_min  [NumTilePorts];
+  longint     tile_lat_max  [NumTilePorts];
+  longint     tile_lat_sum  [NumTilePorts];
+  longint     tile_overtakes[NumTilePorts];
+  longint     tile_first    [NumTilePorts];
+  longint     tile_last     [NumTilePorts];
+  longint     tile_round    [NumTilePorts];
+  longint     tile_answer_at[NumTilePorts] [$];
+  bit         tile_in_reset;
+  bit         tile_verbose;
+
+  function automatic bit tile_err(tile_ask_t ask);
+    return err_tiles.exists(tile_addr(layout, ask.buf_idx, ask.tx, ask.ty));
+  endfunction
+
+  function automatic void check_tile(int port);
+    tile_open_t entry;
+    bit         ok;
+    bit         want_err;
+    int         tag;
+    tag = int'(tile_rsp[port].tag);
+    if (!tile_open[port].exists(tag)) begin
+      check(1'b0, $sformatf("tile port %0d answer with tag %0d not outstanding", port, tag));
+      return;
+    end
+    entry    = tile_open[port][tag];
+    want_err = tile_err(entry.ask);
+    ok       = tile_rsp[port].err == want_err;
+    if (!want_err) begin
+      for (int row = 0; row < TileHeight; row++) begin
+        for (int col = 0; col < TileWidth; col++) begin
+          logic [19:0] value;
+          value = pixel(layout, entry.ask.buf_idx, 32 * entry.ask.tx + col, 8 * entry.ask.ty + row,
+                        entry.gen);
+          ok &= tile_rsp[port].luma[row][col] == value[9:0];
+        end
+      end
+    end
+    check(ok, $sformatf("tile port %0d tag %0d buffer %0d tile (%0d, %0d) err %0d", port, tag,
+                        entry.ask.buf_idx, entry.ask.tx, entry.ask.ty, tile_rsp[port].err));
+    foreach (tile_open[port][other]) begin
+      if (tile_open[port][other].seq < entry.seq) begin
+        tile_overtakes[port]++;
+        break;
+      end
+    end
+    if (cycle - entry.cycle < tile_lat_min[port]) tile_lat_min[port] = cycle - entry.cycle;
+    if (cycle - entry.cycle > tile_lat_max[port]) tile_lat_max[port] = cycle - entry.cycle;
+    tile_lat_sum[port] += cycle - entry.cycle;
+    tile_answers[port]++;
+    if (tile_round[port] == 0) begin
+      tile_first[port] = cycle;
+    end
+    tile_round[port]++;
+    tile_last[port] = cycle;
+    tile_answer_at[port].push_back(entry.seq);
+    if (tile_verbose) begin
+      $display("tile port %0d seq %0d tile (%0d, %0d) answered after %0d cycles at %0d", port,
+               entry.seq, entry.ask.tx, entry.ask.ty, cycle - entry.cycle, cycle);
+    end
+    tile_open[port].delete(tag);
+  endfunction
+
+  function automatic int free_tag(int port);
+    int choices[$];
+    for (int tag = 0; tag < TileTags; tag++) begin
+      if (!tile_open[port].exists(tag)
+          && !(tile_req_valid[port] && int'(tile_req[port].tag) == tag)) begin
+        choices.push_back(tag);
+      end
+    end
+    return choices.size() == 0 ? -1 : choices[$urandom_range(choices.size() - 1)];
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (!tile_in_reset) begin
+        tile_req_valid <= '0;
+      end
+      for (int port = 0; port < NumTilePorts; port++) begin
+        tile_open[port].delete();
+        tile_accepts[port] = 0;
+        tile_answers[port] = 0;
+      end
+      if (tile_req_ready != '0) begin
+        check(1'b0, "tile port ready in reset");
+      end
+    end else begin
+      for (int port = 0; port < NumTilePorts; port++) begin
+        if (tile_rsp_valid[port]) begin
+          check_tile(port);
+        end
+
+        if (tile_req_valid[port] && tile_req_ready[port]) begin
+          tile_open_t entry;
+          entry.ask.buf_idx = int'(tile_req[port].tile.buf_idx);
+          entry.ask.tx      = int'(tile_req[port].tile.col);
+          entry.ask.ty      = int'(tile_req[port].tile.row);
+          entry.gen         = gen[entry.ask.buf_idx];
+          entry.cycle       = cycle;
+          entry.seq         = tile_seq[port]++;
+          tile_open[port][int'(tile_req[port].tag)] = entry;
+          void'(tile_queue[port].pop_front());
+          tile_accepts[port]++;
+        end
+
+        if (tile_req_valid[port] && !tile_req_ready[port]) begin
+          // held until accepted
+        end else if (tile_queue[port].size() > 0 && tile_open[port].size() < tile_credit
+                     && $urandom_range(99) < tile_valid_pct) begin
+          int tag;
+          tag = free_tag(port);
+          if (tag >= 0) begin
+            tile_req_valid[port]             <= 1'b1;
+            tile_req[port].tag               <= frc_tile_tag_t'(tag);
+            tile_req[port].tile.buf_idx      <= frc_buf_t'(tile_queue[port][0].buf_idx);
+            tile_req[port].tile.col          <= frc_tile_col_t'(tile_queue[port][0].tx);
+            tile_req[port].tile.row          <= frc_tile_row_t'(tile_queue[port][0].ty);
+          end else begin
+            tile_req_valid[port] <= 1'b0;
+          end
+        end else begin
+          tile_req_valid[port] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  function automatic void push_tile(int port, int buf_idx, int tx, int ty);
+    tile_ask_t ask;
+    ask.buf_idx = buf_idx;
+    ask.tx      = tx;
+    ask.ty      = ty;
+    tile_queue[port].push_back(ask);
+  endfunction
+
+  function automatic bit tiles_idle();
+    for (int port = 0; port < NumTilePorts; port++) begin
+      if (tile_queue[port].size() != 0 || tile_open[port].size() != 0 || tile_req_valid[port]) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic wait_tiles(int limit);
+    int waited;
+    waited = 0;
+    while (!tiles_idle() && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(tiles_idle(), "tile traffic drained");
+  endtask
+
+  function automatic void clear_tiles();
+    for (int port = 0; port < NumTilePorts; port++) begin
+      tile_queue[port].delete();
+      tile_round[port]     = 0;
+      tile_lat_min[port]   = 1 << 30;
+      tile_lat_max[port]   = 0;
+      tile_lat_sum[port]   = 0;
+      tile_overtakes[port] = 0;
+      tile_answer_at[port].delete();
+    end
+  endfunction
+
+  function automatic void check_tile_counters();
+    longint accepts;
+    accepts = tile_accepts[0] + tile_accepts[1];
+    check(ev[FRC_EV_TILE_HIT] + ev[FRC_EV_TILE_MISS] == accepts, $sformatf(
+          "tile hits %0d and misses %0d add up to %0d requests", ev[FRC_EV_TILE_HIT],
+          ev[FRC_EV_TILE_MISS], accepts));
+    check(tile_answers[0] + tile_answers[1] == accepts, $sformatf(
+          "%0d tile answers for %0d requests", tile_answers[0] + tile_answers[1], accepts));
+  endfunction
 
   // Invalidation must wait for every read of its buffer.
   always @(posedge clk) begin
@@ -1272,6 +1486,299 @@ module frc_cache_tb;
   endtask
 
   // ==========================================================================
+  // Tile ports
+  // ==========================================================================
+  // Without a frame start the prefetcher stays idle, so every fill below
+  // comes from a tile or window request.
+  localparam int TileHitLatency = 5;
+
+  task automatic tile_setup(int width, int height, int latency);
+    set_layout(width, height);
+    set_memory(latency, 0, 32, 100, 1'b0);
+    cvec_mode      = CvecZero;
+    port_valid_pct = 100;
+    port_credit    = 64;
+    tile_valid_pct = 100;
+    tile_credit    = 16;
+    apply_reset();
+    clear_tiles();
+  endtask
+
+  // answers per cycle from the first answer of a round to its last
+  function automatic real tile_rate(int port);
+    return real'(tile_round[port]) / real'(tile_last[port] - tile_first[port] + 1);
+  endfunction
+
+  // Misses on both ports, then the same tiles three times over as hits
+  task automatic test_tile_hits();
+    longint fills;
+
+    tile_setup(256, 64, 250);
+    for (int port = 0; port < NumTilePorts; port++) begin
+      for (int i = 0; i < 16; i++) begin
+        push_tile(port, port, (i * 3) % 8, 3 * (i / 8) + 1);
+      end
+    end
+    wait_tiles(20000);
+    check(ev[FRC_EV_TILE_MISS] == 32 && ev[FRC_EV_TILE_HIT] == 0, $sformatf(
+          "first requests miss (%0d misses, %0d hits)", ev[FRC_EV_TILE_MISS], ev[FRC_EV_TILE_HIT]));
+    check(mem_accepts == 32, $sformatf("one fill per tile (%0d)", mem_accepts));
+    check_tile_counters();
+
+    fills = mem_accepts;
+    clear_tiles();
+    for (int round = 0; round < 3; round++) begin
+      for (int port = 0; port < NumTilePorts; port++) begin
+        for (int i = 0; i < 16; i++) begin
+          push_tile(port, port, (i * 3) % 8, 3 * (i / 8) + 1);
+        end
+      end
+    end
+    wait_tiles(20000);
+    check(mem_accepts == fills, "hits fill nothing");
+    check(ev[FRC_EV_TILE_HIT] == 96, $sformatf("96 hits counted (%0d)", ev[FRC_EV_TILE_HIT]));
+    for (int port = 0; port < NumTilePorts; port++) begin
+      $display("tile_hits: port %0d latency %0d to %0d cycles, %0.3f answers per cycle", port,
+               tile_lat_min[port], tile_lat_max[port], tile_rate(port));
+      check(tile_lat_min[port] == TileHitLatency && tile_lat_max[port] == TileHitLatency,
+            $sformatf("port %0d hit latency %0d to %0d", port, tile_lat_min[port],
+                      tile_lat_max[port]));
+      check(tile_rate(port) >= 0.95, $sformatf("port %0d answers %0.3f tiles per cycle", port,
+                                               tile_rate(port)));
+    end
+    check_tile_counters();
+  endtask
+
+  // Hits queued behind misses leave first, several misses are filled at
+  // once, and a tile asked twice while missing is filled once.
+  task automatic test_tile_miss();
+    longint fills;
+    int     first_miss_answer;
+    longint base              [NumTilePorts];
+
+    tile_setup(512, 64, 300);
+    for (int i = 0; i < 8; i++) begin
+      push_tile(0, 0, i, 0);
+      push_tile(1, 1, i, 0);
+    end
+    wait_tiles(20000);
+    fills = mem_accepts;
+    clear_tiles();
+
+    for (int port = 0; port < NumTilePorts; port++) begin
+      base[port] = tile_seq[port];
+      for (int i = 0; i < 4; i++) push_tile(port, port, 8 + i, 3);
+      for (int i = 0; i < 8; i++) push_tile(port, port, i, 0);
+      for (int i = 0; i < 3; i++) push_tile(port, port, 12 + i, 5);
+      push_tile(port, port, 8, 3);
+    end
+    wait_tiles(20000);
+
+    check(mem_accepts - fills == 14, $sformatf("seven fills per port (%0d)", mem_accepts - fills));
+    check(peak_bursts >= 14, $sformatf("every miss in flight at once (%0d)", peak_bursts));
+    for (int port = 0; port < NumTilePorts; port++) begin
+      first_miss_answer = -1;
+      foreach (tile_answer_at[port][i]) begin
+        if (tile_answer_at[port][i] - base[port] < 4 && first_miss_answer < 0) begin
+          first_miss_answer = i;
+        end
+      end
+      $display("tile_miss: port %0d first miss answered as answer %0d, longest %0d cycles", port,
+               first_miss_answer, tile_lat_max[port]);
+      check(first_miss_answer >= 8, $sformatf("port %0d hits answered before the misses", port));
+      check(tile_overtakes[port] >= 8, $sformatf("port %0d answers out of order (%0d)", port,
+                                                 tile_overtakes[port]));
+    end
+    check(ev[FRC_EV_TILE_MISS] == 16 + 16, $sformatf("misses counted (%0d)", ev[FRC_EV_TILE_MISS]));
+    check_tile_counters();
+  endtask
+
+  // Windows of a raster hold banks of the same side every cycle, while fills
+  // write rows. The tile port takes the rows left free and the window port
+  // keeps its rate.
+  task automatic test_tile_pressure();
+    real    rate;
+    longint slow;
+
+    tile_setup(512, 64, 200);
+    for (int ty = 0; ty < 8; ty++) begin
+      for (int tx = 0; tx < 16; tx++) begin
+        push_tile(0, 0, tx, ty);
+      end
+    end
+    wait_tiles(50000);
+    clear_tiles();
+
+    track_row = 1'b0;
+    push_raster(0, 1, 1'b1, 0, 0, 0, 24);
+    wait_cycles(40);
+    for (int round = 0; round < 6; round++) begin
+      for (int i = 0; i < 48; i++) begin
+        push_tile(0, 0, (i * 7 + round) % 16, (i * 3 + round) % 8);
+        push_tile(1, 2, (i * 5 + round) % 16, (i + round) % 8);
+      end
+    end
+    wait_ports(100000);
+    wait_tiles(100000);
+    wait_memory(100, 20000);
+
+    rate = real'(port_accepts[0]) / real'(port_last[0] - port_first[0] + 1);
+    slow = tile_lat_max[0];
+    $display("tile_pressure: window rate %0.3f, tile port 0 latency %0d to %0d cycles, %0.3f per cycle",
+             rate, tile_lat_min[0], slow, tile_rate(0));
+    check(rate >= 0.8, $sformatf("window port keeps %0.3f windows per cycle", rate));
+    check(slow > TileHitLatency, "some tiles assembled over several cycles");
+    check(ev[FRC_EV_TILE_HIT] > 0 && ev[FRC_EV_TILE_MISS] > 0, "hits and misses under pressure");
+    check_tile_counters();
+    check_counters(port_accepts[0] + port_accepts[1]);
+  endtask
+
+  // A fill with an error gives err on every tile answer that uses it.
+  task automatic test_tile_rresp();
+    tile_setup(256, 64, 250);
+    err_tiles[tile_addr(layout, 0, 3, 2)] = 1'b1;
+    err_tiles[tile_addr(layout, 1, 6, 5)] = 1'b1;
+    for (int round = 0; round < 2; round++) begin
+      for (int tx = 0; tx < 8; tx++) begin
+        push_tile(0, 0, tx, 2);
+        push_tile(1, 1, tx, 5);
+      end
+    end
+    wait_tiles(20000);
+    push_window(0, 0, 3 * 32 + 4, 2 * 8 + 3);
+    wait_ports(20000);
+    wait_memory(100, 20000);
+    check(ev[FRC_EV_CACHE_RRESP_ERR] == 2, $sformatf("two fills with an error (%0d)",
+                                                     ev[FRC_EV_CACHE_RRESP_ERR]));
+    check(mem_errors == 2, "two errors sent");
+    check_tile_counters();
+  endtask
+
+  // Requests outstanding at a frame start are still answered.
+  task automatic test_tile_frame();
+    tile_setup(256, 64, 400);
+    plan_frame(1'b1, 1'b1, 8, 0, 1);
+    plan_frame(1'b1, 1'b1, 4, 2, 3);
+    for (int i = 0; i < 12; i++) begin
+      push_tile(0, 0, i % 8, 4 + i / 8);
+      push_tile(1, 1, (i + 3) % 8, 6 + i / 8);
+    end
+    while (tile_open[0].size() + tile_open[1].size() < 20) @(posedge clk);
+    start_frame(1'b1, 1'b1, 8, 0, 1);
+    check(tile_open[0].size() + tile_open[1].size() > 0, "requests outstanding at the frame start");
+    wait_cycles(50);
+    start_frame(1'b1, 1'b1, 4, 2, 3);
+    wait_tiles(20000);
+    check(tile_accepts[0] + tile_accepts[1] == 24, "every request accepted");
+    wait_memory(100, 20000);
+    check_tile_counters();
+  endtask
+
+  // Reset with tiles in flight, and a request presented in the first cycle
+  // after it, which must wait for ready.
+  task automatic test_tile_reset();
+    tile_setup(512, 64, 150);
+    for (int i = 0; i < 200; i++) begin
+      push_tile(0, 0, $urandom_range(15), $urandom_range(7));
+      push_tile(1, 1, $urandom_range(15), $urandom_range(7));
+    end
+    push_raster(0, 1, 1'b1, 0, 0, 0, 8);
+    wait_cycles(300);
+    check(bursts.size() > 0 && tile_open[0].size() > 0, "tile traffic in flight at reset");
+
+    @(posedge clk);
+    rst_n <= 1'b0;
+    wait_cycles(1);
+    clear_tiles();
+    clear_ports();
+    wait_cycles(3);
+    tile_in_reset = 1'b1;
+    push_tile(0, 0, 5, 3);
+    rst_n                  <= 1'b1;
+    tile_req_valid[0]      <= 1'b1;
+    tile_req[0].tag        <= 4'd9;
+    tile_req[0].tile.buf_idx <= 4'd0;
+    tile_req[0].tile.col   <= 7'd5;
+    tile_req[0].tile.row   <= 9'd3;
+    @(posedge clk);
+    tile_in_reset = 1'b0;
+    check(tile_req_valid[0] && !tile_req_ready[0], "request waits in the first cycle after reset");
+    @(posedge clk);
+    check(tile_req_ready[0], "ready in the second cycle after reset");
+    wait_tiles(20000);
+    check(tile_accepts[0] == 1 && tile_answers[0] == 1, "request after reset answered");
+
+    for (int i = 0; i < 64; i++) begin
+      push_tile(0, 0, $urandom_range(15), $urandom_range(7));
+      push_tile(1, 1, $urandom_range(15), $urandom_range(7));
+    end
+    wait_tiles(50000);
+    wait_memory(100, 20000);
+    check_tile_counters();
+  endtask
+
+  // Random tiles on both ports beside random windows, with frames changing
+  // pairs and buffers invalidated and rewritten between them
+  task automatic test_tile_random();
+    int     pairs [4] [2] = '{'{0, 1}, '{2, 3}, '{2, 1}, '{0, 3}};
+    longint taken;
+
+    set_layout(1024, 128);
+    set_memory(250, 100, 20, 80, 1'b0);
+    err_tiles[tile_addr(layout, 1, 5, 7)] = 1'b1;
+    cvec_mode        = CvecRandom;
+    cvec_max_latency = 6;
+    port_valid_pct   = 70;
+    port_credit      = 16;
+    tile_valid_pct   = 60;
+    tile_credit      = 12;
+    apply_reset();
+    clear_tiles();
+    for (int phase = 0; phase < 4; phase++) begin
+      plan_frame(1'b1, 1'b1, 3 + 4 * phase, pairs[phase][0], pairs[phase][1]);
+    end
+    for (int phase = 0; phase < 4; phase++) begin
+      int buf_a;
+      int buf_b;
+      buf_a = pairs[phase][0];
+      buf_b = pairs[phase][1];
+      wait_ports(200000);
+      wait_tiles(200000);
+      hold_next = 1'b1;
+      start_frame(1'b1, 1'b1, 3 + 4 * phase, buf_a, buf_b);
+      if (phase > 0) begin
+        for (int side = 0; side < 2; side++) begin
+          int old;
+          old = pairs[phase-1][side];
+          if (old != buf_a && old != buf_b) begin
+            invalidate(old, 20000, taken);
+            gen[old]++;
+          end
+        end
+      end
+      hold_next = 1'b0;
+      for (int row = 0; row < layout.height / 8; row++) begin
+        for (int n = 0; n < 24; n++) begin
+          int ty;
+          ty = row + $urandom_range(3) - 1;
+          ty = ty < 0 ? 0 : (ty > layout.height / 8 - 1 ? layout.height / 8 - 1 : ty);
+          push_tile(0, buf_a, $urandom_range(layout.width / 32 - 1), ty);
+          push_tile(1, buf_b, $urandom_range(layout.width / 32 - 1), ty);
+        end
+      end
+      random_rows(buf_a, buf_b, 24);
+    end
+    wait_ports(200000);
+    wait_tiles(200000);
+    wait_memory(400, 50000);
+    $display("tile_random: %0d tiles, %0d hits, %0d misses, longest %0d and %0d cycles",
+             tile_accepts[0] + tile_accepts[1], ev[FRC_EV_TILE_HIT], ev[FRC_EV_TILE_MISS],
+             tile_lat_max[0], tile_lat_max[1]);
+    check_tile_counters();
+    check_counters(port_accepts[0] + port_accepts[1]);
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
   initial begin
@@ -1295,6 +1802,12 @@ module frc_cache_tb;
     buf_bank         = MaxBuffers'(16'hAAAA);
     win_req_valid    = '0;
     win_req          = '0;
+    tile_req_valid   = '0;
+    tile_req         = '0;
+    tile_valid_pct   = 100;
+    tile_credit      = 16;
+    tile_in_reset    = 1'b0;
+    tile_verbose     = $test$plusargs("VERBOSE");
     consume_row      = '0;
     inval_valid      = 1'b0;
     inval_buf        = '0;
@@ -1308,6 +1821,7 @@ module frc_cache_tb;
     failed           = 0;
     foreach (gen[i]) gen[i] = i;
     clear_ports();
+    clear_tiles();
     set_layout(256, 64);
     set_memory(250, 0, 20, 100, 1'b0);
 
@@ -1326,6 +1840,13 @@ module frc_cache_tb;
       "pan":          run_raster(1920, 128, 128, 64, 16000);
       "pan4k":        run_raster(3840, 128, 128, 64, 30000);
       "reset":        test_reset();
+      "tile_hits":    test_tile_hits();
+      "tile_miss":    test_tile_miss();
+      "tile_pressure": test_tile_pressure();
+      "tile_rresp":   test_tile_rresp();
+      "tile_frame":   test_tile_frame();
+      "tile_reset":   test_tile_reset();
+      "tile_random":  test_tile_random();
       default:        check(1'b0, $sformatf("unknown test %s", test));
     endcase
 

@@ -10,7 +10,8 @@ root="$(cd "$here/../../.." && pwd)"
 build="${BUILD_ROOT:-$root/build}/unit_cache"
 tests=("$@")
 if [ ${#tests[@]} -eq 0 ]; then
-  tests=(ooo rresp frames ahead inval dr02_valid dr02_pending dr02_current reset random perf perf4k pan pan4k)
+  tests=(ooo rresp frames ahead inval dr02_valid dr02_pending dr02_current reset random perf perf4k pan pan4k
+    tile_hits tile_miss tile_pressure tile_rresp tile_frame tile_reset tile_random)
 fi
 
 mkdir -p "$build"
@@ -26,6 +27,7 @@ verilator --binary --timing --assert -O2 -j 0 \
   "${RTL_ROOT:-$root/rtl}/common/frc_ram_1p.sv" \
   "${RTL_ROOT:-$root/rtl}/common/frc_ram_1r1w.sv" \
   "${RTL_ROOT:-$root/rtl}/cache/frc_cache_port.sv" \
+  "${RTL_ROOT:-$root/rtl}/cache/frc_cache_tport.sv" \
   "${RTL_ROOT:-$root/rtl}/cache/frc_cache_tags.sv" \
   "${RTL_ROOT:-$root/rtl}/cache/frc_cache_alloc.sv" \
   "${RTL_ROOT:-$root/rtl}/cache/frc_cache_fill.sv" \
@@ -56,7 +58,7 @@ for test in "${tests[@]}"; do
     echo "FAIL $test (exit $status, ${summary:-no summary})"
     grep -E 'FAIL|Error|Assertion|%Warning' "$log" | head -n 10
   fi
-  grep -E "^(perf|random|frames|ahead|inval):" "$log" || true
+  grep -E "^(perf|random|frames|ahead|inval|tile_[a-z]+):" "$log" || true
 done
 
 echo "$pass passed, $fail failed"
