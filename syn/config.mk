@@ -23,7 +23,7 @@ endif
 
 # A unit alone takes the parameters that the top level gives it.
 ifeq ($(FRC_UNIT),frc_cache)
-export VERILOG_TOP_PARAMS = NumPorts 4
+export VERILOG_TOP_PARAMS = NumPorts 2
 endif
 
 FRC_FILE_LIST          := $(shell cat $(FRC_ROOT)/rtl/frc_$(FRC_BUILD).f)

@@ -176,14 +176,19 @@ module frc_top
   logic rf_cvec_rsp_valid;
   frc_cvec_t rf_cvec_rsp;
 
-  // cache windows: 0 and 1 are A and B of the interpolator, 2 and 3 those
-  // of the refinement
-  localparam int unsigned NumWinPorts = 4;
+  // cache windows of the interpolator and tiles of the refinement, 0 for A
+  // and 1 for B
+  localparam int unsigned NumWinPorts = 2;
   logic [NumWinPorts-1:0] win_req_valid;
   logic [NumWinPorts-1:0] win_req_ready;
   frc_win_req_t [NumWinPorts-1:0] win_req;
   logic [NumWinPorts-1:0] win_rsp_valid;
   frc_win_rsp_t [NumWinPorts-1:0] win_rsp;
+  logic [1:0] tile_req_valid;
+  logic [1:0] tile_req_ready;
+  frc_tile_req_t [1:0] tile_req;
+  logic [1:0] tile_rsp_valid;
+  frc_tile_rsp_t [1:0] tile_rsp;
 
   // prefetch guidance
   logic [TileRowBits-1:0] consume_row;
@@ -364,6 +369,11 @@ module frc_top
       .win_req_i        (win_req),
       .win_rsp_valid_o  (win_rsp_valid),
       .win_rsp_o        (win_rsp),
+      .tile_req_valid_i (tile_req_valid),
+      .tile_req_ready_o (tile_req_ready),
+      .tile_req_i       (tile_req),
+      .tile_rsp_valid_o (tile_rsp_valid),
+      .tile_rsp_o       (tile_rsp),
       .consume_row_i    (consume_row),
       .cvec_req_valid_o (cvec_req_valid),
       .cvec_req_next_o  (cvec_req_next),
@@ -440,11 +450,11 @@ module frc_top
       .cvec_req_col_o  (rf_cvec_req_col),
       .cvec_rsp_valid_i(rf_cvec_rsp_valid),
       .cvec_rsp_i      (rf_cvec_rsp),
-      .win_req_valid_o (win_req_valid[3:2]),
-      .win_req_ready_i (win_req_ready[3:2]),
-      .win_req_o       (win_req[3:2]),
-      .win_rsp_valid_i (win_rsp_valid[3:2]),
-      .win_rsp_i       (win_rsp[3:2]),
+      .tile_req_valid_o(tile_req_valid),
+      .tile_req_ready_i(tile_req_ready),
+      .tile_req_o      (tile_req),
+      .tile_rsp_valid_i(tile_rsp_valid),
+      .tile_rsp_i      (tile_rsp),
       .out_valid_o     (refine_valid),
       .out_ready_i     (refine_ready),
       .out_o           (refine_out),
