@@ -49,7 +49,7 @@ module frc_cache_prefetch
 );
 
   localparam int unsigned Credits = 8;
-  localparam int unsigned RecentDepth = 8;
+  localparam int unsigned RecentDepth = 16;
   localparam int unsigned NumRects = 3;
   localparam int unsigned PosBits = 14;
   localparam int unsigned BufSelBits = $clog2(MaxBuffers);
@@ -61,13 +61,17 @@ module frc_cache_prefetch
   localparam int signed ReachRight = 12;
   localparam int signed ReachDown = 8;
 
-  // The refinement searches C +/- 8 around the coarse vector, which moves
-  // each end by up to the phase-weighted half box, and its quincunx adds a
-  // line. Only the reach below is added, because it runs one block row ahead
-  // of the interpolator into tile rows not yet prefetched. The reach above
-  // and to the sides lies in the footprints of neighbouring blocks.
-  localparam int signed SearchDown = 1;
-  localparam int unsigned RectRows = 4;
+  // Reach of the refinement's windows around the block origin for the box
+  // C +/- 8, with the patch margin, over both lane groups of the block row
+  localparam int signed SearchLeft = 3;
+  localparam int signed SearchRight = 10;
+  localparam int signed SearchUp = 2;
+  localparam int signed SearchDown = 9;
+  localparam int signed SearchBox = RefineReach;
+
+  // A footprint merged with the reach spans at most 30 columns and 28 lines,
+  // so two tile columns and five tile rows.
+  localparam int unsigned RectRows = 5;
   localparam int unsigned Corners = 2 * RectRows;
   localparam int unsigned CornerBits = $clog2(Corners);
 
@@ -80,6 +84,14 @@ module frc_cache_prefetch
     logic           ahead;
     epoch_t         epoch;
   } block_t;
+
+  // Columns and lines relative to the block origin
+  typedef struct packed {
+    pos_t x_lo;
+    pos_t x_hi;
+    pos_t y_lo;
+    pos_t y_hi;
+  } span_t;
 
   typedef struct packed {
     logic          valid;
@@ -121,28 +133,63 @@ module frc_cache_prefetch
     return value;
   endfunction
 
-  // Half the search box in whole pixels at one end, ceil(8 * w / 16)
-  function automatic pos_t search_reach(logic signed [5:0] weight);
-    logic [5:0] magnitude;
-    magnitude = weight < 0 ? 6'(-weight) : 6'(weight);
-    return pos_t'(magnitude[5:1]) + pos_t'(magnitude[0]);
+  // f(u) = (k * u) >>> 4 at u = C - 8 for a component C of the doubled
+  // coarse vector. f(C + 8) is f(C - 8) + k, because 16 k is a multiple of 16.
+  function automatic pos_t phase_low(frc_phase_t k, pos_t component);
+    logic signed [PosBits+PhaseBits:0] shifted;
+    logic signed [PosBits+PhaseBits:0] product;
+    shifted = (PosBits + PhaseBits + 1)'(component - pos_t'(SearchBox));
+    product = (PosBits + PhaseBits + 1)'($signed({1'b0, k})) * shifted;
+    return pos_t'(product >>> PhaseBits);
+  endfunction
+
+  // Reach of A around the prev end (u - f(u)) and of B around the next end
+  // (u + g(u), g(u) = u - f(u)) for one component
+  function automatic pos_t [3:0] search_span(frc_phase_t k, pos_t component, pos_t margin_lo,
+                                             pos_t margin_hi);
+    pos_t [3:0] span;
+    pos_t       low;
+    pos_t       high;
+    low     = phase_low(k, component);
+    high    = low + pos_t'({1'b0, k});
+    span[0] = -high - margin_lo;
+    span[1] = margin_hi - low;
+    span[2] = component - pos_t'(SearchBox) - low - margin_lo;
+    span[3] = component + pos_t'(SearchBox) - high + margin_hi;
+    return span;
+  endfunction
+
+  function automatic pos_t min_pos(pos_t a, pos_t b);
+    return a < b ? a : b;
+  endfunction
+
+  function automatic pos_t max_pos(pos_t a, pos_t b);
+    return a > b ? a : b;
   endfunction
 
   function automatic rect_t make_rect(logic valid, logic source, pos_t left, pos_t top,
-                                      logic refine, pos_t search, frc_coord_t width,
-                                      frc_coord_t height);
+                                      logic refine, pos_t block_x, pos_t block_y, span_t search,
+                                      frc_coord_t width, frc_coord_t height);
     rect_t rect;
-    pos_t  down;
     pos_t  x_lo;
     pos_t  x_hi;
     pos_t  y_lo;
     pos_t  y_hi;
 
-    down        = refine ? pos_t'(SearchDown) + search : '0;
-    x_lo        = clamp(left - pos_t'(ReachLeft), width);
-    x_hi        = clamp(left + pos_t'(ReachRight), width);
-    y_lo        = clamp(top, height);
-    y_hi        = clamp(top + pos_t'(ReachDown) + down, height);
+    x_lo = left - pos_t'(ReachLeft);
+    x_hi = left + pos_t'(ReachRight);
+    y_lo = top;
+    y_hi = top + pos_t'(ReachDown);
+    if (refine) begin
+      x_lo = min_pos(x_lo, block_x + search.x_lo);
+      x_hi = max_pos(x_hi, block_x + search.x_hi);
+      y_lo = min_pos(y_lo, block_y + search.y_lo);
+      y_hi = max_pos(y_hi, block_y + search.y_hi);
+    end
+    x_lo        = clamp(x_lo, width);
+    x_hi        = clamp(x_hi, width);
+    y_lo        = clamp(y_lo, height);
+    y_hi        = clamp(y_hi, height);
     rect.valid  = valid;
     rect.source = source;
     rect.col_lo = frc_tile_col_t'(x_lo >>> OffsetBits);
@@ -235,6 +282,7 @@ module frc_cache_prefetch
   frc_block_col_t last_col;
   logic           side_ready;
   logic           walk_start;
+  logic           walk_behind;
   logic           walk_issue;
   logic           walk_allowed;
   logic           current_done;
@@ -252,6 +300,9 @@ module frc_cache_prefetch
     end
   end
 
+  // A walk that has fallen behind the interpolator goes on from its row,
+  // because the tiles of rows it has passed would be consumed on arrival.
+  assign walk_behind = enabled_q && !walking_q && !ahead_q && use_a_q && walk_row_q < cur_row_i;
   assign walk_start = enabled_q && !walking_q && walk_row_q < rows && walk_allowed;
   assign walk_issue = walking_q && side_ready;
 
@@ -277,6 +328,8 @@ module frc_cache_prefetch
     end else if (ahead_begin) begin
       ahead_q    <= 1'b1;
       walk_row_q <= '0;
+    end else if (walk_behind) begin
+      walk_row_q <= cur_row_i;
     end else if (walk_start) begin
       walking_q <= 1'b1;
     end
@@ -368,8 +421,8 @@ module frc_cache_prefetch
   pos_t           f2_ay_q;
   pos_t           f2_bx_q;
   pos_t           f2_by_q;
-  pos_t           f2_search_a_q;
-  pos_t           f2_search_b_q;
+  span_t          f2_search_a_q;
+  span_t          f2_search_b_q;
 
   assign f1_ready = !f1_valid_q || f2_ready;
 
@@ -402,6 +455,14 @@ module frc_cache_prefetch
   assign weight_b = 6'sd16 - $signed({2'b00, f1_k});
   assign vector_y = 8'(f1_vector_q.y);
 
+  pos_t [3:0] span_x;
+  pos_t [3:0] span_y;
+
+  assign span_x = search_span(
+      f1_k, pos_t'(f1_vector_q.x) <<< 1, pos_t'(SearchLeft), pos_t'(SearchRight)
+  );
+  assign span_y = search_span(f1_k, pos_t'(vector_y) <<< 1, pos_t'(SearchUp), pos_t'(SearchDown));
+
   // ==========================================================================
   // Footprints
   // ==========================================================================
@@ -433,8 +494,8 @@ module frc_cache_prefetch
       f2_ay_q       <= displace(weight_a, vector_y);
       f2_bx_q       <= displace(weight_b, f1_vector_q.x);
       f2_by_q       <= displace(weight_b, vector_y);
-      f2_search_a_q <= search_reach(weight_a);
-      f2_search_b_q <= search_reach(weight_b);
+      f2_search_a_q <= '{x_lo: span_x[0], x_hi: span_x[1], y_lo: span_y[0], y_hi: span_y[1]};
+      f2_search_b_q <= '{x_lo: span_x[2], x_hi: span_x[3], y_lo: span_y[2], y_hi: span_y[3]};
     end
   end
 
@@ -453,7 +514,8 @@ module frc_cache_prefetch
   assign block_y = pos_t'({f2_row_q, 3'b000});
   assign near_b = f2_k > frc_phase_t'(8);
 
-  // A for its own footprint, B for its own, and the co-sited tiles of the
+  // A for its own footprint, B for its own, both widened by the
+  // refinement's reach in a refined frame, and the co-sited tiles of the
   // nearer frame for a block whose vector is not reliable
   assign rects[0] = make_rect(
       f2_use_a,
@@ -461,6 +523,8 @@ module frc_cache_prefetch
       block_x + f2_ax_q,
       block_y + f2_ay_q,
       f2_use_b,
+      block_x,
+      block_y,
       f2_search_a_q,
       width_i,
       height_i
@@ -471,12 +535,23 @@ module frc_cache_prefetch
       block_x + f2_bx_q,
       block_y + f2_by_q,
       f2_use_b,
+      block_x,
+      block_y,
       f2_search_b_q,
       width_i,
       height_i
   );
   assign rects[2] = make_rect(
-      f2_use_b && !f2_reliable_q, near_b, block_x, block_y, 1'b0, '0, width_i, height_i
+      f2_use_b && !f2_reliable_q,
+      near_b,
+      block_x,
+      block_y,
+      1'b0,
+      block_x,
+      block_y,
+      '0,
+      width_i,
+      height_i
   );
 
   // ==========================================================================
