@@ -212,6 +212,9 @@ module frc_cache_tb;
       frame_filled[req.addr] = 1'b1;
     end
     issue_order.push_back(int'(req.tag));
+    if (tile_verbose) begin
+      $display("read %0d: buffer %0d address %h", cycle, buf_idx, req.addr);
+    end
   endfunction
 
   always @(posedge clk) begin
@@ -1717,6 +1720,92 @@ module frc_cache_tb;
     check_tile_counters();
   endtask
 
+  // The prefetch of block row r + 1 covers the refinement's reach there, so
+  // every tile of that reach hits once the walk of the row has settled. The
+  // reach is formed here from the refinement's box C +/- 8 with its patch
+  // margin, for both lane groups.
+  function automatic int phase_floor(int k, int u);
+    return (k * u) >>> 4;
+  endfunction
+
+  function automatic void push_reach(int row, int k, int cx, int cy, int buf_a, int buf_b);
+    bit seen_a[int];
+    bit seen_b[int];
+    for (int block = 0; block < layout.width / 8; block++) begin
+      int x0;
+      int y0;
+      int ax[2];
+      int ay[2];
+      int bx[2];
+      int by[2];
+      x0 = 8 * block;
+      y0 = 8 * row;
+      ax = '{x0 - phase_floor(k, cx + 8) - 3, x0 + 10 - phase_floor(k, cx - 8)};
+      ay = '{y0 - phase_floor(k, cy + 8) - 2, y0 + 9 - phase_floor(k, cy - 8)};
+      bx = '{x0 + (cx - 8 - phase_floor(k, cx - 8)) - 3, x0 + 10 + (cx + 8 - phase_floor(k, cx + 8))};
+      by = '{y0 + (cy - 8 - phase_floor(k, cy - 8)) - 2, y0 + 9 + (cy + 8 - phase_floor(k, cy + 8))};
+      for (int ty = clamp_to(ay[0], layout.height - 1) / 8;
+           ty <= clamp_to(ay[1], layout.height - 1) / 8; ty++) begin
+        for (int tx = clamp_to(ax[0], layout.width - 1) / 32;
+             tx <= clamp_to(ax[1], layout.width - 1) / 32; tx++) begin
+          if (!seen_a.exists(ty * 1000 + tx)) begin
+            seen_a[ty*1000+tx] = 1'b1;
+            push_tile(0, buf_a, tx, ty);
+          end
+        end
+      end
+      for (int ty = clamp_to(by[0], layout.height - 1) / 8;
+           ty <= clamp_to(by[1], layout.height - 1) / 8; ty++) begin
+        for (int tx = clamp_to(bx[0], layout.width - 1) / 32;
+             tx <= clamp_to(bx[1], layout.width - 1) / 32; tx++) begin
+          if (!seen_b.exists(ty * 1000 + tx)) begin
+            seen_b[ty*1000+tx] = 1'b1;
+            push_tile(1, buf_b, tx, ty);
+          end
+        end
+      end
+    end
+  endfunction
+
+  task automatic test_tile_reach(int k, int dx, int dy);
+    longint misses;
+    int     rows;
+
+    set_layout(1024, 128);
+    set_memory(250, 0, 20, 100, 1'b0);
+    cvec_mode        = CvecUniform;
+    uniform_x        = dx / 2;
+    uniform_y        = dy / 2;
+    cvec_max_latency = 2;
+    tile_valid_pct   = 100;
+    tile_credit      = 16;
+    apply_reset();
+    clear_tiles();
+    rows = layout.height / 8;
+    plan_frame(1'b1, 1'b1, k, 0, 1);
+    start_frame(1'b1, 1'b1, k, 0, 1);
+    wait_memory(300, 100000);
+
+    misses = 0;
+    for (int row = 0; row < rows; row++) begin
+      if (row > 0) begin
+        @(posedge clk);
+        consume_row <= TileRowBits'(row - 1);
+        wait_memory(300, 100000);
+      end
+      misses = ev[FRC_EV_TILE_MISS];
+      push_reach(row, k, dx, dy, 0, 1);
+      wait_tiles(100000);
+      check(ev[FRC_EV_TILE_MISS] == misses, $sformatf(
+            "reach of block row %0d prefetched (%0d misses)", row, ev[FRC_EV_TILE_MISS] - misses));
+    end
+    $display("tile_reach: k %0d vector (%0d, %0d): %0d tiles, %0d hits, %0d misses, %0d fills",
+             k, dx, dy, tile_accepts[0] + tile_accepts[1], ev[FRC_EV_TILE_HIT],
+             ev[FRC_EV_TILE_MISS], ev[FRC_EV_CACHE_FILL]);
+    check(ev[FRC_EV_TILE_HIT] > 0, "reach tiles hit");
+    check_tile_counters();
+  endtask
+
   // Random tiles on both ports beside random windows, with frames changing
   // pairs and buffers invalidated and rewritten between them
   task automatic test_tile_random();
@@ -1847,6 +1936,8 @@ module frc_cache_tb;
       "tile_frame":   test_tile_frame();
       "tile_reset":   test_tile_reset();
       "tile_random":  test_tile_random();
+      "tile_reach":   test_tile_reach(5, 40, 24);
+      "tile_reach_k15": test_tile_reach(15, -128, -64);
       default:        check(1'b0, $sformatf("unknown test %s", test));
     endcase
 
