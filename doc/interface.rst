@@ -2475,13 +2475,40 @@ Tile rows      side, tx mod 2, row within the tile   ty mod 2, set, way
 
 A window touches at most two tile columns of opposite parity and two rows of
 consecutive index, so its tiles sit in four different tag banks and its rows
-in four different data banks. A and B always have opposite bank bits, so
-their windows never compete for a bank whatever the vectors. A window reads
-at most 4 of the 16 data banks of its side, and the bank grant takes up to
-three ports in turn, which leaves room for a third client such as the
-refinement window fill. A tile row write of a fill waits for a free bank for
-at most 16 cycles, then takes the bank and holds the window that needs it for
-two cycles.
+in four different data banks. A tile sits in one tag bank and in the eight
+data banks of its side and column parity. A and B always have opposite bank
+bits, so the clients of A never compete with those of B for a bank whatever
+the vectors. The window ports and the tile ports read separate copies of the
+tags, so a tile lookup never delays a window.
+
+Data bank arbitration
+---------------------
+
+Each data bank takes one access per cycle. The clients are served in the
+order of the following table, and a client takes only banks that no client
+above it holds in that cycle.
+
+=====  ===================  ====================================================
+Order  Client               Rule
+=====  ===================  ====================================================
+1      Window ports         Up to 4 banks per window. The ports take turns when
+                            their windows need the same bank.
+2      Fill row write       One row per cycle. A row waits for its bank at most
+                            16 cycles, then takes it and holds the window that
+                            needs it for two cycles.
+3      Tile ports           Any of the eight rows of the tile whose banks are
+                            still free. The two ports take turns when they meet
+                            on a bank.
+=====  ===================  ====================================================
+
+A tile read never makes a fill wait. A fill writes the rows of one tile in
+order and never writes one bank in two consecutive cycles, so fills alone
+never hold a tile row back for more than one cycle, and a tile whose banks
+no window reads is complete within two cycles. Window reads can hold a row
+for as long as the windows keep its bank busy, because the interpolator
+works against the raster. A window reads at most two rows of a column
+parity, and the windows of a raster move to the other parity every 32
+pixels.
 
 Window ports
 ------------
@@ -2519,13 +2546,29 @@ backpressure. A port gives at most one answer per cycle, never in the cycle in
 which the request is accepted, and answers leave in any order, so a hit can be
 answered behind a miss. A frame start does not cancel a request.
 
-A tile port reads the eight row banks of the tile's side and column parity.
-The interpolator's window ports have priority at the data banks. A tile port
-reads in a cycle any of the eight rows whose banks are free and assembles the
-tile over several cycles when they are not, so it never waits for all eight
-banks to be free at once. A miss allocates and fills the line as a window
-miss does, and the port keeps its other requests moving while the fill is
-outstanding.
+A tile whose line is valid is answered 5 cycles after the cycle in which the
+request is accepted when no earlier tile of the port waits for banks and the
+eight banks are free, and a port then answers one tile per cycle. A request
+takes the entry of its tag, so the port accepts a request in every cycle
+after the first cycle following reset. After its first tag lookup a request
+takes one of the following paths.
+
+* A tile that is valid waits for the port's row reads. The port reads one
+  tile at a time, in every cycle each of its missing rows whose bank is free,
+  and answers when all eight rows are read. Among waiting tiles it takes
+  first one whose side and column parity no window is about to read.
+* A tile that is being filled waits until a fill lands in its set, then looks
+  up its tag again.
+* A tile that is absent is handed to the allocator as a miss of the current
+  row, then looked up again. A miss that the allocator could not place is
+  handed over again.
+
+A valid tile whose line is chosen as a victim before all its rows are read is
+looked up again from the start, because the new fill will overwrite the line.
+The port keeps up to 16 requests, and hits are answered while misses wait.
+The interpolator's window ports have priority at the data banks (section
+"Data bank arbitration"), and a tile port never waits for all eight banks to
+be free at once.
 
 Fills
 -----
@@ -2546,8 +2589,8 @@ exactly the line recorded when it was allocated.
 Allocation and replacement
 --------------------------
 
-An allocator takes one request per cycle, a window port's miss before a
-prefetch and the two ports in turn. Each line records the block row and the
+An allocator takes one request per cycle, a miss of a window or tile port
+before a prefetch and the ports with misses in turn. Each line records the block row and the
 frame for which it was last requested (its reservation). The current row is
 ``consume_row`` of the interpolator, taken as 0 from a frame start until
 ``consume_row`` reads 0. Frames are told apart modulo 4.
@@ -2590,18 +2633,30 @@ any latency, in request order, and at most 8 requests are outstanding.
 
 The footprint of block (r, b) in a frame with displacement d spans columns
 ``8b + dx - 2`` to ``8b + dx + 12`` and lines ``8r + dy`` to ``8r + dy + 8``,
-each clamped into the picture, which covers the bilinear neighbour and the
-8-pixel windows. When the frame is refined (it has B, is not a copy and k is
-not 0), the footprints of A and B reach further down by the reach s of the
-refinement's search box and its quincunx line, to line ``8r + dy + 9 + s``,
-with ``s = ceil(k / 2)`` for A and ``s = ceil((16 - k) / 2)`` for B. The
-refinement runs ahead of the interpolator, and its reach above and to the
-sides lies in the footprints of neighbouring blocks. The tiles of a footprint
-(at most 2 columns by 4 rows) are requested for row r. A is
-requested when the frame has A. B is requested when the frame has B, is not a
-copy and k is not 0. For a block whose vector is not reliable, the co-sited
-tiles (d = 0) of the nearer frame (A for k up to 8, B above) are requested as
-well. A tile requested among the last 8 of its frame is skipped.
+which covers the bilinear neighbour and the 8-pixel windows. When the frame is
+refined (it has B, is not a copy and k is not 0), each footprint is widened to
+the bounding box of itself and the reach of the refinement's windows for the
+block, over both lane groups of the block row. With C the doubled coarse
+vector, ``f(u) = (k * u) >>> 4`` and ``g(u) = u - f(u)``, the reach is given in
+the following table.
+
+=====  ==========================================  ==========================================
+Frame  Columns                                     Lines
+=====  ==========================================  ==========================================
+A      ``8b - f(Cx + 8) - 3`` to                   ``8r - f(Cy + 8) - 2`` to
+       ``8b + 10 - f(Cx - 8)``                     ``8r + 9 - f(Cy - 8)``
+B      ``8b + g(Cx - 8) - 3`` to                   ``8r + g(Cy - 8) - 2`` to
+       ``8b + 10 + g(Cx + 8)``                     ``8r + 9 + g(Cy + 8)``
+=====  ==========================================  ==========================================
+
+The box is clamped into the picture. It spans at most 30 columns and 28 lines,
+so at most 2 tile columns by 5 tile rows, and its tiles are requested for row
+r. A is requested when the frame has A. B is requested when the frame has B,
+is not a copy and k is not 0. For a block whose vector is not reliable, the
+co-sited tiles (d = 0) of the nearer frame (A for k up to 8, B above) are
+requested as well. A tile requested among the last 16 of its frame is
+skipped. The prefetcher hands the allocator at most one tile per cycle and
+only when the allocator takes it, after any miss.
 
 The first active line follows a frame start after the vertical blanking only,
 which on a small raster is shorter than the fills of two block rows. Rows 0
@@ -2639,16 +2694,28 @@ are
    W    = C * (T(A) + T(B))               tiles
 
 where S(A) = k / 16 and S(B) = (16 - k) / 16 times the spread of the vertical
-vector component over the block row, rounded up to whole lines. Each half holds 8 tile rows of a
-3840-pixel picture and each set takes one tile per tile row of its row parity
-class, so the working set fits while T(A) and T(B) are each at most 8. A
-uniform pan of any vector has S = 0 and T = 3, so at 3840x2160 W is 720 of
-2048 tiles.
+vector component over the block row, rounded up to whole lines. Each half
+holds 8 tile rows of a 3840-pixel picture and each set takes one tile per tile
+row of its row parity class, so the working set fits while T(A) and T(B) are
+each at most 8. A uniform pan of any vector has S = 0 and T = 3, so at
+3840x2160 W is 720 of 2048 tiles.
 
-A refined frame adds 1 + s(f) lines to frame f, with s as in section
-"Prefetch", so there ``T(f) = floor((24 + s(f) + S(f)) / 8) + 1``. A uniform
-pan refined at k = 8 has s = 4 and T = 4 for both frames, so at 3840x2160 W
-is 960 of 2048 tiles.
+A refined frame holds the reach of rows r and r + 1 as well. Because
+``f(C + 8) - f(C - 8) = k``, the reach of one block row spans 12 + k lines of
+A and 28 - k lines of B, and rows r and r + 1 together span 20 + k lines of A
+and 36 - k lines of B, which contain the footprints. There
+
+.. code-block:: text
+
+   T(A) = floor((26 + k + S(A)) / 8) + 1
+   T(B) = floor((42 - k + S(B)) / 8) + 1
+
+The full-range pan (128, 64) at k = 8 is uniform, so S = 0 and T = 5 for both
+frames, and at 3840x2160 W is 120 * 10 = 1200 of 2048 tiles, with at most 3
+tiles of one frame in a set. At k = 1 or k = 15 one frame has T = 6 and the
+other T = 4, which also gives 1200 tiles. The working set fits while T(A) and
+T(B) are each at most 8, that is while S(A) is at most 37 - k lines and S(B)
+at most 21 + k lines.
 
 Requests meeting on one line or set
 -----------------------------------
@@ -2666,6 +2733,9 @@ A window hits a line chosen as victim in the same cycle  The window reads the ol
                                                          intact until the new fill writes it
 Fill lands in the cycle a window compares its tags       The window sees the line pending and
                                                          compares again
+Fill lands in the set in the cycle a tile compares       The tile looks up its tag again
+A tile's line is chosen as victim before its rows are    The tile looks up its tag again
+read
 Invalidation while fills of other buffers land           Independent
 =======================================================  ============================================
 
@@ -2673,8 +2743,8 @@ Fill read errors
 ----------------
 
 A fill with a SLVERR or DECERR response on any beat is written like any other
-and its line is marked bad. Windows touching a bad line are answered with
-``err`` set. The line stays bad until it is replaced or invalidated, and a
+and its line is marked bad. Windows touching a bad line and tiles read from
+one are answered with ``err`` set. The line stays bad until it is replaced or invalidated, and a
 later fill of the tile is judged on its own responses.
 
 Invalidation
@@ -2686,7 +2756,8 @@ fill of that buffer is outstanding. It then holds the allocator and reads
 every set of every tag bank once, clearing each line of the buffer.
 ``inval_ready`` is high for one cycle when the sweep is complete, 68 cycles
 after the first cycle of the request when no fill of the buffer is
-outstanding. Window hits go on during the sweep, and misses wait for it. Lines
+outstanding. Window and tile hits go on during the sweep, and misses wait
+for it. Lines
 of other buffers are untouched. A buffer is invalidated only on its way to
 FREE, never when a frame drops its reference, so consecutive frames of one
 pair keep their lines.
@@ -2694,12 +2765,15 @@ pair keep their lines.
 Cache counters
 --------------
 
-The cache drives the counters in the following table. The window counters
-may step by one per port in a cycle, the others by one.
+The cache drives the counters in the following table. The window and tile
+counters may step by one per port in a cycle, the others by one.
 
 ==================  ========================================================================
 Counter             Steps on
 ==================  ========================================================================
+TILE_HIT            A tile request whose first tag compare finds its tile valid
+TILE_MISS           A tile request whose first tag compare finds its tile absent or being
+                    filled
 CACHE_HIT           A window request whose first tag compare finds all its tiles valid
 CACHE_MISS          A window request whose first tag compare finds a tile absent or being
                     filled
@@ -2717,8 +2791,8 @@ CACHE_REFETCH       A fill read accepted for a tile (side, tile row, tile column
 Cache reset
 -----------
 
-A core reset makes every line invalid and drops every fill, prefetch and
-invalidation in progress. Read data of fills issued before the reset must
+A core reset makes every line invalid and drops every window and tile
+request, fill, prefetch and invalidation in progress. Read data of fills issued before the reset must
 not arrive after it, which the AXI reset of the memory ensures.
 
 Memory Port
