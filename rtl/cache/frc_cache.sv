@@ -584,5 +584,24 @@ module frc_cache
   // ==========================================================================
   `FRC_ASSERT_STABLE(InvalStable, inval_valid_i, inval_ready_o, inval_buf_i)
   `FRC_COVER(DataConflict, (data_want & ~data_gnt) != '0)
+  `FRC_COVER(TileRowRefused, (tile_want & ~tile_gnt) != '0)
+
+`ifdef FRC_ASSERT_ON
+  // The bound on how long fill writes can hold a tile row rests on this.
+  logic             row_write_q;
+  frc_cache_dbank_t row_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_write_q <= 1'b0;
+      row_bank_q  <= '0;
+    end else begin
+      row_write_q <= row_write;
+      row_bank_q  <= row_bank;
+    end
+  end
+
+  `FRC_ASSERT(FillBankChanges, row_write && row_write_q |-> row_bank != row_bank_q)
+`endif
 
 endmodule

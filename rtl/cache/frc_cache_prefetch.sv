@@ -303,8 +303,8 @@ module frc_cache_prefetch
   // A walk that has fallen behind the interpolator goes on from its row,
   // because the tiles of rows it has passed would be consumed on arrival.
   assign walk_behind = enabled_q && !walking_q && !ahead_q && use_a_q && walk_row_q < cur_row_i;
-  assign walk_start = enabled_q && !walking_q && walk_row_q < rows && walk_allowed;
-  assign walk_issue = walking_q && side_ready;
+  assign walk_start  = enabled_q && !walking_q && walk_row_q < rows && walk_allowed;
+  assign walk_issue  = walking_q && side_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
