@@ -1596,10 +1596,10 @@ module frc_cache_tb;
     check_tile_counters();
   endtask
 
-  // Windows of a raster hold banks of the same side every cycle, while fills
-  // write rows. The tile port takes the rows left free and the window port
-  // keeps its rate.
-  task automatic test_tile_pressure();
+  // Windows of a raster hold banks of each side, while fills write rows.
+  // The tile ports take the rows left free and the window ports keep their
+  // rate. Port 0 hits, port 1 misses at first.
+  task automatic test_tile_pressure(int window_pct);
     real    rate;
     longint slow;
 
@@ -1612,13 +1612,14 @@ module frc_cache_tb;
     wait_tiles(50000);
     clear_tiles();
 
-    track_row = 1'b0;
+    track_row      = 1'b0;
+    port_valid_pct = window_pct;
     push_raster(0, 1, 1'b1, 0, 0, 0, 24);
     wait_cycles(40);
     for (int round = 0; round < 6; round++) begin
       for (int i = 0; i < 48; i++) begin
         push_tile(0, 0, (i * 7 + round) % 16, (i * 3 + round) % 8);
-        push_tile(1, 2, (i * 5 + round) % 16, (i + round) % 8);
+        push_tile(1, 1, (i * 5 + round) % 16, (i + round) % 8);
       end
     end
     wait_ports(100000);
@@ -1627,9 +1628,10 @@ module frc_cache_tb;
 
     rate = real'(port_accepts[0]) / real'(port_last[0] - port_first[0] + 1);
     slow = tile_lat_max[0];
-    $display("tile_pressure: window rate %0.3f, tile port 0 latency %0d to %0d cycles, %0.3f per cycle",
-             rate, tile_lat_min[0], slow, tile_rate(0));
-    check(rate >= 0.8, $sformatf("window port keeps %0.3f windows per cycle", rate));
+    $display("tile_pressure: windows offered in %0d%% of cycles, window rate %0.3f, tile port 0 latency %0d to %0d cycles, %0.3f and %0.3f tiles per cycle",
+             window_pct, rate, tile_lat_min[0], slow, tile_rate(0), tile_rate(1));
+    check(rate >= 0.95 * window_pct / 100.0, $sformatf("window port keeps %0.3f windows per cycle",
+                                                       rate));
     check(slow > TileHitLatency, "some tiles assembled over several cycles");
     check(ev[FRC_EV_TILE_HIT] > 0 && ev[FRC_EV_TILE_MISS] > 0, "hits and misses under pressure");
     check_tile_counters();
@@ -1931,7 +1933,8 @@ module frc_cache_tb;
       "reset":        test_reset();
       "tile_hits":    test_tile_hits();
       "tile_miss":    test_tile_miss();
-      "tile_pressure": test_tile_pressure();
+      "tile_pressure": test_tile_pressure(100);
+      "tile_pressure_80": test_tile_pressure(80);
       "tile_rresp":   test_tile_rresp();
       "tile_frame":   test_tile_frame();
       "tile_reset":   test_tile_reset();

@@ -11,7 +11,7 @@ build="${BUILD_ROOT:-$root/build}/unit_cache"
 tests=("$@")
 if [ ${#tests[@]} -eq 0 ]; then
   tests=(ooo rresp frames ahead inval dr02_valid dr02_pending dr02_current reset random perf perf4k pan pan4k
-    tile_hits tile_miss tile_pressure tile_rresp tile_frame tile_reset tile_random tile_reach tile_reach_k15)
+    tile_hits tile_miss tile_pressure tile_pressure_80 tile_rresp tile_frame tile_reset tile_random tile_reach tile_reach_k15)
 fi
 
 mkdir -p "$build"
