@@ -121,6 +121,25 @@ module frc_cache_tport
   assign req_ready_o = alive_q;
   assign accept      = req_valid_i && req_ready_o;
 
+  // A claim comes late in the allocator's cycle, so it is registered here.
+  // The entry still sees it long before the new fill can write the line.
+  logic           claim_q;
+  frc_cache_loc_t claim_loc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_q <= 1'b0;
+    end else begin
+      claim_q <= claim_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (claim_i) begin
+      claim_loc_q <= claim_loc_i;
+    end
+  end
+
   entry_mask_t in_lookup;
   entry_mask_t in_alloc;
   entry_mask_t in_read;
@@ -134,8 +153,8 @@ module frc_cache_tport
       logic same_set;
       same_set = set_q[entry] == done_loc_i.set && bank_q[entry] == done_loc_i.bank;
       landed[entry] = done_i && same_set;
-      claimed[entry]   = claim_i && claim_loc_i.bank == bank_q[entry]
-                         && claim_loc_i.set == set_q[entry] && claim_loc_i.way == way_q[entry];
+      claimed[entry]   = claim_q && claim_loc_q.bank == bank_q[entry]
+                         && claim_loc_q.set == set_q[entry] && claim_loc_q.way == way_q[entry];
       in_lookup[entry] = state_q[entry] == EntLookup;
       in_alloc[entry] = state_q[entry] == EntAlloc;
       in_read[entry] = state_q[entry] == EntRead && !claimed[entry];
@@ -193,7 +212,6 @@ module frc_cache_tport
   logic                      cmp_bad;
   frc_cache_way_t            cmp_way;
   logic                      cmp_landed;
-  logic                      cmp_claimed;
 
   always_comb begin
     cmp_way = '0;
@@ -205,19 +223,17 @@ module frc_cache_tport
     end
   end
 
-  // A fill that lands in the compare cycle is not in the line state yet, and
-  // a victim claimed in it would be missed by the entry later, so both send
-  // the request back to the lookup.
+  // A fill that lands in the compare cycle is not in the line state yet, so
+  // it sends the request back to the lookup. A victim claimed in that cycle
+  // reaches the entry through the claim register.
   assign cmp_present = match != '0;
   assign cmp_hit = |(match & line_valid_i);
   assign cmp_bad = |(match & line_bad_i);
   assign cmp_landed = done_i && done_loc_i.bank == cmp_bank_q && done_loc_i.set == cmp_set_q;
-  assign cmp_claimed = claim_i && claim_loc_i.bank == cmp_bank_q && claim_loc_i.set == cmp_set_q
-                       && claim_loc_i.way == cmp_way;
 
   logic cmp_ready;
 
-  assign cmp_ready = cmp_valid_q && cmp_hit && !cmp_claimed;
+  assign cmp_ready = cmp_valid_q && cmp_hit;
 
   // ==========================================================================
   // Misses
@@ -377,7 +393,7 @@ module frc_cache_tport
           state_q[cmp_tag_q] <= EntAssemble;
         end else if (cmp_ready) begin
           state_q[cmp_tag_q] <= EntRead;
-        end else if (cmp_hit || (cmp_present && cmp_landed)) begin
+        end else if (cmp_present && cmp_landed) begin
           state_q[cmp_tag_q] <= EntLookup;
         end else if (cmp_present) begin
           state_q[cmp_tag_q] <= EntWait;
