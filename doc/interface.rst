@@ -265,9 +265,10 @@ a page number, and each buffer's region must not overlap another's.
 Capture
 =======
 
-Capture takes a frame only while ``CTRL.ENABLE`` is set. At a start of frame it
-takes a free buffer. It numbers every start of frame it sees while enabled,
-starting at 0 after a core reset, and that number is the source frame number.
+Capture takes a frame only while ``CTRL.ENABLE`` is set and ``CTRL.STOP`` is
+clear (section "Stop and idle"). At a start of frame it takes a free buffer.
+It numbers every start of frame it sees while enabled, starting at 0 after a
+core reset, and that number is the source frame number.
 The frame start is stamped with the core timebase, a free-running 48-bit
 counter of core cycles reset by the core reset.
 
@@ -423,7 +424,8 @@ Capture FIFO full                        The discard entry or the next start
                                          of frame is processed
 Band or quarter line buffer full         The first beat of the band or quarter
                                          line that does not fit is processed
-Write response SLVERR or DECERR          The response arrives
+Write response SLVERR or DECERR          The core cycle after the response
+                                         arrives
 =======================================  ======================================
 
 A write response error on a frame that is already discarded is not counted
@@ -1780,12 +1782,44 @@ pixel to the candidates of its right neighbour.
 
 The unit works through the frame in steps. A step is one block of every
 segment for the four lines of a group, and the steps of a group are taken
-from the left block of each segment to the right. Every segment keeps its
-own window of A and of B in registers. A window holds a ring of eight chunks
-of 8 columns and 32 lines and is filled through the cache ahead of use, so
-that it covers every sample that a candidate inside the block's search box
-can reach. Up to four steps are held at once, the one being issued and the
-three behind it being filled.
+from the left block of each segment to the right. Every segment has two
+windows of A and two of B in registers, one for the step being searched and
+one for the step being filled, used by step n from bank n mod 2. A window
+holds 32 x 32 luma samples, and sample (p, y) of the picture is placed at
+line ``y mod 32`` and column ``p mod 32``. It is filled through the cache
+tile ports so that it holds the reach of its block (section "Window fills").
+Up to four steps are held in the unit, from the last coarse vector of the
+step until its last pixel has read the windows.
+
+The nine neighbours of L are read from a patch. Clamping moves a vector by
+no more than it moves its argument, and f(u) changes by at most one when u
+changes by one, so every quincunx sample of the nine clamped neighbours lies
+within 7 columns by 5 lines of A centred on the A end of clamp(L), and
+within the same patch of B centred on its B end. Each lane extracts these
+two patches from the windows of its segment with a rotation of the lines
+followed by a rotation of the columns. A neighbour takes its samples from
+fixed patch positions, moved by one when f rises between clamp(L) and the
+neighbour, so the select is one bit per component.
+
+A neighbour that the clamp moves, that is clamp(L + d) differing from
+clamp(L) + d, is masked out of the compare. This happens at the edge of the
+box and whenever L lies outside the box of the new block. Such a neighbour
+repeats the candidate clamp(L) + d' exactly, where d' equals d in every
+component that the clamp leaves alone and is zero in the others, so masking
+it leaves the vector and the BME of the result unchanged. The centre
+clamp(L) itself is never masked.
+
+C, H and V do not depend on L and are scored ahead of the loop from bands. A
+band of a vector U holds, per frame, the 6 lines and 12 columns that the
+quincunx of the 8 pixels and 4 lanes of a block reads for U, starting at A
+column ``x0 - f(ux) - 2`` and line ``y0 - f(uy) - 1`` and at B column
+``x0 + g(ux) - 2`` and line ``y0 + g(uy) - 1``, with x0 and y0 as in section
+"Window fills". Pixel p of lane l takes the band from column p and line l, so
+the 32 BME values of a band are formed in one cycle. The bands of a segment
+are read in the order C, left neighbour, right neighbour and V, one per cycle,
+as soon as both windows of the segment are filled. H takes the BME of the
+left band for pixels 0 to 3 and of the right band for pixels 4 to 7. The
+results are held per window bank until the pixels of the step fetch them.
 
 Unit interface
 ~~~~~~~~~~~~~~
@@ -1810,7 +1844,7 @@ tile_rsp_i[1:0]          in    Tag, luma of the tile and ``err``
 out_valid_o              out   Refined vectors of one column of a group
 out_ready_i              in    The vector median takes them
 out_o                    out   x, y = 4g and the result of pixel (x, y + l) in lane l
-events_o                 out   ``REFINE_RRESP_ERR`` only
+events_o                 out   ``REFINE_RRESP_ERR`` and ``REFINE_WAIT``
 =======================  ====  ==========================================================
 
 Operation
@@ -1826,8 +1860,8 @@ column is delivered exactly once, and columns come in step order, that is by
 block, then by pixel within the block, then by segment. ``out_valid_o`` is
 low in the cycle of ``frame_start_i``, and nothing of a frame is delivered
 after its frame start. Requests still unanswered at a frame start are
-answered normally and their answers are dropped. A window request that is
-waiting for ``win_req_ready_i`` stays valid across the frame start until the
+answered normally and their answers are dropped. A tile request that is
+waiting for ``tile_req_ready_i`` stays valid across the frame start until the
 cache takes it.
 
 ``SEARCH.X`` above 128 and ``SEARCH.Y`` above 64 are taken as 128 and 64.
@@ -1837,6 +1871,12 @@ outside the search range), every candidate takes the upper end of the box,
 ``min(Cx + 8, SX)`` for x and ``min(Cy + 8, SY)`` for y. The coarse estimator
 never produces such vectors, but a field can meet a new ``SEARCH`` value
 after a register change.
+
+A step is issued once both fills hold every window of it and all its bands
+have been scored. ``REFINE_WAIT`` steps by one in every cycle in which the
+next step has all its coarse vectors and the output has room (fewer than 8
+pixels issued and not yet taken) but the step cannot be issued for its
+windows or bands. Output backpressure is not counted.
 
 Coarse vectors
 ~~~~~~~~~~~~~~
@@ -1864,44 +1904,65 @@ A      x0 - f(hi_x) - 2 to x0 + 9 - f(lo_x)     y0 - f(hi_y) - 1 to y0 + 4 - f(l
 B      x0 + g(lo_x) - 2 to x0 + 9 + g(hi_x)     y0 + g(lo_y) - 1 to y0 + 4 + g(hi_y)
 =====  =======================================  =======================================
 
-The columns are widened to whole chunks of 8 columns (chunk c holds columns
-8c to 8c + 7), and the lines to an even count from the first line. A chunk is
-read as windows at ``x = clamp(8c, 0, WIDTH - 8)`` and
-``y = clamp(line, 0, HEIGHT - 2)``, one window for every pair of lines, and
-the samples outside the picture take the value of the nearest edge sample.
-A chunk already held for the same segment with every line of the reach is
-used again without a read. A chunk that holds some of the lines keeps them
-when the lines held and the lines of the reach together span at most 31. The
-pairs missing below the held lines are then read upwards from the pair that
-ends just above them, and the pairs missing above from the line after them,
-so no held line is read again. When lines are missing on both sides, the
-whole reach is read. The chunk then holds the union. Otherwise the chunk is
-read whole, and if a step still held in the unit uses its slot, the fill
-waits until that step has been issued. A reach spans at most 5 chunks and 11
-pairs of lines.
+Every sample of the reach is held in the window of its segment, frame and
+bank at line ``y mod 32`` and column ``x mod 32``. A position outside the
+picture holds the sample at column ``clamp(x, 0, WIDTH - 1)`` and line
+``clamp(y, 0, HEIGHT - 1)``. A reach spans at most 32 columns and 4 tile rows,
+so no two of its positions share a place. Step n of a frame is taken into
+bank n mod 2 once that bank is free, that is not yet used in the frame or
+released by the search of step n - 2. A window is filled when every sample of
+its reach is in place, and from then until its bank is released it is not
+written.
+
+A window is filled from the tile port of its frame, one tile at a time. The
+reach, clamped into the picture, touches at most 2 tile columns and 4 tile
+rows, so at most 8 tiles per segment and 32 per step and port are read. One
+request is issued per cycle, with a tag that no other unanswered request of
+the port carries. An answer is written in the cycle after it arrives. Tile
+line r and column c go to window line ``(8 ty + r) mod 32`` and column c,
+and for a tile row or column of the reach outside the picture the first or
+last line or column of the edge tile is written instead. All tile rows above
+the picture are read with one request per tile column, and likewise the rows
+below it and two tile columns on the same side outside the picture. A tile
+needed by several segments is read once for each of them.
+
+A window keeps its samples after its bank is released, and the next step of
+the same bank reads only what its reach adds. Each window records the tile
+rows it holds and one interval of at most 32 columns that every one of those
+rows holds. For a new reach, a held tile row whose columns contain the
+reach's columns needs no read. A held tile row whose columns overlap the
+reach at one end reads only the tile columns of the missing end. Every other
+tile row of the reach reads all of its tile columns. The window then holds
+the tile rows of the reach. Its columns end at the last column that every
+row holds or has read, but at most 31 columns past the first column of the
+reach, and they begin 31 columns before that end or at the first column
+that every row holds or has read, whichever lies further right. Columns left
+of the first tile column of the reach are given up. Because the steps of a
+group move to the right, a uniform pan reads about one tile column per
+segment and step.
+
+A frame start forgets the held samples and the steps of the frame. Answers
+still due are dropped as they arrive, and their tags stay in use until
+then.
 
 Read errors
 ~~~~~~~~~~~
 
-Every line of a chunk that was read in a window answered with ``err`` is
-marked bad, and the mark stays until that line is read again. A pixel is
-unmatched when the reach of its block and group, in A or in B, contains a
-bad line. All 32 pixels of that block and group are then unmatched. An
-unmatched pixel leaves with C clamped to its search box, BME 8191 and the
-reliable flag of C, and that vector is the L of the next pixel of its line.
+A pixel is unmatched when a sample of the reach of its block and group, in A
+or in B, was written from a tile answered with ``err``. A sample outside the
+picture counts as a sample of the edge tile it copies, and a sample kept
+from an earlier step counts with the answer that wrote it. When every answer
+for a tile carries the same ``err``, as it does for a tile whose fill had a
+read error, a checker can take the rule in this form. The pixels of a block
+and group are unmatched exactly when its reach in A or in B, clamped into
+the picture, touches a tile with a read error.
 
-Because a window covers two lines, a line is marked bad when its own tile or
-the tile of the other line of its pair had a read error. For a checker this
-gives the following bound, where the reach is taken with its chunks and
-clamped into the picture.
-
-* The pixels of a block and group are unmatched when the reach touches a
-  tile with a read error.
-* They are not unmatched when the reach, widened by one line above and one
-  below, touches no such tile.
-* Every pixel that is not unmatched matches the refinement of section
-  "Refinement", except the pixels of its line and segment to the right of an
-  unmatched pixel, whose L differs.
+All 32 pixels of an unmatched block and group are unmatched. An unmatched
+pixel leaves with C clamped to its search box, BME 8191 and the reliable flag
+of C, and that vector is the L of the next pixel of its line. Every pixel
+that is not unmatched matches the refinement of section "Refinement", except
+the pixels of its line and segment to the right of an unmatched pixel, whose
+L differs.
 
 ``REFINE_RRESP_ERR`` steps by the number of unmatched pixels in the output
 word, in the cycle in which ``out_valid_o`` and ``out_ready_i`` are high.
@@ -1917,39 +1978,56 @@ next pixel of the segment enters stage 1.
 Stage  Name         Work
 =====  ===========  =============================================================
 0      Issue        Choose segment and pixel, take an output credit
-1      Address      Clamp L + (dx, dy), look up f, ring positions and squares
-                    for the 17 offsets of the box from the block's tables
-2      Read         Read the 8 + 8 samples of the 12 candidates from the window
-                    registers, absolute differences, weight
-                    ``256 + K * ((ux - px)^2 + (uy - py)^2)`` and length
-3      Match        BME and the weighted index as one sum of eight products
-4      Select       All 66 pairs of candidates compared at once on WCI and
-                    length, the winner taken by a one-hot select
+1      Clamp        Clamp L into the box, mask the moved neighbours, look up f,
+                    its rise on either side, ``K (u - p)^2`` and ``u^2`` around
+                    clamp(L) in the block's tables, patch origins, fetch the BME
+                    of C, H and V
+2      Read         Select the segment's windows, rotate lines and columns to
+                    the two patches of each lane, quincunx samples of the nine
+                    neighbours, absolute differences added in pairs, weights
+                    and lengths
+3      Match        BME of the nine neighbours, then the WCI of all twelve
+                    candidates as one product of BME and weight each
+4      Select       All 66 pairs of candidates compared at once on the mask,
+                    WCI and length, the winner taken by a one-hot select
 5      Output       Result into the 8-entry output queue
 =====  ===========  =============================================================
 
-The tables are formed per block while the block waits to be filled, so the
-loop has no multiplier of a vector by k and no square.
+The block's tables are formed while its step waits for its windows. For
+every offset o of the box and u = base + o they hold f(u), the rise
+``f(u + 1) - f(u)``, ``K (u - p)^2`` and ``u^2``, so the loop has no
+multiplier other than the BME by its weight. Stage 3 holds the longest path
+of the loop, a four-input sum followed by a 13 x 26 bit multiply. The
+window bank of a step is released in the cycle in which its last pixel is in
+stage 2.
 
 Throughput
 ~~~~~~~~~~
 
-The peak is four pixels per cycle, one step every 32 cycles. Each port reads
-one window a cycle, and the fill of a step spends one compare cycle per
-segment and one cycle per window on each port. In a uniform pan every block
-needs one new chunk per frame and segment, that is ``ceil(lines / 2)``
-windows, so the fills keep pace while a chunk needs at most 7 windows.
+The peak is four pixels per cycle, one step every 32 cycles. The fill of
+step n + 2 can start once step n has released its bank, so the windows of a
+step are filled while the step before it is being issued, and its band
+reads take 16 cycles once its windows are filled. A step therefore waits
+when its fill and band reads together take longer than the issue of the step
+before it.
 
-In the full-range pan (128, 64) the box is clipped to 9 values in each
-component, the reach has 10 lines in A and in B, and the unit delivers 3.92
-pixels per cycle (3840x32, k = 8, 6-cycle hits). With a full box of 17
-values the reach has 6 + k lines in A and 22 - k lines in B, so a pan with
-small vectors at k = 1 or k = 15 needs 11 windows a chunk on one port and is
-limited by the fills to 2.53 pixels per cycle (3840x16, vector (6, 2),
-k = 1). One port per frame bounds such a pan at about 3.05 pixels per cycle
-even without the compare cycles. Coarse fields that change from block to
-block make most chunks miss, and on the small pictures of the unit tests the
-rate is then 0.6 to 0.9 pixels per cycle.
+The rates measured in the unit test (6-cycle hits) are given in the
+following table.
+
+================  ============  ==  ====================================  =============
+Case              Picture       k   Field                                 Pixels/cycle
+================  ============  ==  ====================================  =============
+perf_pan4k        3840 x 32     8   Uniform pan (128, 64)                 3.96
+perf_pan4k_k15    3840 x 32     15  Uniform pan (128, 64)                 3.93
+perf_pan4k_mixed  3840 x 32     7   Pan (128, 64), 37% small vectors      3.85
+perf_vary_k1      3840 x 32     1   Pan (128, 64) and small vectors,      3.67
+                                    alternating block by block
+perf_vary_k15     3840 x 32     15  As perf_vary_k1                       3.68
+perf_small_k1     3840 x 16     1   Uniform pan (6, 2)                    3.58
+perf_jitter       256 x 32      8   Pan (5, 3), C rounding either way     3.61
+random_a          128 x 32      5   Random                                3.55
+random_b          128 x 32      1   Random                                3.58
+================  ============  ==  ====================================  =============
 
 Two-object example
 ------------------
@@ -2505,13 +2583,40 @@ Tile rows      side, tx mod 2, row within the tile   ty mod 2, set, way
 
 A window touches at most two tile columns of opposite parity and two rows of
 consecutive index, so its tiles sit in four different tag banks and its rows
-in four different data banks. A and B always have opposite bank bits, so
-their windows never compete for a bank whatever the vectors. A window reads
-at most 4 of the 16 data banks of its side, and the bank grant takes up to
-three ports in turn, which leaves room for a third client such as the
-refinement window fill. A tile row write of a fill waits for a free bank for
-at most 16 cycles, then takes the bank and holds the window that needs it for
-two cycles.
+in four different data banks. A tile sits in one tag bank and in the eight
+data banks of its side and column parity. A and B always have opposite bank
+bits, so the clients of A never compete with those of B for a bank whatever
+the vectors. The window ports and the tile ports read separate copies of the
+tags, so a tile lookup never delays a window.
+
+Data bank arbitration
+---------------------
+
+Each data bank takes one access per cycle. The clients are served in the
+order of the following table, and a client takes only banks that no client
+above it holds in that cycle.
+
+=====  ===================  ====================================================
+Order  Client               Rule
+=====  ===================  ====================================================
+1      Window ports         Up to 4 banks per window. The ports take turns when
+                            their windows need the same bank.
+2      Fill row write       One row per cycle. A row waits for its bank at most
+                            16 cycles, then takes it and holds the window that
+                            needs it for two cycles.
+3      Tile ports           Any of the eight rows of the tile whose banks are
+                            still free. The two ports take turns when they meet
+                            on a bank.
+=====  ===================  ====================================================
+
+A tile read never makes a fill wait. A fill writes the rows of one tile in
+order and never writes one bank in two consecutive cycles, so fills alone
+never hold a tile row back for more than one cycle, and a tile whose banks
+no window reads is complete within two cycles. Window reads can hold a row
+for as long as the windows keep its bank busy, because the interpolator
+works against the raster. A window reads at most two rows of a column
+parity, and the windows of a raster move to the other parity every 32
+pixels.
 
 Window ports
 ------------
@@ -2549,13 +2654,29 @@ backpressure. A port gives at most one answer per cycle, never in the cycle in
 which the request is accepted, and answers leave in any order, so a hit can be
 answered behind a miss. A frame start does not cancel a request.
 
-A tile port reads the eight row banks of the tile's side and column parity.
-The interpolator's window ports have priority at the data banks. A tile port
-reads in a cycle any of the eight rows whose banks are free and assembles the
-tile over several cycles when they are not, so it never waits for all eight
-banks to be free at once. A miss allocates and fills the line as a window
-miss does, and the port keeps its other requests moving while the fill is
-outstanding.
+A tile whose line is valid is answered 5 cycles after the cycle in which the
+request is accepted when no earlier tile of the port waits for banks and the
+eight banks are free, and a port then answers one tile per cycle. A request
+takes the entry of its tag, so the port accepts a request in every cycle
+after the first cycle following reset. After its first tag lookup a request
+takes one of the following paths.
+
+* A tile that is valid waits for the port's row reads. The port reads one
+  tile at a time, in every cycle each of its missing rows whose bank is free,
+  and answers when all eight rows are read. Among waiting tiles it takes
+  first one whose side and column parity no window is about to read.
+* A tile that is being filled waits until a fill lands in its set, then looks
+  up its tag again.
+* A tile that is absent is handed to the allocator as a miss of the current
+  row, then looked up again. A miss that the allocator could not place is
+  handed over again.
+
+A valid tile whose line is chosen as a victim before all its rows are read is
+looked up again from the start, because the new fill will overwrite the line.
+The port keeps up to 16 requests, and hits are answered while misses wait.
+The interpolator's window ports have priority at the data banks (section
+"Data bank arbitration"), and a tile port never waits for all eight banks to
+be free at once.
 
 Fills
 -----
@@ -2576,8 +2697,8 @@ exactly the line recorded when it was allocated.
 Allocation and replacement
 --------------------------
 
-An allocator takes one request per cycle, a window port's miss before a
-prefetch and the two ports in turn. Each line records the block row and the
+An allocator takes one request per cycle, a miss of a window or tile port
+before a prefetch and the ports with misses in turn. Each line records the block row and the
 frame for which it was last requested (its reservation). The current row is
 ``consume_row`` of the interpolator, taken as 0 from a frame start until
 ``consume_row`` reads 0. Frames are told apart modulo 4.
@@ -2620,18 +2741,30 @@ any latency, in request order, and at most 8 requests are outstanding.
 
 The footprint of block (r, b) in a frame with displacement d spans columns
 ``8b + dx - 2`` to ``8b + dx + 12`` and lines ``8r + dy`` to ``8r + dy + 8``,
-each clamped into the picture, which covers the bilinear neighbour and the
-8-pixel windows. When the frame is refined (it has B, is not a copy and k is
-not 0), the footprints of A and B reach further down by the reach s of the
-refinement's search box and its quincunx line, to line ``8r + dy + 9 + s``,
-with ``s = ceil(k / 2)`` for A and ``s = ceil((16 - k) / 2)`` for B. The
-refinement runs ahead of the interpolator, and its reach above and to the
-sides lies in the footprints of neighbouring blocks. The tiles of a footprint
-(at most 2 columns by 4 rows) are requested for row r. A is
-requested when the frame has A. B is requested when the frame has B, is not a
-copy and k is not 0. For a block whose vector is not reliable, the co-sited
-tiles (d = 0) of the nearer frame (A for k up to 8, B above) are requested as
-well. A tile requested among the last 8 of its frame is skipped.
+which covers the bilinear neighbour and the 8-pixel windows. When the frame is
+refined (it has B, is not a copy and k is not 0), each footprint is widened to
+the bounding box of itself and the reach of the refinement's windows for the
+block, over both lane groups of the block row. With C the doubled coarse
+vector, ``f(u) = (k * u) >>> 4`` and ``g(u) = u - f(u)``, the reach is given in
+the following table.
+
+=====  ==========================================  ==========================================
+Frame  Columns                                     Lines
+=====  ==========================================  ==========================================
+A      ``8b - f(Cx + 8) - 3`` to                   ``8r - f(Cy + 8) - 2`` to
+       ``8b + 10 - f(Cx - 8)``                     ``8r + 9 - f(Cy - 8)``
+B      ``8b + g(Cx - 8) - 3`` to                   ``8r + g(Cy - 8) - 2`` to
+       ``8b + 10 + g(Cx + 8)``                     ``8r + 9 + g(Cy + 8)``
+=====  ==========================================  ==========================================
+
+The box is clamped into the picture. It spans at most 30 columns and 28 lines,
+so at most 2 tile columns by 5 tile rows, and its tiles are requested for row
+r. A is requested when the frame has A. B is requested when the frame has B,
+is not a copy and k is not 0. For a block whose vector is not reliable, the
+co-sited tiles (d = 0) of the nearer frame (A for k up to 8, B above) are
+requested as well. A tile requested among the last 16 of its frame is
+skipped. The prefetcher hands the allocator at most one tile per cycle and
+only when the allocator takes it, after any miss.
 
 The first active line follows a frame start after the vertical blanking only,
 which on a small raster is shorter than the fills of two block rows. Rows 0
@@ -2669,16 +2802,28 @@ are
    W    = C * (T(A) + T(B))               tiles
 
 where S(A) = k / 16 and S(B) = (16 - k) / 16 times the spread of the vertical
-vector component over the block row, rounded up to whole lines. Each half holds 8 tile rows of a
-3840-pixel picture and each set takes one tile per tile row of its row parity
-class, so the working set fits while T(A) and T(B) are each at most 8. A
-uniform pan of any vector has S = 0 and T = 3, so at 3840x2160 W is 720 of
-2048 tiles.
+vector component over the block row, rounded up to whole lines. Each half
+holds 8 tile rows of a 3840-pixel picture and each set takes one tile per tile
+row of its row parity class, so the working set fits while T(A) and T(B) are
+each at most 8. A uniform pan of any vector has S = 0 and T = 3, so at
+3840x2160 W is 720 of 2048 tiles.
 
-A refined frame adds 1 + s(f) lines to frame f, with s as in section
-"Prefetch", so there ``T(f) = floor((24 + s(f) + S(f)) / 8) + 1``. A uniform
-pan refined at k = 8 has s = 4 and T = 4 for both frames, so at 3840x2160 W
-is 960 of 2048 tiles.
+A refined frame holds the reach of rows r and r + 1 as well. Because
+``f(C + 8) - f(C - 8) = k``, the reach of one block row spans 12 + k lines of
+A and 28 - k lines of B, and rows r and r + 1 together span 20 + k lines of A
+and 36 - k lines of B, which contain the footprints. There
+
+.. code-block:: text
+
+   T(A) = floor((26 + k + S(A)) / 8) + 1
+   T(B) = floor((42 - k + S(B)) / 8) + 1
+
+The full-range pan (128, 64) at k = 8 is uniform, so S = 0 and T = 5 for both
+frames, and at 3840x2160 W is 120 * 10 = 1200 of 2048 tiles, with at most 3
+tiles of one frame in a set. At k = 1 or k = 15 one frame has T = 6 and the
+other T = 4, which also gives 1200 tiles. The working set fits while T(A) and
+T(B) are each at most 8, that is while S(A) is at most 37 - k lines and S(B)
+at most 21 + k lines.
 
 Requests meeting on one line or set
 -----------------------------------
@@ -2696,6 +2841,9 @@ A window hits a line chosen as victim in the same cycle  The window reads the ol
                                                          intact until the new fill writes it
 Fill lands in the cycle a window compares its tags       The window sees the line pending and
                                                          compares again
+Fill lands in the set in the cycle a tile compares       The tile looks up its tag again
+A tile's line is chosen as victim before its rows are    The tile looks up its tag again
+read
 Invalidation while fills of other buffers land           Independent
 =======================================================  ============================================
 
@@ -2703,8 +2851,8 @@ Fill read errors
 ----------------
 
 A fill with a SLVERR or DECERR response on any beat is written like any other
-and its line is marked bad. Windows touching a bad line are answered with
-``err`` set. The line stays bad until it is replaced or invalidated, and a
+and its line is marked bad. Windows touching a bad line and tiles read from
+one are answered with ``err`` set. The line stays bad until it is replaced or invalidated, and a
 later fill of the tile is judged on its own responses.
 
 Invalidation
@@ -2716,7 +2864,8 @@ fill of that buffer is outstanding. It then holds the allocator and reads
 every set of every tag bank once, clearing each line of the buffer.
 ``inval_ready`` is high for one cycle when the sweep is complete, 68 cycles
 after the first cycle of the request when no fill of the buffer is
-outstanding. Window hits go on during the sweep, and misses wait for it. Lines
+outstanding. Window and tile hits go on during the sweep, and misses wait
+for it. Lines
 of other buffers are untouched. A buffer is invalidated only on its way to
 FREE, never when a frame drops its reference, so consecutive frames of one
 pair keep their lines.
@@ -2724,12 +2873,15 @@ pair keep their lines.
 Cache counters
 --------------
 
-The cache drives the counters in the following table. The window counters
-may step by one per port in a cycle, the others by one.
+The cache drives the counters in the following table. The window and tile
+counters may step by one per port in a cycle, the others by one.
 
 ==================  ========================================================================
 Counter             Steps on
 ==================  ========================================================================
+TILE_HIT            A tile request whose first tag compare finds its tile valid
+TILE_MISS           A tile request whose first tag compare finds its tile absent or being
+                    filled
 CACHE_HIT           A window request whose first tag compare finds all its tiles valid
 CACHE_MISS          A window request whose first tag compare finds a tile absent or being
                     filled
@@ -2747,8 +2899,8 @@ CACHE_REFETCH       A fill read accepted for a tile (side, tile row, tile column
 Cache reset
 -----------
 
-A core reset makes every line invalid and drops every fill, prefetch and
-invalidation in progress. Read data of fills issued before the reset must
+A core reset makes every line invalid and drops every window and tile
+request, fill, prefetch and invalidation in progress. Read data of fills issued before the reset must
 not arrive after it, which the AXI reset of the memory ensures.
 
 Memory Port
@@ -2893,20 +3045,59 @@ R beats of different IDs                             Passed on in arrival order
 Stop and idle
 -------------
 
-While ``CTRL.STOP`` is set, no read or write is granted. An AR or AW already
-presented stays until its handshake, the W beats of every issued AW are sent,
-and R and B responses are still accepted and delivered. Read requests wait,
-while write requests and write data are still taken into the port's queues as
-long as there is space.
+``CTRL.STOP`` brings the memory traffic to rest, for example before a core
+reset that must leave the interconnect running. While it is set no client
+starts new work, and the work that the port has already accepted drains. A
+read request is accepted in the cycle of its grant. A write request and a
+write data beat are accepted at their handshakes (``wr_req_ready``,
+``wr_data_ready``). The port takes write requests and data beats whenever its
+queues have space, whether ``CTRL.STOP`` is set or not.
 
-``STATUS.IDLE`` is high when no read is outstanding, no write request or data
-beat is queued, no AW or W is presented, no write awaits its B response and no
-response is being delivered to a client. It has this meaning whether
-``CTRL.STOP`` is set or not. Note that a write burst queued in the port while
-``CTRL.STOP`` is set keeps IDLE low until STOP is cleared, so the write clients
-must stop producing bursts before software waits for IDLE. The coarse
-estimator begins no field write burst while ``CTRL.STOP`` is set, and capture
-stops when its source stops.
+Each client stops at the point given in the following table.
+
+=====================  ==========================================================
+Client                 Behaviour while ``CTRL.STOP`` is set
+=====================  ==========================================================
+Cache, rescue reader,  The port grants no read, so ``rd_req_ready`` stays low and
+coarse reads           the request waits at its client.
+Coarse writes          The estimator begins no field row burst. A row burst that
+                       has begun hands its request and every data beat to the
+                       port.
+Capture                No new frame is taken. ``CTRL.STOP`` travels with
+                       ``CTRL.ENABLE`` to the input domain, and a start of frame
+                       that finds it there is ignored as with ``CTRL.ENABLE``
+                       clear. A frame taken before is captured to its end and
+                       every burst of it is written.
+=====================  ==========================================================
+
+Accepted work runs on as without ``CTRL.STOP``. An AR or AW already presented
+stays until its handshake, every write burst whose request and data beats are
+all in the port is arbitrated and issued on AW and W, and R and B responses
+are accepted and delivered.
+
+``STATUS.IDLE`` is high in a cycle in which all of the following hold, and
+low otherwise. The rule does not depend on ``CTRL.STOP``.
+
+* No read is outstanding.
+* No write request or data beat is queued in the port, and no AW or W is
+  presented.
+* No write awaits its B response, and no response is being delivered to a
+  client.
+* Capture holds no frame that can still write. A frame can write from the
+  core cycle after its start of frame is read from the capture FIFO until its
+  last beat has passed the band and quarter-line buffers and every burst it
+  requested has had its response.
+
+The capture condition reaches IDLE one core cycle late. After ``CTRL.STOP``
+is set, IDLE rises once the accepted work and the frame being captured, if
+any, have been written and answered, and it stays high until ``CTRL.STOP`` is
+cleared. The one exception is a start of
+frame that the input domain accepts before ``CTRL.STOP`` has reached it. Its
+frame is taken and lowers IDLE again until it has been written.
+``CTRL.STOP`` reaches the input domain, and such a start of frame lowers IDLE,
+within 16 ``clk_in_i`` cycles plus 24 core cycles after the write that sets
+the bit. Software that waits for IDLE before a core reset therefore takes a
+value read after this time as final.
 
 Memory port counters
 --------------------
@@ -3034,7 +3225,7 @@ Offset   Name             Type  Fields                                          
 0x09C    FADE_CTRL        S     [12:0] BME, [19:16] SHIFT, [28:24] UNRELIABLE       0x1FFF
 0x0A0    CAD_CTRL         S     [3:0] LOCK_PERIODS                                  4
 0x0A4    CAD_THRESH       S     [31:0] VALUE, highest difference of a repeat        0
-0x0A8    COARSE_PENALTY   S     [7:0] SPATIAL, [15:8] TEMPORAL, [23:16] ZERO,       tuned
+0x0A8    COARSE_PENALTY   S     [7:0] SPATIAL, [15:8] TEMPORAL, [23:16] ZERO,       0x00C01804
                                 [31:24] GLOBAL
 0x0C0    GLOBAL_VEC       RO    [8:0] X, [23:16] Y, signed, full-resolution pixels  0
 0x0C4    CAD_STATUS       RO    [1:0] CADENCE, [4] LOCKED, [11:8] POSITION          0
@@ -3308,5 +3499,38 @@ rst_out_ni     The raster stops at once and creates no frame start. DE, HSYNC,
 =============  ==============================================================
 
 For a core reset that must leave the interconnect running, software sets
-``CTRL.STOP`` and waits for ``STATUS.IDLE``, which is set only while no AXI
-transaction is outstanding.
+``CTRL.STOP`` and waits for ``STATUS.IDLE`` as described in section "Stop and
+idle". No AXI transaction is then outstanding, and none starts before the
+reset.
+
+Derived resets
+--------------
+
+Some flops are reset by more than one domain reset. Each such reset is the
+AND of its domain resets, which takes hold at once. Its release passes through
+a reset synchronizer in the clock of the flops it resets, and the AND is
+applied again after the synchronizer, so the flops are in reset from the
+first instant whatever state the synchronizer starts in. The derived resets
+are listed in the following table.
+
+=========================  ===========  ======================  ==============================
+Reset                      Clock        Formed from             Flops reset
+=========================  ===========  ======================  ==============================
+Source half of a crossing  source       both resets of the      Every flop of the half, its
+                                        crossing                synchronizers included
+Destination half of a      destination  both resets of the      Every flop of the half, its
+crossing                                crossing                synchronizers included
+Output link                clk_core     rst_core_ni and         Core side of the frame timer,
+                                        rst_out_ni              lock servo and variable refresh
+=========================  ===========  ======================  ==============================
+
+The crossings with two resets are the picture setup to the input domain and
+the capture FIFO in capture, and the frame and line pulses, the raster
+configuration, the frame release and the word FIFO in the output unit.
+
+The interpolator learns of an output reset from the word FIFO. Its write side
+reports a live level in clk_core, which is low while the write half is in
+reset and in the first cycle after its release. A fall of this level while a
+frame is in progress makes the interpolator replay the frame (section "Frame
+retirement").
+

@@ -27,6 +27,7 @@ cache/frc_cache_port.sv
 cache/frc_cache_prefetch.sv
 cache/frc_cache_refetch.sv
 cache/frc_cache_tags.sv
+cache/frc_cache_tport.sv
 capture/frc_cap_band.sv
 capture/frc_cap_frame.sv
 capture/frc_cap_quarter.sv
@@ -51,11 +52,11 @@ interp/frc_interp_geom.sv
 interp/frc_outbuf.sv
 interp/frc_rescue.sv
 refine/frc_refine.sv
+refine/frc_refine_band.sv
 refine/frc_refine_fill.sv
 refine/frc_refine_loop.sv
 refine/frc_refine_prep.sv
 refine/frc_refine_walk.sv
-median/frc_median_queue.sv
 median/frc_vec_window.sv
 median/frc_median_filter.sv
 median/frc_median.sv
@@ -65,8 +66,11 @@ memport/frc_memport.sv
 memport/frc_memport_arb.sv
 memport/frc_memport_rd.sv
 memport/frc_memport_wr.sv
-regs/frc_regs.sv
 regs/frc_regs_stat.sv
+regs/frc_regs_bus.sv
+regs/frc_regs_shadow.sv
+regs/frc_regs_irq.sv
+regs/frc_regs.sv
 seq/frc_seq_bufmgr.sv
 seq/frc_seq_divider.sv
 seq/frc_seq_list.sv

@@ -15,7 +15,6 @@ package frc_refine_pkg;
   localparam int unsigned Offsets = 2 * RefineReach + 1;
   localparam int unsigned OffsetBits = 5;
   localparam int unsigned Cands = 12;
-  localparam int unsigned CandBits = 4;
   localparam int unsigned NeighCands = 9;
   localparam int unsigned CandC = 9;
   localparam int unsigned QuinSamples = 8;
@@ -24,42 +23,43 @@ package frc_refine_pkg;
   localparam int unsigned SquareBits = 17;
   localparam int unsigned DistBits = 18;
   localparam int unsigned KBits = 7;
+  localparam int unsigned PenaltyBits = 23;
   localparam int unsigned WeightBits = 26;
   localparam int unsigned WciBits = BmeBits + WeightBits;
+  localparam int unsigned ShiftBits = 9;
 
   localparam logic [BmeBits-1:0] BmeUnmatched = '1;
 
   typedef logic [OffsetBits-1:0] frc_offset_t;
-  typedef logic [CandBits-1:0] frc_cand_t;
   typedef logic [SquareBits-1:0] frc_square_t;
+  typedef logic [PenaltyBits-1:0] frc_penalty_t;
+  typedef logic [WeightBits-1:0] frc_weight_t;
+  typedef logic signed [ShiftBits-1:0] frc_shift_t;
 
   // ==========================================================================
-  // Segment windows
+  // Picture positions
   // ==========================================================================
-  // Each segment keeps a ring of eight chunks of 8 columns and a ring of 32
-  // rows per frame, addressed by picture column mod 64 and line mod 32.
-  localparam int unsigned ChunkWidth = 8;
-  localparam int unsigned ChunkSlots = 8;
-  localparam int unsigned SlotBits = 3;
-  localparam int unsigned RingCols = ChunkWidth * ChunkSlots;
-  localparam int unsigned RingColBits = 6;
-  localparam int unsigned RingRows = 32;
-  localparam int unsigned RingRowBits = 5;
-  localparam int unsigned MaxChunks = 5;
-  localparam int unsigned ChunkBits = 10;
+  // Signed column or line of the picture, before clamping into it
   localparam int unsigned LineBits = 13;
-  localparam int unsigned PairBits = 4;
-  localparam int unsigned MaxPairs = 11;
 
-  typedef logic [RingColBits-1:0] frc_ring_col_t;
-  typedef logic [RingRowBits-1:0] frc_ring_row_t;
-  typedef logic [SlotBits-1:0] frc_slot_t;
-  typedef logic signed [ChunkBits-1:0] frc_chunk_t;
   typedef logic signed [LineBits-1:0] frc_line_t;
-  typedef logic [ChunkSlots-1:0] frc_slot_mask_t;
-  typedef logic [RingRows-1:0] frc_row_mask_t;
 
-  typedef frc_sample_t [ChunkWidth-1:0] frc_chunk_data_t;
+  // ==========================================================================
+  // Search windows
+  // ==========================================================================
+  // Every segment has two windows per frame, chosen by the parity of the
+  // step. Sample (p, y) of the picture sits at [y mod 32][p mod 32], and
+  // positions outside the picture hold the nearest edge sample.
+  localparam int unsigned WinBanks = 2;
+  localparam int unsigned WinCols = 32;
+  localparam int unsigned WinColBits = 5;
+  localparam int unsigned WinLines = 32;
+  localparam int unsigned WinLineBits = 5;
+
+  typedef logic [WinColBits-1:0] frc_win_col_t;
+  typedef logic [WinLineBits-1:0] frc_win_line_t;
+  typedef frc_sample_t [WinCols-1:0] frc_win_row_t;
+  typedef frc_win_row_t [WinLines-1:0] frc_window_t;
 
   // ==========================================================================
   // Block steps
@@ -94,46 +94,75 @@ package frc_refine_pkg;
     frc_refine_nb_t nb;
   } frc_refine_blk_t;
 
-  // Lines and chunks that one frame's window must hold for a block
+  // Picture area that one frame's window must hold for a block and group,
+  // in picture columns and lines before clamping into the picture
   typedef struct packed {
-    frc_chunk_t          chunk_lo;
-    logic [2:0]          chunk_last;
-    frc_line_t           line_lo;
-    frc_line_t           line_hi;
-    logic [PairBits-1:0] pairs;
+    frc_line_t col_lo;
+    frc_line_t col_hi;
+    frc_line_t line_lo;
+    frc_line_t line_hi;
   } frc_reach_t;
 
-  // Per-offset tables of one component. Ring positions are those of the
-  // first pixel of the block in its first line.
+  // Per-offset tables of one component, for u = base + o: f(u), the rise
+  // f(u + 1) - f(u), K (u - p)^2 and u^2
   typedef struct packed {
-    logic [Offsets-1:0][RingColBits-1:0] ring_a;
-    logic [Offsets-1:0][RingColBits-1:0] ring_b;
-    frc_square_t [Offsets-1:0]           distance;
-    frc_square_t [Offsets-1:0]           mag;
+    frc_shift_t [Offsets-1:0]   shift;
+    logic [Offsets-2:0]         rise;
+    frc_penalty_t [Offsets-1:0] penalty;
+    frc_square_t [Offsets-1:0]  mag;
   } frc_refine_tab_t;
 
-  // Everything the loop and the fills need of one block
+  // Candidates that do not depend on L, with the band origin of each frame
+  // as window line and column
+  localparam int unsigned Fixed = 4;
+  localparam int unsigned FixC = 0;
+  localparam int unsigned FixLeft = 1;
+  localparam int unsigned FixRight = 2;
+  localparam int unsigned FixVert = 3;
+
   typedef struct packed {
-    frc_vec_t          coarse;
-    frc_vec_t          base;
-    frc_offset_t       top_x;
-    frc_offset_t       top_y;
-    frc_offset_t [3:0] cand_x;
-    frc_offset_t [3:0] cand_y;
-    logic              reliable;
-    logic              first;
-    frc_coord_t        x;
-    frc_coord_t        y;
-    frc_refine_tab_t   tab_x;
-    frc_refine_tab_t   tab_y;
-    frc_reach_t [1:0]  reach;
+    frc_vec_t            vec;
+    frc_weight_t         weight;
+    logic [DistBits-1:0] mag;
+    frc_win_line_t [1:0] band_line;
+    frc_win_col_t [1:0]  band_col;
+  } frc_refine_fixed_t;
+
+  // Everything the loop, the bands and the fills need of one block
+  typedef struct packed {
+    frc_vec_t                      coarse;
+    frc_vec_t                      base;
+    frc_offset_t                   top_x;
+    frc_offset_t                   top_y;
+    frc_refine_fixed_t [Fixed-1:0] fixed;
+    logic                          reliable;
+    logic                          first;
+    frc_coord_t                    x;
+    frc_coord_t                    y;
+    frc_refine_tab_t               tab_x;
+    frc_refine_tab_t               tab_y;
+    frc_reach_t [1:0]              reach;
   } frc_refine_desc_t;
 
-  // Index of C, left, right and vertical in cand_x and cand_y
+  // Index of C, left, right and vertical neighbour in the box stage
   localparam int unsigned NbC = 3;
   localparam int unsigned NbLeft = 2;
   localparam int unsigned NbRight = 1;
   localparam int unsigned NbVert = 0;
+
+  // Bands of the fixed candidates: six lines by twelve columns per frame
+  localparam int unsigned BandLines = RefineLanes + 2;
+  localparam int unsigned BandCols = BlockSize + 4;
+  localparam int unsigned BandKinds = 3;
+
+  typedef frc_sample_t [BandLines-1:0][BandCols-1:0] frc_band_t;
+  typedef logic [BmeBits-1:0] frc_bme_t;
+
+  // Patch of the loop: seven columns by five lines around the end of clamp(L)
+  localparam int unsigned PatchLines = 5;
+  localparam int unsigned PatchCols = 7;
+
+  typedef frc_sample_t [PatchLines-1:0][PatchCols-1:0] frc_patch_t;
 
   /* verilator lint_on UNUSEDPARAM */
 

@@ -141,6 +141,8 @@ module frc_top
   logic src_discard;
   frc_source_t src;
   logic cap_valid;
+  logic cap_idle;
+  logic mem_idle;
   logic cap_ready;
   logic cap_discard;
   frc_source_t cap_src;
@@ -176,14 +178,19 @@ module frc_top
   logic rf_cvec_rsp_valid;
   frc_cvec_t rf_cvec_rsp;
 
-  // cache windows: 0 and 1 are A and B of the interpolator, 2 and 3 those
-  // of the refinement
-  localparam int unsigned NumWinPorts = 4;
+  // cache windows of the interpolator and tiles of the refinement, 0 for A
+  // and 1 for B
+  localparam int unsigned NumWinPorts = 2;
   logic [NumWinPorts-1:0] win_req_valid;
   logic [NumWinPorts-1:0] win_req_ready;
   frc_win_req_t [NumWinPorts-1:0] win_req;
   logic [NumWinPorts-1:0] win_rsp_valid;
   frc_win_rsp_t [NumWinPorts-1:0] win_rsp;
+  logic [1:0] tile_req_valid;
+  logic [1:0] tile_req_ready;
+  frc_tile_req_t [1:0] tile_req;
+  logic [1:0] tile_rsp_valid;
+  frc_tile_rsp_t [1:0] tile_rsp;
 
   // prefetch guidance
   logic [TileRowBits-1:0] consume_row;
@@ -207,6 +214,7 @@ module frc_top
   logic out_valid;
   logic out_ready;
   logic out_low;
+  logic out_live;
   logic active_soon;
   frc_out_word_t out_word;
 
@@ -250,7 +258,8 @@ module frc_top
       .wr_data_o      (wr_data[FRC_WR_CAPTURE]),
       .wr_rsp_valid_i (wr_rsp_valid[FRC_WR_CAPTURE]),
       .wr_rsp_i       (wr_rsp),
-      .events_o       (ev_capture)
+      .events_o       (ev_capture),
+      .idle_o         (cap_idle)
   );
 
   // ==========================================================================
@@ -336,6 +345,7 @@ module frc_top
       .word_ready_o    (out_ready),
       .word_i          (out_word),
       .word_low_o      (out_low),
+      .word_live_o     (out_live),
       .active_soon_o   (active_soon),
       .vid_de_o        (vid_de_o),
       .vid_hsync_o     (vid_hsync_o),
@@ -364,6 +374,11 @@ module frc_top
       .win_req_i        (win_req),
       .win_rsp_valid_o  (win_rsp_valid),
       .win_rsp_o        (win_rsp),
+      .tile_req_valid_i (tile_req_valid),
+      .tile_req_ready_o (tile_req_ready),
+      .tile_req_i       (tile_req),
+      .tile_rsp_valid_o (tile_rsp_valid),
+      .tile_rsp_o       (tile_rsp),
       .consume_row_i    (consume_row),
       .cvec_req_valid_o (cvec_req_valid),
       .cvec_req_next_o  (cvec_req_next),
@@ -440,11 +455,11 @@ module frc_top
       .cvec_req_col_o  (rf_cvec_req_col),
       .cvec_rsp_valid_i(rf_cvec_rsp_valid),
       .cvec_rsp_i      (rf_cvec_rsp),
-      .win_req_valid_o (win_req_valid[3:2]),
-      .win_req_ready_i (win_req_ready[3:2]),
-      .win_req_o       (win_req[3:2]),
-      .win_rsp_valid_i (win_rsp_valid[3:2]),
-      .win_rsp_i       (win_rsp[3:2]),
+      .tile_req_valid_o(tile_req_valid),
+      .tile_req_ready_i(tile_req_ready),
+      .tile_req_o      (tile_req),
+      .tile_rsp_valid_i(tile_rsp_valid),
+      .tile_rsp_i      (tile_rsp),
       .out_valid_o     (refine_valid),
       .out_ready_i     (refine_ready),
       .out_o           (refine_out),
@@ -506,6 +521,7 @@ module frc_top
       .out_valid_o    (out_valid),
       .out_ready_i    (out_ready),
       .out_low_i      (out_low),
+      .out_live_i     (out_live),
       .active_soon_i  (active_soon),
       .out_o          (out_word),
       .retire_o       (retire),
@@ -555,7 +571,7 @@ module frc_top
       .r_valid_i      (m_axi_rvalid_i),
       .r_ready_o      (m_axi_rready_o),
       .r_i            (axi_r),
-      .idle_o         (status.mem_idle),
+      .idle_o         (mem_idle),
       .events_o       (ev_memport)
   );
 
@@ -593,6 +609,7 @@ module frc_top
   // Each event index is driven by exactly one unit, so an OR merges them.
   assign events = ev_capture | ev_sequencer | ev_output | ev_cache | ev_interp | ev_memport |
       ev_cadence | ev_coarse | ev_refine | ev_occlusion;
+  assign status.mem_idle = mem_idle && cap_idle;
   assign status.running = cfg.enable;
   assign status.global_vec = global_vec;
 

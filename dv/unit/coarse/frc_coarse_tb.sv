@@ -118,6 +118,10 @@ module frc_coarse_tb;
   int             search_y;
   int             thresh;
   int             penalty;
+  int             spatial_penalty = 0;
+  int             temporal_penalty = 0;
+  int             zero_penalty = 0;
+  int             global_penalty = 0;
   longint         seed;
   longint         qtr_base;
   longint         qtr_stride;
@@ -197,6 +201,10 @@ module frc_coarse_tb;
             rd_ready_pct,
             wr_ready_pct,
             data_ready_pct
+        );
+        "kinds":
+        code = $fscanf(
+            fd, "%d %d %d %d", spatial_penalty, temporal_penalty, zero_penalty, global_penalty
         );
         "bus": code = $fscanf(fd, "%d %d", rd_limit, rd_others);
         "vport": code = $fscanf(fd, "%d %d %d", pf_pct, rf_pct, vport_rows);
@@ -780,6 +788,12 @@ module frc_coarse_tb;
     cfg.coarse.thresh  = SadBits'(thresh);
     cfg.coarse.penalty = 8'(penalty);
     cfg.coarse.seed    = 32'(seed);
+
+    // COARSE_PENALTY
+    cfg.coarse.spatial_penalty  = 8'(spatial_penalty);
+    cfg.coarse.temporal_penalty = 8'(temporal_penalty);
+    cfg.coarse.zero_penalty     = 8'(zero_penalty);
+    cfg.coarse.global_penalty   = 8'(global_penalty);
   endtask
 
   task automatic do_reset();

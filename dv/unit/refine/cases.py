@@ -14,8 +14,16 @@ import numpy as np
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 
+import clamp_cases  # noqa: E402
+
 SEQ_FULL, SEQ_COPY, SEQ_ABORT, SEQ_RESET, SEQ_STILL = range(5)
 LEVEL = 4  # 8-bit levels scaled to 10 bits
+HIT_LATENCY = 6
+
+# Pixels per core clock that the refinement must deliver at the top level
+RATE_TARGET = 3.2
+RATE_CASES = ("perf_pan4k_mixed", "perf_jitter", "random_a", "random_b", "perf_small_k1", "perf_vary_k1",
+              "perf_vary_k15")
 
 
 # ============================================================================
@@ -62,7 +70,8 @@ def random_field(rng, height, width, search_x, search_y):
 # ============================================================================
 def base(width, height, k, **extra):
     case = dict(width=width, height=height, k=k, search_x=128, search_y=64, k_weight=0, center=0,
-                ready_pct=100, stall_pct=0, cvec_lat_max=8, win_extra_max=0, seq=[(SEQ_FULL, 0)], err=[])
+                ready_pct=100, stall_pct=0, cvec_lat_max=8, hit_latency=HIT_LATENCY, tile_extra_max=0,
+                seq=[(SEQ_FULL, 0)], err=[])
     case.update(extra)
     return case
 
@@ -145,6 +154,28 @@ def case_ties():
     return base(width, height, 8, search_x=16, search_y=8, k_weight=0), ya, yb, field
 
 
+def case_read_error(name):
+    rng = np.random.default_rng(41)
+    if name == "rresp_err_far":
+        # A full-range pan, so reaches run far from the block into bad tiles
+        width, height = 512, 32
+        ya = texture(rng, height, width, smooth=1)
+        yb = shifted(ya, 128, 64)
+        field = uniform_field(height, width, 64, 32)
+        field[:, 1::2, 0] = rng.integers(-64, 65, size=field[:, 1::2, 0].shape)
+        case = base(width, height, 9, k_weight=13, center=1, err=[(1, 15, 3), (0, 2, 0), (1, 9, 1)])
+        return case, ya, yb, field
+    case, ya, yb, field = case_random("random_b", 23)
+    if name == "rresp_err_edges":
+        # corner tiles, reached only after clamping into the picture
+        case["err"] = [(0, 0, 0), (1, 3, 3), (0, 3, 0), (1, 0, 3)]
+    else:
+        case.update(ready_pct=60, stall_pct=25, tile_extra_max=30, cvec_lat_max=20)
+        case["err"] = [(0, 1, 2), (1, 2, 1), (1, 1, 1)]
+        case["seq"] = [(SEQ_FULL, 0), (SEQ_ABORT, 500), (SEQ_FULL, 0)]
+    return case, ya, yb, field
+
+
 def case_special(name):
     case, ya, yb, field = case_random("random_a", 21)
     if name == "rresp_err":
@@ -155,10 +186,18 @@ def case_special(name):
     elif name == "reset":
         case["seq"] = [(SEQ_RESET, 900), (SEQ_FULL, 0)]
     elif name == "backpressure":
-        case.update(ready_pct=35, stall_pct=30, win_extra_max=24, cvec_lat_max=40)
+        case.update(ready_pct=35, stall_pct=30, tile_extra_max=24, cvec_lat_max=40)
         case["seq"] = [(SEQ_FULL, 0), (SEQ_FULL, 0)]
     elif name == "skip":
         case["seq"] = [(SEQ_COPY, 2000), (SEQ_STILL, 2000), (SEQ_FULL, 0)]
+    elif name == "tile_slow":
+        # misses of up to 200 cycles keep every tag of a port in use
+        case.update(tile_extra_max=200)
+        case["seq"] = [(SEQ_FULL, 0), (SEQ_FULL, 0)]
+    elif name == "abort_slow":
+        # answers of the aborted frame land well into the next one
+        case.update(tile_extra_max=200)
+        case["seq"] = [(SEQ_ABORT, 600), (SEQ_FULL, 0), (SEQ_ABORT, 300), (SEQ_FULL, 0)]
     return case, ya, yb, field
 
 
@@ -185,6 +224,17 @@ def case_perf(name):
         field[..., 0] += rng.integers(0, 2, size=field.shape[:2])
         field[..., 1] += rng.integers(0, 2, size=field.shape[:2])
         return base(width, height, k, k_weight=13), ya, yb, field
+    if name in ("perf_vary_k1", "perf_vary_k15"):
+        # Every other block keeps the true vector and the blocks between take
+        # small vectors, so no block shares its coarse vector with a neighbour.
+        width, height, k, vx, vy = 3840, 32, int(name[len("perf_vary_k"):]), 128, 64
+        ya = texture(rng, height, width, smooth=1)
+        yb = shifted(ya, vx, vy)
+        field = uniform_field(height, width, vx // 2, vy // 2)
+        shape = field[:, 1::2, 0].shape
+        field[:, 1::2, 0] = rng.integers(-10, 8, size=shape)
+        field[:, 1::2, 1] = rng.integers(-8, 8, size=shape)
+        return base(width, height, k, k_weight=13), ya, yb, field
     if name == "perf_pan4k":
         width, height, k, vx, vy = 3840, 32, 8, 128, 64
     elif name == "perf_pan4k_k15":
@@ -209,7 +259,8 @@ CASES = ["paper", "paper_coarse", "pan_even", "pan_odd", "pan_wide", "thin_line_
          "random_a", "random_b", "random_wide", "min_size", "random_center", "k_max", "k_zero", "search_y_zero",
          "k_phase_1", "k_phase_15", "ties", "rresp_err", "abort", "reset", "backpressure", "skip", "perf_pan4k",
          "perf_small_k1", "perf_jitter", "clip_pan", "clip_cross", "perf_pan4k_k15",
-         "perf_pan4k_mixed"]
+         "perf_pan4k_mixed", "perf_vary_k1", "perf_vary_k15", "rresp_err_edges", "rresp_err_far",
+         "rresp_err_stall", "tile_slow", "abort_slow"] + clamp_cases.CASES
 
 
 def make(name):
@@ -226,13 +277,17 @@ def make(name):
         return case_random(name, 100 + CASES.index(name))
     if name == "ties":
         return case_ties()
-    if name in ("rresp_err", "abort", "reset", "backpressure", "skip"):
+    if name in ("rresp_err", "abort", "reset", "backpressure", "skip", "tile_slow", "abort_slow"):
         return case_special(name)
+    if name.startswith("rresp_err_"):
+        return case_read_error(name)
     if name.startswith("perf_"):
         return case_perf(name)
     if name.startswith("clip_"):
         import clip_cases
         return clip_cases.case_clip(name, base)
+    if name in clamp_cases.CASES:
+        return clamp_cases.case_clamp(name, sys.modules[__name__])
     raise SystemExit(f"unknown case {name}")
 
 
@@ -248,10 +303,11 @@ def write(folder, case, ya, yb, field):
     os.makedirs(folder, exist_ok=True)
     with open(os.path.join(folder, "case.txt"), "w") as out:
         for key in ("width", "height", "k", "search_x", "search_y", "k_weight", "center", "ready_pct",
-                    "stall_pct", "cvec_lat_max", "win_extra_max"):
+                    "stall_pct", "cvec_lat_max", "hit_latency", "tile_extra_max"):
             out.write(f"{key} {case[key]}\n")
-        if "paper" in case:
-            out.write(f"paper {case['paper']}\n")
+        for key in ("paper", "rate_target"):
+            if key in case:
+                out.write(f"{key} {case[key]}\n")
         for kind, arg in case["seq"]:
             out.write(f"seq {kind} {arg}\n")
         for side, tx, ty in case["err"]:
@@ -275,6 +331,8 @@ def main():
         print("\n".join(CASES))
         return
     case, ya, yb, field = make(args.make)
+    if args.make in RATE_CASES:
+        case["rate_target"] = RATE_TARGET
     write(args.dir, case, ya, yb, field)
 
 
