@@ -137,7 +137,8 @@ module frc_tb_apb_driver
       else if (!pready_i) fail($sformatf("no PREADY within %0d cycles at %h", max_wait, addr));
       else if (zero_wait && waited != 1 && !after_reset)
         fail($sformatf("%0d wait states at %h", waited - 1, addr));
-      after_reset = 1'b0;
+      // A transfer cut by the reset leaves the wait for the next one.
+      if (!aborted) after_reset = 1'b0;
       rdata = prdata_i;
       slverr = pslverr_i && !aborted;
       #(Skew);
