@@ -91,6 +91,9 @@ def check(run, options, tally):
             continue
         cycle = int(record.first_de_ps // run.clk_core_ps)
         epoch, seq = find_frame(run, timeline, cycle)
+        if epoch < options.from_epoch:
+            tally.note(f"{label}: before core reset {options.from_epoch}, not compared")
+            continue
         records = run.epochs().get(epoch, {})
         if seq is None or seq not in records:
             if is_black(observed) and (seq is None or seq == 0):
@@ -343,6 +346,8 @@ def options(parser):
                         help="registers whose programmed value must change the motion")
     parser.add_argument("--skip-read-errors", action="store_true",
                         help="leave out frames that met a fill read error")
+    parser.add_argument("--from-epoch", type=int, default=0,
+                        help="compare only the frames after this many core resets")
     parser.add_argument("--shift-margin", type=int, default=16,
                         help="pixels at each border left out of the shift check")
 

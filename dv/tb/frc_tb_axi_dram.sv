@@ -108,6 +108,7 @@ module frc_tb_axi_dram
   bit                                  full_beats = 1'b1;
   bit                                  w_before_aw_ok = 1'b0;
   bit                                  interleave = 1'b1;
+  bit                                  aw_hold = 1'b0;
   int                                  expect_cache = -1;
   int                                  expect_prot = -1;
   bit                                  check_clients = 1'b0;
@@ -713,7 +714,7 @@ module frc_tb_axi_dram
       rvalid_o  <= (r_current != null);
 
       // Backpressure
-      awready_o <= !rng.chance(aw_stall_permille);
+      awready_o <= !aw_hold && !rng.chance(aw_stall_permille);
       wready_o  <= !rng.chance(w_stall_permille);
       arready_o <= !rng.chance(ar_stall_permille);
     end

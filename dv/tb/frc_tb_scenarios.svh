@@ -981,6 +981,99 @@ class frc_tb_scenario_lib;
   endtask
 
   // ==========================================================================
+  // Quiesce in mid-run
+  // ==========================================================================
+  // Longest wait for IDLE after STOP. STOP reaches the input domain within
+  // 16 clk_in cycles plus 24 core cycles, a frame taken before that is
+  // captured to its end, and the last bursts of the frame and of the port
+  // are answered within two input lines and a read and a write latency.
+  function automatic longint unsigned idle_bound();
+    real input_cycles;
+    input_cycles = real'(16 + cfg_in_h_total * (cfg_in_v_total + 2));
+    return longint'(input_cycles * clk_in_ps / clk_core_ps) + 24 + u_dram.read_latency +
+        u_dram.read_jitter + u_dram.write_latency + u_dram.write_jitter;
+  endfunction
+
+  // Core cycles after the write of CTRL.STOP by which it has reached the
+  // input domain
+  function automatic longint unsigned stop_reach();
+    return longint'(16.0 * clk_in_ps / clk_core_ps) + 25;
+  endfunction
+
+  // STOP is set while a coarse row burst waits on AW in the port, with the
+  // source running, and the core is reset once IDLE is set.
+  task automatic test_quiesce();
+    logic            [31:0] status;
+    longint unsigned        stop_cycle;
+    longint unsigned        bound;
+    int unsigned            tries;
+    int unsigned            waited;
+    int unsigned            aw_count;
+    int unsigned            ar_count;
+    int unsigned            lowered;
+    longint unsigned        reach;
+    bit                     held;
+    cfg_irq_enable = 32'(1) << FRC_IRQ_IDLE;
+    start_run();
+    wait_out_frames(6);
+
+    // Hold AW until a coarse row burst is presented
+    held  = 1'b0;
+    tries = 0;
+    while (!held && tries < 40) begin
+      while (u_dram.coarse_reads_outstanding() == 0) @(posedge clk_core);
+      u_dram.aw_hold = 1'b1;
+      waited = 0;
+      while (!(awvalid && awid[5:4] == 2'b01) && waited < 2000) begin
+        @(posedge clk_core);
+        waited++;
+      end
+      held = awvalid && awid[5:4] == 2'b01;
+      if (!held) begin
+        u_dram.aw_hold = 1'b0;
+        wait_core(500);
+      end
+      tries++;
+    end
+    check(held, "a coarse row burst was held on AW");
+    write_reg("CTRL", cfg_ctrl | 32'h2);
+    stop_cycle     = core_cycles;
+    u_dram.aw_hold = 1'b0;
+
+    // IDLE within the bound. A value read once STOP has reached the input
+    // domain is final.
+    bound = idle_bound();
+    reach = stop_reach();
+    do u_apb.read_reg("STATUS", status);
+    while ((!status[0] || core_cycles - stop_cycle <= reach) && core_cycles - stop_cycle < bound);
+    check(status[0], $sformatf("STATUS.IDLE set within %0d core cycles of CTRL.STOP", bound));
+    info("idle_after_stop", $sformatf("%0d %0d", core_cycles - stop_cycle, bound));
+    check(u_dram.idle(), "no AXI transaction outstanding while STATUS.IDLE is set");
+    check_irq(FRC_IRQ_IDLE, 1'b1, "IDLE");
+    aw_count = u_dram.aw_accepted;
+    ar_count = u_dram.ar_accepted;
+    lowered  = 0;
+    repeat (1500) begin
+      u_apb.read_reg("STATUS", status);
+      lowered += !status[0];
+    end
+    check(lowered == 0, $sformatf("STATUS.IDLE fell in %0d reads while CTRL.STOP was set",
+                                  lowered));
+    check(u_dram.aw_accepted == aw_count && u_dram.ar_accepted == ar_count,
+          "no AXI request granted while stopped");
+
+    // Core reset in mid-run, an access in the first cycle after it
+    u_apb.poll_enable = 1'b0;
+    pulse_reset("core", 10);
+    read_id_now("after the core reset");
+    check(u_dram.resets_seen == 0, "no DRAM traffic was in flight at the core reset");
+    program_block();
+    wait_out_frames(cfg_out_frames);
+    end_run();
+    check_output_counts(1'b0);
+  endtask
+
+  // ==========================================================================
   // Registers
   // ==========================================================================
   typedef struct {
@@ -1152,6 +1245,7 @@ class frc_tb_scenario_lib;
       "reset_out":          test_reset_out();
       "reset_core":         test_reset_core();
       "stop_idle":          test_stop_idle();
+      "quiesce":            test_quiesce();
       "registers":          test_registers();
       "throughput":         test_throughput();
       "shadow_midframe":    test_shadow_midframe();
