@@ -1012,6 +1012,8 @@ class frc_tb_scenario_lib;
     int unsigned            ar_count;
     int unsigned            lowered;
     longint unsigned        reach;
+    longint unsigned        open_end_cycle;
+    bit                     open_frame;
     bit                     held;
     cfg_irq_enable = 32'(1) << FRC_IRQ_IDLE;
     start_run();
@@ -1040,6 +1042,18 @@ class frc_tb_scenario_lib;
     stop_cycle     = core_cycles;
     u_dram.aw_hold = 1'b0;
 
+    // A frame on the wire at STOP was taken before it and is captured to its
+    // end, so IDLE waits for its last beat.
+    open_frame     = u_src.in_frame;
+    open_end_cycle = 0;
+    if (open_frame)
+      fork
+        begin
+          @(u_src.frame_done);
+          open_end_cycle = core_cycles;
+        end
+      join_none
+
     // IDLE within the bound. A value read once STOP has reached the input
     // domain is final.
     bound = idle_bound();
@@ -1048,6 +1062,9 @@ class frc_tb_scenario_lib;
     while ((!status[0] || core_cycles - stop_cycle <= reach) && core_cycles - stop_cycle < bound);
     check(status[0], $sformatf("STATUS.IDLE set within %0d core cycles of CTRL.STOP", bound));
     info("idle_after_stop", $sformatf("%0d %0d", core_cycles - stop_cycle, bound));
+    check(!open_frame || open_end_cycle != 0, $sformatf(
+          "STATUS.IDLE set %0d cycles after CTRL.STOP while the frame taken before it was %s",
+          core_cycles - stop_cycle, "still on the wire"));
     check(u_dram.idle(), "no AXI transaction outstanding while STATUS.IDLE is set");
     check_irq(FRC_IRQ_IDLE, 1'b1, "IDLE");
     aw_count = u_dram.aw_accepted;
