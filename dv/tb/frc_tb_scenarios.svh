@@ -253,7 +253,7 @@ class frc_tb_scenario_lib;
           "clip %s holds %0d frames", clip, cfg_frames));
     u_src.h_total        = cfg_in_h_total;
     u_src.v_total        = cfg_in_v_total;
-    u_src.jitter         = frc_tb_arg_int("+SRC_JITTER", 1);
+    u_src.jitter         = frc_tb_jitter_e'(frc_tb_arg_int("+SRC_JITTER", 1));
     u_src.error_permille = frc_tb_arg_int("+SRC_ERRORS", 0);
 
     info("width", $sformatf("%0d", cfg_width));
@@ -265,12 +265,59 @@ class frc_tb_scenario_lib;
     info("dram_coarse_slow", $sformatf("%0d", u_dram.coarse_slow));
     configure_panel();
     add_motion_errors();
+    add_fill_errors();
     u_apb.zero_wait      = 1'b1;
     u_dram.expect_cache  = 4'b0011;
     u_dram.expect_prot   = 3'b000;
     u_dram.mem_qos       = 32'h0004_4E8F;
     u_dram.check_clients = 1'b1;
   endtask
+
+  function automatic longint unsigned tile_address(int unsigned index, int unsigned column,
+                                                   int unsigned row);
+    longint unsigned pages_per_row;
+    pages_per_row = (cfg_width / TileWidth + TilesPerPage - 1) / TilesPerPage;
+    return buffer_base(index) + (longint'(row) * pages_per_row + column / TilesPerPage) *
+        PageBytes + longint'(column % TilesPerPage) * TileBytes;
+  endfunction
+
+  // SLVERR on every cache fill of the tiles listed as
+  // +RERR_FILL_TILES=<column>:<row>,... in every buffer. Rescue reads of
+  // the same bytes are answered without error.
+  function automatic void add_fill_errors();
+    string           text;
+    int unsigned     numbers[$];
+    int unsigned     value;
+    bit              digits;
+    byte             letter;
+    longint unsigned address;
+    text   = frc_tb_arg_str("+RERR_FILL_TILES", "");
+    value  = 0;
+    digits = 1'b0;
+    for (int i = 0; i <= text.len(); i++) begin
+      letter = (i < text.len()) ? text[i] : 8'd0;
+      if (letter >= 8'd48 && letter <= 8'd57) begin
+        value  = value * 10 + int'(letter - 8'd48);
+        digits = 1'b1;
+      end else if (digits) begin
+        numbers.push_back(value);
+        value  = 0;
+        digits = 1'b0;
+      end
+    end
+    check(numbers.size() % 2 == 0, $sformatf("+RERR_FILL_TILES=%s holds column:row pairs", text));
+    for (int pair = 0; pair + 1 < numbers.size(); pair += 2) begin
+      check(numbers[pair] < cfg_width / TileWidth && numbers[pair+1] < cfg_height / TileHeight,
+            $sformatf("fill error tile (%0d, %0d) lies in the picture", numbers[pair],
+                      numbers[pair+1]));
+      for (int unsigned index = 0; index < cfg_num_buf; index++) begin
+        address = tile_address(index, numbers[pair], numbers[pair+1]);
+        u_dram.add_error_range(1'b0, address, address + TileBytes - 1, FRC_RESP_SLVERR, 0,
+                               6'h20, 6'h00);
+      end
+      info("rerr_fill_tile", $sformatf("%0d %0d", numbers[pair], numbers[pair+1]));
+    end
+  endfunction
 
   // Error responses on one quarter line of every buffer (every read) and
   // on one row of field slot 1 (first write)
@@ -557,6 +604,15 @@ class frc_tb_scenario_lib;
           ));
   endtask
 
+  // A counter with the cycle of its read, as a count_<name> line
+  task automatic log_count(frc_event_e index);
+    int unsigned value;
+    string       name;
+    read_stat(index, value);
+    name = index.name();
+    info({"count_", name.substr(7, name.len() - 1)}, $sformatf("%0d %0d", core_cycles, value));
+  endtask
+
   // Output frames, descriptors and underflow after a clean run
   task automatic check_output_counts(bit allow_underflow);
     logic [31:0] seq_before;
@@ -578,6 +634,11 @@ class frc_tb_scenario_lib;
     read_stat(FRC_EV_LATE_WRITE, late);
     info("count_UNDERFLOW", $sformatf("%0d %0d", core_cycles, underflow));
     info("count_HARD_UNDERFLOW", $sformatf("%0d %0d", core_cycles, hard));
+    log_count(FRC_EV_CACHE_FILL);
+    log_count(FRC_EV_CACHE_RRESP_ERR);
+    log_count(FRC_EV_RESCUE_READ);
+    log_count(FRC_EV_RESCUE_RRESP_ERR);
+    log_count(FRC_EV_REFINE_RRESP_ERR);
     check(allow_underflow || (underflow == 0 && hard == 0 && late == 0), $sformatf(
           "underflow %0d, hard underflow %0d, late writes %0d", underflow, hard, late));
     check(
@@ -633,17 +694,22 @@ class frc_tb_scenario_lib;
     frc_event_e         index;
     start_run();
     wait_out_frames(frc_tb_arg_int("+WARM_FRAMES", 6));
+
+    // The window runs from the end of the active lines of one frame to the
+    // end of those of the last frame measured, so every frame in it is
+    // whole. Its first frame is the one after the frame being shown.
+    @(u_panel.active_end);
     u_apb.read_reg("DESC_SEQ", seq);
     write_reg("STAT_CLEAR", 32'h1);
-    info("window_start", $sformatf("%0d %0d", core_cycles, seq));
-    wait_out_frames(cfg_out_frames);
+    info("window_start", $sformatf("%0d %0d", core_cycles, seq + 1));
+    repeat (cfg_out_frames) @(u_panel.active_end);
+    u_apb.read_reg("DESC_SEQ", seq);
+    info("window_end", $sformatf("%0d %0d", core_cycles, seq + 1));
     for (int i = 0; i < NumEvents; i++) begin
       index = frc_event_e'(i);
       read_stat(index, value);
       info({"stat_", index.name()}, $sformatf("%0d", value));
     end
-    u_apb.read_reg("DESC_SEQ", seq);
-    info("window_end", $sformatf("%0d %0d", core_cycles, seq));
     end_run();
 
     // The counters restarted in the window, so only the frames are counted
@@ -915,6 +981,116 @@ class frc_tb_scenario_lib;
   endtask
 
   // ==========================================================================
+  // Quiesce in mid-run
+  // ==========================================================================
+  // Longest wait for IDLE after STOP. STOP reaches the input domain within
+  // 16 clk_in cycles plus 24 core cycles, a frame taken before that is
+  // captured to its end, and the last bursts of the frame and of the port
+  // are answered within two input lines and a read and a write latency.
+  function automatic longint unsigned idle_bound();
+    real input_cycles;
+    input_cycles = real'(16 + cfg_in_h_total * (cfg_in_v_total + 2));
+    return longint'(input_cycles * clk_in_ps / clk_core_ps) + 24 + u_dram.read_latency +
+        u_dram.read_jitter + u_dram.write_latency + u_dram.write_jitter;
+  endfunction
+
+  // Core cycles after the write of CTRL.STOP by which it has reached the
+  // input domain
+  function automatic longint unsigned stop_reach();
+    return longint'(16.0 * clk_in_ps / clk_core_ps) + 25;
+  endfunction
+
+  // STOP is set while a coarse row burst waits on AW in the port, with the
+  // source running, and the core is reset once IDLE is set.
+  task automatic test_quiesce();
+    logic            [31:0] status;
+    longint unsigned        stop_cycle;
+    longint unsigned        bound;
+    int unsigned            tries;
+    int unsigned            waited;
+    int unsigned            aw_count;
+    int unsigned            ar_count;
+    int unsigned            lowered;
+    longint unsigned        reach;
+    longint unsigned        open_end_cycle;
+    bit                     open_frame;
+    bit                     held;
+    cfg_irq_enable = 32'(1) << FRC_IRQ_IDLE;
+    start_run();
+    wait_out_frames(6);
+
+    // Hold AW until a coarse row burst is presented
+    held  = 1'b0;
+    tries = 0;
+    while (!held && tries < 40) begin
+      while (u_dram.coarse_reads_outstanding() == 0) @(posedge clk_core);
+      u_dram.aw_hold = 1'b1;
+      waited = 0;
+      while (!(awvalid && awid[5:4] == 2'b01) && waited < 2000) begin
+        @(posedge clk_core);
+        waited++;
+      end
+      held = awvalid && awid[5:4] == 2'b01;
+      if (!held) begin
+        u_dram.aw_hold = 1'b0;
+        wait_core(500);
+      end
+      tries++;
+    end
+    check(held, "a coarse row burst was held on AW");
+    write_reg("CTRL", cfg_ctrl | 32'h2);
+    stop_cycle     = core_cycles;
+    u_dram.aw_hold = 1'b0;
+
+    // A frame on the wire at STOP was taken before it and is captured to its
+    // end, so IDLE waits for its last beat.
+    open_frame     = u_src.in_frame;
+    open_end_cycle = 0;
+    if (open_frame)
+      fork
+        begin
+          @(u_src.frame_done);
+          open_end_cycle = core_cycles;
+        end
+      join_none
+
+    // IDLE within the bound. A value read once STOP has reached the input
+    // domain is final.
+    bound = idle_bound();
+    reach = stop_reach();
+    do u_apb.read_reg("STATUS", status);
+    while ((!status[0] || core_cycles - stop_cycle <= reach) && core_cycles - stop_cycle < bound);
+    check(status[0], $sformatf("STATUS.IDLE set within %0d core cycles of CTRL.STOP", bound));
+    info("idle_after_stop", $sformatf("%0d %0d", core_cycles - stop_cycle, bound));
+    check(!open_frame || open_end_cycle != 0, $sformatf(
+          "STATUS.IDLE set %0d cycles after CTRL.STOP while the frame taken before it was %s",
+          core_cycles - stop_cycle, "still on the wire"));
+    check(u_dram.idle(), "no AXI transaction outstanding while STATUS.IDLE is set");
+    check_irq(FRC_IRQ_IDLE, 1'b1, "IDLE");
+    aw_count = u_dram.aw_accepted;
+    ar_count = u_dram.ar_accepted;
+    lowered  = 0;
+    repeat (1500) begin
+      u_apb.read_reg("STATUS", status);
+      lowered += !status[0];
+    end
+    check(lowered == 0, $sformatf("STATUS.IDLE fell in %0d reads while CTRL.STOP was set",
+                                  lowered));
+    check(u_dram.aw_accepted == aw_count && u_dram.ar_accepted == ar_count,
+          "no AXI request granted while stopped");
+
+    // Core reset in mid-run, an access in the first cycle after it
+    u_apb.poll_enable = 1'b0;
+    pulse_reset("core", 10);
+    read_id_now("after the core reset");
+    check(u_dram.resets_seen == 0, "no DRAM traffic was in flight at the core reset");
+    program_block();
+    wait_out_frames(cfg_out_frames);
+    end_run();
+    check_output_counts(1'b0);
+  endtask
+
+  // ==========================================================================
   // Registers
   // ==========================================================================
   typedef struct {
@@ -1086,6 +1262,7 @@ class frc_tb_scenario_lib;
       "reset_out":          test_reset_out();
       "reset_core":         test_reset_core();
       "stop_idle":          test_stop_idle();
+      "quiesce":            test_quiesce();
       "registers":          test_registers();
       "throughput":         test_throughput();
       "shadow_midframe":    test_shadow_midframe();
@@ -1162,6 +1339,81 @@ initial begin
     foreach (status_values[i]) $fwrite(status_fd, " %h", status_values[i]);
     $fwrite(status_fd, "\n");
     $fflush(status_fd);
+  end
+end
+`endif
+
+// ==========================================================================
+// Active-line counters
+// ==========================================================================
+// With +ACTIVE_STATS=1 these counters are read at the first active beat of
+// every raster frame and again after its last one, tagged with the
+// descriptor shown.
+localparam int NumActiveStats = 21;
+localparam frc_event_e ActiveStats[NumActiveStats] = '{
+    FRC_EV_INTERP_GROUPS,
+    FRC_EV_INTERP_CYCLES,
+    FRC_EV_RD_BEATS_CACHE,
+    FRC_EV_RD_BEATS_RESCUE,
+    FRC_EV_RD_BEATS_COARSE,
+    FRC_EV_WR_BEATS_CAPTURE,
+    FRC_EV_WR_BEATS_COARSE,
+    FRC_EV_CACHE_HIT,
+    FRC_EV_CACHE_MISS,
+    FRC_EV_TILE_HIT,
+    FRC_EV_TILE_MISS,
+    FRC_EV_CACHE_REFETCH,
+    FRC_EV_CACHE_STALL,
+    FRC_EV_REFINE_WAIT,
+    FRC_EV_CACHE_FILL,
+    FRC_EV_CACHE_PREFETCH,
+    FRC_EV_RESCUE_READ,
+    FRC_EV_UNDERFLOW,
+    FRC_EV_HARD_UNDERFLOW,
+    FRC_EV_LATE_WRITE,
+    FRC_EV_OUT_FRAME
+};
+
+int active_fd = 0;
+bit log_active = frc_tb_arg_int("+ACTIVE_STATS", 0) != 0;
+event active_logged;
+
+`ifndef FRC_TB_SELFTEST
+task automatic snapshot_active(string phase, int seq);
+  logic            [31:0] values[NumActiveStats];
+  longint unsigned        first_cycle;
+  first_cycle = core_cycles;
+  foreach (ActiveStats[i]) begin
+    u_apb.read(scenario_lib.stat_addr(ActiveStats[i]), values[i]);
+    if (u_apb.aborted) return;
+  end
+  $fwrite(active_fd, "%0d %s %0d %0d", seq, phase, first_cycle, core_cycles);
+  foreach (values[i]) $fwrite(active_fd, " %0d", values[i]);
+  $fwrite(active_fd, "\n");
+  $fflush(active_fd);
+  ->active_logged;
+endtask
+
+initial begin
+  if (log_active) begin
+    wait (cfg_enabled_once);
+    active_fd = $fopen(out_path("active_stats.log"), "w");
+    check(active_fd != 0, "active_stats.log can be written");
+    if (active_fd != 0) begin
+      $fwrite(active_fd, "# desc_seq phase first_cycle last_cycle");
+      foreach (ActiveStats[i]) $fwrite(active_fd, " %s", ActiveStats[i].name());
+      $fwrite(active_fd, "\n");
+      fork
+        forever begin
+          @(u_panel.active_begin);
+          snapshot_active("begin", u_panel.current.tag);
+        end
+        forever begin
+          @(u_panel.active_end);
+          snapshot_active("end", u_panel.current.tag);
+        end
+      join_none
+    end
   end
 end
 `endif
