@@ -2163,6 +2163,45 @@ skips. The refinement runs four lanes on four consecutive lines of a block
 row, each lane taking its four segments in turn, one pixel per cycle, so the
 path peaks at four pixels per core cycle.
 
+Start time
+~~~~~~~~~~
+
+The start time T(W) is the number of core cycles from the frame start in the
+core to the cycle in which the motion of line 1 is complete. For a picture
+``WIDTH`` = W pixels wide and a memory read latency of L core cycles it is
+bounded by::
+
+   T(W) = 2 L + 200 + 5 W / 2
+
+Line 1 waits for the refinement of lines 0 to 7, which is the first block
+row. The occlusion unit completes line 1 with line 2 of the median, and the
+median releases the last group of a line only with the first group of the
+next line, which reads refined line 4. The width part is these eight lines at
+3.2 pixels per core cycle. The fixed part holds one memory read before each
+of the two lane groups and the pipeline from the coarse port to the occlusion
+output.
+
+The vertical blanking must cover the start time. A raster therefore needs at
+least ``T(W) / C`` blanking lines, where C is the number of core cycles in the
+``H_TOTAL / 4`` cycles of ``clk_out_i`` of one output line. With L of 250 and
+``clk_out_i`` at 297 MHz this gives the figures in the following table.
+
+=================  ===========  ========  ======  ======  ==========
+Raster (total)     Picture      Cycles C  T(W)    Lines   Blanking
+                                                  needed  lines
+=================  ===========  ========  ======  ======  ==========
+4400 x 2250        3840 x 2160  1,481.5   10,300  7       90
+4400 x 133         3840 x 128   1,481.5   10,300  7       5
+592 x 133          256 x 128    199.3     1,340   7       5
+296 x 133          256 x 128    99.7      1,340   14      5
+=================  ===========  ========  ======  ======  ==========
+
+The 4400 x 2250 raster at 120 Hz leaves 133,333 core cycles of blanking,
+about 13 times the start time. The reduced test rasters with ``V_TOTAL`` 133 at
+3840 x 128 and 256 x 128 run below the limit. On such a raster the last
+groups of line 1 can be late, and they are sent co-sited and counted in
+``UNDERFLOW`` as any late group is.
+
 Vector median and occlusion ports
 ---------------------------------
 
