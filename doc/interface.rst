@@ -2168,11 +2168,12 @@ Start time
 
 The start time T(W) is the number of core cycles from the frame start in the
 core to the cycle in which the motion of line 1 is complete. For a picture
-``WIDTH`` = W pixels wide and a memory read latency of L core cycles it is
-bounded by::
+``WIDTH`` = W pixels wide it is bounded by::
 
    T(W) = 2 L + 200 + 5 W / 2
 
+where L is the longest memory read latency in core cycles, from the read
+request to its first data beat, including any jitter and stall of the memory.
 Line 1 waits for the refinement of lines 0 to 7, which is the first block
 row. The occlusion unit completes line 1 with line 2 of the median, and the
 median releases the last group of a line only with the first group of the
