@@ -94,7 +94,9 @@ picked=$( (grep -P '^control\t' "$candidates" | shuf -n "$half" --random-source=
            grep -P '^data\t' "$candidates" | shuf -n "$rest" --random-source=<(random_source)) || true)
 rm -f "$candidates"
 
-next=$(( rows + 1 ))
+# Identifiers of rows that left the table are never given again.
+last=$(awk -F'\t' '$1 ~ /^M[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 0 }' "$table")
+next=$(( last + 1 ))
 while IFS=$'\t' read -r kind path number; do
   [[ -n "$kind" ]] || continue
   row_test=${test//%/$(basename "$(dirname "$path")")}
