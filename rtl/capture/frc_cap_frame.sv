@@ -400,7 +400,8 @@ module frc_cap_frame
   // Quiet flag
   // ==========================================================================
   // A frame stops writing once it is closed and every job and burst of it is
-  // done. Its hand-off may still wait for the sequencer.
+  // done. Its hand-off may still wait for the sequencer. A start of frame
+  // that finds no buffer or slot never writes, so only a take lowers the flag.
   logic [SlotCount-1:0] slot_quiet;
   logic                 quiet_q;
 
@@ -414,7 +415,7 @@ module frc_cap_frame
     if (!rst_ni) begin
       quiet_q <= 1'b1;
     end else begin
-      quiet_q <= &slot_quiet && !is_sof;
+      quiet_q <= &slot_quiet && !take;
     end
   end
 
@@ -542,6 +543,7 @@ module frc_cap_frame
               owned_q |-> busy_q[cur_slot_q] && !killed_q[cur_slot_q] && !closed_q[cur_slot_q])
   `FRC_ASSERT(DiffOpenSlot,
               diff_valid_i.valid |-> busy_q[diff_valid_i.slot] && !closed_q[diff_valid_i.slot])
+  `FRC_ASSERT(QuietNotOwned, owned_q |-> !quiet_o)
   `FRC_ASSERT(AbortHasCause, is_abort |-> entry_q.cause != FRC_CAP_NONE)
   `FRC_ASSERT(EventsFit, drop_overflow <= count_t'(3) && drop_format <= count_t'(3))
   `FRC_COVER(NoBuffer, no_buf)
