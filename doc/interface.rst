@@ -3067,7 +3067,7 @@ Capture                No new frame is taken. ``CTRL.STOP`` travels with
                        ``CTRL.ENABLE`` to the input domain, and a start of frame
                        that finds it there is ignored as with ``CTRL.ENABLE``
                        clear. A frame taken before is captured to its end and
-                       every burst of it is written.
+                       every burst of it is written, unless it is discarded.
 =====================  ==========================================================
 
 Accepted work runs on as without ``CTRL.STOP``. An AR or AW already presented
@@ -3083,17 +3083,23 @@ low otherwise. The rule does not depend on ``CTRL.STOP``.
   presented.
 * No write awaits its B response, and no response is being delivered to a
   client.
-* Capture holds no frame that can still write. A frame can write from the
-  core cycle after its start of frame is read from the capture FIFO until its
-  last beat has passed the band and quarter-line buffers and every burst it
-  requested has had its response.
+* Capture holds no frame that can still write. A taken frame can write from
+  the core cycle after its start of frame is read from the capture FIFO until
+  its last beat has passed the band and quarter-line buffers and every burst it
+  requested has had its response. A frame that is discarded (section
+  "Discards") can write only until every burst it requested before the
+  discard has had its response, even while the rest of it is still arriving.
+  A start of frame that is not taken does not lower IDLE.
 
 The capture condition reaches IDLE one core cycle late. After ``CTRL.STOP``
 is set, IDLE rises once the accepted work and the frame being captured, if
 any, have been written and answered, and it stays high until ``CTRL.STOP`` is
-cleared. The one exception is a start of
-frame that the input domain accepts before ``CTRL.STOP`` has reached it. Its
-frame is taken and lowers IDLE again until it has been written.
+cleared. IDLE can rise while a discarded frame is still arriving, for
+example after a quarter line buffer overflow because the memory did not
+accept the writes within the time given in section "Frame memory writes".
+The one exception to a steady IDLE is a start of frame that the input domain
+accepts before ``CTRL.STOP`` has reached it. Its frame is taken and lowers
+IDLE again until it has been written.
 ``CTRL.STOP`` reaches the input domain, and such a start of frame lowers IDLE,
 within 16 ``clk_in_i`` cycles plus 24 core cycles after the write that sets
 the bit. Software that waits for IDLE before a core reset therefore takes a
