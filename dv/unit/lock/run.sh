@@ -2,7 +2,7 @@
 # ============================================================================
 # run.sh : frame lock and variable refresh of the timing units
 # ============================================================================
-# Usage: dv/unit/lock/run.sh [short|full]
+# Usage: dv/unit/lock/run.sh [short|full] [run name]
 set -uo pipefail
 
 here=$(cd "$(dirname "$0")" && pwd)
@@ -10,6 +10,7 @@ root=$(cd "$here/../../.." && pwd)
 rtl=${RTL_ROOT:-$root/rtl}
 dir="${BUILD_ROOT:-$root/build}/lock"
 set_name=${1:-short}
+only=${2:-}
 mkdir -p "$dir"
 
 sources=(
@@ -68,6 +69,20 @@ else
   runs+=("24_60_alternating_100 tv +MODE=run +N=2 +M=5 +PPM=100 +PATTERN=alternating +FRAMES=400 +SEED=7")
   runs+=("loss tv +MODE=loss +N=1 +M=2 +PPM=-100 +FRAMES=100 +SEED=5")
   runs+=("vrr gaming +MODE=vrr +PPM=100 +FRAMES=300 +SEED=6")
+fi
+
+# A run name picks that one run of the set.
+if [[ -n $only ]]; then
+  picked=()
+  for line in "${runs[@]}"; do
+    [[ ${line%% *} == "$only" ]] && picked+=("$line")
+  done
+  if [[ ${#picked[@]} -eq 0 ]]; then
+    echo "no run named $only in the $set_name set"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+  runs=("${picked[@]}")
 fi
 
 passed=0
