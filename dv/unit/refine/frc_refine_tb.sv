@@ -49,6 +49,7 @@ module frc_refine_tb;
   int                  hit_latency = HitLatency;
   int                  tile_extra_max = 0;
   int                  max_cycles = 2000000;
+  int                  max_idle = 50000;
   int                  paper = 0;
   int                  seq_kind                 [MaxSeq];
   int                  seq_arg                  [MaxSeq];
@@ -114,6 +115,7 @@ module frc_refine_tb;
           "hit_latency":    hit_latency = value;
           "tile_extra_max": tile_extra_max = value;
           "max_cycles":     max_cycles = value;
+          "max_idle":       max_idle = value;
           "paper":          paper = value;
           default:          $fatal(1, "unknown key %s", key);
         endcase
@@ -434,8 +436,22 @@ module frc_refine_tb;
 
   task automatic run_full();
     longint limit;
-    limit = cycle + longint'(max_cycles);
-    while (words < longint'(width / 4 * height) && cycle < limit) @(posedge clk);
+    longint last_words;
+    longint last_step;
+
+    // A frame that stops delivering is a hang, judged on cycles without a
+    // word rather than on the whole frame's budget.
+    limit      = cycle + longint'(max_cycles);
+    last_words = words;
+    last_step  = cycle;
+    while (words < longint'(width / 4 * height) && cycle < limit
+           && cycle - last_step < longint'(max_idle)) begin
+      @(posedge clk);
+      if (words != last_words) begin
+        last_words = words;
+        last_step  = cycle;
+      end
+    end
     run_cycles(4);
     if (words != longint'(width / 4 * height)) begin
       fail($sformatf("frame %0d delivered %0d of %0d words", frame_idx, words, width / 4 * height));
