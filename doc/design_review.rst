@@ -186,3 +186,75 @@ says so, and the README lists it among the known issues.
        ``top_vrr_drop`` runs its 30 frames per second stretch with a latency
        below the minimum. All three fail on interpolated pixels today, see
        the README.
+
+Review of the refinement change
+===============================
+
+The refinement's structure, its window fills, the frame-start time and the
+lock target's jitter were changed after the first units had landed. A
+reviewer with only the requirements and the changed plan worked the change,
+and the findings below were fixed in the plan before the RTL followed it.
+
+.. list-table:: Findings on the refinement change
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R3-1
+     - A bank parity taken from a frame's list position changes under cached
+       tiles when the list advances, and in 3:2 film with repeats unlisted a
+       pair can take two odd positions, so the A and B footprints meet in the
+       same banks.
+     - High
+     - A bank bit per buffer, set at first scheduling opposite to its partner
+       and held until the buffer is freed, as in R2-3.
+     - The tests of R2-3, and ``top_film_32``, which reports the
+       interpolator's rate in 3:2 film: 2.832 pixels per clock over active
+       lines of 39 interpolated frames and 2.819 over the 13 whose pair
+       skips source frames. The case still fails on late groups at the frame
+       start, see the README.
+   * - R3-2
+     - A servo that measures once per conversion cycle sees the same half-line
+       displacement every time under jitter that alternates frame by frame at
+       24 to 60 or 50 to 75, and the integrator holds it as a standing error.
+     - High
+     - The servo measures every input frame with equal weight against the
+       position that its accumulator expects.
+     - ``make lock`` and ``unit_lock`` with the alternating pattern at 50 to
+       75 and 24 to 60, and ``top_lock_extremes``.
+   * - R3-3
+     - One input line of uniform jitter at 24 to 120 is 2.5 output lines
+       either way. A gain that locks within 16 input frames passes too much of
+       it to the output, and a gain that holds one line settles too slowly.
+     - Medium
+     - A gain schedule shown on a bit-true loop model against both patterns
+       before the RTL followed it.
+     - ``model_lock`` and ``make lock``. Both miss the one-line target at 24
+       to 120 with uniform jitter after two schedules, see the README.
+   * - R3-4
+     - At a block boundary the left result L can lie outside the new block's
+       box (C' = (0, 0), L = (-7, 0), new C = (-16, 0), box [-24, -8]). All nine
+       neighbours clamp to x = -8, and fixed patch positions per nominal
+       offset would read samples of no candidate.
+     - Medium
+     - The patch is centred on clamp(L), and a neighbour that the clamp moves
+       is an exact duplicate and is masked out of the compare.
+     - ``unit_refine`` (clamp_boundary_k7, clamp_boundary_k8,
+       clamp_boundary_y, clamp_boundary_xy, clamp_limit_x, clamp_limit_y,
+       clamp_limit_xy), each checked bit for bit against the model, with the
+       case generator asserting that the situation occurs.
+   * - R3-5
+     - Whole-tile window reads with the interpolator holding bank priority
+       leave too few cycles for 16 tiles of one column parity per step.
+     - Medium
+     - The tile port reads any free subset of a tile's eight row banks and
+       assembles the tile over several cycles, and windows reuse what the
+       previous step holds.
+     - ``unit_cache`` (tile_pressure, tile_pressure_80), ``unit_refine``
+       (perf_vary_k1 and perf_vary_k15 on a field that changes on every
+       block, with their tile requests per step and window waits), and the
+       tile hit rate and window waits of ``top_throughput``.
