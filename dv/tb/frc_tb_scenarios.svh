@@ -1015,28 +1015,37 @@ class frc_tb_scenario_lib;
     longint unsigned        open_end_cycle;
     bit                     open_frame;
     bit                     held;
+    int unsigned            hold_limit;
+    int unsigned            overflow_before;
+    int unsigned            overflow_after;
     cfg_irq_enable = 32'(1) << FRC_IRQ_IDLE;
     start_run();
     wait_out_frames(6);
+    read_stat(FRC_EV_IN_DROP_OVERFLOW, overflow_before);
 
-    // Hold AW until a coarse row burst is presented
-    held  = 1'b0;
-    tries = 0;
-    while (!held && tries < 40) begin
+    // Hold AW until a coarse row burst is presented. Each hold is kept to two
+    // input lines and followed by four free ones, because a quarter line that
+    // is not accepted within three input lines overflows and discards the
+    // frame on the wire, which then no longer holds IDLE low.
+    hold_limit = int'(2.0 * cfg_in_h_total * clk_in_ps / clk_core_ps);
+    held       = 1'b0;
+    tries      = 0;
+    while (!held && tries < 200) begin
       while (u_dram.coarse_reads_outstanding() == 0) @(posedge clk_core);
       u_dram.aw_hold = 1'b1;
       waited = 0;
-      while (!(awvalid && awid[5:4] == 2'b01) && waited < 2000) begin
+      while (!(awvalid && awid[5:4] == 2'b01) && waited < hold_limit) begin
         @(posedge clk_core);
         waited++;
       end
       held = awvalid && awid[5:4] == 2'b01;
       if (!held) begin
         u_dram.aw_hold = 1'b0;
-        wait_core(500);
+        wait_core(2 * hold_limit);
       end
       tries++;
     end
+    info("aw_hold_tries", $sformatf("%0d %0d", tries, hold_limit));
     check(held, "a coarse row burst was held on AW");
     write_reg("CTRL", cfg_ctrl | 32'h2);
     stop_cycle     = core_cycles;
@@ -1067,6 +1076,10 @@ class frc_tb_scenario_lib;
           core_cycles - stop_cycle, "still on the wire"));
     check(u_dram.idle(), "no AXI transaction outstanding while STATUS.IDLE is set");
     check_irq(FRC_IRQ_IDLE, 1'b1, "IDLE");
+    read_stat(FRC_EV_IN_DROP_OVERFLOW, overflow_after);
+    check(overflow_after == overflow_before, $sformatf(
+          "IN_DROP_OVERFLOW stepped from %0d to %0d across the AW holds", overflow_before,
+          overflow_after));
     aw_count = u_dram.aw_accepted;
     ar_count = u_dram.ar_accepted;
     lowered  = 0;
