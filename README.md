@@ -33,14 +33,15 @@ variable refresh, reference cache, coarse estimator, refinement, vector
 median, occlusion, interpolator, memory port and registers. The refinement
 searches a patch around the clamped left result in 32x32 register windows that
 the cache fills a tile at a time, and it reaches 3.55 to 3.96 pixels per
-clock in its unit test. At the top level every vector field and every output
-pixel of the motion cases that run at or above the specified start-time
-blanking matches the model bit for bit. The reduced rasters of many cases
-have less vertical blanking than the motion path needs at a frame start, and
-their first groups of line 1 can fall back to co-sited pixels (see the known
-issues). The interpolator's throughput target is missed in the full-range pan
-at the top level, the frame lock misses its target at 24 to 120 with uniform
-jitter, and the quality targets are missed on some clips.
+clock in its unit test. At the top level most motion cases that run at the
+specified start-time blanking match the model in every vector field and
+output pixel. The reduced rasters of many older cases have less vertical
+blanking than the motion path needs at a frame start, and their last groups
+of line 1 can fall back to co-sited pixels. The interpolator's throughput
+target is missed in the full-range pan at the top level, a few film-rate and
+variable-refresh cases still underflow, the frame lock misses its target at
+24 to 120 with uniform jitter, and the quality targets are missed on some
+clips (see the known issues).
 
 ## Features
 
@@ -126,11 +127,11 @@ the make target that ran it.
 | Refinement rate with tile answers about 105 cycles late | 0.916 pixels per clock, limited by 16 unanswered requests per port | | `make test`, `unit_refine` (tile_slow) |
 | Refinement, median and occlusion on a pair of each short quality clip | 32,768 vectors and 8,192 median and motion groups per clip match the model, refinement at 3.608 (pan) and 3.764 (crossing) pixels per clock | bit-exact | `make test`, `unit_refine` and `unit_median` (clip_pan, clip_cross) |
 | Tile port of the cache | a hit is answered 5 cycles after acceptance, one tile per cycle; 0.798 tiles per cycle with the interpolator's windows on the same side in 80% of cycles, 0.585 with windows in every cycle | | `make test`, `unit_cache` (tile_hits, tile_pressure_80, tile_pressure) |
-| Top level, motion cases that match the model in every vector field and output pixel | `top_motion_paper`, `top_motion_crossing`, `top_motion_half_phase`, `top_motion_thin_line`, `top_motion_field_wresp`, `top_motion_registers`, `top_quality_pan`, `top_quality_cross`, both `top_quality_*_long_line` cases, `top_film_still`, `top_vrr_rule` | bit-exact | `make test` |
+| Top level, motion cases that match the model in every vector field and output pixel | `top_motion_paper`, `top_motion_crossing`, `top_motion_half_phase`, `top_motion_thin_line`, `top_motion_field_wresp`, `top_motion_registers`, `top_quality_pan`, `top_quality_cross`, both `top_quality_*_long_line` cases, `top_film_still`, `top_vrr_rule`, and 15 `_blank` twins at the start-time blanking (every `top_film_*`, `top_conv_50_62p5` and every listed `top_motion_*` case but `top_motion_late`) | bit-exact | `make test` |
 | Median and occlusion rate | 4.000 pixels per clock each | 4 | `make test`, `unit_median` |
 | Interpolator rate, uniform vectors, 6-cycle cache hit | 3.908 pixels per clock | 3.2 | `make test`, `unit_interp` (throughput) |
-| Interpolator rate at the top level, full-range pan at 3840x128, 250-cycle memory | 0.573, 1.764 and 0.801 pixels per clock over active lines of the three measured frames (k = 15, 7, 15), REFINE_WAIT 62,591, 45,083 and 60,100 cycles | 3.2 | `make test`, `top_throughput` |
-| Memory traffic at the top level, same pan, scaled to 3840x2160 at 120 Hz | 8.79 GB/s (cache 4.58, rescue 2.17, coarse read 0.62, capture 1.35, coarse write 0.06), window hit rate 0.9999, tile hit rate 0.9968, 831 refetches | 7.3 GB/s | `make test`, `top_throughput` |
+| Interpolator rate at the top level, full-range pan at 3840x128, 250-cycle memory | 0.573, 1.764 and 0.801 pixels per clock over active lines of the three measured frames (k = 15, 7, 15), REFINE_WAIT 62,591, 45,083 and 60,100 cycles, with 5 blanking lines. At the 7 blanking lines that the start time needs: 0.816, 2.015 and 1.009 | 3.2 | `make test`, `top_throughput`, `top_throughput_blank` |
+| Memory traffic at the top level, same pan, scaled to 3840x2160 at 120 Hz | 8.79 GB/s (cache 4.58, rescue 2.17, coarse read 0.62, capture 1.35, coarse write 0.06), window hit rate 0.9999, tile hit rate 0.9968, 831 refetches, 8,533 window-port stall cycles | 7.3 GB/s | `make test`, `top_throughput` |
 | Interpolator rate in 3:2 film at the top level | 2.832 pixels per clock over active lines of 39 interpolated frames, 2.819 over the 13 whose pair skips source frames | 3.2 | `make test`, `top_film_32` |
 | Interpolator fill read errors at the top level, SLVERR on every fill of three tiles, every frame a copy | holes drained co-sited (4,500 groups) or black (1,368), no other group differs, counters and interrupts as specified | | `make test`, `top_interp_fill_rresp` |
 | Rescue reads, 3840 wide, interpolator stalled for 72 lines, 250-cycle memory | 0 black groups, every group co-sited | 0 black | `make test`, `unit_interp` (wide_stall) |
@@ -182,7 +183,7 @@ comes from its RTL before the tile port registered the allocator's claim.
 
 | Issue | Reason or state |
 |---|---|
-| Start-time blanking of the reduced rasters | The motion path needs the start time of the specification's section "Start time" between a frame start and the first active line. The 256x128 and 3840x128 rasters with `V_TOTAL` 133 have 5 blanking lines and run below that limit, so the last groups of line 1 of an interpolated frame can be sent co-sited and counted in `UNDERFLOW`. BELOW_LIMIT_TEXT |
+| Start-time blanking of the reduced rasters | The motion path needs the start time of the specification's section "Start time" between a frame start and the first active line. The 256x128 and 3840x128 rasters with `V_TOTAL` 133 have 5 blanking lines and run below that limit, so the last groups of line 1 of an interpolated frame can be sent co-sited and counted in `UNDERFLOW`. Every listed case of this kind has a twin named with `_blank` at the blanking that the start time needs, with the same picture, clip, seed and checks and the input raster scaled to keep the conversion ratio. The twins of `top_conv_50_62p5`, every `top_film_*` case and every listed `top_motion_*` case except `top_motion_late` pass bit for bit with no underflow. `top_conv_50_75_blank` (4,552 groups late in its first interpolated frame), `top_motion_late_blank`, `top_throughput_blank` and the four `top_vrr_*_blank` twins still underflow because the refinement is late, and are listed. The VRR twins interpolate only their first frame, because a field on these rasters takes longer than a frame. A change of the vector median and occlusion units that releases the last group of a line without waiting for the next line moves the late groups from line 1 to line 2 and is not in this release. |
 | Interpolator throughput at the top level | Missed after two attempts. In the full-range pan (128, 64) at 3840x128 with 250-cycle memory (`top_throughput`) the interpolator reaches 0.573, 1.764 and 0.801 pixels per clock over active lines against 3.2, because the refinement waits for its windows (REFINE_WAIT 45,083 to 62,591 cycles per frame) on 179 to 272 tile misses per frame, each at least one memory latency, and the late interpolator then adds rescue reads (2.17 GB/s). Most misses follow prefetches that the allocator dropped because the set was full: on this 128-line picture half of the blocks of a 64-line pan have no match, the vertical spread of A within a block row reaches 9 tile rows, more than the 8 that a cache half holds per set at 3840 wide, and the walk of the next frame's rows 0 and 1 is dropped in sets that the last rows fill. A prefetch keyed to the refinement's own row was tried and made it slower (0.488, 1.635 and 0.358), so it is not in the design. The memory traffic of this case (8.79 GB/s) is above the 7.3 GB/s budget for the same reason. |
 | Refinement with slow tile answers | The window fill keeps at most 16 tile requests unanswered per port and issues one request per cycle, so tile answers about 105 cycles late limit the refinement to 0.92 pixels per clock (`tile_slow`), and a step that needs more than about 28 tiles on one port cannot be filled within a 40-cycle step. |
 | Tile port under window pressure | A tile port assembles one tile at a time. With the interpolator's windows on the same side in every cycle it delivers 0.585 tiles per cycle, below the 0.8 of the worst case in the block plan (`tile_pressure`). |
