@@ -67,8 +67,9 @@ says so, and the README lists it among the known issues.
      - The stage split is in the specification and ``unit_refine`` checks
        the loop bit for bit. The timing is covered by the unit synthesis of
        ``frc_refine`` (``make synth`` with ``FRC_UNIT``) and by the full
-       ``make synth``. Neither has yet given a figure for the refinement
-       (see the README). The coarse estimator's unit run meets 400 MHz at
+       ``make synth``. Neither has yet given a figure for the rebuilt
+       refinement, whose unit run did not finish technology mapping (see the
+       README). The coarse estimator's unit run meets 400 MHz at
        the slow corner, with a worst setup slack of +14 ps on a write-request
        output and +1,001 ps from a candidate's cost to the next candidate.
    * - DR-06

@@ -174,7 +174,6 @@ from an earlier release's RTL.
 | `frc_coarse` | | +14 ps | `qh_q` to the write request `wr_req_o`, an output port |
 | `frc_memport` | | +14 ps | `cfg_i` (coarse read limit) through the read arbiter to `rd_req_ready_o`, timed as a port-to-port path |
 | `frc_cache` | 418,341 cells, 23,230 flops, 505,337 um2, 270 macros | -258 ps (gaming build -222 ps) | the allocator's registered request set through the victim choice to the tag write register |
-REFINE_SYNTH_ROW
 The median, occlusion, cadence, sequencer, output, coarse, memory port and
 register figures were not measured again on this release. The cache figure
 comes from its RTL before the tile port registered the allocator's claim.
@@ -193,8 +192,9 @@ comes from its RTL before the tile port registered the allocator's claim.
 | Lock after a rate change | `make lock` (loss) settles to 1.123 lines after a +500 ppm rate change under one input line of jitter, against 1 line. The schedule returns to a high gain only when an error passes the lock threshold, and its integral steps then overshoot the new rate. This rate change is outside the requirement's 100 ppm. |
 | Variable refresh alignment | `make lock` (vrr) has 2 of 9,801 aligned frames at 0.87 and 0.79 lines from their source against 0.75. The line period P64 has a resolution of one core cycle, and the commanded length and its prediction can round it in the same direction. A finer line period is the fix, not made. |
 | Read errors | `top_motion_fill_rresp` and `top_motion_coarse_rresp` fail only on late groups of line 1 (the start-time row). Their fields, error counts and ownership checks pass. |
-| Timing | The cache misses 400 MHz alone by 258 ps on its allocate path before placement, where 1.28 ns of the path is two unbuffered high-fanout nets. REFINE_TIMING_TEXT `make pnr` of `frc_memport` stopped at clock-tree synthesis in an earlier release, where hold repair on the FIFO macros' write data reached the flow's buffer limit, and it was not run on this release. Hold at the fast corner before placement is -11.9 ps on flop-to-macro write data in the capture unit and the interpolator. |
+| Timing | The cache misses 400 MHz alone by 258 ps on its allocate path before placement, where 1.28 ns of the path is two unbuffered high-fanout nets. The rebuilt refinement elaborates alone in 2.8 GB (86,618 word-level cells, 20,368 of them flops), and its unit synthesis ran past 80 minutes in technology mapping (ABC) at up to 9 GB without finishing on this release, so the refinement and its four-cycle loop have no timing figure. `make pnr` of `frc_memport` stopped at clock-tree synthesis in an earlier release, where hold repair on the FIFO macros' write data reached the flow's buffer limit, and it was not run on this release. Hold at the fast corner before placement is -11.9 ps on flop-to-macro write data in the capture unit and the interpolator. |
 | Full-size synthesis | `make synth` has not run to the end on the design with every unit in either build. With the rebuilt refinement the full-size runs have not been started, because they need the machine alone for several hours. |
+| CI time | `.ci/run` took 2,468 s on a clean clone with an empty HOME, above the half hour it aims at, mostly for `top_throughput` (1,110 s), its start-time twin (552 s) and `unit_refine` (662 s). |
 | Coverage | `make coverage` collects line, branch and cover-point data over every test of `make test`, and the top-level testbench writes its data in its own exit function. It has not yet run to the end over the whole suite. The 26 tests with data in an earlier release reached 98.9% of lines and 98.6% of branches of the files they reach, and 102 of the 115 cover points. Coverage is not part of the CI run, because the build and simulation cost of coverage at the top level has not been measured in full. |
 | Register shadowing at the top level | `top_shadow_midframe`, `top_shadow_hold` and `top_shadow_frame_start` write the phase step, latency and sync positions in mid-frame, under `CTRL.HOLD` and in the copy cycle of the frame start, and pass, as does `top_enable_restart`. The model follows only writes of `SEQ_LATENCY`, `SEQ_CTRL`, `CUT_THRESH`, `H_SYNC`, `V_SYNC`, `SYNC_POL` and `CTRL`. The first two cases allow underflow. |
 | Level synchronizer | `frc_sync_2ff` takes its destination reset only and is used for static configuration levels. |
