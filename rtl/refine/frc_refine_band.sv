@@ -88,29 +88,13 @@ module frc_refine_band
   assign cur_a = win_a_i[seg_q][step_slot_i[0]];
   assign cur_b = win_b_i[seg_q][step_slot_i[0]];
 
-  // Rotations run from the top bit down, so every stage keeps only the lines
-  // and columns that later stages still reach.
   function automatic frc_band_t extract(frc_window_t win, frc_win_line_t line, frc_win_col_t col);
     frc_window_t rows;
-    frc_win_row_t [BandLines-1:0] picked;
-    frc_band_t band;
+    frc_band_t   band;
 
-    rows = win;
-    for (int bit_idx = WinLineBits - 1; bit_idx >= 0; bit_idx--) begin
-      if (line[bit_idx]) begin
-        rows = frc_window_t'({rows, rows} >> (WinCols * PixBits * (1 << bit_idx)));
-      end
-    end
-    picked = rows[BandLines-1:0];
+    rows = frc_win_rotate_lines(win, line);
     for (int r = 0; r < BandLines; r++) begin
-      frc_win_row_t row;
-      row = picked[r];
-      for (int bit_idx = WinColBits - 1; bit_idx >= 0; bit_idx--) begin
-        if (col[bit_idx]) begin
-          row = frc_win_row_t'({row, row} >> (PixBits * (1 << bit_idx)));
-        end
-      end
-      band[r] = row[BandCols-1:0];
+      band[r] = (BandCols * PixBits)'(frc_win_rotate_row(rows[r], col));
     end
     return band;
   endfunction
