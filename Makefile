@@ -36,6 +36,7 @@ lint: $(addprefix lint-,$(BUILDS))
 lint-%:
 	verilator --lint-only -Wall --top-module $(TOP) -F rtl/frc_$*.f
 	slang --quiet --top $(TOP) -F rtl/frc_$*.f
+	slang --quiet -DFRC_ASAP7_MACROS --top $(TOP) -F rtl/frc_$*.f rtl/common/frc_asap7_macros.sv
 
 # ----------------------------------------------------------------------------
 # Elaboration: no latch, loop, undriven or multiply driven net

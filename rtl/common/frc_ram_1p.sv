@@ -96,7 +96,8 @@ module frc_ram_1p #(
           cols  = (Width + KindWidth[kind] - 1) / KindWidth[kind];
           count = tile_count(KindWidth[kind], KindDepth[kind], Width);
           bits  = count * KindWidth[kind] * KindDepth[kind];
-        end else if (cols > 0 && tail > 0 && KindWidth[tail_kind] < KindWidth[kind]) begin
+        end else if (tail_kind < NumKinds && cols > 0 && tail > 0 &&
+                     KindWidth[tail_kind] < KindWidth[kind]) begin
           main_count = tile_count(KindWidth[kind], KindDepth[kind], cols * KindWidth[kind]);
           tail_count = tile_count(KindWidth[tail_kind], KindDepth[tail_kind], tail);
           count = main_count + tail_count;
@@ -195,8 +196,13 @@ module frc_ram_1p #(
       logic [     WideBits-1:0] rdata_wide [Rows];
 
       assign macro_addr = MacroAddrBits'(addr_i);
-      assign row        = RowBits'(addr_i >> MacroAddrBits);
       assign wdata_wide = WideBits'(wdata_i[PartLow+:PartBits]);
+
+      if (Rows > 1) begin : gen_rows
+        assign row = RowBits'(addr_i >> MacroAddrBits);
+      end else begin : gen_one_row
+        assign row = '0;
+      end
 
       // The output row select follows the last read.
       always_ff @(posedge clk_i) begin

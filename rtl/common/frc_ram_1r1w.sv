@@ -135,9 +135,15 @@ module frc_ram_1r1w #(
 
     assign wr_macro_addr = MacroAddrBits'(wr_addr_i);
     assign rd_macro_addr = MacroAddrBits'(rd_addr_i);
-    assign wr_row        = RowBits'(wr_addr_i >> MacroAddrBits);
-    assign rd_row        = RowBits'(rd_addr_i >> MacroAddrBits);
     assign wr_data_wide  = WideBits'(wr_data_i);
+
+    if (Rows > 1) begin : gen_rows
+      assign wr_row = RowBits'(wr_addr_i >> MacroAddrBits);
+      assign rd_row = RowBits'(rd_addr_i >> MacroAddrBits);
+    end else begin : gen_one_row
+      assign wr_row = '0;
+      assign rd_row = '0;
+    end
 
     always_ff @(posedge clk_i) begin
       if (rd_en_i) begin
