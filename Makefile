@@ -93,7 +93,7 @@ throughput:
 	dv/tb/run.sh top_throughput_long
 
 # ----------------------------------------------------------------------------
-# Full-size synthesis and pre-placement timing on ASAP7, outside make test
+# Bottom-up synthesis and pre-placement timing on ASAP7, outside make test
 # ----------------------------------------------------------------------------
 synth:
 	syn/synth.sh

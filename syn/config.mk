@@ -7,10 +7,12 @@ FRC_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 # ----------------------------------------------------------------------------
 # Build and sources
 # ----------------------------------------------------------------------------
-# FRC_UNIT names a unit to run alone, for example frc_memport. The SDC
-# gives a unit with clk_in_i or clk_out_i that clock as well.
+# FRC_UNIT names the module of this run, for example frc_memport, and
+# FRC_BLACKBOXES the listed modules below it that have runs of their own.
+# The SDC gives a unit with clk_in_i or clk_out_i that clock as well.
 export FRC_BUILD       ?= tv
 export FRC_UNIT        ?=
+export FRC_BLACKBOXES  ?=
 export PLATFORM         = asap7
 
 ifeq ($(FRC_UNIT),)
@@ -21,11 +23,8 @@ export DESIGN_NAME      = $(FRC_UNIT)
 export DESIGN_NICKNAME  = frc_$(FRC_BUILD)_$(FRC_UNIT)
 endif
 
-# A unit alone takes the parameters that the top level gives it.
-ifeq ($(FRC_UNIT),frc_cache)
-export VERILOG_TOP_PARAMS = NumPorts 2
-endif
-
+# Every module is synthesized with its default parameters. The stitch of
+# the netlists refuses an instance that overrides them.
 FRC_FILE_LIST          := $(shell cat $(FRC_ROOT)/rtl/frc_$(FRC_BUILD).f)
 
 export VERILOG_FILES        = $(addprefix $(FRC_ROOT)/rtl/,$(filter %.sv,$(FRC_FILE_LIST))) \
@@ -40,6 +39,7 @@ export SDC_FILE             = $(FRC_ROOT)/syn/frc.sdc
 # ----------------------------------------------------------------------------
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
+export SYNTH_BLACKBOXES   = $(FRC_BLACKBOXES)
 export ADDER_MAP_FILE     =
 
 # ----------------------------------------------------------------------------

@@ -23,7 +23,23 @@ foreach lib $bc_libs {
   read_liberty -corner BC $lib
 }
 read_verilog $netlist
-link_design $top
+
+# This OpenSTA makes a black box of every missing module unless told not
+# to, so black boxes are allowed only when the run asks for them.
+set black_boxes 0
+if {[info exists ::env(FRC_BLACK_BOXES)]} {
+  set black_boxes $::env(FRC_BLACK_BOXES)
+}
+if {$black_boxes} {
+  puts "FRC_BLACK_BOXES allowed"
+  set linked [link_design $top]
+} else {
+  set linked [link_design -no_black_boxes $top]
+}
+if {!$linked} {
+  puts "FRC_LINK_FAILED $top"
+  exit 1
+}
 read_sdc $sdc_file
 set clocks {}
 foreach clock [get_clocks *] {
@@ -44,26 +60,24 @@ proc frc_pin_name {pin} {
   return [get_full_name $pin]
 }
 
-foreach corner {WC BC} {
-  foreach check {max min} {
-    foreach clock $clocks {
-      set paths [find_timing_paths -path_delay $check -corner $corner \
-                     -to [get_clocks $clock] -group_path_count 1 \
-                     -endpoint_path_count 1]
-      if {[llength $paths] == 0} {
-        puts "FRC_PATH corner=$corner check=$check clock=$clock slack=none"
-        continue
-      }
-      set path [lindex $paths 0]
-      set slack [get_property $path slack]
-      set start [frc_pin_name [get_property $path startpoint]]
-      set end [frc_pin_name [get_property $path endpoint]]
-      puts [format "FRC_PATH corner=%s check=%s clock=%s slack=%.1f start=%s end=%s" \
-                $corner $check $clock $slack $start $end]
-      if {$check eq "max"} {
-        report_checks -path_delay max -corner $corner -to [get_clocks $clock] \
-            -group_path_count 1 -format full -digits 1 -fields {fanout}
-      }
+foreach {corner check} {WC max BC min} {
+  foreach clock $clocks {
+    set paths [find_timing_paths -path_delay $check -corner $corner \
+                   -to [get_clocks $clock] -group_path_count 1 \
+                   -endpoint_path_count 1]
+    if {[llength $paths] == 0} {
+      puts "FRC_PATH corner=$corner check=$check clock=$clock slack=none"
+      continue
+    }
+    set path [lindex $paths 0]
+    set slack [get_property $path slack]
+    set start [frc_pin_name [get_property $path startpoint]]
+    set end [frc_pin_name [get_property $path endpoint]]
+    puts [format "FRC_PATH corner=%s check=%s clock=%s slack=%.1f start=%s end=%s" \
+              $corner $check $clock $slack $start $end]
+    if {$check eq "max"} {
+      report_checks -path_delay max -corner $corner -to [get_clocks $clock] \
+          -group_path_count 1 -format full -digits 1 -fields {fanout}
     }
   }
 }
@@ -79,12 +93,15 @@ foreach path [find_timing_paths -path_delay max -corner WC -to [get_clocks clk_c
 }
 
 # ----------------------------------------------------------------------------
-# Failing setup endpoints
+# Failing endpoints
 # ----------------------------------------------------------------------------
-foreach clock $clocks {
-  set paths [find_timing_paths -path_delay max -corner WC -to [get_clocks $clock] \
-                 -group_path_count 100000 -endpoint_path_count 1 -slack_max 0]
-  puts [format "FRC_FAILING clock=%s endpoints=%d" $clock [llength $paths]]
+foreach {corner check} {WC max BC min} {
+  foreach clock $clocks {
+    set paths [find_timing_paths -path_delay $check -corner $corner \
+                   -to [get_clocks $clock] -group_path_count 1000000 \
+                   -endpoint_path_count 1 -slack_max 0]
+    puts [format "FRC_FAILING clock=%s check=%s endpoints=%d" $clock $check [llength $paths]]
+  }
 }
 
 # ----------------------------------------------------------------------------

@@ -1,15 +1,20 @@
 #!/usr/bin/env bash
 # ============================================================================
-# synth.sh : full-size synthesis and pre-placement timing
+# synth.sh : bottom-up synthesis and pre-placement timing
 # ============================================================================
 # Usage: syn/synth.sh [tv|gaming ...]   (default: both builds)
-#        FRC_UNIT=frc_memport syn/synth.sh tv   (one unit alone)
+#        FRC_UNIT=frc_memport syn/synth.sh tv   (one unit alone, flat)
+#        SYNTH_JOBS=3                            (runs at once)
+#        SYNTH_SKIP="frc_refine frc_cache"       (left as black boxes, PARTIAL)
+#        SYNTH_FRESH=1                           (no netlist reused)
 set -uo pipefail
 
 root="$(cd "$(dirname "$0")/.." && pwd)"
 build_root="${BUILD_ROOT:-$root/build}"
 work="$build_root/synth"
 unit="${FRC_UNIT:-}"
+jobs="${SYNTH_JOBS:-3}"
+skip=" ${SYNTH_SKIP:-} "
 builds=("$@")
 if [ ${#builds[@]} -eq 0 ]; then
   builds=(tv gaming)
@@ -17,21 +22,12 @@ fi
 
 passed=0
 failed=0
+partial=0
 
 if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
   echo "synth.sh: FLOW_HOME does not point at OpenROAD-flow-scripts"
-  echo "0 passed, ${#builds[@]} failed"
+  echo "0 passed, ${#builds[@]} failed, 0 partial"
   exit 1
-fi
-
-mkdir -p "$work"
-orfs=(make -f "$FLOW_HOME/Makefile" "DESIGN_CONFIG=$root/syn/config.mk" "WORK_HOME=$work")
-if [ -n "$unit" ]; then
-  top="$unit"
-  clock_args=()
-else
-  top=frc_top
-  clock_args=(--clocks clk_core clk_in clk_out)
 fi
 
 # abc hangs on a long TMPDIR or a dumb terminal
@@ -40,50 +36,153 @@ if [ -z "${TERM:-}" ] || [ "$TERM" = dumb ]; then
   export TERM=xterm
 fi
 
+# ============================================================================
+# One synthesis run
+# ============================================================================
+# run_module BUILD MODULE BLACKBOXES FOLDER KEY
+run_module() {
+  local build=$1 module=$2 blackboxes=$3 folder=$4 key=$5
+  local netlist="$folder/results/asap7/frc_${build}_$module/base/1_2_yosys.v"
+
+  if [ -n "$key" ] && [ -s "$netlist" ] && [ "$(cat "$folder/key" 2>/dev/null)" = "$key" ]; then
+    echo reused >"$folder/state"
+    return 0
+  fi
+
+  rm -rf "$folder"
+  mkdir -p "$folder"
+  echo "synth.sh: synthesizing $module ($build build), log in $folder/synth.log"
+
+  # The netlist is the make target because the stock synth target also
+  # builds a database, which cannot link a netlist holding black boxes.
+  /usr/bin/time -f 'elapsed=%e peak_kb=%M' -o "$folder/time.txt" \
+    env FRC_BUILD="$build" FRC_UNIT="$module" FRC_BLACKBOXES="${blackboxes//,/ }" \
+    make -f "$FLOW_HOME/Makefile" "DESIGN_CONFIG=$root/syn/config.mk" "WORK_HOME=$folder" \
+    "$netlist" >"$folder/synth.log" 2>&1
+  if [ $? -eq 0 ] && [ -s "$netlist" ]; then
+    echo "$key" >"$folder/key"
+    echo run >"$folder/state"
+  else
+    echo failed >"$folder/state"
+  fi
+}
+
+# Start a job once fewer than SYNTH_JOBS are running
+throttle() {
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+}
+
 for build in "${builds[@]}"; do
   name="$build${unit:+.$unit}"
-  log="$work/$name.synth.log"
-  sta_log="$work/$name.sta.log"
-  report="$work/$name.report.txt"
-  results="$work/results/asap7/frc_$build${unit:+_$unit}/base"
-  netlist="$results/1_2_yosys.v"
+  build_work="$work/$name"
+  mkdir -p "$build_work"
 
   # ==========================================================================
-  # Synthesis
+  # Run plan
   # ==========================================================================
-  echo "synth.sh: synthesizing $top ($build build), log in $log"
-  FRC_BUILD=$build "${orfs[@]}" clean_synth >/dev/null 2>&1
-  if ! FRC_BUILD=$build "${orfs[@]}" synth >"$log" 2>&1 || [ ! -s "$netlist" ]; then
-    tail -n 20 "$log"
-    echo "FAIL $name synthesis"
+  if [ -n "$unit" ]; then
+    plan="$unit - -"
+    top="$unit"
+  elif ! plan="$(python3 "$root/syn/hier.py" plan --root "$root" --build "$build" \
+    --modules "$root/syn/modules.txt")"; then
+    echo "FAIL $name run plan"
+    failed=$((failed + 1))
+    continue
+  else
+    top=frc_top
+  fi
+
+  modules=()
+  skipped=()
+  while read -r module key blackboxes; do
+    if [[ "$skip" == *" $module "* ]]; then
+      skipped+=("$module")
+      continue
+    fi
+    modules+=("$module")
+    [ -n "${SYNTH_FRESH:-}" ] && key=-
+    [ "$blackboxes" = - ] && blackboxes=
+    throttle
+    run_module "$build" "$module" "$blackboxes" "$build_work/$module" "${key#-}" &
+  done <<<"$plan"
+  wait
+
+  # ==========================================================================
+  # Stitch
+  # ==========================================================================
+  netlists=()
+  synth_failed=0
+  for module in "${modules[@]}"; do
+    folder="$build_work/$module"
+    if [ "$(cat "$folder/state" 2>/dev/null)" = failed ]; then
+      tail -n 20 "$folder/synth.log"
+      echo "FAIL $name $module synthesis"
+      synth_failed=1
+    fi
+    netlists+=("$module=$folder/results/asap7/frc_${build}_$module/base/1_2_yosys.v")
+  done
+  if [ $synth_failed -ne 0 ] || ! python3 "$root/syn/hier.py" stitch --root "$root" \
+    --build "$build" --modules "$root/syn/modules.txt" --out "$build_work/stitched" \
+    --netlist "${netlists[@]}"; then
+    echo "FAIL $name"
     failed=$((failed + 1))
     continue
   fi
 
   # ==========================================================================
-  # Timing and figures
+  # Timing
   # ==========================================================================
-  wc_libs="$(FRC_BUILD=$build "${orfs[@]}" -s print-WC_LIB_FILES | sed 's/^WC_LIB_FILES://')"
-  bc_libs="$(FRC_BUILD=$build "${orfs[@]}" -s print-BC_LIB_FILES | sed 's/^BC_LIB_FILES://')"
-  FRC_BUILD=$build FRC_TOP="$top" FRC_NETLIST="$netlist" FRC_SDC="$root/syn/frc.sdc" \
-    FRC_WC_LIBS="$wc_libs" FRC_BC_LIBS="$bc_libs" \
-    sta -no_init -no_splash -exit "$root/syn/sta.tcl" >"$sta_log" 2>&1
-  sta_status=$?
+  # The top level is timed with its own clocks and every module alone with
+  # the unit clocks, on the stitched netlist below it.
+  orfs=(make -s -f "$FLOW_HOME/Makefile" "DESIGN_CONFIG=$root/syn/config.mk")
+  wc_libs="$(FRC_BUILD=$build "${orfs[@]}" print-WC_LIB_FILES | sed 's/^WC_LIB_FILES://')"
+  bc_libs="$(FRC_BUILD=$build "${orfs[@]}" print-BC_LIB_FILES | sed 's/^BC_LIB_FILES://')"
+  mkdir -p "$build_work/sta"
+  sta_logs=()
+  runs=()
+  for module in "${modules[@]}"; do
+    sta_log="$build_work/sta/$module.log"
+    sta_logs+=("$module=$sta_log")
+    runs+=("$module=$build_work/$module")
+    black_boxes=0
+    for skipped_module in "${skipped[@]}"; do
+      if grep -q "^ *$skipped_module " "$build_work/stitched/$module.v"; then
+        black_boxes=1
+      fi
+    done
+    throttle
+    FRC_BUILD=$build FRC_TOP="$module" FRC_NETLIST="$build_work/stitched/$module.v" \
+      FRC_SDC="$root/syn/frc.sdc" FRC_WC_LIBS="$wc_libs" FRC_BC_LIBS="$bc_libs" \
+      FRC_BLACK_BOXES=$black_boxes \
+      sta -no_init -no_splash -exit "$root/syn/sta.tcl" >"$sta_log" 2>&1 &
+  done
+  wait
 
+  # ==========================================================================
+  # Figures
+  # ==========================================================================
+  report="$build_work/report.txt"
   # shellcheck disable=SC2086
-  python3 "$root/syn/report.py" --build "$name" --top "$top" "${clock_args[@]}" \
-    --netlist "$netlist" --sta-log "$sta_log" --libs $wc_libs >"$report" 2>&1
+  python3 "$root/syn/report.py" --build "$name" --top "$top" \
+    --netlist "$build_work/stitched/$top.v" --libs $wc_libs \
+    --modules "${modules[@]}" --skipped "${skipped[@]}" \
+    --sta "${sta_logs[@]}" --runs "${runs[@]}" >"$report" 2>&1
   report_status=$?
   cat "$report"
 
-  if [ $sta_status -ne 0 ] || [ $report_status -ne 0 ]; then
-    echo "FAIL $name report (sta exit $sta_status, report exit $report_status)"
+  if [ $report_status -ne 0 ]; then
+    echo "FAIL $name report (exit $report_status)"
     failed=$((failed + 1))
+  elif [ ${#skipped[@]} -gt 0 ]; then
+    echo "PARTIAL $name (black boxes: ${skipped[*]})"
+    partial=$((partial + 1))
   else
     echo "PASS $name"
     passed=$((passed + 1))
   fi
 done
 
-echo "$passed passed, $failed failed"
-[ $failed -eq 0 ]
+echo "$passed passed, $failed failed, $partial partial"
+[ $failed -eq 0 ] && [ $partial -eq 0 ]

@@ -88,7 +88,7 @@ share a ccache folder under `BUILD_ROOT` when ccache is installed.
 | `make lock` | The 2,000-frame lock runs of the timing units (about 30 minutes, outside CI) |
 | `make quality` | Picture quality of the motion model on generated clips against ffmpeg's minterpolate (about 4 minutes, outside CI) |
 | `make throughput` | The long top-level throughput run at 3840x256 (outside CI) |
-| `make synth` | Full-size synthesis of both builds on ASAP7 and timing of the netlist before placement (hours, outside CI) |
+| `make synth` | Bottom-up synthesis of both builds on ASAP7, one run per module listed in `syn/modules.txt`, and timing of the stitched netlist before placement (hours, outside CI) |
 | `make pnr` | The stock OpenROAD flow on single core-domain units, `PNR_UNITS` naming them (outside CI) |
 
 Top-level cases live in `dv/tests/cases/` and run alone with
@@ -153,13 +153,30 @@ detector and servo were added. It gave 582,029 cells, 51,416 flops,
 design with every unit has no full-size figure in either build (see the
 known issues).
 
-Units were also synthesized and timed alone (`make synth` with `FRC_UNIT`,
-television build, before placement). The unit SDC gives each port 40% of
-the cycle outside the unit, so a path from an input port straight to an
-output port has 20% of the cycle, which is tighter than at the top level.
-The following table gives the worst clk_core setup slack at the slow corner
-of each unit that finished. The median, occlusion and cadence figures come
-from an earlier release's RTL.
+`make synth` works bottom-up. Each module listed in `syn/modules.txt` is
+synthesized once per build in a stock OpenROAD flow run of its own, flat
+inside, and every other listed module that it instantiates is left to its
+own run as a black box. The list holds the units of `frc_top` and can take
+modules below a unit. `frc_top` is the last run and keeps only its glue.
+`SYNTH_JOBS` runs (3 by default) go at once, because technology mapping of a
+large unit can take 9 GB. The netlists are stitched into one hierarchical
+netlist per build, which is timed with the top-level SDC. Every module is
+also timed alone on its part of that netlist with the unit SDC, which gives
+the figure to fix in the unit. A listed module must be instantiated with its
+default parameters, and the stitch stops on any other instance. A run is
+reused while the hash of its sources, defines and flow configuration is
+unchanged (`SYNTH_FRESH=1` runs everything again). Modules named in
+`SYNTH_SKIP` are not synthesized and stay black boxes in timing, and such a
+build is reported as PARTIAL rather than passed. `FRC_UNIT` synthesizes one
+unit alone and flat.
+
+The unit SDC gives each port 40% of the cycle outside the unit, so a path
+from an input port straight to an output port has 20% of the cycle, which is
+tighter than at the top level. The following table gives the worst clk_core
+setup slack at the slow corner of each unit that finished when synthesized
+alone (`make synth` with `FRC_UNIT`, television build, before placement).
+The median, occlusion and cadence figures come from an earlier release's
+RTL.
 
 | Unit | Cells, flops, area with macros | Worst setup slack | Worst path |
 |---|---|---|---|
