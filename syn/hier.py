@@ -51,7 +51,8 @@ class Sources:
                 self.packages.append(path)
             for name in MODULE_RE.findall(text):
                 if name in self.module_file:
-                    raise SystemExit(f'hier.py: module {name} is defined twice in the {build} build')
+                    raise SystemExit(f'hier.py: module {name} is defined twice in the '
+                                     f'{build} build')
                 self.module_file[name] = path
                 self.instances[name] = set(INSTANCE_RE.findall(text))
         for name in self.instances:
@@ -172,7 +173,8 @@ def token(name):
 def read_netlist(path):
     with open(path) as handle:
         text = handle.read()
-    return {match.group(1).lstrip('\\'): match.group(0) for match in NETLIST_MODULE_RE.finditer(text)}
+    return {match.group(1).lstrip('\\'): match.group(0)
+            for match in NETLIST_MODULE_RE.finditer(text)}
 
 
 def cell_types(text):
@@ -230,10 +232,10 @@ def check_parameters(sources, listed, modules):
                 given = dict(re.findall(r'\.(\w+)\(([^()]*)\)', match.group(2)))
                 # Local parameters are listed as well and are left out
                 for parameter in sorted(set(given) & set(defaults[child])):
-                    text_value = given[parameter]
-                    if defaults[child][parameter] != value(text_value):
+                    given_value = value(given[parameter])
+                    if defaults[child][parameter] != given_value:
                         problems.append(f'{name} ({run} run) instantiates {child} as '
-                                        f'{match.group(3)} with {parameter} = {text_value}, '
+                                        f'{match.group(3)} with {parameter} = {given_value}, '
                                         f'but {child} is synthesized with its default '
                                         f'{defaults[child][parameter]}')
             text = pattern.sub(lambda match: match.group(1) + child + ' ' + match.group(3), text)

@@ -296,7 +296,7 @@ def main():
             problems.append(f'{module}: no timing log')
             continue
         logs[module] = read_sta(sta_logs[module], skipped)
-        label = module if module != args.top or args.top != 'frc_top' else 'frc_top (chip)'
+        label = 'frc_top (chip)' if module == 'frc_top' else module
         for row in timing_rows(label, logs[module], problems):
             print(row)
         problems.extend(f'{module}: {error}' for error in logs[module]['errors'])

@@ -3,10 +3,7 @@
 # synth.sh : bottom-up synthesis and pre-placement timing
 # ============================================================================
 # Usage: syn/synth.sh [tv|gaming ...]   (default: both builds)
-#        FRC_UNIT=frc_memport syn/synth.sh tv   (one unit alone, flat)
-#        SYNTH_JOBS=3                            (runs at once)
-#        SYNTH_SKIP="frc_refine frc_cache"       (left as black boxes, PARTIAL)
-#        SYNTH_FRESH=1                           (no netlist reused)
+#        FRC_UNIT=frc_memport syn/synth.sh tv   (one unit alone)
 set -uo pipefail
 
 root="$(cd "$(dirname "$0")/.." && pwd)"

@@ -153,22 +153,24 @@ detector and servo were added. It gave 582,029 cells, 51,416 flops,
 design with every unit has no full-size figure in either build (see the
 known issues).
 
-`make synth` works bottom-up. Each module listed in `syn/modules.txt` is
-synthesized once per build in a stock OpenROAD flow run of its own, flat
-inside, and every other listed module that it instantiates is left to its
-own run as a black box. The list holds the units of `frc_top` and can take
-modules below a unit. `frc_top` is the last run and keeps only its glue.
-`SYNTH_JOBS` runs (3 by default) go at once, because technology mapping of a
-large unit can take 9 GB. The netlists are stitched into one hierarchical
-netlist per build, which is timed with the top-level SDC. Every module is
-also timed alone on its part of that netlist with the unit SDC, which gives
-the figure to fix in the unit. A listed module must be instantiated with its
-default parameters, and the stitch stops on any other instance. A run is
-reused while the hash of its sources, defines and flow configuration is
-unchanged (`SYNTH_FRESH=1` runs everything again). Modules named in
-`SYNTH_SKIP` are not synthesized and stay black boxes in timing, and such a
-build is reported as PARTIAL rather than passed. `FRC_UNIT` synthesizes one
-unit alone and flat.
+`make synth` works bottom-up, and `syn/synth.sh tv` runs the television
+build alone. Each module listed in `syn/modules.txt` is synthesized once per
+build in a stock OpenROAD flow run of its own, flat inside, and every other
+listed module that it instantiates is left to its own run as a black box.
+The list holds the units of `frc_top` and can take modules below a unit.
+`frc_top` is the last run and keeps only its glue. `SYNTH_JOBS` runs (3 by
+default) go at once, because technology mapping of a large unit can take
+9 GB. The netlists are stitched into one hierarchical netlist per build,
+which is timed with the top-level SDC, and every module is also timed on its
+own part of that netlist with the unit SDC. A listed module must be
+instantiated with its default parameters, and the stitch stops on any other
+instance. A run is reused while the hash of its sources, defines and flow
+configuration is unchanged (`SYNTH_FRESH=1` runs everything again). The
+report of each build is written to `BUILD_ROOT/synth/<build>/report.txt`.
+
+Modules named in `SYNTH_SKIP` are not synthesized and stay black boxes in
+timing, so the build is reported as PARTIAL and never as passed.
+`FRC_UNIT` synthesizes one unit alone and flat.
 
 The unit SDC gives each port 40% of the cycle outside the unit, so a path
 from an input port straight to an output port has 20% of the cycle, which is
