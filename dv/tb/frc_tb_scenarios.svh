@@ -38,7 +38,7 @@ logic        [31:0] enable_values           [string];
 logic        [31:0] shadow_values           [string];
 
 // Shadowed registers, as the checkers read them from run_info.txt
-localparam int NumShadowed = 30;
+localparam int NumShadowed = 31;
 localparam string ShadowedRegs[NumShadowed] = '{
     "CTRL",
     "PIC_SIZE",
@@ -60,6 +60,7 @@ localparam string ShadowedRegs[NumShadowed] = '{
     "SEARCH",
     "COARSE_CTRL",
     "COARSE_SEED",
+    "COARSE_PENALTY",
     "REFINE_CTRL",
     "OCC_CTRL",
     "FADE_CTRL",
@@ -73,11 +74,12 @@ localparam string ShadowedRegs[NumShadowed] = '{
 };
 
 // Registers a case may set with +REG_<name>=<hex>, written before the enable
-localparam int NumCaseRegs = 13;
+localparam int NumCaseRegs = 14;
 localparam string CaseRegs[NumCaseRegs] = '{
     "SEARCH",
     "COARSE_CTRL",
     "COARSE_SEED",
+    "COARSE_PENALTY",
     "REFINE_CTRL",
     "OCC_CTRL",
     "FADE_CTRL",
