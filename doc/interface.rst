@@ -604,9 +604,10 @@ repeats that the detector discards, and the number of frames listed while
 locked is ``IN_FRAME`` less ``CADENCE_REPEAT``.
 
 While locked, a unique frame is listed up to three input periods after the
-film time of the frame before it in 3:2, and two in 2:2, instead of one. So
-``SEQ_LATENCY`` must cover three input periods plus the capture time for
-film, or B is missing and the frame is a copy (``SOURCE_LATE``).
+film time of the frame before it in 3:2, and two in 2:2, instead of one. For
+film, ``T_max`` in the latency rule of the section "Buffer Ownership" is
+therefore three input periods, or B is missing and the frame is a copy
+(``SOURCE_LATE``).
 
 Timing
 ------
@@ -814,14 +815,27 @@ of the newest scheduled frame. It returns to FREE when it is no longer listed,
 its count is zero and the cache has invalidated every line tagged with it. If
 no buffer is FREE at a start of frame, capture discards the frame.
 
-The latency and the buffer count must suit the range of input rates. The
-latency must cover the longest source interval plus the capture time, so that
-B is listed when a frame needs it. The buffers must then hold every frame from
-A onward at the highest input rate, plus two being written, which gives
-``NUM_BUF >= ceil(L / T_min) + 3`` for a shortest source interval ``T_min``.
-A gaming panel that shows a 30 frames per second game needs a latency of about
-37 ms, and at 240 frames per second this asks for 12 buffers, so the gaming
-build holds 16.
+The latency and the buffer count must suit the range of input rates. Frame
+n+1 is scheduled at S(n), one output frame before it starts, and its B must
+already be listed then. B is stamped at most one source interval after A, and
+t_A is at or before T, so the latency must meet
+
+.. code-block:: text
+
+   L >= T_max + C + E
+
+with ``T_max`` the longest source interval, C the capture time from the stamp
+of a source frame to its listing, and E the longest expected frame length
+``E(n)``, all in core cycles. With A at or before T, B is not yet listed at
+S(n) when ``T - t_A < (t_B - t_A) + C + E(n) - L``, with C the capture time of
+B, and the frame is then a copy of A that counts ``SOURCE_LATE`` (case 2 of
+the section "Special cases"). The rule excludes this for every T.
+
+The buffers must then hold every frame from A onward at the highest input
+rate, plus two being written, which gives ``NUM_BUF >= ceil(L / T_min) + 3``
+for a shortest source interval ``T_min``. A 30 frames per second game on a
+240 Hz panel needs a latency of about 41 ms, and at 240 frames per second this
+asks for 13 buffers, so the gaming build holds 16.
 
 Each buffer carries a bank bit for the cache. The bit is set when the buffer
 is first scheduled, to the opposite of its partner in the pair, and is held
@@ -1154,13 +1168,13 @@ commanded target lies within half a line of it, apart from the error of
 between two sources, and the sequencer gives it the interpolated phase of
 its own T.
 
-For a new source to be known when its frame is commanded, the latency must
-cover the longest source interval, the capture time and ``V_MAX`` lines, in
-addition to the rule of the section "Buffer Ownership". Note that the two
-rules together limit the range of source rates. A 30 frames per second game
-on a panel with a 48 Hz minimum needs a latency of about 58 ms, and with 16
-buffers the shortest source interval must then be at least L / 13, about
-4.5 ms, so such a game may not also run at 240 frames per second.
+In this build E in the latency rule of the section "Buffer Ownership" is
+``V_MAX`` lines, which also lets a new source be known when its frame is
+commanded. Note that the latency and buffer rules together limit the range of
+source rates. A 30 frames per second game on a panel with a 48 Hz minimum
+needs a latency of about 58 ms, and with 16 buffers the shortest source
+interval must then be at least L / 13, about 4.5 ms, so such a game may not
+also run at 240 frames per second.
 
 ``INPUT_LOSS`` is counted once when 8 frame starts that the core does not
 ignore pass without a listed source frame. ``VRR_INSERT`` is not counted from
@@ -1475,9 +1489,11 @@ Order  Candidate   Pass 1               Pass 2
 7      Spatial 1   S1 = V1(bx-1, by)    S1 = V2(bx+1, by)
 =====  ==========  ===================  ===================
 
-A candidate taken from a block outside the grid is the zero vector, and so
-are the temporal candidates and G when there is no previous final field. Every
-candidate is clamped to the search range before it is matched. The cost of a
+A candidate taken from a block outside the grid is the zero vector. When
+there is no previous final field, G in both passes and the two temporal
+candidates of pass 1 are the zero vector. Pass 2 still takes its temporal
+candidates from V1. Every candidate is clamped to the search range before it
+is matched. The cost of a
 candidate is its SAD plus the penalty of its kind, saturating at 4095. The
 penalties are ``COARSE_PENALTY.ZERO`` for the zero candidate,
 ``COARSE_PENALTY.GLOBAL`` for G, ``COARSE_PENALTY.TEMPORAL`` for both temporal
@@ -3258,6 +3274,7 @@ Offset   Name             Type  Fields                                          
                                 [14:12] BOOST, [23:16] TRIM
 0x068    SERVO_GAIN       S     [15:0] KP, [31:16] KI                               0
 0x06C    SERVO_OFFSET     S     [31:0] CYCLES, offset in core cycles, signed        0
+0x070    RESCUE           S     [2:0] MARK, rescue read lead in output lines        2
 0x074    LOCK_THRESH      S     [15:0] LOCK, [31:16] UNLOCK, core cycles            0
 0x078    VRR_LIMITS       S     [11:0] V_MIN, [27:16] V_MAX, lines                  0
 0x080    MEM_QOS          RW    [3:0] capture, [7:4] cache, [11:8] rescue,          0x44E8F
