@@ -1489,18 +1489,18 @@ Order  Candidate   Pass 1               Pass 2
 7      Spatial 1   S1 = V1(bx-1, by)    S1 = V2(bx+1, by)
 =====  ==========  ===================  ===================
 
-A candidate taken from a block outside the grid is the zero vector. When
-there is no previous final field, G in both passes and the two temporal
-candidates of pass 1 are the zero vector. Pass 2 still takes its temporal
-candidates from V1. Every candidate is clamped to the search range before it
-is matched. The cost of a
-candidate is its SAD plus the penalty of its kind, saturating at 4095. The
-penalties are ``COARSE_PENALTY.ZERO`` for the zero candidate,
+A candidate taken from a block outside the grid is the zero vector. When there
+is no previous final field, G in both passes and the two temporal candidates
+of pass 1 are the zero vector. Pass 2 still takes its temporal candidates from
+V1. Every candidate is clamped to the search range before it is matched. The
+cost of a candidate is its SAD plus the penalty of its kind, saturating at
+4095. The penalties are ``COARSE_PENALTY.ZERO`` for the zero candidate,
 ``COARSE_PENALTY.GLOBAL`` for G, ``COARSE_PENALTY.TEMPORAL`` for both temporal
 candidates, ``COARSE_PENALTY.SPATIAL`` for both spatial candidates and
-``COARSE_CTRL.PENALTY`` for the two random updates. The block takes the candidate with the smallest
-cost, and of equal costs the one earlier in the order. Its vector is reliable
-when that cost is at most ``COARSE_CTRL.THRESH``.
+``COARSE_CTRL.PENALTY`` for the two random updates. The block takes the
+candidate with the smallest cost, and of equal costs the one earlier in the
+order. Its vector is reliable when that cost is at most
+``COARSE_CTRL.THRESH``.
 
 The random updates come from a 32-bit xorshift generator. It is loaded with
 ``COARSE_SEED`` (1 when the register is zero) at the start of pass 1 of every
