@@ -9,6 +9,7 @@ here="$(cd "$(dirname "$0")" && pwd)"
 root="$(cd "$here/../../.." && pwd)"
 rtl="${RTL_ROOT:-$root/rtl}"
 build="${BUILD_ROOT:-$root/build}/unit_refine"
+jobs="${UNIT_JOBS:-4}"
 tests=("$@")
 if [ ${#tests[@]} -eq 0 ]; then
   mapfile -t tests < <(python3 "$here/cases.py" --list)
@@ -35,18 +36,19 @@ if [ $? -ne 0 ]; then
   exit 1
 fi
 
-pass=0
-fail=0
-for test in "${tests[@]}"; do
-  dir="$build/$test"
-  log="$dir/run.log"
-  rm -rf "$dir"
-  mkdir -p "$dir"
+# ----------------------------------------------------------------------------
+# One case
+# ----------------------------------------------------------------------------
+# The report and the verdict go to files of the case, so that cases can run
+# side by side and still be printed in list order.
+run_case() {
+  local test=$1 dir="$build/$1"
+  local log="$dir/run.log" status check_status tb_summary check_summary
   if ! python3 "$here/cases.py" --make "$test" --dir "$dir" > "$dir/make.log" 2>&1; then
-    fail=$((fail + 1))
     echo "FAIL $test (case not made)"
     tail -n 5 "$dir/make.log"
-    continue
+    echo FAIL > "$dir/verdict"
+    return
   fi
   "$build/obj/frc_refine_tb" +CASE="$dir" +verilator+seed+5 > "$log" 2>&1
   status=$?
@@ -56,16 +58,55 @@ for test in "${tests[@]}"; do
   check_summary="$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$dir/check.log" | tail -n 1)"
   if [ $status -eq 0 ] && [[ "$tb_summary" == *" 0 failed" ]] \
      && [ $check_status -eq 0 ] && [[ "$check_summary" == *" 0 failed" ]]; then
-    pass=$((pass + 1))
     echo "PASS $test (testbench ${tb_summary}, checker ${check_summary})"
+    echo PASS > "$dir/verdict"
   else
-    fail=$((fail + 1))
     echo "FAIL $test (exit $status/$check_status, testbench ${tb_summary:-no summary}, checker ${check_summary:-no summary})"
     grep -E 'FAIL|Error|Assertion|%Warning|Traceback' "$log" "$dir/check.log" | head -n 10
-    # A mutant run needs only the first failing case
-    [ -n "${FRC_STOP_ON_FAIL:-}" ] && break
+    echo FAIL > "$dir/verdict"
   fi
   grep -hE '^(measure|note):' "$log" "$dir/check.log" || true
+}
+
+any_failed() {
+  local test
+  for test in "${started[@]}"; do
+    [ "$(cat "$build/$test/verdict" 2>/dev/null)" = FAIL ] && return 0
+  done
+  return 1
+}
+
+# ----------------------------------------------------------------------------
+# Cases, UNIT_JOBS at a time
+# ----------------------------------------------------------------------------
+# A mutant run needs only the first failing case, so with FRC_STOP_ON_FAIL
+# no case starts after a failure and the report ends at the first failure.
+started=()
+for test in "${tests[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+  [ -n "${FRC_STOP_ON_FAIL:-}" ] && any_failed && break
+  rm -rf "$build/$test"
+  mkdir -p "$build/$test"
+  run_case "$test" > "$build/$test/report.txt" 2>&1 &
+  started+=("$test")
+done
+wait
+
+# ----------------------------------------------------------------------------
+# Report in list order
+# ----------------------------------------------------------------------------
+# A case that ended without a verdict was killed and counts as a failure.
+pass=0
+fail=0
+for test in "${started[@]}"; do
+  cat "$build/$test/report.txt"
+  if [ "$(cat "$build/$test/verdict" 2>/dev/null)" = PASS ]; then
+    pass=$((pass + 1))
+  else
+    [ -f "$build/$test/verdict" ] || echo "FAIL $test (no verdict)"
+    fail=$((fail + 1))
+    [ -n "${FRC_STOP_ON_FAIL:-}" ] && break
+  fi
 done
 
 echo "$pass passed, $fail failed"
