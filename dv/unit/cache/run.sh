@@ -15,7 +15,7 @@ if [ ${#tests[@]} -eq 0 ]; then
 fi
 
 mkdir -p "$build"
-verilator --binary --timing --assert -O2 -j 0 \
+verilator --binary --timing --assert -O2 -j "${VERILATOR_JOBS:-2}" \
   -Wno-fatal -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
   -I"${RTL_ROOT:-$root/rtl}/common" \
   --top-module frc_cache_tb -Mdir "$build/obj" -o frc_cache_tb \

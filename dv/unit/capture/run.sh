@@ -32,7 +32,7 @@ rtl=(
   dv/unit/capture/tb_frc_capture.sv
 )
 
-if ! verilator --binary --timing --assert -O2 -j 0 --timescale 1ps/1ps --no-sched-zero-delay \
+if ! verilator --binary --timing --assert -O2 -j "${VERILATOR_JOBS:-2}" --timescale 1ps/1ps --no-sched-zero-delay \
     -I"${RTL_ROOT:-rtl}/common" --top-module tb_frc_capture \
     -Mdir "${out}/obj" -o sim "${rtl[@]}" >"${out}/build.log" 2>&1; then
   cat "${out}/build.log"

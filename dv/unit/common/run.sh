@@ -45,7 +45,7 @@ for test in "${tests[@]}"; do
     files+=("$root/dv/unit/common/$f")
   done
   echo "== $test"
-  if ! verilator --binary --timing --assert --x-assign unique --x-initial unique --no-sched-zero-delay -j 0 --timescale 1ns/1ps \
+  if ! verilator --binary --timing --assert --x-assign unique --x-initial unique --no-sched-zero-delay -j "${VERILATOR_JOBS:-2}" --timescale 1ns/1ps \
       -I"$common" -I"$root/dv/unit/common" \
       ${defines[$test]:-} --top-module "$test" --Mdir "$dir/obj" -o "$test" \
       "${rtl[@]}" "${files[@]}" >"$dir/build.log" 2>&1; then

@@ -23,7 +23,7 @@ files=(
 )
 
 echo "== $test"
-if ! verilator --binary --timing --assert --x-assign unique --x-initial unique --no-sched-zero-delay -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -j 0 --timescale 1ns/1ps \
+if ! verilator --binary --timing --assert --x-assign unique --x-initial unique --no-sched-zero-delay -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -j "${VERILATOR_JOBS:-2}" --timescale 1ns/1ps \
     -I"${RTL_ROOT:-$root/rtl}/common" -I"$root/dv/unit/common" \
     --top-module "$test" --Mdir "$dir/obj" -o "$test" \
     "${files[@]}" >"$dir/build.log" 2>&1; then

@@ -9,7 +9,7 @@ name=seq_bufmgr
 out="${BUILD_ROOT:-build}/${name}"
 mkdir -p "${out}"
 
-verilator --binary --timing --assert --timescale 1ns/1ps -O2 -j 0 \
+verilator --binary --timing --assert --timescale 1ns/1ps -O2 -j "${VERILATOR_JOBS:-2}" \
   -I"${RTL_ROOT:-rtl}/common" --top-module frc_seq_bufmgr_tb \
   -Mdir "${out}/obj" -o sim \
   "${RTL_ROOT:-rtl}/pkg/frc_pkg.sv" "${RTL_ROOT:-rtl}/seq/frc_seq_pkg.sv" "${RTL_ROOT:-rtl}/common/frc_ram_1r1w.sv" "${RTL_ROOT:-rtl}/common/frc_fifo.sv" \

@@ -9,7 +9,7 @@ name=seq_divider
 out="${BUILD_ROOT:-build}/${name}"
 mkdir -p "${out}"
 
-verilator --binary --timing --assert --timescale 1ns/1ps -O2 -j 0 \
+verilator --binary --timing --assert --timescale 1ns/1ps -O2 -j "${VERILATOR_JOBS:-2}" \
   -I"${RTL_ROOT:-rtl}/common" --top-module frc_seq_divider_tb \
   -Mdir "${out}/obj" -o sim \
   "${RTL_ROOT:-rtl}/pkg/frc_pkg.sv" "${RTL_ROOT:-rtl}/seq/frc_seq_pkg.sv" "${RTL_ROOT:-rtl}/seq/frc_seq_divider.sv" \

@@ -11,7 +11,7 @@ mkdir -p "${out}"
 
 # The model mixes int and longint freely; the RTL is linted on its own.
 # The run is short, so its C++ is built unoptimized to save build time.
-verilator --binary --timing --assert --timescale 1ns/1ps -O2 -j 0 -CFLAGS -O0 \
+verilator --binary --timing --assert --timescale 1ns/1ps -O2 -j "${VERILATOR_JOBS:-2}" -CFLAGS -O0 \
   -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
   -I"${RTL_ROOT:-rtl}/common" --top-module frc_sequencer_tb \
   -Mdir "${out}/obj" -o sim \
