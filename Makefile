@@ -87,10 +87,12 @@ quality:
 	python3 dv/quality/quality.py --work $(BUILD_ROOT)/quality
 
 # ----------------------------------------------------------------------------
-# Long throughput run at 3840x256, outside make test
+# Long throughput runs at 3840x128 and 3840x256, outside make test
 # ----------------------------------------------------------------------------
+# The 3840x256 run can outlast the 30-minute time-out of make test, so this
+# target allows four hours per test.
 throughput:
-	dv/tb/run.sh top_throughput_long
+	TEST_TIMEOUT=$${TEST_TIMEOUT:-14400} dv/run_tests.sh dv/throughput.list
 
 # ----------------------------------------------------------------------------
 # Full-size synthesis and pre-placement timing on ASAP7, outside make test
