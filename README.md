@@ -75,7 +75,9 @@ The targets run side by side and each prints its output when it ends. The
 mutants start after `make test` and take its results on the unchanged design.
 `make test` runs `JOBS` tests at once (`nproc` by default), longest first by
 the previous run's times, and prints results in list order. Verilator builds
-share a ccache folder under `BUILD_ROOT` when ccache is installed.
+share a ccache folder under `BUILD_ROOT` when ccache is installed. A unit
+test build compiles with `VERILATOR_JOBS` threads (2 by default), and
+`unit_refine` runs `UNIT_JOBS` of its cases at once (4 by default).
 
 | Target | What it runs |
 |---|---|
@@ -87,7 +89,7 @@ share a ccache folder under `BUILD_ROOT` when ccache is installed.
 | `make formal` | SymbiYosys proofs at small sizes in `dv/formal/`, each with its Verilator twin |
 | `make lock` | The 2,000-frame lock runs of the timing units (about 30 minutes, outside CI) |
 | `make quality` | Picture quality of the motion model on generated clips against ffmpeg's minterpolate (about 4 minutes, outside CI) |
-| `make throughput` | The long top-level throughput run at 3840x256 (outside CI) |
+| `make throughput` | The long top-level throughput runs of `dv/throughput.list` (`top_throughput` and `top_throughput_blank` at 3840x128, `top_throughput_long` at 3840x256), summarized as in `make test` (outside CI) |
 | `make synth` | Full-size synthesis of both builds on ASAP7 and timing of the netlist before placement (hours, outside CI) |
 | `make pnr` | The stock OpenROAD flow on single core-domain units, `PNR_UNITS` naming them (outside CI) |
 
@@ -96,7 +98,7 @@ Top-level cases live in `dv/tests/cases/` and run alone with
 model in `dv/model/` checks the captured frames, the descriptors, the vector
 fields, every output pixel, buffer ownership and the status registers after
 the run. `make test` runs short versions of the lock, quality and throughput
-measurements (`unit_lock`, `quality_short`, `top_throughput`).
+measurements (`unit_lock`, `quality_short`, `top_throughput_short`).
 
 ## Repository
 
@@ -117,7 +119,8 @@ the make target that ran it.
 |---|---|---|---|
 | Coarse estimator, both passes of a field, 250-cycle memory | 2.17 M cycles for 3840x2160 (128,421 at 3840x128, scaled), 0.97 M for 2560x1440 | 3.0 M, 1.5 M | `make test`, `unit_coarse` (perf4k, perf_gaming) |
 | Coarse estimator, 250-cycle memory shared as at the top level (four reads, 20 other bursts on the read data) | 2.43 M cycles for 3840x2160 (287,467 at 3840x256, scaled) | 3.0 M | `make test`, `unit_coarse` (perf4k_shared) |
-| Coarse estimator at the top level, first quarter-line or field-row read to last field write, full-range pan | 2.47 M cycles for 3840x2160 (146,462 at 3840x128, scaled) | 3.0 M | `make test`, `top_throughput` |
+| Coarse estimator at the top level, first quarter-line or field-row read to last field write, full-range pan | 2.50 M cycles for 3840x2160 (148,251 at 3840x128, scaled) | 3.0 M | `make throughput`, `top_throughput` |
+| Coarse estimator at the top level, same pan, 22 fields of the short run | 2.38 M cycles for 3840x2160 (140,874 at 3840x128, scaled) | 3.0 M | `make test`, `top_throughput_short` |
 | Refinement rate, full-range pan (128, 64), 3840x32, 6-cycle hits | 3.960 pixels per clock at k = 8, 3.932 at k = 15 | 3.2 | `make test`, `unit_refine` (perf_pan4k, perf_pan4k_k15) |
 | Refinement rate, same pan at k = 7 with 37% of the coarse vectors small and random, 6-cycle hits | 3.849 pixels per clock | 3.2 | `make test`, `unit_refine` (perf_pan4k_mixed) |
 | Refinement rate, coarse vector changing on every block, 3840x32, 6-cycle hits | 3.669 pixels per clock at k = 1, 3.683 at k = 15 | 3.2 | `make test`, `unit_refine` (perf_vary_k1, perf_vary_k15) |
@@ -130,8 +133,11 @@ the make target that ran it.
 | Top level, motion cases that match the model in every vector field and output pixel | `top_motion_paper`, `top_motion_crossing`, `top_motion_half_phase`, `top_motion_thin_line`, `top_motion_field_wresp`, `top_motion_registers`, `top_quality_pan`, `top_quality_cross`, both `top_quality_*_long_line` cases, `top_film_still`, `top_vrr_rule`, and 15 `_blank` twins at the start-time blanking (every `top_film_*`, `top_conv_50_62p5` and every listed `top_motion_*` case but `top_motion_late`) | bit-exact | `make test` |
 | Median and occlusion rate | 4.000 pixels per clock each | 4 | `make test`, `unit_median` |
 | Interpolator rate, uniform vectors, 6-cycle cache hit | 3.908 pixels per clock | 3.2 | `make test`, `unit_interp` (throughput) |
-| Interpolator rate at the top level, full-range pan at 3840x128, 250-cycle memory | 0.573, 1.764 and 0.801 pixels per clock over active lines of the three measured frames (k = 15, 7, 15), REFINE_WAIT 62,591, 45,083 and 60,100 cycles, with 5 blanking lines. At the 7 blanking lines that the start time needs: 0.816, 2.015 and 1.009 | 3.2 | `make test`, `top_throughput`, `top_throughput_blank` |
-| Memory traffic at the top level, same pan, scaled to 3840x2160 at 120 Hz | 8.79 GB/s (cache 4.58, rescue 2.17, coarse read 0.62, capture 1.35, coarse write 0.06), window hit rate 0.9999, tile hit rate 0.9968, 831 refetches, 8,533 window-port stall cycles | 7.3 GB/s | `make test`, `top_throughput` |
+| Interpolator rate at the top level, full-range pan at 3840x128, 250-cycle memory, 5 blanking lines | 0.573, 1.764 and 0.801 pixels per clock over active lines of the three measured frames (k = 15, 7, 15), REFINE_WAIT 62,591, 45,083 and 60,100 cycles | 3.2 | `make throughput`, `top_throughput` |
+| Interpolator rate at the top level, same pan at the 7 blanking lines that the start time needs | 0.816, 2.015 and 1.009 pixels per clock over active lines of the same three frames | 3.2 | `make test`, `top_throughput_blank` |
+| Interpolator rate at the top level, same pan at 7 blanking lines, one measured frame (k = 15, source frames 8 and 9) | 0.816 pixels per clock over active lines, REFINE_WAIT 64,655 cycles, 268 tile misses | 3.2 | `make test`, `top_throughput_short` |
+| Memory traffic at the top level, same pan, scaled to 3840x2160 at 120 Hz | 8.79 GB/s (cache 4.58, rescue 2.17, coarse read 0.62, capture 1.35, coarse write 0.06), window hit rate 0.9999, tile hit rate 0.9968, 831 refetches, 8,533 window-port stall cycles | 7.3 GB/s | `make throughput`, `top_throughput` |
+| Memory traffic at the top level, one frame of the short run, scaled the same way | 9.15 GB/s (cache 4.52, rescue 2.57, coarse read 0.62, capture 1.37, coarse write 0.06), window hit rate 0.9999 and tile hit rate 0.9968 over active lines, 308 refetches and 2,608 window-port stall cycles in the window | 7.3 GB/s | `make test`, `top_throughput_short` |
 | Interpolator rate in 3:2 film at the top level | 2.832 pixels per clock over active lines of 39 interpolated frames, 2.819 over the 13 whose pair skips source frames | 3.2 | `make test`, `top_film_32` |
 | Interpolator fill read errors at the top level, SLVERR on every fill of three tiles, every frame a copy | holes drained co-sited (4,500 groups) or black (1,368), no other group differs, counters and interrupts as specified | | `make test`, `top_interp_fill_rresp` |
 | Rescue reads, 3840 wide, interpolator stalled for 72 lines, 250-cycle memory | 0 black groups, every group co-sited | 0 black | `make test`, `unit_interp` (wide_stall) |
@@ -183,7 +189,7 @@ comes from its RTL before the tile port registered the allocator's claim.
 | Issue | Reason or state |
 |---|---|
 | Start-time blanking of the reduced rasters | The motion path needs the start time of the specification's section "Start time" between a frame start and the first active line. The 256x128 and 3840x128 rasters with `V_TOTAL` 133 have 5 blanking lines and run below that limit, so the last groups of line 1 of an interpolated frame can be sent co-sited and counted in `UNDERFLOW`. Every listed case of this kind has a twin named with `_blank` at the blanking that the start time needs, with the same picture, clip, seed and checks and the input raster scaled to keep the conversion ratio. The twins of `top_conv_50_62p5`, every `top_film_*` case and every listed `top_motion_*` case except `top_motion_late` pass bit for bit with no underflow. `top_conv_50_75_blank` (4,552 groups late in its first interpolated frame), `top_motion_late_blank`, `top_throughput_blank` and the four `top_vrr_*_blank` twins still underflow because the refinement is late, and are listed. The VRR twins interpolate only their first frame, because a field on these rasters takes longer than a frame. A change of the vector median and occlusion units that releases the last group of a line without waiting for the next line moves the late groups from line 1 to line 2 and is not in this release. |
-| Interpolator throughput at the top level | Missed after two attempts. In the full-range pan (128, 64) at 3840x128 with 250-cycle memory (`top_throughput`) the interpolator reaches 0.573, 1.764 and 0.801 pixels per clock over active lines against 3.2, because the refinement waits for its windows (REFINE_WAIT 45,083 to 62,591 cycles per frame) on 179 to 272 tile misses per frame, each at least one memory latency, and the late interpolator then adds rescue reads (2.17 GB/s). Most misses follow prefetches that the allocator dropped because the set was full: on this 128-line picture half of the blocks of a 64-line pan have no match, the vertical spread of A within a block row reaches 9 tile rows, more than the 8 that a cache half holds per set at 3840 wide, and the walk of the next frame's rows 0 and 1 is dropped in sets that the last rows fill. A prefetch keyed to the refinement's own row was tried and made it slower (0.488, 1.635 and 0.358), so it is not in the design. The memory traffic of this case (8.79 GB/s) is above the 7.3 GB/s budget for the same reason. |
+| Interpolator throughput at the top level | Missed after two attempts. In the full-range pan (128, 64) at 3840x128 with 250-cycle memory (`top_throughput`, run by `make throughput`) the interpolator reaches 0.573, 1.764 and 0.801 pixels per clock over active lines against 3.2, because the refinement waits for its windows (REFINE_WAIT 45,083 to 62,591 cycles per frame) on 179 to 272 tile misses per frame, each at least one memory latency, and the late interpolator then adds rescue reads (2.17 GB/s). Most misses follow prefetches that the allocator dropped because the set was full: on this 128-line picture half of the blocks of a 64-line pan have no match, the vertical spread of A within a block row reaches 9 tile rows, more than the 8 that a cache half holds per set at 3840 wide, and the walk of the next frame's rows 0 and 1 is dropped in sets that the last rows fill. A prefetch keyed to the refinement's own row was tried and made it slower (0.488, 1.635 and 0.358), so it is not in the design. The memory traffic of this case (8.79 GB/s) is above the 7.3 GB/s budget for the same reason. `make test` runs `top_throughput_short` instead, which measures only the first of these frames at the 7 blanking lines. It misses both targets (0.816 pixels per clock, 9.15 GB/s) and is listed. Its traffic is above that of the three-frame window because the k = 15 frames of the pan need the most rescue reads. |
 | Refinement with slow tile answers | The window fill keeps at most 16 tile requests unanswered per port and issues one request per cycle, so tile answers about 105 cycles late limit the refinement to 0.92 pixels per clock (`tile_slow`), and a step that needs more than about 28 tiles on one port cannot be filled within a 40-cycle step. |
 | Tile port under window pressure | A tile port assembles one tile at a time. With the interpolator's windows on the same side in every cycle it delivers 0.585 tiles per cycle, below the 0.8 of the worst case in the block plan (`tile_pressure`). |
 | Small rasters and the coarse estimator | On the 296-pixel rasters of the older top-level cases a field takes longer than an output frame, so every frame there is a copy under the estimator-late rule, and `top_conv_60_120` does not exercise interpolation. `top_vrr_240` interpolates only its first frame for the same reason. |
@@ -194,7 +200,7 @@ comes from its RTL before the tile port registered the allocator's claim.
 | Read errors | `top_motion_fill_rresp` and `top_motion_coarse_rresp` fail only on late groups of line 1 (the start-time row). Their fields, error counts and ownership checks pass. |
 | Timing | The cache misses 400 MHz alone by 258 ps on its allocate path before placement, where 1.28 ns of the path is two unbuffered high-fanout nets. The rebuilt refinement elaborates alone in 2.8 GB (86,618 word-level cells, 20,368 of them flops), and its unit synthesis ran past 80 minutes in technology mapping (ABC) at up to 9 GB without finishing on this release, so the refinement and its four-cycle loop have no timing figure. `make pnr` of `frc_memport` stopped at clock-tree synthesis in an earlier release, where hold repair on the FIFO macros' write data reached the flow's buffer limit, and it was not run on this release. Hold at the fast corner before placement is -11.9 ps on flop-to-macro write data in the capture unit and the interpolator. |
 | Full-size synthesis | `make synth` has not run to the end on the design with every unit in either build. With the rebuilt refinement the full-size runs have not been started, because they need the machine alone for several hours. |
-| CI time | `.ci/run` took 2,468 s on a clean clone with an empty HOME, above the half hour it aims at, mostly for `top_throughput` (1,110 s), its start-time twin (552 s) and `unit_refine` (662 s). |
+| CI time | `.ci/run` took 2,207 to 2,468 s, above the half hour it aims at, mostly for `top_throughput` (1,110 s), its start-time twin (552 s) and `unit_refine` (662 s). Both throughput cases now run in `make throughput`, and `make test` runs `top_throughput_short` in their place. That case measures one output frame instead of three but keeps the 21 warm output frames, because the coarse estimator follows the full-range pan only through the eight-frame ramp of the clip. With a ramp of four frames or fewer, no block of the model's coarse field found the pan within six fields. Run alone on a shared machine at a load average of about 20, the short case took 3,065 s against 3,180 s for `top_throughput`, both without the testbench build, so it shortens CI by little. `unit_refine` now runs `UNIT_JOBS` cases at once. With two at once its cases took 477 s against 675 s one after another on the same build and load, and printed the same output. The whole of `make test` and `.ci/run` were not run after these changes. |
 | Coverage | `make coverage` collects line, branch and cover-point data over every test of `make test`, and the top-level testbench writes its data in its own exit function. It has not yet run to the end over the whole suite. The 26 tests with data in an earlier release reached 98.9% of lines and 98.6% of branches of the files they reach, and 102 of the 115 cover points. Coverage is not part of the CI run, because the build and simulation cost of coverage at the top level has not been measured in full. |
 | Register shadowing at the top level | `top_shadow_midframe`, `top_shadow_hold` and `top_shadow_frame_start` write the phase step, latency and sync positions in mid-frame, under `CTRL.HOLD` and in the copy cycle of the frame start, and pass, as does `top_enable_restart`. The model follows only writes of `SEQ_LATENCY`, `SEQ_CTRL`, `CUT_THRESH`, `H_SYNC`, `V_SYNC`, `SYNC_POL` and `CTRL`. The first two cases allow underflow. |
 | Level synchronizer | `frc_sync_2ff` takes its destination reset only and is used for static configuration levels. |
