@@ -189,7 +189,7 @@ comes from its RTL before the tile port registered the allocator's claim.
 | Issue | Reason or state |
 |---|---|
 | Start-time blanking of the reduced rasters | The motion path needs the start time of the specification's section "Start time" between a frame start and the first active line. The 256x128 and 3840x128 rasters with `V_TOTAL` 133 have 5 blanking lines and run below that limit, so the last groups of line 1 of an interpolated frame can be sent co-sited and counted in `UNDERFLOW`. Every listed case of this kind has a twin named with `_blank` at the blanking that the start time needs, with the same picture, clip, seed and checks and the input raster scaled to keep the conversion ratio. The twins of `top_conv_50_62p5`, every `top_film_*` case and every listed `top_motion_*` case except `top_motion_late` pass bit for bit with no underflow. `top_conv_50_75_blank` (4,552 groups late in its first interpolated frame), `top_motion_late_blank`, `top_throughput_blank` and the four `top_vrr_*_blank` twins still underflow because the refinement is late, and are listed. The VRR twins interpolate only their first frame, because a field on these rasters takes longer than a frame. A change of the vector median and occlusion units that releases the last group of a line without waiting for the next line moves the late groups from line 1 to line 2 and is not in this release. |
-| Interpolator throughput at the top level | Missed after two attempts. In the full-range pan (128, 64) at 3840x128 with 250-cycle memory (`top_throughput`, run by `make throughput`) the interpolator reaches 0.573, 1.764 and 0.801 pixels per clock over active lines against 3.2, because the refinement waits for its windows (REFINE_WAIT 45,083 to 62,591 cycles per frame) on 179 to 272 tile misses per frame, each at least one memory latency, and the late interpolator then adds rescue reads (2.17 GB/s). Most misses follow prefetches that the allocator dropped because the set was full: on this 128-line picture half of the blocks of a 64-line pan have no match, the vertical spread of A within a block row reaches 9 tile rows, more than the 8 that a cache half holds per set at 3840 wide, and the walk of the next frame's rows 0 and 1 is dropped in sets that the last rows fill. A prefetch keyed to the refinement's own row was tried and made it slower (0.488, 1.635 and 0.358), so it is not in the design. The memory traffic of this case (8.79 GB/s) is above the 7.3 GB/s budget for the same reason. `make test` runs `top_throughput_short` instead, which measures only the first of these frames at the 7 blanking lines. It misses both targets (0.816 pixels per clock, 9.15 GB/s) and is listed. Its traffic is above that of the three-frame window because the k = 15 frames of the pan need the most rescue reads. |
+| Interpolator throughput at the top level | Missed after two attempts. In the full-range pan (128, 64) at 3840x128 with 250-cycle memory (`top_throughput`, run by `make throughput`) the interpolator reaches 0.573, 1.764 and 0.801 pixels per clock over active lines against 3.2, because the refinement waits for its windows (REFINE_WAIT 45,083 to 62,591 cycles per frame) on 179 to 272 tile misses per frame, each at least one memory latency, and the late interpolator then adds rescue reads (2.17 GB/s). Most misses follow prefetches that the allocator dropped because the set was full: on this 128-line picture half of the blocks of a 64-line pan have no match, the vertical spread of A within a block row reaches 9 tile rows, more than the 8 that a cache half holds per set at 3840 wide, and the walk of the next frame's rows 0 and 1 is dropped in sets that the last rows fill. A prefetch keyed to the refinement's own row was tried and made it slower (0.488, 1.635 and 0.358), so it is not in the design. The memory traffic of this case (8.79 GB/s) is above the 7.3 GB/s budget for the same reason. `make test` runs `top_throughput_short` instead, which measures only the first of these frames at the 7 blanking lines. It misses both targets (0.816 pixels per clock, 9.15 GB/s) and is listed. Its traffic is above that of the three-frame window because the k = 15 frames of the pan need the most rescue reads. The third case of `make throughput`, `top_throughput_long` at 3840x256, was not run on this release and is not listed. |
 | Refinement with slow tile answers | The window fill keeps at most 16 tile requests unanswered per port and issues one request per cycle, so tile answers about 105 cycles late limit the refinement to 0.92 pixels per clock (`tile_slow`), and a step that needs more than about 28 tiles on one port cannot be filled within a 40-cycle step. |
 | Tile port under window pressure | A tile port assembles one tile at a time. With the interpolator's windows on the same side in every cycle it delivers 0.585 tiles per cycle, below the 0.8 of the worst case in the block plan (`tile_pressure`). |
 | Small rasters and the coarse estimator | On the 296-pixel rasters of the older top-level cases a field takes longer than an output frame, so every frame there is a copy under the estimator-late rule, and `top_conv_60_120` does not exercise interpolation. `top_vrr_240` interpolates only its first frame for the same reason. |
