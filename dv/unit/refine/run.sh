@@ -10,6 +10,7 @@ root="$(cd "$here/../../.." && pwd)"
 rtl="${RTL_ROOT:-$root/rtl}"
 build="${BUILD_ROOT:-$root/build}/unit_refine"
 jobs="${UNIT_JOBS:-4}"
+[[ "$jobs" =~ ^[1-9][0-9]*$ ]] || jobs=1
 tests=("$@")
 if [ ${#tests[@]} -eq 0 ]; then
   mapfile -t tests < <(python3 "$here/cases.py" --list)
