@@ -189,7 +189,7 @@ comes from its RTL before the tile port registered the allocator's claim.
 | Issue | Reason or state |
 |---|---|
 | Start-time blanking of the reduced rasters | The motion path needs the start time of the specification's section "Start time" between a frame start and the first active line. The 256x128 and 3840x128 rasters with `V_TOTAL` 133 have 5 blanking lines and run below that limit, so the last groups of line 1 of an interpolated frame can be sent co-sited and counted in `UNDERFLOW`. Every listed case of this kind has a twin named with `_blank` at the blanking that the start time needs, with the same picture, clip, seed and checks and the input raster scaled to keep the conversion ratio. The twins of `top_conv_50_62p5`, every `top_film_*` case and every listed `top_motion_*` case except `top_motion_late` pass bit for bit with no underflow. `top_conv_50_75_blank` (4,552 groups late in its first interpolated frame), `top_motion_late_blank`, `top_throughput_blank` and the four `top_vrr_*_blank` twins still underflow because the refinement is late, and are listed. The VRR twins interpolate only their first frame, because a field on these rasters takes longer than a frame. A change of the vector median and occlusion units that releases the last group of a line without waiting for the next line moves the late groups from line 1 to line 2 and is not in this release. |
-| Interpolator throughput at the top level | Missed after two attempts. In the full-range pan (128, 64) at 3840x128 with 250-cycle memory (`top_throughput`, run by `make throughput`) the interpolator reaches 0.573, 1.764 and 0.801 pixels per clock over active lines against 3.2, because the refinement waits for its windows (REFINE_WAIT 45,083 to 62,591 cycles per frame) on 179 to 272 tile misses per frame, each at least one memory latency, and the late interpolator then adds rescue reads (2.17 GB/s). Most misses follow prefetches that the allocator dropped because the set was full: on this 128-line picture half of the blocks of a 64-line pan have no match, the vertical spread of A within a block row reaches 9 tile rows, more than the 8 that a cache half holds per set at 3840 wide, and the walk of the next frame's rows 0 and 1 is dropped in sets that the last rows fill. A prefetch keyed to the refinement's own row was tried and made it slower (0.488, 1.635 and 0.358), so it is not in the design. The memory traffic of this case (8.79 GB/s) is above the 7.3 GB/s budget for the same reason. `make test` runs `top_throughput_short` instead, which measures only the first of these frames at the 7 blanking lines. It misses both targets (0.816 pixels per clock, 9.15 GB/s) and is listed. Its traffic is above that of the three-frame window because the k = 15 frames of the pan need the most rescue reads. The third case of `make throughput`, `top_throughput_long` at 3840x256, was not run on this release and is not listed. |
+| Interpolator throughput at the top level | Missed after two attempts. In the full-range pan (128, 64) at 3840x128 with 250-cycle memory (`top_throughput`, run by `make throughput`) the interpolator reaches 0.573, 1.764 and 0.801 pixels per clock over active lines against 3.2, because the refinement waits for its windows (REFINE_WAIT 45,083 to 62,591 cycles per frame) on 179 to 272 tile misses per frame, each at least one memory latency, and the late interpolator then adds rescue reads (2.17 GB/s). Most misses follow prefetches that the allocator dropped because the set was full: on this 128-line picture half of the blocks of a 64-line pan have no match, the vertical spread of A within a block row reaches 9 tile rows, more than the 8 that a cache half holds per set at 3840 wide, and the walk of the next frame's rows 0 and 1 is dropped in sets that the last rows fill. A prefetch keyed to the refinement's own row was tried and made it slower (0.488, 1.635 and 0.358), so it is not in the design. The memory traffic of this case (8.79 GB/s) is above the 7.3 GB/s budget for the same reason. `make test` runs `top_throughput_short` instead, which measures only the first of these frames at the 7 blanking lines and repeats the first figure of `top_throughput_blank`. It misses both targets (0.816 pixels per clock, 9.15 GB/s) and is listed. Its traffic is above that of the three-frame window because the k = 15 frames of the pan need the most rescue reads. The third case of `make throughput`, `top_throughput_long` at 3840x256, was not run on this release and is not listed. |
 | Refinement with slow tile answers | The window fill keeps at most 16 tile requests unanswered per port and issues one request per cycle, so tile answers about 105 cycles late limit the refinement to 0.92 pixels per clock (`tile_slow`), and a step that needs more than about 28 tiles on one port cannot be filled within a 40-cycle step. |
 | Tile port under window pressure | A tile port assembles one tile at a time. With the interpolator's windows on the same side in every cycle it delivers 0.585 tiles per cycle, below the 0.8 of the worst case in the block plan (`tile_pressure`). |
 | Small rasters and the coarse estimator | On the 296-pixel rasters of the older top-level cases a field takes longer than an output frame, so every frame there is a copy under the estimator-late rule, and `top_conv_60_120` does not exercise interpolation. `top_vrr_240` interpolates only its first frame for the same reason. |
@@ -200,7 +200,7 @@ comes from its RTL before the tile port registered the allocator's claim.
 | Read errors | `top_motion_fill_rresp` and `top_motion_coarse_rresp` fail only on late groups of line 1 (the start-time row). Their fields, error counts and ownership checks pass. |
 | Timing | The cache misses 400 MHz alone by 258 ps on its allocate path before placement, where 1.28 ns of the path is two unbuffered high-fanout nets. The rebuilt refinement elaborates alone in 2.8 GB (86,618 word-level cells, 20,368 of them flops), and its unit synthesis ran past 80 minutes in technology mapping (ABC) at up to 9 GB without finishing on this release, so the refinement and its four-cycle loop have no timing figure. `make pnr` of `frc_memport` stopped at clock-tree synthesis in an earlier release, where hold repair on the FIFO macros' write data reached the flow's buffer limit, and it was not run on this release. Hold at the fast corner before placement is -11.9 ps on flop-to-macro write data in the capture unit and the interpolator. |
 | Full-size synthesis | `make synth` has not run to the end on the design with every unit in either build. With the rebuilt refinement the full-size runs have not been started, because they need the machine alone for several hours. |
-| CI time | `.ci/run` took 2,207 to 2,468 s, above the half hour it aims at, mostly for `top_throughput` (1,110 s), its start-time twin (552 s) and `unit_refine` (662 s). Both throughput cases now run in `make throughput`, and `make test` runs `top_throughput_short` in their place. That case measures one output frame instead of three but keeps the 21 warm output frames, because the coarse estimator follows the full-range pan only through the eight-frame ramp of the clip. With a ramp of four frames or fewer, no block of the model's coarse field found the pan within six fields. Run alone on a shared machine at a load average of about 20, the short case took 3,065 s against 3,180 s for `top_throughput`, both without the testbench build, so it shortens CI by little. `unit_refine` now runs `UNIT_JOBS` cases at once. With two at once its cases took 477 s against 675 s one after another on the same build and load, and printed the same output. The whole of `make test` and `.ci/run` were not run after these changes. |
+| CI time | `.ci/run` took 2,207 to 2,468 s, above the half hour it aims at, mostly for `top_throughput` (1,110 s), its start-time twin (552 s) and `unit_refine` (662 s). Both throughput cases now run in `make throughput`, and `make test` runs `top_throughput_short` in their place. That case measures one output frame instead of three but keeps the 21 warm output frames, because the coarse estimator follows the full-range pan only through the eight-frame ramp of the clip. With a ramp of four frames or fewer, no block of the model's coarse field found the pan within six fields. Run alone on a shared machine at a load average of about 20, the short case took 3,065 s against 3,180 s for `top_throughput`, both without the testbench build. It therefore gains little in CI. `unit_refine` now runs `UNIT_JOBS` cases at once. With two at once its cases took 477 s against 675 s one after another on the same build and load, and printed the same output. The whole of `make test` and `.ci/run` were not run after these changes. |
 | Coverage | `make coverage` collects line, branch and cover-point data over every test of `make test`, and the top-level testbench writes its data in its own exit function. It has not yet run to the end over the whole suite. The 26 tests with data in an earlier release reached 98.9% of lines and 98.6% of branches of the files they reach, and 102 of the 115 cover points. Coverage is not part of the CI run, because the build and simulation cost of coverage at the top level has not been measured in full. |
 | Register shadowing at the top level | `top_shadow_midframe`, `top_shadow_hold` and `top_shadow_frame_start` write the phase step, latency and sync positions in mid-frame, under `CTRL.HOLD` and in the copy cycle of the frame start, and pass, as does `top_enable_restart`. The model follows only writes of `SEQ_LATENCY`, `SEQ_CTRL`, `CUT_THRESH`, `H_SYNC`, `V_SYNC`, `SYNC_POL` and `CTRL`. The first two cases allow underflow. |
 | Level synchronizer | `frc_sync_2ff` takes its destination reset only and is used for static configuration levels. |
