@@ -200,7 +200,7 @@ comes from its RTL before the tile port registered the allocator's claim.
 | Read errors | `top_motion_fill_rresp` and `top_motion_coarse_rresp` fail only on late groups of line 1 (the start-time row). Their fields, error counts and ownership checks pass. |
 | Timing | The cache misses 400 MHz alone by 258 ps on its allocate path before placement, where 1.28 ns of the path is two unbuffered high-fanout nets. The rebuilt refinement elaborates alone in 2.8 GB (86,618 word-level cells, 20,368 of them flops), and its unit synthesis ran past 80 minutes in technology mapping (ABC) at up to 9 GB without finishing on this release, so the refinement and its four-cycle loop have no timing figure. `make pnr` of `frc_memport` stopped at clock-tree synthesis in an earlier release, where hold repair on the FIFO macros' write data reached the flow's buffer limit, and it was not run on this release. Hold at the fast corner before placement is -11.9 ps on flop-to-macro write data in the capture unit and the interpolator. |
 | Full-size synthesis | `make synth` has not run to the end on the design with every unit in either build. With the rebuilt refinement the full-size runs have not been started, because they need the machine alone for several hours. |
-| CI time | `.ci/run` took 2,207 to 2,468 s, above the half hour it aims at, mostly for `top_throughput` (1,110 s), its start-time twin (552 s) and `unit_refine` (662 s). Both throughput cases now run in `make throughput`, and `make test` runs `top_throughput_short` in their place. That case measures one output frame instead of three but keeps the 21 warm output frames, because the coarse estimator follows the full-range pan only through the eight-frame ramp of the clip. With a ramp of four frames or fewer, no block of the model's coarse field found the pan within six fields. Run alone on a shared machine at a load average of about 20, the short case took 3,065 s against 3,180 s for `top_throughput`, both without the testbench build. It therefore gains little in CI. `unit_refine` now runs `UNIT_JOBS` cases at once. With two at once its cases took 477 s against 675 s one after another on the same build and load, and printed the same output. The whole of `make test` and `.ci/run` were not run after these changes. |
+| CI time | `.ci/run` took 2,207 to 2,468 s, above the half hour it aims at, mostly for `top_throughput` (1,110 s), its start-time twin (552 s) and `unit_refine` (662 s). Both throughput cases now run in `make throughput`, and `make test` runs `top_throughput_short` in their place. That case measures one output frame instead of three but keeps the 21 warm output frames, because the coarse estimator follows the full-range pan only through the eight-frame ramp of the clip. With a ramp of four frames or fewer, no block of the model's coarse field found the pan within six fields. Run alone on a shared machine at a load average of about 20, the short case took 3,065 s against 3,180 s for `top_throughput`, both without the testbench build. It therefore gains little in CI. `unit_refine` now runs `UNIT_JOBS` cases at once. With two at once its cases took 294 s against 675 s one after another, at the same load and after builds of about 23 minutes, and printed the same output. The whole of `make test` and `.ci/run` were not run after these changes. |
 | Coverage | `make coverage` collects line, branch and cover-point data over every test of `make test`, and the top-level testbench writes its data in its own exit function. It has not yet run to the end over the whole suite. The 26 tests with data in an earlier release reached 98.9% of lines and 98.6% of branches of the files they reach, and 102 of the 115 cover points. Coverage is not part of the CI run, because the build and simulation cost of coverage at the top level has not been measured in full. |
 | Register shadowing at the top level | `top_shadow_midframe`, `top_shadow_hold` and `top_shadow_frame_start` write the phase step, latency and sync positions in mid-frame, under `CTRL.HOLD` and in the copy cycle of the frame start, and pass, as does `top_enable_restart`. The model follows only writes of `SEQ_LATENCY`, `SEQ_CTRL`, `CUT_THRESH`, `H_SYNC`, `V_SYNC`, `SYNC_POL` and `CTRL`. The first two cases allow underflow. |
 | Level synchronizer | `frc_sync_2ff` takes its destination reset only and is used for static configuration levels. |
