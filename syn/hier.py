@@ -20,6 +20,7 @@ TOP = 'frc_top'
 # ----------------------------------------------------------------------------
 MODULE_RE = re.compile(r'^\s*module\s+(\w+)', re.M)
 PACKAGE_RE = re.compile(r'^\s*package\s+(\w+)', re.M)
+IMPORT_RE = re.compile(r'\b(\w+)::')
 INSTANCE_RE = re.compile(r'^\s*(\w+)\s+(?:#\s*\(|\w+\s*(?:\[[^\]]*\]\s*)?\()', re.M)
 
 
@@ -42,13 +43,15 @@ class Sources:
         self.build = build
         self.files, self.defines = read_file_list(root, build)
         self.module_file = {}
-        self.packages = []
+        self.packages = {}
+        self.imports = {}
         self.instances = {}
         for path in self.files:
             with open(path) as handle:
                 text = handle.read()
-            if PACKAGE_RE.search(text):
-                self.packages.append(path)
+            for name in PACKAGE_RE.findall(text):
+                self.packages[name] = path
+            self.imports[path] = set(IMPORT_RE.findall(text))
             for name in MODULE_RE.findall(text):
                 if name in self.module_file:
                     raise SystemExit(f'hier.py: module {name} is defined twice in the '
@@ -72,6 +75,17 @@ class Sources:
                     inside.add(child)
                     stack.append(child)
         return inside, children
+
+    def used_packages(self, files):
+        # Packages these files name, and the packages those name
+        used = set()
+        stack = [name for path in files for name in self.imports[path]]
+        while stack:
+            name = stack.pop()
+            if name in self.packages and name not in used:
+                used.add(name)
+                stack.extend(self.imports[self.packages[name]])
+        return sorted(self.packages[name] for name in used)
 
     def slang_command(self):
         command = ['slang', '--quiet', '-D', 'SYNTHESIS', '-D', 'FRC_ASAP7_MACROS',
@@ -140,17 +154,19 @@ def plan(args):
     # netlist of an earlier run stand.
     flow = flow_identity()
     syn = os.path.join(args.root, 'syn')
+    # The file list enters by its defines, and the packages by what the
+    # module's own files import, so that a change in another unit leaves
+    # this key alone.
     common = [os.path.join(syn, 'config.mk'), os.path.join(syn, 'frc.sdc'),
-              os.path.join(args.root, 'rtl', f'frc_{args.build}.f'),
               os.path.join(args.root, 'rtl', 'common', 'frc_asap7_macros.sv')]
     common += sorted(glob.glob(os.path.join(args.root, 'rtl', 'common', '*.svh')))
-    common += sources.packages
+    defines = ' '.join(sorted(sources.defines))
     for module in listed + [TOP]:
         inside, children = sources.walk(module, set(listed) - {module})
         digest = hashlib.sha256(f'{module} {args.build} {" ".join(sorted(children))} '
-                                f'{flow}\n'.encode())
+                                f'{defines} {flow}\n'.encode())
         files = sorted({sources.module_file[name] for name in inside | children})
-        for path in common + files:
+        for path in common + sources.used_packages(files) + files:
             file_digest(digest, path)
         print(module, digest.hexdigest()[:16], ','.join(sorted(children)) or '-')
 
