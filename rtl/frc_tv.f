@@ -53,10 +53,14 @@ interp/frc_outbuf.sv
 interp/frc_rescue.sv
 refine/frc_refine.sv
 refine/frc_refine_band.sv
+refine/frc_refine_band_cut.sv
 refine/frc_refine_fill.sv
 refine/frc_refine_loop.sv
+refine/frc_refine_patch.sv
 refine/frc_refine_prep.sv
 refine/frc_refine_walk.sv
+refine/frc_refine_win.sv
+refine/frc_refine_win_select.sv
 median/frc_vec_window.sv
 median/frc_median_filter.sv
 median/frc_median.sv

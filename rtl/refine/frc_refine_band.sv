@@ -50,7 +50,9 @@ module frc_refine_band
   // Each segment is read as soon as both of its windows are filled, kinds in
   // the order of the fixed candidates.
   frc_seg_t seg_q;
+  frc_seg_t seg_d;
   kind_t    kind_q;
+  kind_t    kind_d;
   logic     read;
   logic     last;
 
@@ -58,49 +60,83 @@ module frc_refine_band
   assign last         = seg_q == frc_seg_t'(RefineSegs - 1) && kind_q == kind_t'(Fixed - 1);
   assign step_taken_o = read && last;
 
+  always_comb begin
+    seg_d  = seg_q;
+    kind_d = kind_q;
+    if (flush_i) begin
+      seg_d  = '0;
+      kind_d = '0;
+    end else if (read) begin
+      kind_d = kind_q + 1'b1;
+      if (kind_q == kind_t'(Fixed - 1)) begin
+        seg_d = seg_q + 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seg_q  <= '0;
       kind_q <= '0;
-    end else if (flush_i) begin
-      seg_q  <= '0;
-      kind_q <= '0;
-    end else if (read) begin
-      kind_q <= kind_q + 1'b1;
-      if (kind_q == kind_t'(Fixed - 1)) begin
-        seg_q <= seg_q + 1'b1;
-      end
+    end else begin
+      seg_q  <= seg_d;
+      kind_q <= kind_d;
     end
   end
 
   // ==========================================================================
   // Band read
   // ==========================================================================
+  // The window selects register the segment and bank of the next cycle. The
+  // bank follows the slot, which the parent clears on a flush and advances
+  // on every step taken.
+  logic                bank_d;
   frc_win_line_t [1:0] band_line;
   frc_win_col_t  [1:0] band_col;
   frc_window_t         cur_a;
   frc_window_t         cur_b;
-  frc_band_t           band_a;
-  frc_band_t           band_b;
+  frc_band_t           band_a_q;
+  frc_band_t           band_b_q;
 
+  assign bank_d    = flush_i ? 1'b0 : step_slot_i[0] ^ step_taken_o;
   assign band_line = desc_i[seg_q].fixed[kind_q].band_line;
-  assign band_col = desc_i[seg_q].fixed[kind_q].band_col;
-  assign cur_a = win_a_i[seg_q][step_slot_i[0]];
-  assign cur_b = win_b_i[seg_q][step_slot_i[0]];
+  assign band_col  = desc_i[seg_q].fixed[kind_q].band_col;
 
-  function automatic frc_band_t extract(frc_window_t win, frc_win_line_t line, frc_win_col_t col);
-    frc_window_t rows;
-    frc_band_t   band;
+  frc_refine_win_select u_select_a (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .seg_i (seg_d),
+      .bank_i(bank_d),
+      .win_i (win_a_i),
+      .win_o (cur_a)
+  );
 
-    rows = frc_win_rotate_lines(win, line);
-    for (int r = 0; r < BandLines; r++) begin
-      band[r] = (BandCols * PixBits)'(frc_win_rotate_row(rows[r], col));
-    end
-    return band;
-  endfunction
+  frc_refine_win_select u_select_b (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .seg_i (seg_d),
+      .bank_i(bank_d),
+      .win_i (win_b_i),
+      .win_o (cur_b)
+  );
 
-  assign band_a = extract(cur_a, band_line[0], band_col[0]);
-  assign band_b = extract(cur_b, band_line[1], band_col[1]);
+  frc_refine_band_cut u_cut_a (
+      .clk_i (clk_i),
+      .load_i(read),
+      .win_i (cur_a),
+      .line_i(band_line[0]),
+      .col_i (band_col[0]),
+      .band_o(band_a_q)
+  );
+
+  frc_refine_band_cut u_cut_b (
+      .clk_i (clk_i),
+      .load_i(read),
+      .win_i (cur_b),
+      .line_i(band_line[1]),
+      .col_i (band_col[1]),
+      .band_o(band_b_q)
+  );
 
   logic      band_valid_q;
   logic      band_last_q;
@@ -108,8 +144,6 @@ module frc_refine_band
   frc_seg_t  band_seg_q;
   kind_t     band_kind_q;
   frc_step_t band_slot_q;
-  frc_band_t band_a_q;
-  frc_band_t band_b_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -128,13 +162,6 @@ module frc_refine_band
         band_kind_q <= kind_q;
         band_slot_q <= step_slot_i;
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (read) begin
-      band_a_q <= band_a;
-      band_b_q <= band_b;
     end
   end
 
@@ -200,6 +227,7 @@ module frc_refine_band
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  `FRC_ASSERT(SlotFollowed, step_slot_i[0] == $past(bank_d))
   `FRC_ASSERT(SlotHeld, step_valid_i && !step_taken_o && (seg_q != '0 || kind_q != '0) |=> $stable
                         (step_slot_i) || flush_i || $past(flush_i))
 

@@ -39,7 +39,7 @@ module frc_refine_fill
     output frc_window_t win_o[RefineSegs][WinBanks]
 );
 
-  localparam int unsigned Quarters = WinLines / TileHeight;
+  localparam int unsigned Quarters = WinQuarters;
   localparam int unsigned Parts = 2;
   localparam int unsigned Slots = Quarters * Parts;
   localparam int unsigned ExtColBits = LineBits - 5;
@@ -561,11 +561,9 @@ module frc_refine_fill
   // ==========================================================================
   // The edge copy is chosen once per answer, so each window sample only
   // takes the sample of its own line and column in the tile.
-  typedef frc_sample_t [TileHeight-1:0][TileWidth-1:0] tile_luma_t;
-
-  tile_luma_t    rows_edged;
-  tile_luma_t    block;
-  logic [WinCols-1:0] col_mask;
+  frc_win_block_t               rows_edged;
+  frc_win_block_t               block;
+  logic           [WinCols-1:0] col_mask;
 
   always_comb begin
     for (int r = 0; r < TileHeight; r++) begin
@@ -595,14 +593,14 @@ module frc_refine_fill
   end
 
   // Write stage
-  logic                      wr_valid_q;
-  logic                      wr_bank_q;
-  frc_seg_t                  wr_seg_q;
-  logic       [Quarters-1:0] wr_quarters_q;
-  logic       [   Parts-1:0] wr_parts_q;
-  logic       [ WinCols-1:0] wr_cols_q;
-  logic                      wr_err_q;
-  tile_luma_t                wr_block_q;
+  logic                          wr_valid_q;
+  logic                          wr_bank_q;
+  frc_seg_t                      wr_seg_q;
+  logic           [Quarters-1:0] wr_quarters_q;
+  logic           [   Parts-1:0] wr_parts_q;
+  logic           [ WinCols-1:0] wr_cols_q;
+  logic                          wr_err_q;
+  frc_win_block_t                wr_block_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -635,29 +633,20 @@ module frc_refine_fill
   // ==========================================================================
   // Window storage
   // ==========================================================================
-  // Each quarter is written from the registered answer at fixed positions,
-  // line 8q + r from tile line r and column c from tile column c.
   for (genvar seg = 0; seg < RefineSegs; seg++) begin : gen_seg
     for (genvar bank = 0; bank < WinBanks; bank++) begin : gen_bank
       logic hit;
 
       assign hit = wr_valid_q && wr_seg_q == frc_seg_t'(seg) && wr_bank_q == 1'(bank);
 
-      for (genvar line = 0; line < WinLines; line++) begin : gen_line
-        frc_win_row_t line_q;
-
-        always_ff @(posedge clk_i) begin
-          if (hit && wr_quarters_q[line/TileHeight]) begin
-            for (int c = 0; c < WinCols; c++) begin
-              if (wr_cols_q[c]) begin
-                line_q[c] <= wr_block_q[line%TileHeight][c];
-              end
-            end
-          end
-        end
-
-        assign win_o[seg][bank][line] = line_q;
-      end
+      frc_refine_win u_win (
+          .clk_i     (clk_i),
+          .write_i   (hit),
+          .quarters_i(wr_quarters_q),
+          .cols_i    (wr_cols_q),
+          .block_i   (wr_block_q),
+          .win_o     (win_o[seg][bank])
+      );
     end
   end
 

@@ -68,10 +68,14 @@ module frc_refine_loop
     dist_t       mag;
   } fixed_t;
 
+  // Patch origins of one lane in the A and B windows
+  typedef struct packed {
+    frc_win_line_t [1:0] line;
+    frc_win_col_t [1:0]  col;
+  } origin_t;
+
   // Neighbourhood of clamp(L) in one lane
   typedef struct packed {
-    frc_win_line_t [1:0]   line;
-    frc_win_col_t [1:0]    col;
     logic [1:0]            rise_x;
     logic [1:0]            rise_y;
     logic [NeighCands-1:0] keep;
@@ -154,6 +158,7 @@ module frc_refine_loop
   /* verilator lint_on UNUSEDSIGNAL */
   pix_t                                                s1_pix;
   near_t            [RefineLanes-1:0]                  s1_near;
+  origin_t          [RefineLanes-1:0]                  s1_origin;
   fixed_t           [  BandKinds-1:0]                  s1_fixed;
 
   assign desc = desc_i[s1_slot_q][s1_seg_q];
@@ -241,14 +246,14 @@ module frc_refine_loop
       end
 
       // Patch origins, picture position modulo the window
-      s1_near[lane].col[0] = WinColBits'(x) - fx - WinColBits'(PatchMidCol);
-      s1_near[lane].col[1]  = WinColBits'(x) + WinColBits'(s1_near[lane].centre.x) - fx
-                              - WinColBits'(PatchMidCol);
-      s1_near[lane].line[0] = WinLineBits'(desc.y) + WinLineBits'(lane) - fy
-                              - WinLineBits'(PatchMidLine);
-      s1_near[lane].line[1] = WinLineBits'(desc.y) + WinLineBits'(lane)
-                              + WinLineBits'(s1_near[lane].centre.y) - fy
-                              - WinLineBits'(PatchMidLine);
+      s1_origin[lane].col[0] = WinColBits'(x) - fx - WinColBits'(PatchMidCol);
+      s1_origin[lane].col[1]  = WinColBits'(x) + WinColBits'(s1_near[lane].centre.x) - fx
+                                - WinColBits'(PatchMidCol);
+      s1_origin[lane].line[0] = WinLineBits'(desc.y) + WinLineBits'(lane) - fy
+                                - WinLineBits'(PatchMidLine);
+      s1_origin[lane].line[1] = WinLineBits'(desc.y) + WinLineBits'(lane)
+                                + WinLineBits'(s1_near[lane].centre.y) - fy
+                                - WinLineBits'(PatchMidLine);
     end
   end
 
@@ -277,23 +282,29 @@ module frc_refine_loop
     end
   end
 
-  function automatic frc_patch_t extract(frc_window_t win, frc_win_line_t line, frc_win_col_t col);
-    frc_window_t rows;
-    frc_patch_t  patch;
-
-    rows = frc_win_rotate_lines(win, line);
-    for (int r = 0; r < PatchLines; r++) begin
-      patch[r] = (PatchCols * PixBits)'(frc_win_rotate_row(rows[r], col));
-    end
-    return patch;
-  endfunction
-
+  // The window selects and the patches register their own copies of the
+  // segment, bank and patch origins.
   frc_window_t                                   cur_a;
   frc_window_t                                   cur_b;
   read_t       [RefineLanes-1:0][NeighCands-1:0] s2_read;
 
-  assign cur_a = win_a_i[s2_pix_q.seg][s2_pix_q.bank];
-  assign cur_b = win_b_i[s2_pix_q.seg][s2_pix_q.bank];
+  frc_refine_win_select u_select_a (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .seg_i (s1_pix.seg),
+      .bank_i(s1_pix.bank),
+      .win_i (win_a_i),
+      .win_o (cur_a)
+  );
+
+  frc_refine_win_select u_select_b (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .seg_i (s1_pix.seg),
+      .bank_i(s1_pix.bank),
+      .win_i (win_b_i),
+      .win_o (cur_b)
+  );
 
   for (genvar lane = 0; lane < RefineLanes; lane++) begin : gen_read
     // The centre and the masks are used in stage 3.
@@ -303,9 +314,25 @@ module frc_refine_loop
     frc_patch_t patch_a;
     frc_patch_t patch_b;
 
-    assign near    = s2_near_q[lane];
-    assign patch_a = extract(cur_a, near.line[0], near.col[0]);
-    assign patch_b = extract(cur_b, near.line[1], near.col[1]);
+    assign near = s2_near_q[lane];
+
+    frc_refine_patch u_patch_a (
+        .clk_i  (clk_i),
+        .load_i (s1_pix.valid),
+        .line_i (s1_origin[lane].line[0]),
+        .col_i  (s1_origin[lane].col[0]),
+        .win_i  (cur_a),
+        .patch_o(patch_a)
+    );
+
+    frc_refine_patch u_patch_b (
+        .clk_i  (clk_i),
+        .load_i (s1_pix.valid),
+        .line_i (s1_origin[lane].line[1]),
+        .col_i  (s1_origin[lane].col[1]),
+        .win_i  (cur_b),
+        .patch_o(patch_b)
+    );
 
     // A sample of neighbour d sits one step of f off the centre when f
     // rises between clamp(L) and clamp(L) + d, and the B end moves the

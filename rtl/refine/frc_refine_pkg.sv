@@ -56,10 +56,15 @@ package frc_refine_pkg;
   localparam int unsigned WinLines = 32;
   localparam int unsigned WinLineBits = 5;
 
+  localparam int unsigned WinQuarters = WinLines / TileHeight;
+
   typedef logic [WinColBits-1:0] frc_win_col_t;
   typedef logic [WinLineBits-1:0] frc_win_line_t;
   typedef frc_sample_t [WinCols-1:0] frc_win_row_t;
   typedef frc_win_row_t [WinLines-1:0] frc_window_t;
+
+  // Tile answer as written into every quarter that it fills
+  typedef frc_win_row_t [TileHeight-1:0] frc_win_block_t;
 
   // ==========================================================================
   // Block steps
@@ -164,33 +169,6 @@ package frc_refine_pkg;
 
   typedef frc_sample_t [PatchLines-1:0][PatchCols-1:0] frc_patch_t;
 
-  // ==========================================================================
-  // Window rotations
-  // ==========================================================================
-  // The loop's patches and the band reader's bands are cut from a window
-  // rotated by a line and then by a column. Both log shifters run from the top
-  // bit down, and the column rotation is applied only to the lines kept.
-  function automatic frc_window_t frc_win_rotate_lines(frc_window_t win, frc_win_line_t line);
-    frc_window_t rows;
-    rows = win;
-    for (int bit_idx = WinLineBits - 1; bit_idx >= 0; bit_idx--) begin
-      if (line[bit_idx]) begin
-        rows = frc_window_t'({rows, rows} >> (WinCols * PixBits * (1 << bit_idx)));
-      end
-    end
-    return rows;
-  endfunction
-
-  function automatic frc_win_row_t frc_win_rotate_row(frc_win_row_t row, frc_win_col_t col);
-    frc_win_row_t result;
-    result = row;
-    for (int bit_idx = WinColBits - 1; bit_idx >= 0; bit_idx--) begin
-      if (col[bit_idx]) begin
-        result = frc_win_row_t'({result, result} >> (PixBits * (1 << bit_idx)));
-      end
-    end
-    return result;
-  endfunction
 
   /* verilator lint_on UNUSEDPARAM */
 

@@ -24,8 +24,12 @@ verilator --binary --timing --assert -O2 -j 2 \
   "$rtl/refine/frc_refine_pkg.sv" \
   "$rtl/refine/frc_refine_walk.sv" \
   "$rtl/refine/frc_refine_prep.sv" \
+  "$rtl/refine/frc_refine_win.sv" \
   "$rtl/refine/frc_refine_fill.sv" \
+  "$rtl/refine/frc_refine_win_select.sv" \
+  "$rtl/refine/frc_refine_band_cut.sv" \
   "$rtl/refine/frc_refine_band.sv" \
+  "$rtl/refine/frc_refine_patch.sv" \
   "$rtl/refine/frc_refine_loop.sv" \
   "$rtl/refine/frc_refine.sv" \
   "$here/frc_refine_tb.sv" > "$build/build.log" 2>&1
