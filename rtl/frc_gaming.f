@@ -55,6 +55,7 @@ refine/frc_refine.sv
 refine/frc_refine_band.sv
 refine/frc_refine_band_cut.sv
 refine/frc_refine_fill.sv
+refine/frc_refine_lane.sv
 refine/frc_refine_loop.sv
 refine/frc_refine_patch.sv
 refine/frc_refine_prep.sv

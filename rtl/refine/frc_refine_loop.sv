@@ -34,9 +34,6 @@ module frc_refine_loop
     output frc_refine_out_t out_o
 );
 
-  localparam int signed QuinX[QuinSamples] = '{-1, 1, -2, 0, 2, -2, 0, 2};
-  localparam int signed QuinY[QuinSamples] = '{0, 0, -1, -1, -1, 1, 1, 1};
-  localparam int unsigned WeightOne = 256;
   localparam int unsigned HalfBlock = BlockSize / 2;
   localparam int unsigned Top = Offsets - 1;
   localparam int unsigned RelBits = VecXBits + 2;
@@ -45,10 +42,6 @@ module frc_refine_loop
   localparam int unsigned PatchMidLine = PatchLines / 2;
 
   typedef logic signed [RelBits-1:0] rel_t;
-  typedef logic [PixBits-1:0] diff_t;
-  typedef logic [PixBits:0] pair_t;
-  typedef logic [WciBits-1:0] wci_t;
-  typedef logic [DistBits-1:0] dist_t;
 
   // Pixel state carried down the stages
   typedef struct packed {
@@ -60,47 +53,6 @@ module frc_refine_loop
     frc_coord_t x;
     frc_coord_t y;
   } pix_t;
-
-  // Candidate that does not depend on L
-  typedef struct packed {
-    frc_vec_t    vec;
-    frc_weight_t weight;
-    dist_t       mag;
-  } fixed_t;
-
-  // Patch origins of one lane in the A and B windows
-  typedef struct packed {
-    frc_win_line_t [1:0] line;
-    frc_win_col_t [1:0]  col;
-  } origin_t;
-
-  // Neighbourhood of clamp(L) in one lane
-  typedef struct packed {
-    logic [1:0]            rise_x;
-    logic [1:0]            rise_y;
-    logic [NeighCands-1:0] keep;
-    frc_vec_t              centre;
-    frc_penalty_t [2:0]    pen_x;
-    frc_penalty_t [2:0]    pen_y;
-    frc_square_t [2:0]     mag_x;
-    frc_square_t [2:0]     mag_y;
-  } near_t;
-
-  // One candidate after the window read
-  typedef struct packed {
-    pair_t [QuinSamples/2-1:0] pair;
-    frc_weight_t               weight;
-    dist_t                     mag;
-  } read_t;
-
-  // One candidate ready for the compare
-  typedef struct packed {
-    logic     drop;
-    wci_t     wci;
-    dist_t    mag;
-    frc_bme_t bme;
-    frc_vec_t vec;
-  } score_t;
 
   // One component of L clamped into the box, with the neighbours it keeps
   typedef struct packed {
@@ -150,16 +102,16 @@ module frc_refine_loop
   assign fetch_seg_o   = s1_seg_q;
   assign fetch_pixel_o = s1_pixel_q;
 
-  frc_vec_t         [ RefineSegs-1:0][RefineLanes-1:0] left_q;
+  frc_vec_t           [ RefineSegs-1:0][RefineLanes-1:0] left_q;
   // The reach of the block is for the fills and the band origins for the
   // band reader.
   /* verilator lint_off UNUSEDSIGNAL */
-  frc_refine_desc_t                                    desc;
+  frc_refine_desc_t                                      desc;
   /* verilator lint_on UNUSEDSIGNAL */
-  pix_t                                                s1_pix;
-  near_t            [RefineLanes-1:0]                  s1_near;
-  origin_t          [RefineLanes-1:0]                  s1_origin;
-  fixed_t           [  BandKinds-1:0]                  s1_fixed;
+  pix_t                                                  s1_pix;
+  frc_refine_near_t   [RefineLanes-1:0]                  s1_near;
+  frc_refine_origin_t [RefineLanes-1:0]                  s1_origin;
+  frc_refine_cand_t   [  BandKinds-1:0]                  s1_fixed;
 
   assign desc = desc_i[s1_slot_q][s1_seg_q];
 
@@ -258,35 +210,53 @@ module frc_refine_loop
   end
 
   // ==========================================================================
-  // Stage 2: patch read, differences and weights
+  // Stages 2 to 4
   // ==========================================================================
-  pix_t                                        s2_pix_q;
-  near_t    [RefineLanes-1:0]                  s2_near_q;
-  fixed_t   [  BandKinds-1:0]                  s2_fixed_q;
-  frc_bme_t [  BandKinds-1:0][RefineLanes-1:0] s2_fixed_bme_q;
+  pix_t                                                s2_pix_q;
+  frc_refine_cand_t [  BandKinds-1:0]                  s2_fixed_q;
+  frc_bme_t         [  BandKinds-1:0][RefineLanes-1:0] s2_fixed_bme_q;
+  pix_t                                                s3_pix_q;
+  frc_refine_cand_t [  BandKinds-1:0]                  s3_fixed_q;
+  frc_bme_t         [RefineLanes-1:0][  BandKinds-1:0] s3_fixed_bme_q;
+  // The window bank is of no use after the read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  pix_t                                                s4_pix_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_pix_q <= '0;
+      s3_pix_q <= '0;
+      s4_pix_q <= '0;
     end else begin
       s2_pix_q       <= s1_pix;
       s2_pix_q.valid <= s1_pix.valid && !flush_i;
+      s3_pix_q       <= s2_pix_q;
+      s3_pix_q.valid <= s2_pix_q.valid && !flush_i;
+      s4_pix_q       <= s3_pix_q;
+      s4_pix_q.valid <= s3_pix_q.valid && !flush_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (s1_pix.valid) begin
-      s2_near_q      <= s1_near;
       s2_fixed_q     <= s1_fixed;
       s2_fixed_bme_q <= fetch_bme_i;
     end
+    if (s2_pix_q.valid) begin
+      s3_fixed_q <= s2_fixed_q;
+      for (int lane = 0; lane < RefineLanes; lane++) begin
+        for (int n = 0; n < BandKinds; n++) begin
+          s3_fixed_bme_q[lane][n] <= s2_fixed_bme_q[n][lane];
+        end
+      end
+    end
   end
 
-  // The window selects and the patches register their own copies of the
+  // The window selects and the patches keep their own copies of the
   // segment, bank and patch origins.
-  frc_window_t                                   cur_a;
-  frc_window_t                                   cur_b;
-  read_t       [RefineLanes-1:0][NeighCands-1:0] s2_read;
+  frc_window_t cur_a;
+  frc_window_t cur_b;
 
   frc_refine_win_select u_select_a (
       .clk_i (clk_i),
@@ -306,201 +276,28 @@ module frc_refine_loop
       .win_o (cur_b)
   );
 
-  for (genvar lane = 0; lane < RefineLanes; lane++) begin : gen_read
-    // The centre and the masks are used in stage 3.
-    /* verilator lint_off UNUSEDSIGNAL */
-    near_t      near;
-    /* verilator lint_on UNUSEDSIGNAL */
-    frc_patch_t patch_a;
-    frc_patch_t patch_b;
+  frc_rvec_t [RefineLanes-1:0] s4_result;
 
-    assign near = s2_near_q[lane];
-
-    frc_refine_patch u_patch_a (
-        .clk_i  (clk_i),
-        .load_i (s1_pix.valid),
-        .line_i (s1_origin[lane].line[0]),
-        .col_i  (s1_origin[lane].col[0]),
-        .win_i  (cur_a),
-        .patch_o(patch_a)
+  for (genvar lane = 0; lane < RefineLanes; lane++) begin : gen_lane
+    frc_refine_lane u_lane (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .load_i     (s1_pix.valid),
+        .near_i     (s1_near[lane]),
+        .origin_i   (s1_origin[lane]),
+        .s2_valid_i (s2_pix_q.valid),
+        .win_a_i    (cur_a),
+        .win_b_i    (cur_b),
+        .s3_valid_i (s3_pix_q.valid),
+        .fixed_i    (s3_fixed_q),
+        .fixed_bme_i(s3_fixed_bme_q[lane]),
+        .s4_valid_i (s4_pix_q.valid),
+        .s4_bad_i   (s4_pix_q.bad),
+        .vec_o      (s4_result[lane].vec),
+        .bme_o      (s4_result[lane].bme)
     );
 
-    frc_refine_patch u_patch_b (
-        .clk_i  (clk_i),
-        .load_i (s1_pix.valid),
-        .line_i (s1_origin[lane].line[1]),
-        .col_i  (s1_origin[lane].col[1]),
-        .win_i  (cur_b),
-        .patch_o(patch_b)
-    );
-
-    // A sample of neighbour d sits one step of f off the centre when f
-    // rises between clamp(L) and clamp(L) + d, and the B end moves the
-    // other way.
-    for (genvar c = 0; c < NeighCands; c++) begin : gen_cand
-      localparam int DX = c % 3 - 1;
-      localparam int DY = c / 3 - 1;
-
-      int shift_ax;
-      int shift_ay;
-      int shift_bx;
-      int shift_by;
-
-      always_comb begin
-        case (DX)
-          -1:      shift_ax = int'(near.rise_x[0]);
-          1:       shift_ax = -int'(near.rise_x[1]);
-          default: shift_ax = 0;
-        endcase
-        case (DY)
-          -1:      shift_ay = int'(near.rise_y[0]);
-          1:       shift_ay = -int'(near.rise_y[1]);
-          default: shift_ay = 0;
-        endcase
-        shift_bx = DX + shift_ax;
-        shift_by = DY + shift_ay;
-      end
-
-      // The differences are added in pairs here to shorten stage 3.
-      always_comb begin
-        diff_t [QuinSamples-1:0] diff;
-        for (int q = 0; q < QuinSamples; q++) begin
-          frc_sample_t sample_a;
-          frc_sample_t sample_b;
-          sample_a = patch_a[PatchMidLine+QuinY[q]+shift_ay][PatchMidCol+QuinX[q]+shift_ax];
-          sample_b = patch_b[PatchMidLine+QuinY[q]+shift_by][PatchMidCol+QuinX[q]+shift_bx];
-          diff[q]  = sample_a > sample_b ? sample_a - sample_b : sample_b - sample_a;
-        end
-        for (int q = 0; q < QuinSamples / 2; q++) begin
-          s2_read[lane][c].pair[q] = pair_t'(diff[2*q]) + pair_t'(diff[2*q+1]);
-        end
-        s2_read[lane][c].weight = WeightBits'(WeightOne) + WeightBits'(near.pen_x[DX+1])
-                                  + WeightBits'(near.pen_y[DY+1]);
-        s2_read[lane][c].mag = DistBits'(near.mag_x[DX+1]) + DistBits'(near.mag_y[DY+1]);
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Stage 3: BME and weighted index
-  // ==========================================================================
-  pix_t                                        s3_pix_q;
-  near_t    [RefineLanes-1:0]                  s3_near_q;
-  read_t    [RefineLanes-1:0][ NeighCands-1:0] s3_read_q;
-  fixed_t   [  BandKinds-1:0]                  s3_fixed_q;
-  frc_bme_t [  BandKinds-1:0][RefineLanes-1:0] s3_fixed_bme_q;
-  score_t   [RefineLanes-1:0][      Cands-1:0] s3_score;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s3_pix_q <= '0;
-    end else begin
-      s3_pix_q       <= s2_pix_q;
-      s3_pix_q.valid <= s2_pix_q.valid && !flush_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (s2_pix_q.valid) begin
-      s3_near_q      <= s2_near_q;
-      s3_read_q      <= s2_read;
-      s3_fixed_q     <= s2_fixed_q;
-      s3_fixed_bme_q <= s2_fixed_bme_q;
-    end
-  end
-
-  always_comb begin
-    for (int lane = 0; lane < RefineLanes; lane++) begin
-      for (int c = 0; c < NeighCands; c++) begin
-        frc_bme_t bme;
-        bme = '0;
-        for (int q = 0; q < QuinSamples / 2; q++) begin
-          bme += BmeBits'(s3_read_q[lane][c].pair[q]);
-        end
-        s3_score[lane][c].drop  = !s3_near_q[lane].keep[c];
-        s3_score[lane][c].bme   = bme;
-        s3_score[lane][c].wci   = WciBits'(bme) * WciBits'(s3_read_q[lane][c].weight);
-        s3_score[lane][c].mag   = s3_read_q[lane][c].mag;
-        s3_score[lane][c].vec.x = s3_near_q[lane].centre.x + VecXBits'(c % 3 - 1);
-        s3_score[lane][c].vec.y = s3_near_q[lane].centre.y + VecYBits'(c / 3 - 1);
-      end
-      for (int n = 0; n < BandKinds; n++) begin
-        s3_score[lane][CandC+n].drop = 1'b0;
-        s3_score[lane][CandC+n].bme = s3_fixed_bme_q[n][lane];
-        s3_score[lane][CandC+n].wci  = WciBits'(s3_fixed_bme_q[n][lane])
-                                       * WciBits'(s3_fixed_q[n].weight);
-        s3_score[lane][CandC+n].mag = s3_fixed_q[n].mag;
-        s3_score[lane][CandC+n].vec = s3_fixed_q[n].vec;
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Stage 4: compare and select
-  // ==========================================================================
-  // Every pair is compared at once. A candidate wins when it is below every
-  // later one and not above any earlier one, on the drop flag, WCI and length.
-  // The window bank is of no use after the read.
-  /* verilator lint_off UNUSEDSIGNAL */
-  pix_t                                   s4_pix_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  score_t    [RefineLanes-1:0][Cands-1:0] s4_score_q;
-  frc_rvec_t [RefineLanes-1:0]            s4_result;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s4_pix_q <= '0;
-    end else begin
-      s4_pix_q       <= s3_pix_q;
-      s4_pix_q.valid <= s3_pix_q.valid && !flush_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (s3_pix_q.valid) begin
-      s4_score_q <= s3_score;
-    end
-  end
-
-  always_comb begin
-    for (int lane = 0; lane < RefineLanes; lane++) begin
-      logic      [Cands-1:0][Cands-1:0] ahead;
-      logic      [Cands-1:0]            win;
-      frc_rvec_t                        result;
-
-      ahead = '0;
-      for (int i = 0; i < Cands; i++) begin
-        for (int j = i + 1; j < Cands; j++) begin
-          ahead[i][j] = {s4_score_q[lane][i].drop, s4_score_q[lane][i].wci,
-                         s4_score_q[lane][i].mag}
-                        <= {s4_score_q[lane][j].drop, s4_score_q[lane][j].wci,
-                            s4_score_q[lane][j].mag};
-          ahead[j][i] = !ahead[i][j];
-        end
-      end
-      for (int i = 0; i < Cands; i++) begin
-        win[i] = 1'b1;
-        for (int j = 0; j < Cands; j++) begin
-          if (j != i && !ahead[i][j]) begin
-            win[i] = 1'b0;
-          end
-        end
-      end
-
-      result = '0;
-      for (int i = 0; i < Cands; i++) begin
-        if (win[i]) begin
-          result.vec = result.vec | s4_score_q[lane][i].vec;
-          result.bme = result.bme | s4_score_q[lane][i].bme;
-        end
-      end
-      result.reliable = s4_pix_q.reliable;
-      if (s4_pix_q.bad) begin
-        result.vec = s4_score_q[lane][CandC].vec;
-        result.bme = BmeUnmatched;
-      end
-      s4_result[lane] = result;
-    end
+    assign s4_result[lane].reliable = s4_pix_q.reliable;
   end
 
   // ==========================================================================
@@ -527,30 +324,6 @@ module frc_refine_loop
   // ==========================================================================
   // Assertions
   // ==========================================================================
-  for (genvar lane = 0; lane < RefineLanes; lane++) begin : gen_check
-    logic [Cands-1:0] win_check;
-    always_comb begin
-      for (int i = 0; i < Cands; i++) begin
-        win_check[i] = 1'b1;
-        for (int j = 0; j < Cands; j++) begin
-          if (j < i && {s4_score_q[lane][j].drop, s4_score_q[lane][j].wci,
-                        s4_score_q[lane][j].mag}
-                       <= {s4_score_q[lane][i].drop, s4_score_q[lane][i].wci,
-                           s4_score_q[lane][i].mag}) begin
-            win_check[i] = 1'b0;
-          end
-          if (j > i && {s4_score_q[lane][j].drop, s4_score_q[lane][j].wci,
-                        s4_score_q[lane][j].mag}
-                       < {s4_score_q[lane][i].drop, s4_score_q[lane][i].wci,
-                          s4_score_q[lane][i].mag}) begin
-            win_check[i] = 1'b0;
-          end
-        end
-      end
-    end
-    `FRC_ASSERT(OneWinner, s4_pix_q.valid |-> $onehot(win_check))
-    // The centre of the neighbourhood is never a repeat.
-    `FRC_ASSERT(CentreKept, s4_pix_q.valid |-> !s4_score_q[lane][NeighCands/2].drop)
-  end
+  `FRC_ASSERT(FlushDrops, flush_i |=> !s2_pix_q.valid && !s3_pix_q.valid && !s4_pix_q.valid)
 
 endmodule

@@ -169,6 +169,35 @@ package frc_refine_pkg;
 
   typedef frc_sample_t [PatchLines-1:0][PatchCols-1:0] frc_patch_t;
 
+  // ==========================================================================
+  // Candidate loop
+  // ==========================================================================
+  typedef logic [DistBits-1:0] frc_dist_t;
+
+  // Candidate that does not depend on L
+  typedef struct packed {
+    frc_vec_t    vec;
+    frc_weight_t weight;
+    frc_dist_t   mag;
+  } frc_refine_cand_t;
+
+  // Neighbourhood of clamp(L) in one lane
+  typedef struct packed {
+    logic [1:0]            rise_x;
+    logic [1:0]            rise_y;
+    logic [NeighCands-1:0] keep;
+    frc_vec_t              centre;
+    frc_penalty_t [2:0]    pen_x;
+    frc_penalty_t [2:0]    pen_y;
+    frc_square_t [2:0]     mag_x;
+    frc_square_t [2:0]     mag_y;
+  } frc_refine_near_t;
+
+  // Patch origins of one lane in the A and B windows
+  typedef struct packed {
+    frc_win_line_t [1:0] line;
+    frc_win_col_t [1:0]  col;
+  } frc_refine_origin_t;
 
   /* verilator lint_on UNUSEDPARAM */
 

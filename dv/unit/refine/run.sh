@@ -30,6 +30,7 @@ verilator --binary --timing --assert -O2 -j 2 \
   "$rtl/refine/frc_refine_band_cut.sv" \
   "$rtl/refine/frc_refine_band.sv" \
   "$rtl/refine/frc_refine_patch.sv" \
+  "$rtl/refine/frc_refine_lane.sv" \
   "$rtl/refine/frc_refine_loop.sv" \
   "$rtl/refine/frc_refine.sv" \
   "$here/frc_refine_tb.sv" > "$build/build.log" 2>&1
