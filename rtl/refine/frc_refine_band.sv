@@ -196,22 +196,37 @@ module frc_refine_band
   // step n has been released, and its pixels fetch before their window read.
   // Packed, so synthesis keeps the store in flops rather than inferring a
   // memory that the flow would reject for its size.
-  frc_bme_t [WinBanks-1:0][RefineSegs-1:0][BandKinds-1:0][BlockSize-1:0][RefineLanes-1:0] store_q;
+  //
+  // Each bank and segment decodes its own write, so that the write index is
+  // constant in every assignment. A write through the registered bank and
+  // segment would become a shifter across the whole store for every pixel.
+  frc_bme_t [WinBanks-1:0][RefineSegs-1:0][BandKinds-1:0][BlockSize-1:0][RefineLanes-1:0] store;
 
-  always_ff @(posedge clk_i) begin
-    if (band_valid_q) begin
-      for (int p = 0; p < BlockSize; p++) begin
-        case (band_kind_q)
-          kind_t'(FixC): store_q[band_bank_q][band_seg_q][StoreC][p] <= score[p];
-          kind_t'(FixLeft): begin
-            if (p < HalfBlock) store_q[band_bank_q][band_seg_q][StoreH][p] <= score[p];
+  for (genvar bank = 0; bank < WinBanks; bank++) begin : gen_store_bank
+    for (genvar seg = 0; seg < RefineSegs; seg++) begin : gen_store_seg
+      logic                                                     hit;
+      frc_bme_t [BandKinds-1:0][BlockSize-1:0][RefineLanes-1:0] store_q;
+
+      assign hit = band_valid_q && band_bank_q == 1'(bank) && band_seg_q == frc_seg_t'(seg);
+
+      always_ff @(posedge clk_i) begin
+        if (hit) begin
+          for (int p = 0; p < BlockSize; p++) begin
+            case (band_kind_q)
+              kind_t'(FixC): store_q[StoreC][p] <= score[p];
+              kind_t'(FixLeft): begin
+                if (p < HalfBlock) store_q[StoreH][p] <= score[p];
+              end
+              kind_t'(FixRight): begin
+                if (p >= HalfBlock) store_q[StoreH][p] <= score[p];
+              end
+              default: store_q[StoreV][p] <= score[p];
+            endcase
           end
-          kind_t'(FixRight): begin
-            if (p >= HalfBlock) store_q[band_bank_q][band_seg_q][StoreH][p] <= score[p];
-          end
-          default: store_q[band_bank_q][band_seg_q][StoreV][p] <= score[p];
-        endcase
+        end
       end
+
+      assign store[bank][seg] = store_q;
     end
   end
 
@@ -220,7 +235,7 @@ module frc_refine_band
 
   always_comb begin
     for (int kind = 0; kind < BandKinds; kind++) begin
-      fetch_bme_o[kind] = store_q[fetch_bank_i][fetch_seg_i][kind][fetch_pixel_i];
+      fetch_bme_o[kind] = store[fetch_bank_i][fetch_seg_i][kind][fetch_pixel_i];
     end
   end
 
