@@ -3019,7 +3019,9 @@ apply.
 * A client at its limit, or any client while 32 reads are outstanding, waits
   with ``rd_req_ready_o`` low.
 
-A new limit takes effect at once. A client above a lowered limit waits until
+The port registers ``MEM_QOS`` and ``MEM_LIMIT`` on entry, so a new QoS value
+or limit is applied from the second cycle after its register write completes,
+without waiting for a frame start. A client above a lowered limit waits until
 its outstanding reads have fallen below it.
 
 Each R beat is passed to its client in the cycle after it arrives, with its

@@ -59,19 +59,27 @@ module frc_memport
   // ==========================================================================
   // Programmed QoS and limits
   // ==========================================================================
-  logic [NumRdClients-1:0][          3:0] rd_qos;
-  logic [NumRdClients-1:0][LimitBits-1:0] rd_limit;
-  logic [NumWrClients-1:0][          3:0] wr_qos;
+  // QoS and limits are registered here, so a register write reaches the
+  // arbiters one cycle later and the grant paths start at local flops.
+  logic [NumRdClients-1:0][          3:0] rd_qos_q;
+  logic [NumRdClients-1:0][LimitBits-1:0] rd_limit_q;
+  logic [NumWrClients-1:0][          3:0] wr_qos_q;
 
-  always_comb begin
-    rd_qos[FRC_RD_CACHE]    = cfg_i.qos_cache;
-    rd_qos[FRC_RD_RESCUE]   = cfg_i.qos_rescue;
-    rd_qos[FRC_RD_COARSE]   = cfg_i.qos_coarse_rd;
-    rd_limit[FRC_RD_CACHE]  = LimitBits'(cfg_i.limit_cache);
-    rd_limit[FRC_RD_RESCUE] = LimitBits'(cfg_i.limit_rescue);
-    rd_limit[FRC_RD_COARSE] = LimitBits'(cfg_i.limit_coarse);
-    wr_qos[FRC_WR_CAPTURE]  = cfg_i.qos_capture;
-    wr_qos[FRC_WR_COARSE]   = cfg_i.qos_coarse_wr;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_qos_q   <= '0;
+      rd_limit_q <= '0;
+      wr_qos_q   <= '0;
+    end else begin
+      rd_qos_q[FRC_RD_CACHE]    <= cfg_i.qos_cache;
+      rd_qos_q[FRC_RD_RESCUE]   <= cfg_i.qos_rescue;
+      rd_qos_q[FRC_RD_COARSE]   <= cfg_i.qos_coarse_rd;
+      rd_limit_q[FRC_RD_CACHE]  <= LimitBits'(cfg_i.limit_cache);
+      rd_limit_q[FRC_RD_RESCUE] <= LimitBits'(cfg_i.limit_rescue);
+      rd_limit_q[FRC_RD_COARSE] <= LimitBits'(cfg_i.limit_coarse);
+      wr_qos_q[FRC_WR_CAPTURE]  <= cfg_i.qos_capture;
+      wr_qos_q[FRC_WR_COARSE]   <= cfg_i.qos_coarse_wr;
+    end
   end
 
   // ==========================================================================
@@ -88,8 +96,8 @@ module frc_memport
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .stop_i         (cfg_i.stop),
-      .qos_i          (rd_qos),
-      .limit_i        (rd_limit),
+      .qos_i          (rd_qos_q),
+      .limit_i        (rd_limit_q),
       .page_valid_i   (page_valid),
       .page_i         (page),
       .page_add_i     (page_add),
@@ -118,7 +126,7 @@ module frc_memport
   frc_memport_wr u_wr (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .qos_i          (wr_qos),
+      .qos_i          (wr_qos_q),
       .wr_req_valid_i (wr_req_valid_i),
       .wr_req_ready_o (wr_req_ready_o),
       .wr_req_i       (wr_req_i),

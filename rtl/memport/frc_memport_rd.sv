@@ -111,11 +111,11 @@ module frc_memport_rd
 
   assign slot_free = !ar_valid_q || ar_ready_i;
 
-  // ARREADY arrives late in the cycle, so it only enables the arbiter's
-  // grant and stays out of the eligibility and priority logic.
+  // ARREADY and the stop bit arrive late in the cycle, so they only enable
+  // the arbiter's grant and stay out of the eligibility and priority logic.
   always_comb begin
     for (int unsigned c = 0; c < NumRdClients; c++) begin
-      eligible[c] = rd_req_valid_i[c] && live_q && !stop_i &&
+      eligible[c] = rd_req_valid_i[c] && live_q &&
           (count_q[c] < limit_i[c]) && (total_q < count_t'(MaxReadsOut));
     end
     eligible[FRC_RD_COARSE] = eligible[FRC_RD_COARSE] && coarse_clear;
@@ -127,7 +127,7 @@ module frc_memport_rd
   ) u_arb (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .enable_i(slot_free),
+      .enable_i(slot_free && !stop_i),
       .req_i   (eligible),
       .qos_i   (qos_i),
       .grant_o (grant)

@@ -102,6 +102,8 @@ module frc_memport_tb;
   always #1.25 clk = ~clk;
 
   frc_cfg_t                        cfg = '0;
+  // QoS and limits as the port holds them, one cycle behind cfg
+  frc_cfg_t                        cfg_held = '0;
   logic         [NumRdClients-1:0] rd_req_valid = '0;
   logic         [NumRdClients-1:0] rd_req_ready;
   frc_mem_req_t [NumRdClients-1:0] rd_req = '0;
@@ -697,8 +699,8 @@ module frc_memport_tb;
       snap_wr_ready[c] = aw_n[c] < req_acc_n[c] && aw_n[c] < data_done_n[c];
     end
     snap_stop = cfg.stop;
-    snap_wr_qos[Capture] = cfg.qos_capture;
-    snap_wr_qos[CoarseWr] = cfg.qos_coarse_wr;
+    snap_wr_qos[Capture] = cfg_held.qos_capture;
+    snap_wr_qos[CoarseWr] = cfg_held.qos_coarse_wr;
   endtask
 
   // ==========================================================================
@@ -739,12 +741,12 @@ module frc_memport_tb;
     rd_txn             txn;
     beat_addr_t        beat;
 
-    qos[Cache]    = cfg.qos_cache;
-    qos[Rescue]   = cfg.qos_rescue;
-    qos[Coarse]   = cfg.qos_coarse_rd;
-    limit[Cache]  = cfg.limit_cache;
-    limit[Rescue] = cfg.limit_rescue;
-    limit[Coarse] = cfg.limit_coarse;
+    qos[Cache]    = cfg_held.qos_cache;
+    qos[Rescue]   = cfg_held.qos_rescue;
+    qos[Coarse]   = cfg_held.qos_coarse_rd;
+    limit[Cache]  = cfg_held.limit_cache;
+    limit[Rescue] = cfg_held.limit_rescue;
+    limit[Coarse] = cfg_held.limit_coarse;
 
     `TB_CHECK((rd_req_ready & ~rd_req_valid) == '0 && $onehot0(rd_req_ready),
               "rd_req_ready_o without a request or to two clients")
@@ -1240,6 +1242,7 @@ module frc_memport_tb;
       drive_slave();
       drive_clients();
     end
+    cfg_held = cfg;
   end
 
   // ==========================================================================
