@@ -1378,7 +1378,9 @@ UNLISTED    FREE         The cache acknowledges the invalidation
 
 The offer on ``free_valid_o`` and ``free_buf_o`` is the lowest FREE buffer
 below ``NUM_BUF``, and it changes in the cycle after a take. Buffers at or above
-``NUM_BUF`` finish their current use and are no longer offered.
+``NUM_BUF`` finish their current use and are no longer offered. The sequencer
+registers the active ``NUM_BUF``, so a new value applies to the offer one cycle
+after it becomes active.
 ``src_ready_o`` is high from the first cycle after reset, because the list has
 room for every buffer.
 

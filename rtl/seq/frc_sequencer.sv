@@ -174,11 +174,23 @@ module frc_sequencer
   // ==========================================================================
   // Buffer manager
   // ==========================================================================
+  // The buffer count is registered, so the offer to capture starts at local
+  // flops. A new count limits the offer one cycle after it becomes active.
+  logic [BufCountBits-1:0] num_buffers_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      num_buffers_q <= '0;
+    end else begin
+      num_buffers_q <= cfg_i.num_buffers;
+    end
+  end
+
   frc_seq_bufmgr u_bufmgr (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .enable_i      (enable),
-      .num_buffers_i (cfg_i.num_buffers),
+      .num_buffers_i (num_buffers_q),
       .free_valid_o  (free_valid_o),
       .free_buf_o    (free_buf_o),
       .free_take_i   (free_take_i),
