@@ -153,30 +153,50 @@ detector and servo were added. It gave 582,029 cells, 51,416 flops,
 design with every unit has no full-size figure in either build (see the
 known issues).
 
-Units were also synthesized and timed alone (`make synth` with `FRC_UNIT`,
-television build, before placement). The unit SDC gives each port 40% of
-the cycle outside the unit, so a path from an input port straight to an
-output port has 20% of the cycle, which is tighter than at the top level.
-The following table gives the worst clk_core setup slack at the slow corner
-of each unit that finished. The median, occlusion and cadence figures come
-from an earlier release's RTL.
+Units were also synthesized alone and timed before placement (`make synth`
+with `FRC_UNIT`, which runs `syn/synth.sh` once per build). The unit SDC
+gives each port 40% of the cycle outside the unit, so a path from an input
+port straight to an output port has 20% of the cycle, which is tighter than
+at the top level. The following table gives the figures of this release at
+the slow corner. The gaming build of the interpolator was not run.
 
-| Unit | Cells, flops, area with macros | Worst setup slack | Worst path |
-|---|---|---|---|
-| `frc_median` | | +906 ps | |
-| `frc_occlusion` | | +822 ps | |
-| `frc_interp` | 168,339 cells, 17,802 flops, 50,809 um2, 110 macros | +288 ps (+497 ps flop to flop) | `frame_start_i` to `replay_o`, a port-to-port path |
-| `frc_regs` | | +370 ps | `psel_i` to `pslverr_o`, timed as a port-to-port path |
-| `frc_cadence` | | +334 ps | |
-| `frc_capture` | | +222 ps (clk_in +3,723 ps, and +184 ps, clk_in +1,703 ps at 297 MHz in the gaming build) | `free_valid_i` to `free_take_o`, a port-to-port path |
-| `frc_sequencer` | | +161 ps | `cfg_i` to `free_buf_o`, timed as a port-to-port path |
-| `frc_output` | | +46 ps (clk_out +1,852 ps) | `cfg_i` (servo integral gain) to the servo's product register |
-| `frc_coarse` | | +14 ps | `qh_q` to the write request `wr_req_o`, an output port |
-| `frc_memport` | | +14 ps | `cfg_i` (coarse read limit) through the read arbiter to `rd_req_ready_o`, timed as a port-to-port path |
-| `frc_cache` | 418,341 cells, 23,230 flops, 505,337 um2, 270 macros | -258 ps (gaming build -222 ps) | the allocator's registered request set through the victim choice to the tag write register |
-The median, occlusion, cadence, sequencer, output, coarse, memory port and
-register figures were not measured again on this release. The cache figure
-comes from its RTL before the tile port registered the allocator's claim.
+| Unit | Build | Cells | Flops | Area with macros (um2) | Macros | Worst clk_core setup slack | Worst path |
+|---|---|---|---|---|---|---|---|
+| `frc_median` | both | 26,858 | 3,343 | 150,986 | 44 | +925 ps | `rd_line_q` to `in_ready_o` |
+| `frc_occlusion` | tv | 17,141 | 2,724 | 8,933 | 24 | +909 ps | `frame_start_i` to `line_q` |
+| `frc_occlusion` | gaming | 15,958 | 2,724 | 6,348 | 15 | +909 ps | queue read address to `motion_o` |
+| `frc_sequencer` | tv | 22,261 | 3,531 | 3,076 | 0 | +754 ps | `frame_start_i` to the list's unlist mask |
+| `frc_sequencer` | gaming | 31,442 | 4,448 | 4,175 | 0 | +648 ps | `cfg_i` (`CTRL.ENABLE`) to `buf_bank_o` |
+| `frc_regs` | tv | 17,846 | 3,124 | 2,584 | 0 | +373 ps | `psel_i` to `pslverr_o`, port to port |
+| `frc_regs` | gaming | 17,795 | 3,124 | 2,576 | 0 | +371 ps | `penable_i` to `pslverr_o`, port to port |
+| `frc_cadence` | tv | 2,884 | 339 | 380 | 0 | +334 ps | `src_valid_i` to `src_valid_o`, the pass-through of an inactive detector |
+| `frc_interp` | tv | 169,544 | 17,802 | 50,918 | 110 | +249 ps | `frame_start_i` to `replay_o`, port to port |
+| `frc_capture` | tv | 50,177 | 9,133 | 112,084 | 35 | +217 ps (clk_in +3,728 ps) | `free_valid_i` to `free_take_o`, port to port |
+| `frc_capture` | gaming | 49,807 | 9,130 | 91,926 | 29 | +215 ps (clk_in +1,708 ps) | `free_valid_i` to `free_take_o`, port to port |
+| `frc_coarse` | tv | 118,486 | 8,509 | 87,737 | 272 | +193 ps | `qh_q` to `wr_req_o` |
+| `frc_coarse` | gaming | 107,979 | 8,509 | 69,291 | 208 | +195 ps | `qh_q` to `wr_req_o` |
+| `frc_output` | tv | 43,776 | 5,356 | 5,860 | 0 | +123 ps (clk_out +1,852 ps) | `cfg_i` (servo gain) to the servo's `ki_low_q` |
+| `frc_output` | gaming | 32,256 | 4,963 | 4,427 | 0 | +77 ps (clk_out +1,852 ps) | `cfg_i` (`CTRL.ENABLE`) to the `VRR_INSERT` event, port to port |
+| `frc_memport` | both | 16,975 | 3,520 | 5,030 | 10 | +90 ps | `rd_req_valid_i` of one client to `rd_req_ready_o` of another, port to port |
+| `frc_cache` | tv | 418,341 | 23,230 | 505,337 | 270 | -258 ps (gaming build -222 ps) | the allocator's registered request set through the victim choice to the tag write register |
+
+The sequencer registers the active `NUM_BUF` and the memory port registers
+`MEM_QOS` and `MEM_LIMIT`, which took the configuration off their port to
+port paths. Before that change the sequencer had +144 ps (tv) and +35 ps
+(gaming) from `cfg_i` to `free_buf_o`, and the memory port +32 ps from the
+coarse read limit to `rd_req_ready_o`. The memory port also applies
+`CTRL.STOP` at the arbiter's enable, which leaves the grant unchanged.
+
+The worst hold slack at the fast corner is +20.8 to +28.5 ps in the memory
+port and the units without macros. In the other units it lies on
+flop-to-macro data, which has no clock tree or hold buffers before
+placement. It is -11.9 ps in the capture unit (both builds) and the
+interpolator, -5.0 ps in the coarse estimator (both builds), +0.4 ps
+(gaming) and +9.2 ps (tv) in the occlusion unit and +24.0 ps in the median.
+Each unit run took 1 to 27 minutes and less than 1 GB.
+
+The cache figure comes from its RTL before the tile port registered the
+allocator's claim.
 
 ## Known issues
 
@@ -192,7 +212,7 @@ comes from its RTL before the tile port registered the allocator's claim.
 | Lock after a rate change | `make lock` (loss) settles to 1.123 lines after a +500 ppm rate change under one input line of jitter, against 1 line. The schedule returns to a high gain only when an error passes the lock threshold, and its integral steps then overshoot the new rate. This rate change is outside the requirement's 100 ppm. |
 | Variable refresh alignment | `make lock` (vrr) has 2 of 9,801 aligned frames at 0.87 and 0.79 lines from their source against 0.75. The line period P64 has a resolution of one core cycle, and the commanded length and its prediction can round it in the same direction. A finer line period is the fix, not made. |
 | Read errors | `top_motion_fill_rresp` and `top_motion_coarse_rresp` fail only on late groups of line 1 (the start-time row). Their fields, error counts and ownership checks pass. |
-| Timing | The cache misses 400 MHz alone by 258 ps on its allocate path before placement, where 1.28 ns of the path is two unbuffered high-fanout nets. The rebuilt refinement elaborates alone in 2.8 GB (86,618 word-level cells, 20,368 of them flops), and its unit synthesis ran past 80 minutes in technology mapping (ABC) at up to 9 GB without finishing on this release, so the refinement and its four-cycle loop have no timing figure. `make pnr` of `frc_memport` stopped at clock-tree synthesis in an earlier release, where hold repair on the FIFO macros' write data reached the flow's buffer limit, and it was not run on this release. Hold at the fast corner before placement is -11.9 ps on flop-to-macro write data in the capture unit and the interpolator. |
+| Timing | The cache misses 400 MHz alone by 258 ps on its allocate path before placement, where 1.28 ns of the path is two unbuffered high-fanout nets. The rebuilt refinement elaborates alone in 2.8 GB (86,618 word-level cells, 20,368 of them flops), and its unit synthesis ran past 80 minutes in technology mapping (ABC) at up to 9 GB without finishing on this release, so the refinement and its four-cycle loop have no timing figure. `make pnr` of `frc_memport` stopped at clock-tree synthesis in an earlier release, where hold repair on the FIFO macros' write data reached the flow's buffer limit, and it was not run on this release. Hold at the fast corner before placement is -11.9 ps on flop-to-macro write data in the capture unit and the interpolator, and -5.0 ps in the coarse estimator. |
 | Full-size synthesis | `make synth` has not run to the end on the design with every unit in either build. With the rebuilt refinement the full-size runs have not been started, because they need the machine alone for several hours. |
 | CI time | `.ci/run` took 2,468 s on a clean clone with an empty HOME, above the half hour it aims at, mostly for `top_throughput` (1,110 s), its start-time twin (552 s) and `unit_refine` (662 s). |
 | Coverage | `make coverage` collects line, branch and cover-point data over every test of `make test`, and the top-level testbench writes its data in its own exit function. It has not yet run to the end over the whole suite. The 26 tests with data in an earlier release reached 98.9% of lines and 98.6% of branches of the files they reach, and 102 of the 115 cover points. Coverage is not part of the CI run, because the build and simulation cost of coverage at the top level has not been measured in full. |
