@@ -1392,7 +1392,9 @@ UNLISTED    FREE         The cache acknowledges the invalidation
 
 The offer on ``free_valid_o`` and ``free_buf_o`` is the lowest FREE buffer
 below ``NUM_BUF``, and it changes in the cycle after a take. Buffers at or above
-``NUM_BUF`` finish their current use and are no longer offered.
+``NUM_BUF`` finish their current use and are no longer offered. The sequencer
+registers the active ``NUM_BUF``, so a new value applies to the offer one cycle
+after it becomes active.
 ``src_ready_o`` is high from the first cycle after reset, because the list has
 room for every buffer.
 
@@ -3035,7 +3037,9 @@ apply.
 * A client at its limit, or any client while 32 reads are outstanding, waits
   with ``rd_req_ready_o`` low.
 
-A new limit takes effect at once. A client above a lowered limit waits until
+The port registers ``MEM_QOS`` and ``MEM_LIMIT`` on entry, so a new QoS value
+or limit is applied from the second cycle after its register write completes,
+without waiting for a frame start. A client above a lowered limit waits until
 its outstanding reads have fallen below it.
 
 Each R beat is passed to its client in the cycle after it arrives, with its
