@@ -126,8 +126,10 @@ def listed_modules(root, build, module_list):
 # ----------------------------------------------------------------------------
 # Run plan
 # ----------------------------------------------------------------------------
-def file_digest(digest, path):
-    digest.update(path.encode() + b'\0')
+def file_digest(digest, path, root='/'):
+    # Paths enter relative to the checkout, so that another clone of the
+    # same sources gets the same key.
+    digest.update(os.path.relpath(path, root).encode() + b'\0')
     with open(path, 'rb') as handle:
         digest.update(handle.read())
 
@@ -167,7 +169,7 @@ def plan(args):
                                 f'{defines} {flow}\n'.encode())
         files = sorted({sources.module_file[name] for name in inside | children})
         for path in common + sources.used_packages(files) + files:
-            file_digest(digest, path)
+            file_digest(digest, path, args.root)
         print(module, digest.hexdigest()[:16], ','.join(sorted(children)) or '-')
 
 
