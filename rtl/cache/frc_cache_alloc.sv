@@ -149,25 +149,24 @@ module frc_cache_alloc
   logic             [Ways-1:0] later;
   logic             [Ways-1:0] current;
   logic             [Ways-1:0] ahead;
-  frc_cache_way_t              match_way;
+  logic             [Ways-1:0] of_next;
+  logic             [Ways-1:0] stale;
 
   assign next_frame = cur_frame_i + 1'b1;
   assign a1_frame   = a1_ahead_q ? next_frame : cur_frame_i;
 
   always_comb begin
-    match_way = '0;
     for (int w = 0; w < Ways; w++) begin
       logic same_frame;
       same_frame  = tag_i[w].frame == cur_frame_i;
-      ahead[w]    = valid_i[w] && next_open_i && tag_i[w].frame == next_frame;
+      of_next[w]  = tag_i[w].frame == next_frame;
+      ahead[w]    = valid_i[w] && next_open_i && of_next[w];
       match[w]    = (valid_i[w] || pending_i[w]) && tag_i[w].tile == a1_req_q.tile;
       empty[w]    = !valid_i[w] && !pending_i[w];
       consumed[w] = valid_i[w] && !ahead[w] && (!same_frame || tag_i[w].use_row < cur_row_i);
       later[w]    = valid_i[w] && (ahead[w] || (same_frame && tag_i[w].use_row > cur_row_i));
       current[w]  = valid_i[w] && same_frame && tag_i[w].use_row == cur_row_i;
-      if (match[w]) begin
-        match_way = frc_cache_way_t'(w);
-      end
+      stale[w]    = tag_i[w].frame != a1_frame || tag_i[w].use_row < a1_row_q;
     end
   end
 
@@ -229,21 +228,24 @@ module frc_cache_alloc
   logic allocate;
 
   assign present = match != '0;
-  assign keep_ahead = !a1_ahead_q && next_open_i && tag_i[match_way].frame == next_frame;
-  assign refresh = present && !keep_ahead && (tag_i[match_way].frame != a1_frame
-                                              || tag_i[match_way].use_row < a1_row_q);
+  assign keep_ahead = !a1_ahead_q && next_open_i && (match & of_next) != '0;
+  assign refresh = present && !keep_ahead && (match & stale) != '0;
   assign tag_ok = a1_prefetch_q ? 32'(free_count_i) > DemandTags : free_count_i != '0;
   assign allocate = a1_valid_q && !present && have_victim && tag_ok;
 
+  // A matching way already holds the tile, so the written way takes the
+  // whole new tag either way, and each way has a select of its own.
+  logic [Ways-1:0] take;
+
+  assign take = present ? match : choice;
+
   always_comb begin
-    write_tag_o = tag_i;
-    if (present) begin
-      write_tag_o[match_way].use_row = a1_row_q;
-      write_tag_o[match_way].frame   = a1_frame;
-    end else begin
-      write_tag_o[victim].tile    = a1_req_q.tile;
-      write_tag_o[victim].use_row = a1_row_q;
-      write_tag_o[victim].frame   = a1_frame;
+    for (int w = 0; w < Ways; w++) begin
+      if (take[w]) begin
+        write_tag_o[w] = '{tile: a1_req_q.tile, use_row: a1_row_q, frame: a1_frame};
+      end else begin
+        write_tag_o[w] = tag_i[w];
+      end
     end
   end
 

@@ -82,36 +82,66 @@ module frc_cache_tags
   // ==========================================================================
   // Line state
   // ==========================================================================
-  logic             [Ways-1:0] valid_q    [NumTagBanks][NumSets];
-  logic             [Ways-1:0] pending_q  [NumTagBanks][NumSets];
-  logic             [Ways-1:0] bad_q      [NumTagBanks][NumSets];
+  logic             [       Ways-1:0] valid_q     [NumTagBanks][NumSets];
+  logic             [       Ways-1:0] pending_q   [NumTagBanks][NumSets];
+  logic             [       Ways-1:0] bad_q       [NumTagBanks][NumSets];
 
   // ==========================================================================
-  // Last write, forwarded to reads of the same cycle
+  // Registered writes, forwarded to later reads
   // ==========================================================================
-  // The RAMs return the old row when a set is read in the cycle it is
-  // written. Every write is a whole set, so the registered copy replaces the
-  // RAM output outright.
-  logic                        wr_valid_q;
-  frc_cache_tbank_t            wr_bank_q;
-  frc_cache_set_t              wr_set_q;
-  tag_row_t                    wr_tag_q;
+  // The allocator decides late in its cycle, and a tag bit reaches 24 macro
+  // pins, so the RAMs are written one cycle later from registers of their
+  // own. A read then misses the last two writes, which are held in wr_tag_q
+  // (the newer) and old_tag_q. Every write is a whole set, so a held row
+  // replaces the RAM output outright.
+  logic             [NumTagBanks-1:0] ram_write_q;
+  frc_cache_set_t                     ram_set_q;
+  tag_row_t                           ram_tag_q;
+
+  logic                               wr_valid_q;
+  frc_cache_tbank_t                   wr_bank_q;
+  frc_cache_set_t                     wr_set_q;
+  tag_row_t                           wr_tag_q;
+
+  tag_row_t                           old_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_valid_q <= 1'b0;
+      ram_write_q <= '0;
+      wr_valid_q  <= 1'b0;
     end else begin
+      for (int bank = 0; bank < NumTagBanks; bank++) begin
+        ram_write_q[bank] <= write_i && write_bank_i == frc_cache_tbank_t'(bank);
+      end
       wr_valid_q <= write_i;
     end
   end
 
+  // The RAM copy loads in every cycle and the forwarding copy only on a
+  // write, so synthesis keeps them apart and the macro load stays off the
+  // forwarding muxes.
   always_ff @(posedge clk_i) begin
+    ram_set_q <= write_set_i;
+    ram_tag_q <= write_tag_i;
     if (write_i) begin
       wr_bank_q <= write_bank_i;
       wr_set_q  <= write_set_i;
       wr_tag_q  <= write_tag_i;
     end
+    if (wr_valid_q) begin
+      old_tag_q <= wr_tag_q;
+    end
   end
+
+  // Forward choice for a read of this cycle, registered with the read
+  function automatic logic [1:0] forward_of(logic write, frc_cache_tbank_t write_bank,
+                                            frc_cache_set_t write_set, logic held,
+                                            frc_cache_tbank_t held_bank, frc_cache_set_t held_set,
+                                            frc_cache_tbank_t bank, frc_cache_set_t set);
+    return {
+      write && write_bank == bank && write_set == set, held && held_bank == bank && held_set == set
+    };
+  endfunction
 
   // ==========================================================================
   // Lookup arbitration
@@ -175,14 +205,25 @@ module frc_cache_tags
     end
   end
 
-  frc_cache_tbank_t [TilePorts-1:0] tile_bank_q;
-  frc_cache_set_t   [TilePorts-1:0] tile_set_q;
+  frc_cache_tbank_t [TilePorts-1:0]      tile_bank_q;
+  frc_cache_set_t   [TilePorts-1:0]      tile_set_q;
+  logic             [TilePorts-1:0][1:0] tile_forward_q;
 
   always_ff @(posedge clk_i) begin
     for (int port = 0; port < TilePorts; port++) begin
       if (tile_gnt_o[port]) begin
         tile_bank_q[port] <= tile_bank_i[port];
-        tile_set_q[port]  <= tile_set_i[port];
+        tile_set_q[port] <= tile_set_i[port];
+        tile_forward_q[port] <= forward_of(
+            write_i,
+            write_bank_i,
+            write_set_i,
+            wr_valid_q,
+            wr_bank_q,
+            wr_set_q,
+            tile_bank_i[port],
+            tile_set_i[port]
+        );
       end
     end
   end
@@ -215,7 +256,6 @@ module frc_cache_tags
     frc_cache_set_t lookup_addr;
     logic           alloc_read;
     frc_cache_set_t alloc_addr;
-    logic           write;
     tile_row_t      write_tiles;
     logic           tile_read;
     frc_cache_set_t tile_addr;
@@ -224,7 +264,6 @@ module frc_cache_tags
     assign lookup_addr = lookup_set_i[side_port[Side]][Quad];
     assign alloc_read = sweep_read || (alloc_read_i && alloc_bank_i == frc_cache_tbank_t'(bank));
     assign alloc_addr = sweep_read ? sweep_set_q : alloc_set_i;
-    assign write = write_i && write_bank_i == frc_cache_tbank_t'(bank);
     assign tile_read   = (tile_gnt_o[0] && tile_bank_i[0] == frc_cache_tbank_t'(bank))
                          || (tile_gnt_o[1] && tile_bank_i[1] == frc_cache_tbank_t'(bank));
     assign tile_addr   = (tile_gnt_o[0] && tile_bank_i[0] == frc_cache_tbank_t'(bank))
@@ -232,7 +271,7 @@ module frc_cache_tags
 
     always_comb begin
       for (int w = 0; w < Ways; w++) begin
-        write_tiles[w] = write_tag_i[w].tile;
+        write_tiles[w] = ram_tag_q[w].tile;
       end
     end
 
@@ -242,8 +281,8 @@ module frc_cache_tags
     ) u_lookup_ram (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
-        .wr_en_i  (write),
-        .wr_addr_i(write_set_i),
+        .wr_en_i  (ram_write_q[bank]),
+        .wr_addr_i(ram_set_q),
         .wr_data_i(write_tiles),
         .rd_en_i  (lookup_read),
         .rd_addr_i(lookup_addr),
@@ -256,8 +295,8 @@ module frc_cache_tags
     ) u_tile_ram (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
-        .wr_en_i  (write),
-        .wr_addr_i(write_set_i),
+        .wr_en_i  (ram_write_q[bank]),
+        .wr_addr_i(ram_set_q),
         .wr_data_i(write_tiles),
         .rd_en_i  (tile_read),
         .rd_addr_i(tile_addr),
@@ -270,29 +309,42 @@ module frc_cache_tags
     ) u_alloc_ram (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
-        .wr_en_i  (write),
-        .wr_addr_i(write_set_i),
-        .wr_data_i(write_tag_i),
+        .wr_en_i  (ram_write_q[bank]),
+        .wr_addr_i(ram_set_q),
+        .wr_data_i(ram_tag_q),
         .rd_en_i  (alloc_read),
         .rd_addr_i(alloc_addr),
         .rd_data_o(alloc_rdata[bank])
     );
 
+    logic [1:0] forward_q;
+
     always_ff @(posedge clk_i) begin
       if (lookup_read) begin
         lookup_set_q[bank] <= lookup_addr;
+        forward_q <= forward_of(
+            write_i,
+            write_bank_i,
+            write_set_i,
+            wr_valid_q,
+            wr_bank_q,
+            wr_set_q,
+            frc_cache_tbank_t'(bank),
+            lookup_addr
+        );
       end
     end
 
     // lookup result with the current line state
-    logic forward;
-
-    assign forward = wr_valid_q && wr_bank_q == frc_cache_tbank_t'(bank)
-                     && wr_set_q == lookup_set_q[bank];
-
     always_comb begin
       for (int w = 0; w < Ways; w++) begin
-        line_tile_o[bank][w] = forward ? wr_tag_q[w].tile : lookup_rdata[bank][w];
+        if (forward_q[1]) begin
+          line_tile_o[bank][w] = wr_tag_q[w].tile;
+        end else if (forward_q[0]) begin
+          line_tile_o[bank][w] = old_tag_q[w].tile;
+        end else begin
+          line_tile_o[bank][w] = lookup_rdata[bank][w];
+        end
       end
     end
 
@@ -305,13 +357,15 @@ module frc_cache_tags
   // Tile port lookup results
   // ==========================================================================
   for (genvar port = 0; port < TilePorts; port++) begin : gen_tile_result
-    logic forward;
-
-    assign forward = wr_valid_q && wr_bank_q == tile_bank_q[port] && wr_set_q == tile_set_q[port];
-
     always_comb begin
       for (int w = 0; w < Ways; w++) begin
-        tile_line_tile_o[port][w] = forward ? wr_tag_q[w].tile : tile_rdata[tile_bank_q[port]][w];
+        if (tile_forward_q[port][1]) begin
+          tile_line_tile_o[port][w] = wr_tag_q[w].tile;
+        end else if (tile_forward_q[port][0]) begin
+          tile_line_tile_o[port][w] = old_tag_q[w].tile;
+        end else begin
+          tile_line_tile_o[port][w] = tile_rdata[tile_bank_q[port]][w];
+        end
       end
     end
 
@@ -349,19 +403,48 @@ module frc_cache_tags
     end
   end
 
+  // The bank choice is kept one-hot and the forward choice is made in the
+  // read cycle, so the victim choice starts right behind the macro outputs.
+  logic [NumTagBanks-1:0] alloc_pick_q;
+  logic [            1:0] alloc_forward_q;
+
   always_ff @(posedge clk_i) begin
     if (alloc_read_i) begin
-      alloc_bank_q    <= alloc_bank_i;
-      alloc_set_q     <= alloc_set_i;
-      alloc_valid_q   <= alloc_valid_d;
+      alloc_bank_q <= alloc_bank_i;
+      alloc_set_q <= alloc_set_i;
+      alloc_valid_q <= alloc_valid_d;
       alloc_pending_q <= alloc_pending_d;
+      alloc_forward_q <= forward_of(
+          write_i,
+          write_bank_i,
+          write_set_i,
+          wr_valid_q,
+          wr_bank_q,
+          wr_set_q,
+          alloc_bank_i,
+          alloc_set_i
+      );
+      for (int bank = 0; bank < NumTagBanks; bank++) begin
+        alloc_pick_q[bank] <= alloc_bank_i == frc_cache_tbank_t'(bank);
+      end
     end
   end
 
-  logic alloc_forward;
+  always_comb begin
+    if (alloc_forward_q[1]) begin
+      alloc_tag_o = wr_tag_q;
+    end else if (alloc_forward_q[0]) begin
+      alloc_tag_o = old_tag_q;
+    end else begin
+      alloc_tag_o = '0;
+      for (int bank = 0; bank < NumTagBanks; bank++) begin
+        if (alloc_pick_q[bank]) begin
+          alloc_tag_o = alloc_tag_o | alloc_rdata[bank];
+        end
+      end
+    end
+  end
 
-  assign alloc_forward   = wr_valid_q && wr_bank_q == alloc_bank_q && wr_set_q == alloc_set_q;
-  assign alloc_tag_o     = alloc_forward ? wr_tag_q : alloc_rdata[alloc_bank_q];
   assign alloc_valid_o   = alloc_valid_q;
   assign alloc_pending_o = alloc_pending_q;
 
