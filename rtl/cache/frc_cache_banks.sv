@@ -47,6 +47,7 @@ module frc_cache_banks
     logic             [ TilePorts-1:0] tile_hit;
     frc_cache_entry_t                  read_entry;
     logic                              write;
+    frc_cache_row_t                    write_data;
 
     always_comb begin
       read_entry = '0;
@@ -71,6 +72,11 @@ module frc_cache_banks
     assign read_busy_o[bank] = |hit;
     assign write             = write_i && write_bank_i == frc_cache_dbank_t'(bank);
 
+    // Each data bit would otherwise drive a pin on every macro of all 32
+    // banks. Gating it with the bank number gives each bank a net of its own,
+    // and a bank that is not written sees no toggle.
+    assign write_data        = write_bank_i == frc_cache_dbank_t'(bank) ? write_data_i : '0;
+
     frc_ram_1p #(
         .Width(RowDataBits),
         .Depth(NumEntries)
@@ -80,7 +86,7 @@ module frc_cache_banks
         .req_i  (read_busy_o[bank] || tile_hit != '0 || write),
         .we_i   (write),
         .addr_i (write ? write_entry_i : read_entry),
-        .wdata_i(write_data_i),
+        .wdata_i(write_data),
         .rdata_o(read_data_o[bank])
     );
 
