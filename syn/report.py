@@ -289,7 +289,8 @@ def main():
           f'data pins only, before placement')
     print(f'{"module":<16} {"clock":<8} {"check":<5} {"corner":<2} {"slack":>9} '
           f'{"failing":>8}  path')
-    order = [args.top] + [module for module in args.modules if module != args.top]
+    order = [args.top] + [module for module in args.modules
+                          if module != args.top and module in sta_logs]
     logs = {}
     for module in order:
         if module not in sta_logs:
@@ -311,6 +312,11 @@ def main():
             problems.append('no worst-endpoint list')
         for line in logs[args.top]['worst']:
             print(line)
+
+    inside = [module for module in args.modules if module not in order]
+    if inside:
+        print(f'== {args.build}: timed only inside their unit and the chip: '
+              f'{", ".join(inside)}')
 
     black_boxes = set().union(*(log['black_boxes'] for log in logs.values()))
     if skipped:

@@ -93,7 +93,9 @@ for build in "${builds[@]}"; do
 
   modules=()
   skipped=()
+  units=" "
   while read -r module key blackboxes; do
+    [ "$module" = "$top" ] && [ "$blackboxes" != - ] && units=" ${blackboxes//,/ } "
     if [[ "$skip" == *" $module "* ]]; then
       skipped+=("$module")
       continue
@@ -131,25 +133,40 @@ for build in "${builds[@]}"; do
   # ==========================================================================
   # Timing
   # ==========================================================================
-  # The top level is timed with its own clocks and every module alone with
-  # the unit clocks, on the stitched netlist below it.
+  # Every unit of the top is timed alone with the unit clocks, on the
+  # stitched netlist below it, and then the top level with its own clocks.
+  # A module below a unit is timed inside that unit and the chip only,
+  # because its ports are internal wires and a wide one (a window select
+  # has 92,000 port bits) takes OpenSTA far longer than the chip. The chip
+  # runs alone, because it needs about 10 GB.
   orfs=(make -s -f "$FLOW_HOME/Makefile" "DESIGN_CONFIG=$root/syn/config.mk")
   wc_libs="$(FRC_BUILD=$build "${orfs[@]}" print-WC_LIB_FILES | sed 's/^WC_LIB_FILES://')"
   bc_libs="$(FRC_BUILD=$build "${orfs[@]}" print-BC_LIB_FILES | sed 's/^BC_LIB_FILES://')"
   mkdir -p "$build_work/sta"
   sta_logs=()
   runs=()
+  timed=()
   for module in "${modules[@]}"; do
+    runs+=("$module=$build_work/$module")
+    if [ "$module" != "$top" ] && [[ "$units" != *" $module "* ]]; then
+      continue
+    fi
+    timed+=("$module")
+  done
+  for module in "${timed[@]}"; do
     sta_log="$build_work/sta/$module.log"
     sta_logs+=("$module=$sta_log")
-    runs+=("$module=$build_work/$module")
     black_boxes=0
     for skipped_module in "${skipped[@]}"; do
       if grep -q "^ *$skipped_module " "$build_work/stitched/$module.v"; then
         black_boxes=1
       fi
     done
-    throttle
+    if [ "$module" = "$top" ]; then
+      wait
+    else
+      throttle
+    fi
     FRC_BUILD=$build FRC_TOP="$module" FRC_NETLIST="$build_work/stitched/$module.v" \
       FRC_SDC="$root/syn/frc.sdc" FRC_WC_LIBS="$wc_libs" FRC_BC_LIBS="$bc_libs" \
       FRC_BLACK_BOXES=$black_boxes \

@@ -130,7 +130,7 @@ the make target that ran it.
 | Refinement rate with tile answers about 105 cycles late | 0.916 pixels per clock, limited by 16 unanswered requests per port | | `make test`, `unit_refine` (tile_slow) |
 | Refinement, median and occlusion on a pair of each short quality clip | 32,768 vectors and 8,192 median and motion groups per clip match the model, refinement at 3.608 (pan) and 3.764 (crossing) pixels per clock | bit-exact | `make test`, `unit_refine` and `unit_median` (clip_pan, clip_cross) |
 | Tile port of the cache | a hit is answered 5 cycles after acceptance, one tile per cycle; 0.798 tiles per cycle with the interpolator's windows on the same side in 80% of cycles, 0.585 with windows in every cycle | | `make test`, `unit_cache` (tile_hits, tile_pressure_80, tile_pressure) |
-| Top level, motion cases that match the model in every vector field and output pixel | `top_motion_paper`, `top_motion_crossing`, `top_motion_half_phase`, `top_motion_thin_line`, `top_motion_field_wresp`, `top_motion_registers`, `top_quality_pan`, `top_quality_cross`, both `top_quality_*_long_line` cases, `top_film_still`, `top_vrr_rule`, and 15 `_blank` twins at the start-time blanking (every `top_film_*`, `top_conv_50_62p5` and every listed `top_motion_*` case but `top_motion_late`) | bit-exact | `make test` |
+| Top level, motion cases that match the model in every vector field and output pixel | `top_motion_paper`, `top_motion_crossing`, `top_motion_half_phase`, `top_motion_thin_line`, `top_motion_field_wresp`, `top_motion_registers`, `top_quality_pan`, `top_quality_cross`, both `top_quality_*_long_line` cases, `top_film_still`, `top_vrr_rule`, eight random motion cases drawn once from a fixed seed (`top_motion_random_*`: pans at K = 0, 64 and in between, about zero and about C, with reduced and zero vertical search range, ends leaving the picture, crossings with every motion register drawn, 50 to 75 and 24 to 60), and 15 `_blank` twins at the start-time blanking (every `top_film_*`, `top_conv_50_62p5` and every listed `top_motion_*` case but `top_motion_late`) | bit-exact | `make test` |
 | Median and occlusion rate | 4.000 pixels per clock each | 4 | `make test`, `unit_median` |
 | Interpolator rate, uniform vectors, 6-cycle cache hit | 3.908 pixels per clock | 3.2 | `make test`, `unit_interp` (throughput) |
 | Interpolator rate at the top level, full-range pan at 3840x128, 250-cycle memory, 5 blanking lines | 0.573, 1.764 and 0.801 pixels per clock over active lines of the three measured frames (k = 15, 7, 15), REFINE_WAIT 62,591, 45,083 and 60,100 cycles | 3.2 | `make throughput`, `top_throughput` |
