@@ -162,15 +162,18 @@ for build in "${builds[@]}"; do
         black_boxes=1
       fi
     done
+    # A chip run also waits for the chip run of another build in this folder.
+    lock=()
     if [ "$module" = "$top" ]; then
       wait
+      lock=(flock "$work/chip.lock")
     else
       throttle
     fi
     FRC_BUILD=$build FRC_TOP="$module" FRC_NETLIST="$build_work/stitched/$module.v" \
       FRC_SDC="$root/syn/frc.sdc" FRC_WC_LIBS="$wc_libs" FRC_BC_LIBS="$bc_libs" \
       FRC_BLACK_BOXES=$black_boxes \
-      sta -no_init -no_splash -exit "$root/syn/sta.tcl" >"$sta_log" 2>&1 &
+      "${lock[@]}" sta -no_init -no_splash -exit "$root/syn/sta.tcl" >"$sta_log" 2>&1 &
   done
   wait
 
