@@ -31,8 +31,9 @@ says so, and the README lists it among the known issues.
      - Cache of 4 ways x 512 sets (2,048 tiles). The working-set formula is in
        the specification.
      - ``unit_cache`` (pan4k: hit rate and refetches at unit level) and
-       ``top_throughput`` (fills, refetches and hit rate of a full-range pan
-       at 3840x128). ``top_throughput`` fails, see the README.
+       ``top_throughput`` of ``make throughput`` and its short version
+       ``top_throughput_short`` in ``make test`` (fills, refetches and hit
+       rate of a full-range pan at 3840x128). Both fail, see the README.
    * - DR-02
      - Prefetch reservations for row r+1 fill every way of a set while row r
        still misses. The demand miss waits for row r to finish, which it
@@ -48,7 +49,7 @@ says so, and the README lists it among the known issues.
      - High
      - Bank from row index, tile-column parity and the buffer's bank bit.
      - ``unit_cache`` (perf4k, pan4k), ``unit_refine`` (perf_pan4k) and
-       ``top_throughput``, which fails today.
+       ``top_throughput`` (``make throughput``), which fails today.
    * - DR-04
      - The DRAM budget averaged copy frames in, and fetching co-sited pixels for
        every frame needed 13.3 GB/s against a 12.8 GB/s port.
@@ -56,7 +57,7 @@ says so, and the README lists it among the known issues.
      - Co-sited pixels are fetched only by the rescue path. The budget is per
        interpolated frame.
      - Beat counters in ``unit_memport``, and the per-client beats of
-       ``top_throughput`` scaled to a 4K frame (not valid while that test
+       ``top_throughput`` (``make throughput``) scaled to a 4K frame (not valid while that test
        fails).
    * - DR-05
      - The refinement's left-neighbour loop adds to about 12 ns against four
@@ -65,13 +66,11 @@ says so, and the README lists it among the known issues.
      - Register windows, per-block floor table, weights beside the SAD, flat
        all-pairs compare.
      - The stage split is in the specification and ``unit_refine`` checks
-       the loop bit for bit. The timing is covered by the unit synthesis of
-       ``frc_refine`` (``make synth`` with ``FRC_UNIT``) and by the full
-       ``make synth``. Neither has yet given a figure for the rebuilt
-       refinement, whose unit run did not finish technology mapping (see the
-       README). The coarse estimator's unit run meets 400 MHz at
-       the slow corner, with a worst setup slack of +14 ps on a write-request
-       output and +1,001 ps from a candidate's cost to the next candidate.
+       the loop bit for bit. The full-size television build of ``make synth``
+       meets 400 MHz at the slow corner before placement. Its worst clk_core
+       path is in the loop, from the registered window select through the
+       patch cut and the sample differences to stage 3, at +194.9 ps. The
+       left-neighbour recurrence is not among the 20 worst endpoints.
    * - DR-06
      - A core-only reset in mid-burst leaves the interconnect with half a write
        burst and outstanding reads that land in reused IDs.
@@ -258,4 +257,5 @@ and the findings below were fixed in the plan before the RTL followed it.
      - ``unit_cache`` (tile_pressure, tile_pressure_80), ``unit_refine``
        (perf_vary_k1 and perf_vary_k15 on a field that changes on every
        block, with their tile requests per step and window waits), and the
-       tile hit rate and window waits of ``top_throughput``.
+       tile hit rate and window waits of ``top_throughput``
+       (``make throughput``).
