@@ -57,8 +57,8 @@ says so, and the README lists it among the known issues.
      - Co-sited pixels are fetched only by the rescue path. The budget is per
        interpolated frame.
      - Beat counters in ``unit_memport``, and the per-client beats of
-       ``top_throughput`` (``make throughput``) scaled to a 4K frame (not valid while that test
-       fails).
+       ``top_throughput`` (``make throughput``) scaled to a 4K frame (not
+       valid while that test fails).
    * - DR-05
      - The refinement's left-neighbour loop adds to about 12 ns against four
        cycles.
