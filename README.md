@@ -159,14 +159,14 @@ each build, from the report of `make synth`.
 
 | Figure | Television build | Gaming build |
 |---|---|---|
-| Cells | 2,674,940 | GAMING_CELLS |
-| Flops | 312,884 | GAMING_FLOPS |
-| Area, standard cells and macros (um2) | 346,046 and 825,811 | GAMING_AREA |
-| Macros | 765 | GAMING_MACROS |
-| Worst setup slack at the slow corner, clk_core | +194.9 ps, the refinement loop's registered window select through the patch cut to stage 3 | GAMING_CORE |
-| Worst setup slack, clk_in and clk_out | +3,718.7 ps and +1,852.1 ps | GAMING_IO |
-| Worst hold slack at the fast corner, clk_core | -12.0 ps on 2,521 endpoints, the worst on flop-to-macro write data | GAMING_HOLD |
-| Worst hold slack, clk_in and clk_out | +20.8 ps and +20.8 ps | GAMING_HOLD_IO |
+| Cells | 2,674,940 | 2,652,968 |
+| Flops | 312,884 | 312,330 |
+| Area, standard cells and macros (um2) | 346,046 and 825,811 | 343,764 and 784,499 |
+| Macros | 765 | 682 |
+| Worst setup slack at the slow corner, clk_core | +194.9 ps, the refinement loop's registered window select through the patch cut to stage 3 | +194.9 ps, the same path |
+| Worst setup slack, clk_in and clk_out | +3,718.7 ps and +1,852.1 ps | +1,703.2 ps (297 MHz) and +1,852.1 ps |
+| Worst hold slack at the fast corner, clk_core | -12.0 ps on 2,521 endpoints, the worst on flop-to-macro write data | -12.0 ps on 2,521 endpoints, the worst on flop-to-macro write data |
+| Worst hold slack, clk_in and clk_out | +20.8 ps and +20.8 ps | +20.8 ps and +20.8 ps |
 
 The refinement holds 1,736,126 cells and 231,578 flops of the television
 build, most of them in its 16 window registers (10,240 flops each), their
@@ -201,8 +201,9 @@ The unit SDC gives each port 40% of the cycle outside the unit, so a path
 from an input port straight to an output port has 20% of the cycle, which is
 tighter than at the top level. The following table gives each unit of the
 television build with everything below it, and its worst clk_core setup
-slack at the slow corner when timed alone. The gaming build's figures are
-in its own report.
+slack at the slow corner when timed alone. In the gaming build every unit
+also has positive slack alone, the least +76.6 ps in `frc_output` (`cfg_i`
+to the `VRR_INSERT` event, port to port) and +89.9 ps in `frc_memport`.
 
 | Unit | Cells | Flops | Area with macros (um2) | Macros | Worst clk_core setup slack alone | Worst path |
 |---|---|---|---|---|---|---|
