@@ -298,10 +298,14 @@ def stitch(args):
     if problems:
         return 1
 
-    # One netlist per run holds its module and everything below it
+    # Only the chip and its units are timed, so only they get a netlist that
+    # holds everything below them. A run without the top writes its own.
     os.makedirs(args.out, exist_ok=True)
     uses = {name: cell_types(text) & set(modules) for name, (_, text) in modules.items()}
-    for run in runs:
+    timed = list(runs)
+    if TOP in runs:
+        timed = [TOP] + sorted(sources.walk(TOP, set(listed))[1] & set(runs))
+    for run in timed:
         below = [run]
         for name in below:
             below += sorted(uses[name] - set(below))
