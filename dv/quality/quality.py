@@ -6,6 +6,8 @@
 import argparse
 import glob
 import math
+import multiprocessing
+from concurrent.futures import ProcessPoolExecutor
 import os
 import subprocess
 import sys
@@ -25,7 +27,7 @@ from interp import Motion, interpolate  # noqa: E402
 from motion import (BLOCK, COARSE_PENALTY_RESET, REFINE_REACH, CoarseMatcher,  # noqa: E402
                     MotionConfig, a_shift, coarse_estimate, coarse_range, median, motion,
                     quarter, refine)
-from scenes import PHASE_ONE, Renderer, read_entry  # noqa: E402
+from scenes import PHASE_ONE, read_entry, renderer_for  # noqa: E402
 
 # ----------------------------------------------------------------------------
 # Targets
@@ -63,6 +65,10 @@ MINTERPOLATE = ("mi_mode=mci:mc_mode=aobmc:me_mode=bidir:me=epzs:mb_size=16:"
                 "search_param=128:vsbmc=1:scd=none")
 
 tally = Tally("quality")
+
+# clips and targets met, for point-rendered (False) and camera-like (True) clips
+SUMMARY = {camera: {"clips": 0, "vectors": 0, "psnr": 0, "minterpolate": 0}
+           for camera in (False, True)}
 
 
 # ============================================================================
@@ -298,8 +304,9 @@ def run_minterpolate(frames, factor, work, name):
 # One clip
 # ============================================================================
 class ClipResult:
-    def __init__(self, name):
+    def __init__(self, name, camera):
         self.name = name
+        self.camera = camera
         self.hits = 0
         self.scored = 0
         self.frame_psnr = []
@@ -309,11 +316,14 @@ class ClipResult:
         self.true_error = [0.0, 0]
         self.true_frame_psnr = []
         self.diagnosis = None
+        self.problems = []
+        self.log = []
+        self.seconds = 0.0
 
 
-def measure_clip(path, config, work, log, diagnose=False):
+def measure_clip(path, config, work, diagnose=False):
     scene = read_entry(path)
-    renderer = Renderer(scene, work)
+    renderer = renderer_for(scene, work)
     steps = renderer.steps()
     frames = [renderer.frame(PHASE_ONE * n) for n in range(scene.frames)]
     factor = PHASE_ONE // math.gcd(PHASE_ONE, *scene.phases)
@@ -321,7 +331,7 @@ def measure_clip(path, config, work, log, diagnose=False):
     # next frame of the scene as well
     following = renderer.frame(PHASE_ONE * scene.frames)
     mi_out = run_minterpolate(frames + [following], factor, work, scene.name)
-    result = ClipResult(scene.name)
+    result = ClipResult(scene.name, scene.supersample > 0)
     if diagnose:
         result.diagnosis = Diagnosis()
 
@@ -364,9 +374,9 @@ def measure_clip(path, config, work, log, diagnose=False):
             if diagnose:
                 raw = refine(frame_a.luma, frame_b.luma, k, previous, config.search_x,
                              config.search_y, config.k_weight, config.center)[0]
-                tally.check(np.array_equal(median(raw), vectors),
-                            f"{scene.name} n {n} k {k}: median of the refinement differs "
-                            "from the motion path")
+                if not np.array_equal(median(raw), vectors):
+                    result.problems.append(f"{scene.name} n {n} k {k}: median of the "
+                                           "refinement differs from the motion path")
                 result.diagnosis.add_vectors(truth, previous, raw, vectors, truth.layers,
                                              scene.width, scene.height)
                 result.diagnosis.add_fit(frame_a.luma, truth)
@@ -377,28 +387,33 @@ def measure_clip(path, config, work, log, diagnose=False):
             result.mi_error[0] += error
             result.mi_error[1] += count
             result.mi_frame_psnr.append(psnr(error, count, 255))
-            log.write(f"{scene.name} n {n} k {k:2d} G {estimate['global_vec']} "
-                      f"vectors {hit.sum()}/{truth.scored.sum()} "
-                      f"psnr {result.frame_psnr[-1]:.2f} minterpolate "
-                      f"{result.mi_frame_psnr[-1]:.2f}\n")
+            result.log.append(f"{scene.name} n {n} k {k:2d} G {estimate['global_vec']} "
+                              f"vectors {hit.sum()}/{truth.scored.sum()} "
+                              f"psnr {result.frame_psnr[-1]:.2f} minterpolate "
+                              f"{result.mi_frame_psnr[-1]:.2f}\n")
     return result
 
 
 def report(result):
     name = result.name
+    for problem in result.problems:
+        tally.fail(problem)
     if result.scored == 0:
         tally.fail(f"{name}: no scored pixel")
         return
+    outcome = SUMMARY[result.camera]
+    outcome["clips"] += 1
     share = result.hits / result.scored
     tally.note(f"{name}: true vectors {100 * share:.2f}% of {result.scored} pixels, "
                f"target {100 * TARGET_VECTORS:.0f}%")
-    tally.check(share >= TARGET_VECTORS,
-                f"{name}: true vectors {100 * share:.2f}% below {100 * TARGET_VECTORS:.0f}%")
+    outcome["vectors"] += tally.check(
+        share >= TARGET_VECTORS,
+        f"{name}: true vectors {100 * share:.2f}% below {100 * TARGET_VECTORS:.0f}%")
 
     worst = min(result.frame_psnr)
     tally.note(f"{name}: PSNR worst frame {worst:.2f} dB, target {TARGET_PSNR:.0f} dB")
-    tally.check(worst >= TARGET_PSNR,
-                f"{name}: worst frame {worst:.2f} dB below {TARGET_PSNR:.0f} dB")
+    outcome["psnr"] += tally.check(
+        worst >= TARGET_PSNR, f"{name}: worst frame {worst:.2f} dB below {TARGET_PSNR:.0f} dB")
 
     model = psnr(*result.model_error, 1023)
     reference = psnr(*result.mi_error, 255)
@@ -406,9 +421,10 @@ def report(result):
                f"worst frame {min(result.true_frame_psnr):.2f} dB (reference, not a target)")
     tally.note(f"{name}: PSNR {model:.2f} dB, minterpolate {reference:.2f} dB, "
                f"target at least {reference - TARGET_MARGIN:.2f} dB")
-    tally.check(model >= reference - TARGET_MARGIN,
-                f"{name}: {model:.2f} dB more than {TARGET_MARGIN:.0f} dB below "
-                f"minterpolate {reference:.2f} dB")
+    outcome["minterpolate"] += tally.check(
+        model >= reference - TARGET_MARGIN,
+        f"{name}: {model:.2f} dB more than {TARGET_MARGIN:.0f} dB below "
+        f"minterpolate {reference:.2f} dB")
     if result.diagnosis:
         report_diagnosis(name, result.diagnosis)
 
@@ -436,6 +452,18 @@ def report_diagnosis(name, diagnosis):
                f"end by at most {diagnosis.fit_offset:.3f} pixels")
 
 
+def measure_entry(task):
+    """Runs in a worker. A clip that cannot run comes back as its error text."""
+    path, config, work, diagnose = task
+    start = time.time()
+    try:
+        result = measure_clip(path, config, work, diagnose)
+    except Exception:
+        return path, None, traceback.format_exc()
+    result.seconds = time.time() - start
+    return path, result, None
+
+
 def main():
     parser = argparse.ArgumentParser(description="Picture quality of the motion model.")
     parser.add_argument("--short", action="store_true", help="only the clips marked short")
@@ -443,6 +471,8 @@ def main():
                                                         "quality"))
     parser.add_argument("--diagnose", action="store_true",
                         help="also split the misses by stage and fit the truth from A")
+    parser.add_argument("--jobs", type=int, default=None,
+                        help="clips measured at once, 2 by default and 1 with --short")
     parser.add_argument("--set", action="append", default=[], metavar="NAME=VALUE",
                         help="register value instead of the listed one")
     parser.add_argument("entries", nargs="*", help="clip entries, all quality clips if none")
@@ -461,22 +491,57 @@ def main():
     os.makedirs(options.work, exist_ok=True)
     tally.note("registers " + " ".join(f"{name}={value:#010x}"
                                        for name, value in registers.items()))
-    chosen = 0
-    with open(os.path.join(options.work, "frames.log"), "w") as log:
-        for path in entries:
-            try:
-                if options.short and not read_entry(path).short:
-                    continue
-                chosen += 1
-                start = time.time()
-                result = measure_clip(path, config, options.work, log, options.diagnose)
-                tally.note(f"{result.name}: measured in {time.time() - start:.0f} s")
-                report(result)
-            except Exception as error:
-                traceback.print_exc(file=sys.stdout)
-                tally.fail(f"{os.path.basename(path)} cannot run: {error}")
-    if chosen == 0:
+
+    tasks = []
+    for path in entries:
+        try:
+            if options.short and not read_entry(path).short:
+                continue
+        except Exception as error:
+            tally.fail(f"{os.path.basename(path)} cannot run: {error}")
+            continue
+        tasks.append((path, config, options.work, options.diagnose))
+    if not tasks and not tally.failed:
         tally.fail("no clip entry found")
+
+    # The short test keeps to one process, because make test already runs
+    # its tests side by side.
+    jobs = options.jobs or (1 if options.short else 2)
+    pool = None
+    if jobs > 1 and len(tasks) > 1:
+        pool = ProcessPoolExecutor(min(jobs, len(tasks)),
+                                   mp_context=multiprocessing.get_context("fork"))
+        outcomes = pool.map(measure_entry, tasks)
+    else:
+        outcomes = map(measure_entry, tasks)
+    done = 0
+    with open(os.path.join(options.work, "frames.log"), "w") as log:
+        try:
+            for path, result, error in outcomes:
+                if result is None:
+                    print(error)
+                    tally.fail(f"{os.path.basename(path)} cannot run: "
+                               f"{error.strip().splitlines()[-1]}")
+                else:
+                    log.writelines(result.log)
+                    tally.note(f"{result.name}: measured in {result.seconds:.0f} s")
+                    report(result)
+                done += 1
+        except Exception as error:
+            traceback.print_exc(file=sys.stdout)
+            for path, *_ in tasks[done:]:
+                tally.fail(f"{os.path.basename(path)} cannot run: {error}")
+        finally:
+            if pool:
+                pool.shutdown(cancel_futures=True)
+
+    for camera, label in ((False, "point-rendered"), (True, "camera-like")):
+        outcome = SUMMARY[camera]
+        if outcome["clips"] and not options.short:
+            tally.note(f"{label} clips: {outcome['clips']}, true vectors met on "
+                       f"{outcome['vectors']}, {TARGET_PSNR:.0f} dB on {outcome['psnr']}, "
+                       f"minterpolate less {TARGET_MARGIN:.0f} dB on "
+                       f"{outcome['minterpolate']}")
     sys.exit(tally.finish())
 
 

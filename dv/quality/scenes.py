@@ -47,6 +47,7 @@ class Scene:
     objects: list = field(default_factory=list)
     short: bool = False
     warmup: int = 4
+    supersample: int = 0
 
 
 def read_entry(path):
@@ -54,9 +55,10 @@ def read_entry(path):
     width, height, frames, phases (list of k), warmup (input frame pairs
     whose output frames are not scored),
     short (in the CI subset), source GRAPH (the background), pan VX VY
-    (background motion per input frame), and any number of
+    (background motion per input frame), supersample N (camera-like
+    rendering on N x N points per pixel), and any number of
     object W H X Y VX VY GRAPH (later objects in front)."""
-    values = {"phases": "8", "warmup": "4", "pan": "0 0"}
+    values = {"phases": "8", "warmup": "4", "pan": "0 0", "supersample": "0"}
     objects = []
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
@@ -71,7 +73,7 @@ def read_entry(path):
                     raise ValueError(f"{path}:{number}: object needs W H X Y VX VY GRAPH")
                 objects.append(Layer(words[6], *(int(word) for word in words[:6])))
             elif key in ("width", "height", "frames", "phases", "warmup", "short",
-                         "source", "pan"):
+                         "source", "pan", "supersample"):
                 values[key] = rest
             else:
                 raise ValueError(f"{path}:{number}: unknown key {key}")
@@ -83,8 +85,11 @@ def read_entry(path):
     background = Layer(values["source"], width, height, 0, 0, step_x, step_y)
     phases = [int(word) for word in values["phases"].split()]
     name = os.path.splitext(os.path.basename(path))[0]
+    supersample = int(values["supersample"])
+    if supersample < 0:
+        raise ValueError(f"{path}: supersample must not be negative")
     return Scene(name, width, height, frames, phases, background, objects,
-                 values.get("short", "no") == "yes", int(values["warmup"]))
+                 values.get("short", "no") == "yes", int(values["warmup"]), supersample)
 
 
 # ============================================================================
@@ -92,10 +97,21 @@ def read_entry(path):
 # ============================================================================
 def render_source(graph, width, height, work):
     """One frame of an ffmpeg source at width x height, yuv444p10le, as
-    (luma, cb, cr). The graph names that size {fine} and half of it {clip}.
-    Renders are kept in work under a hash of the command."""
+    (luma, cb, cr). The graph names that size {fine} and half of it {clip}."""
     for name, divisor in (("{fine}", 1), ("{clip}", 2)):
         graph = graph.replace(name, f"{width // divisor}x{height // divisor}")
+    return tuple(plane.astype(np.int64) for plane in run_source(graph, width, height, work))
+
+
+def render_supersampled(graph, width, height, factor, work):
+    """The same for a camera-like clip: the graph names its size {super},
+    which is factor times width x height. Planes stay 16-bit to save memory."""
+    graph = graph.replace("{super}", f"{factor * width}x{factor * height}")
+    return run_source(graph, factor * width, factor * height, work)
+
+
+def run_source(graph, width, height, work):
+    """Renders are kept in work under a hash of the command."""
     command = ["ffmpeg", "-nostdin", "-v", "error", "-f", "lavfi", "-i", graph,
                "-frames:v", "1", "-vf", f"scale={width}:{height}:flags=neighbor",
                "-pix_fmt", "yuv444p10le", "-f", "rawvideo"]
@@ -104,12 +120,15 @@ def render_source(graph, width, height, work):
     size = width * height * 6
     if not (os.path.exists(path) and os.path.getsize(path) == size):
         os.makedirs(work, exist_ok=True)
-        result = subprocess.run(command + ["-y", path + ".part"], capture_output=True,
-                                text=True)
+
+        # Each process writes its own part file, because clips measured at
+        # once can share a texture.
+        part = f"{path}.{os.getpid()}.part"
+        result = subprocess.run(command + ["-y", part], capture_output=True, text=True)
         if result.returncode:
             raise RuntimeError(f"ffmpeg failed on {graph}: {result.stderr.strip()}")
-        os.replace(path + ".part", path)
-    samples = np.fromfile(path, dtype="<u2").astype(np.int64)
+        os.replace(part, path)
+    samples = np.fromfile(path, dtype="<u2")
     if samples.size != size // 2:
         raise RuntimeError(f"{path}: {samples.size} samples, expected {size // 2}")
     planes = samples.reshape(3, height, width)
@@ -191,6 +210,96 @@ class Renderer:
         return np.array([(layer.step_x, layer.step_y) for layer in layers], dtype=np.int64)
 
 
+# ============================================================================
+# Camera-like rendering
+# ============================================================================
+def area_mean(plane, factor):
+    """Mean of factor x factor samples, rounded."""
+    height, width = plane.shape[0] // factor, plane.shape[1] // factor
+    total = plane.reshape(height, factor, width, factor).sum(axis=(1, 3))
+    count = factor * factor
+    return (total + count // 2) // count
+
+
+class CameraRenderer:
+    """Draws a scene on factor x factor points per clip pixel from sources
+    rendered at that density, and takes each pixel as the mean of its own
+    points, as a sensor integrates over its pixel area. A layer moving v
+    pixels a frame moves factor * v points, so an instant is exact whenever
+    factor * v * k / 16 is whole. Chroma is averaged the same way and taken
+    at the even clip columns."""
+
+    def __init__(self, scene, work):
+        self.scene = scene
+        self.factor = factor = scene.supersample
+        layer = scene.background
+        if abs(layer.step_x) > CANVAS_STEP_X or abs(layer.step_y) > CANVAS_STEP_Y:
+            raise ValueError(f"{scene.name}: pan beyond {CANVAS_STEP_X} x {CANVAS_STEP_Y}")
+
+        # same canvas and window path as the point-rendered clips, in points
+        reach_x, reach_y = CANVAS_STEP_X * scene.frames, CANVAS_STEP_Y * scene.frames
+        self.start_x = factor * (reach_x + layer.step_x * scene.frames) // 2
+        self.start_y = factor * (reach_y + layer.step_y * scene.frames) // 2
+        self.background = render_supersampled(layer.graph, scene.width + reach_x,
+                                              scene.height + reach_y, factor, work)
+        self.objects = [render_supersampled(o.graph, o.width, o.height, factor, work)
+                        for o in scene.objects]
+
+    def shift(self, step, time16):
+        total = self.factor * step * time16
+        if total % PHASE_ONE:
+            raise ValueError(f"{self.scene.name}: motion {step} at {time16}/16 of a frame "
+                             "is not a whole point")
+        return total // PHASE_ONE
+
+    def points(self, time16):
+        """Luma, Cb, Cr and layer index of every point at time16 sixteenths
+        of a frame."""
+        scene, factor = self.scene, self.factor
+        width, height = factor * scene.width, factor * scene.height
+        layer = scene.background
+        left = self.start_x - self.shift(layer.step_x, time16)
+        top = self.start_y - self.shift(layer.step_y, time16)
+        window = np.s_[top:top + height, left:left + width]
+        luma, cb, cr = (plane[window].astype(np.int64) for plane in self.background)
+        index = np.full(luma.shape, BACKGROUND, dtype=np.int64)
+
+        for number, (layer, texture) in enumerate(zip(scene.objects, self.objects), 1):
+            x = factor * layer.x + self.shift(layer.step_x, time16)
+            y = factor * layer.y + self.shift(layer.step_y, time16)
+            texture_h, texture_w = texture[0].shape
+            x0, y0 = max(x, 0), max(y, 0)
+            x1, y1 = min(x + texture_w, width), min(y + texture_h, height)
+            if x0 >= x1 or y0 >= y1:
+                continue
+            for plane, source in zip((luma, cb, cr), texture):
+                plane[y0:y1, x0:x1] = source[y0 - y:y1 - y, x0 - x:x1 - x]
+            index[y0:y1, x0:x1] = number
+        return luma, cb, cr, index
+
+    def frame(self, time16):
+        luma, cb, cr, _ = self.points(time16)
+        factor = self.factor
+        return Frame(area_mean(luma, factor),
+                     chroma_from_planes(area_mean(cb, factor)[:, 0::2],
+                                        area_mean(cr, factor)[:, 0::2]))
+
+    def layers(self, time16):
+        """Layer index of every clip pixel, taken at its centre point."""
+        centre = self.factor // 2
+        return self.points(time16)[3][centre::self.factor, centre::self.factor]
+
+    def steps(self):
+        layers = [self.scene.background] + list(self.scene.objects)
+        return np.array([(layer.step_x, layer.step_y) for layer in layers], dtype=np.int64)
+
+
+def renderer_for(scene, work):
+    if scene.supersample:
+        return CameraRenderer(scene, work)
+    return Renderer(scene, work)
+
+
 def entry_path(name):
     """A clip entry by path, or by name in dv/tests/cases."""
     if os.path.exists(name):
@@ -205,5 +314,5 @@ def quality_clip(name, work, count=None):
     scene = read_entry(entry_path(name))
     if count is not None:
         scene.frames = count
-    renderer = Renderer(scene, work)
+    renderer = renderer_for(scene, work)
     return [renderer.frame(PHASE_ONE * n) for n in range(scene.frames)]
