@@ -13,11 +13,17 @@ coarse estimate with the previous final field, the refinement, the vector
 median, the occlusion unit and the pixel arithmetic of the interface
 specification (section "Pixel arithmetic"). The same clips are converted by the minterpolate filter of
 ffmpeg, and both results are compared with the scene rendered at the output
-instant. ``make quality`` runs every clip, and the test ``quality_short``
-runs the two clips marked short within the time of ``make test``.
+instant. ``make quality`` runs every clip, two at a time, and the test
+``quality_short`` runs the two clips marked short, one at a time, within the
+time of ``make test``.
 
-Rendering
----------
+The clips come in two sets of eleven with the same scenes. The
+point-rendered set samples each source once per clip pixel and scales it up,
+and the camera-like set integrates each source over the pixel area as a
+camera sensor does. Both sets are measured against the same targets.
+
+Point-rendered clips
+--------------------
 
 A clip is drawn from still frames of ffmpeg sources on a fine grid of twice
 its resolution, and each clip sample is the rounded mean of 2x2 fine samples.
@@ -34,6 +40,38 @@ fine grid with the bicubic filter. The background is rendered on a canvas
 that is 128 by 64 pixels per frame larger than the clip whatever the pan, so
 the texture has the same scale in every clip. Objects are rectangles cut from
 their own source, drawn in front of the background in the order listed.
+
+Camera-like clips
+-----------------
+
+A clip entry with the key ``supersample`` is rendered as a camera would
+record the scene. Each source is rendered by ffmpeg at N times the clip's
+resolution in each axis, and each clip sample is the rounded mean of the
+N x N points that fall inside its pixel. Every camera-like clip uses N = 4,
+so a clip pixel holds 2x2 fine samples of 2x2 points each, and the mean is
+taken once over all 16 points without rounding at the fine grid. Chroma is
+averaged over the pixel in the same way and taken at the even clip columns.
+
+A layer that moves v pixels per input frame moves N v points, so the scene at
+phase k is exact whenever ``N * v * k / 16`` is whole. With N = 4 this holds
+at k = 4, 8 and 12 for every integer motion, and the rendered truth of an
+output frame is the same integration at instant ``16n + k`` with every layer
+at its true sub-pixel position. The layer index of a clip pixel is taken at
+its centre point.
+
+The canvas, the path of the window over it, the objects, their motion and
+the phases are those of the point-rendered clip of the same name, and the
+ffmpeg graphs differ only in their size. ffmpeg's Mandelbrot source scales
+its coordinates with the picture width, so a render at four times the size
+covers the same region of the plane with 16 points per clip pixel. The
+point-rendered clips take one Mandelbrot sample per clip pixel, which aliases
+the fine filaments, and the bicubic scaling to the fine grid keeps that
+aliasing. The test pattern is laid out in proportion to its size, so its
+camera-like render is the same picture with anti-aliased edges.
+
+A Mandelbrot canvas of the 512x256 clips is 6144x3072 points, which takes
+ffmpeg about 15 s and 1.1 GB. Renders are kept in the work folder under a
+hash of the ffmpeg command.
 
 Clips
 -----
@@ -55,6 +93,9 @@ pan          Background motion per input frame, x and y in pixels
 object       Width, height, position in frame 0 and motion per input frame
              of an object, followed by its source graph
 short        ``yes`` for the clips of the short test
+supersample  Points per clip pixel in each axis of a camera-like clip, with
+             ``{super}`` in its source graphs standing for the size of the
+             render
 ===========  =================================================================
 
 The clips are listed in the following table. Every clip has 8 input frames,
@@ -83,6 +124,26 @@ quality_short_pan_7_m3     256x128   8           Mandelbrot,         None
                                                  (7, -3)
 quality_short_cross        256x128   8           Mandelbrot, still   80x56 (12, 0), 64x64 (-11, -1)
 =========================  ========  ==========  ==================  =====================================
+
+Each point-rendered clip has a camera-like twin with ``supersample 4``, as
+the following table shows. The twins of the two short clips are named
+``small`` and are not part of the short test.
+
+=========================  ================================
+Point-rendered clip        Camera-like clip
+=========================  ================================
+quality_pan_2_0            quality_camera_pan_2_0
+quality_pan_3_1            quality_camera_pan_3_1
+quality_pan_m12_6          quality_camera_pan_m12_6
+quality_pan_33_m15         quality_camera_pan_33_m15
+quality_pan_64_32          quality_camera_pan_64_32
+quality_pan_m127_63        quality_camera_pan_m127_63
+quality_pan_128_m64        quality_camera_pan_128_m64
+quality_cross_still        quality_camera_cross_still
+quality_cross_pan          quality_camera_cross_pan
+quality_short_pan_7_m3     quality_camera_small_pan_7_m3
+quality_short_cross        quality_camera_small_cross
+=========================  ================================
 
 Scoring
 -------
@@ -157,8 +218,9 @@ too.
 Results
 -------
 
-The following figures were measured by ``make quality`` with the register
-values above. A figure below its target is a failed check.
+The figures of this section were measured by ``make quality`` with the
+register values above, and a figure below its target is a failed check. The
+point-rendered set gave the figures of the following table.
 
 ======================  =======  ===========  ==========  ============  =================
 Clip                    True     Worst frame  Pooled      minterpolate  True vectors,
@@ -181,6 +243,43 @@ The 97% target is missed on ``quality_cross_pan`` only and the 38 dB target
 on eight clips, and the model is within 1 dB of minterpolate or better on
 every clip. The test ``quality_short`` therefore fails on the PSNR of both of
 its clips, whose true-vector shares meet the target.
+
+The camera-like set gave the figures of the following table.
+
+=============================  =======  ===========  ==========  ============  =================
+Clip                           True     Worst frame  Pooled      minterpolate  True vectors,
+                               vectors  PSNR (dB)    PSNR (dB)   PSNR (dB)     pooled / worst
+=============================  =======  ===========  ==========  ============  =================
+quality_camera_pan_2_0         100.00%  32.81        34.58       32.46         34.58 / 32.81
+quality_camera_pan_3_1         99.72%   30.44        30.46       28.83         30.52 / 30.52
+quality_camera_pan_m12_6       60.52%   33.74        38.68       36.34         56.25 / 54.26
+quality_camera_pan_33_m15      99.54%   30.33        30.38       26.64         30.57 / 30.54
+quality_camera_pan_64_32       100.00%  68.54        71.83       27.32         exact
+quality_camera_pan_m127_63     99.37%   30.21        31.11       23.61         31.44 / 30.63
+quality_camera_pan_128_m64     100.00%  55.57        60.63       25.66         exact
+quality_camera_cross_still     99.93%   32.48        33.73       33.01         34.92 / 33.19
+quality_camera_cross_pan       95.13%   27.37        29.14       28.95         27.97 / 26.94
+quality_camera_small_pan_7_m3  98.49%   31.77        31.88       28.66         32.21 / 32.01
+quality_camera_small_cross     99.23%   32.17        32.80       30.78         33.85 / 33.24
+=============================  =======  ===========  ==========  ============  =================
+
+In the camera-like set the 97% target is missed on
+``quality_camera_pan_m12_6`` and ``quality_camera_cross_pan``, the 38 dB
+target on nine clips, and the model is within 1 dB of minterpolate or better
+on every clip. The clips of each set that meet each target are counted in
+the following table, as ``make quality`` prints them at its end.
+
+==============  =====  ========  ===========  ===============
+Set             Clips  97% true  38 dB in     Within 1 dB of
+                       vectors   every frame  minterpolate
+==============  =====  ========  ===========  ===============
+Point-rendered  11     10        3            11
+Camera-like     11     9         2            11
+==============  =====  ========  ===========  ===============
+
+``make quality`` ran for 206 s of wall time with two clips at once, the first
+renders of the camera-like sources included, and no process took more than
+1.1 GB.
 
 Coarse penalties
 ================
