@@ -278,8 +278,8 @@ Camera-like     11     9         2            11
 ==============  =====  ========  ===========  ===============
 
 ``make quality`` ran for 206 s of wall time with two clips at once, the first
-renders of the camera-like sources included, and no process took more than
-1.1 GB.
+renders of the camera-like sources included. Its largest process, the
+ffmpeg render of a Mandelbrot canvas, took 1.1 GB.
 
 Coarse penalties
 ================
@@ -379,22 +379,33 @@ misses within 8 pixels of a layer edge at the output instant, or with an
 end within 8 pixels of the picture border, are counted as well. The figures
 of every clip are given in the following table.
 
-======================  ========  =========  =======  ======  ======  ======  ======  ======
-Clip                    Coarse    Refined    Median   Misses  Coarse  Refine  Median  Edge /
-                        in reach  true       true                                     border
-======================  ========  =========  =======  ======  ======  ======  ======  ======
-quality_pan_2_0         100.00%   100.00%    100.00%  0       0       0       0       0 / 0
-quality_pan_3_1         99.68%    98.95%     99.06%   2349    778     1475    96      0 / 699
-quality_pan_m12_6       97.93%    97.70%     97.81%   254     230     16      8       0 / 160
-quality_pan_33_m15      99.48%    98.79%     98.89%   2427    1103    1292    32      0 / 814
-quality_pan_64_32       100.00%   100.00%    100.00%  0       0       0       0       0 / 0
-quality_pan_m127_63     98.60%    98.29%     98.35%   1837    1549    272     16      0 / 844
-quality_pan_128_m64     100.00%   100.00%    100.00%  0       0       0       0       0 / 0
-quality_cross_still     99.97%    99.97%     99.97%   197     196     0       1       157 / 0
-quality_cross_pan       92.05%    90.33%     90.76%   3716    3152    547     17      632 / 398
-quality_short_pan_7_m3  99.52%    98.56%     98.69%   569     205     344     20      0 / 382
-quality_short_cross     99.14%    99.04%     99.11%   344     316     26      2       164 / 0
-======================  ========  =========  =======  ======  ======  ======  ======  ======
+=============================  ========  =========  =======  ======  ======  ======  ======  ========
+Clip                           Coarse    Refined    Median   Misses  Coarse  Refine  Median  Edge /
+                               in reach  true       true                                     border
+=============================  ========  =========  =======  ======  ======  ======  ======  ========
+quality_pan_2_0                100.00%   100.00%    100.00%  0       0       0       0       0 / 0
+quality_pan_3_1                99.68%    98.95%     99.06%   2349    778     1475    96      0 / 699
+quality_pan_m12_6              97.93%    97.70%     97.81%   254     230     16      8       0 / 160
+quality_pan_33_m15             99.48%    98.79%     98.89%   2427    1103    1292    32      0 / 814
+quality_pan_64_32              100.00%   100.00%    100.00%  0       0       0       0       0 / 0
+quality_pan_m127_63            98.60%    98.29%     98.35%   1837    1549    272     16      0 / 844
+quality_pan_128_m64            100.00%   100.00%    100.00%  0       0       0       0       0 / 0
+quality_cross_still            99.97%    99.97%     99.97%   197     196     0       1       157 / 0
+quality_cross_pan              92.05%    90.33%     90.76%   3716    3152    547     17      632 / 398
+quality_short_pan_7_m3         99.52%    98.56%     98.69%   569     205     344     20      0 / 382
+quality_short_cross            99.14%    99.04%     99.11%   344     316     26      2       164 / 0
+quality_camera_pan_2_0         100.00%   100.00%    100.00%  0       0       0       0       0 / 0
+quality_camera_pan_3_1         99.93%    99.66%     99.72%   686     166     466     54      0 / 227
+quality_camera_pan_m12_6       68.22%    60.41%     60.52%   5549    4462    1042    45      0 / 2105
+quality_camera_pan_33_m15      99.75%    99.50%     99.54%   989     532     411     46      0 / 671
+quality_camera_pan_64_32       100.00%   100.00%    100.00%  0       0       0       0       0 / 0
+quality_camera_pan_m127_63     99.58%    99.29%     99.37%   699     459     225     15      0 / 378
+quality_camera_pan_128_m64     100.00%   100.00%    100.00%  0       0       0       0       0 / 0
+quality_camera_cross_still     99.93%    99.93%     99.93%   480     478     0       2       435 / 0
+quality_camera_cross_pan       95.71%    94.72%     95.13%   2008    1717    283     8       546 / 6
+quality_camera_small_pan_7_m3  99.81%    98.24%     98.49%   646     82      548     16      0 / 430
+quality_camera_small_cross     99.32%    99.19%     99.23%   294     247     44      3       115 / 0
+=============================  ========  =========  =======  ======  ======  ======  ======  ========
 
 True vectors
 ------------
@@ -417,18 +428,25 @@ median SAD of three vectors. These are the vector chosen, the best quarter
 vector within one quarter sample of the true motion, and the best vector of
 the whole range.
 
-======================  ======  ====  ======  ==========  ========
-Clip                    Blocks  Zero  Chosen  Near true   Best in
-                                      SAD     motion SAD  range SAD
-======================  ======  ====  ======  ==========  ========
-quality_pan_3_1         14      0     222     260         87
-quality_pan_m12_6       2       2     2       0           0
-quality_pan_33_m15      20      1     215     248         79
-quality_pan_m127_63     27      8     103     228         25
-quality_cross_pan       50      16    126     187         0
-quality_short_pan_7_m3  3       0     261     216         114
-quality_short_cross     2       2     159     166         60
-======================  ======  ====  ======  ==========  ========
+=============================  ======  ====  ======  ==========  ========
+Clip                           Blocks  Zero  Chosen  Near true   Best in
+                                             SAD     motion SAD  range SAD
+=============================  ======  ====  ======  ==========  ========
+quality_pan_3_1                14      0     222     260         87
+quality_pan_m12_6              2       2     2       0           0
+quality_pan_33_m15             20      1     215     248         79
+quality_pan_m127_63            27      8     103     228         25
+quality_cross_pan              50      16    126     187         0
+quality_short_pan_7_m3         3       0     261     216         114
+quality_short_cross            2       2     159     166         60
+quality_camera_pan_3_1         3       0     102     131         77
+quality_camera_pan_m12_6       70      2     50      0           0
+quality_camera_pan_33_m15      10      0     155     182         80
+quality_camera_pan_m127_63     8       0     172     184         92
+quality_camera_cross_pan       25      23    118     119         57
+quality_camera_small_pan_7_m3  1       0     162     210         62
+quality_camera_small_cross     2       2     160     154         52
+=============================  ======  ====  ======  ==========  ========
 
 In the odd pans the best vector next to the true motion still costs more
 than the chosen one in the median, so the match cost points away from the
@@ -452,7 +470,7 @@ PSNR
 The truth is drawn by the same renderer as the input frames and is
 consistent with them. For every sub-pixel offset of the A end, a 6x6 filter
 of A fitted on the even lines of the scored pixels reproduces the truth on
-the odd lines to 49.4 dB or better on every clip, exactly on the two pans
+the odd lines to 49.4 dB or better on every point-rendered clip, exactly on the two pans
 whose ends are whole samples, and the centre of every fitted filter lies
 within 0.01 pixels of the true end. The truth is therefore a plain shift of
 the scene in the input frames, with no offset or scale of its own.
@@ -471,3 +489,64 @@ true vectors. On the clips below 38 dB the model's worst frames lie up to
 pans whose ends are whole samples at every measured phase
 (``quality_pan_64_32`` and ``quality_pan_128_m64``) and the test pattern pan
 pass.
+
+Camera-like clips
+-----------------
+
+The camera-like rows of the tables above come from the same diagnosis. The
+three odd pans at 512x256 keep the true vector more often than their
+point-rendered twins (99.37% to 99.72% against 98.35% to 99.06%), with 3 to
+10 blocks out of reach against 14 to 27. The small odd pan keeps it slightly
+less often (98.49% against 98.69%).
+
+``quality_camera_cross_pan`` misses 97% with 95.13%, against 90.76% for its
+twin. Most of its misses are lost in the coarse field (1,717 of 2,008), and
+23 of its 25 blocks out of reach hold the zero vector, because the global
+vector of the test pattern background is zero as in the twin.
+
+``quality_camera_pan_m12_6`` misses with 60.52%, because its coarse field
+reaches the pan one input pair later than that of its twin. In pair n = 4
+none of the about 1,650 scored pixels of each phase gets the true vector.
+The textured blocks of the test pattern hold vectors such as (-30, 0),
+(-28, 0) and (-40, -4) there, and (-12, 6) first appears in the field in
+pair 5. Pairs 5 and 6 give 87% to 98% of the scored pixels the true vector,
+and the twin reaches 98.5% or more in pair 4 already. The 70 blocks out of reach have a median SAD of
+50 for the chosen vector and 0 near the true motion, so the match cost points
+to the true motion, which the search had not yet found within the four
+warm-up pairs. The test pattern has few scored pixels (14,055 in all), so
+pair 4 weighs a third of the figure.
+
+The camera-like truth at a half-sample position is not a plain shift of the
+input samples. Fitted as in section "PSNR", a 6x6 filter of A reproduces it
+to the figures of the following table.
+
+=============================  ==============  ===================
+Clip                           Fitted filter   Centre off the true
+                               (dB)            end (pixels)
+=============================  ==============  ===================
+quality_camera_pan_2_0         33.13           0.002
+quality_camera_pan_3_1         29.25           0.013
+quality_camera_pan_m12_6       32.70           0.213
+quality_camera_pan_33_m15      29.23           0.018
+quality_camera_pan_64_32       exact           0.000
+quality_camera_pan_m127_63     29.10           0.019
+quality_camera_pan_128_m64     exact           0.000
+quality_camera_cross_still     44.73           0.013
+quality_camera_cross_pan       32.26           0.039
+quality_camera_small_pan_7_m3  29.71           0.013
+quality_camera_small_cross     40.57           0.064
+=============================  ==============  ===================
+
+Each input sample is the mean of the scene over its pixel. The detail inside
+a pixel that a half-sample shift moves into its neighbour is therefore not
+in the input frame, and the fit shows that a linear filter of 6x6 samples
+of A comes no closer than about 29 to 33 dB on the Mandelbrot pans. Along
+the true vectors the bilinear sum reaches 26.94 to 33.24 dB in the worst
+frame of the eight Mandelbrot clips below 38 dB, and the model's worst
+frames lie within 1.1 dB of that figure on each of them. The 38 dB target is
+therefore out of reach on these eight clips with the bilinear sum of the
+interface specification (section "Pixel arithmetic"), even with the true
+vectors. On ``quality_camera_pan_m12_6`` the true vectors would give
+54.26 dB, and the miss there follows from the late coarse field. Only the
+two pans whose ends are whole samples at every measured phase pass, and on
+every camera-like clip the model stays within 1 dB of minterpolate or better.
