@@ -45,9 +45,9 @@ Camera-like clips
 -----------------
 
 A clip entry with the key ``supersample`` is rendered as a camera would
-record the scene. Each source is rendered by ffmpeg at N times the clip's
-resolution in each axis, and each clip sample is the rounded mean of the
-N x N points that fall inside its pixel. Every camera-like clip uses N = 4,
+record the scene. Each source is rendered by ffmpeg with N points per clip
+pixel in each axis, and each clip sample is the rounded mean of the N x N
+points that fall inside its pixel. Every camera-like clip uses N = 4,
 so a clip pixel holds 2x2 fine samples of 2x2 points each, and the mean is
 taken once over all 16 points without rounding at the fine grid. Chroma is
 averaged over the pixel in the same way and taken at the even clip columns.
@@ -60,18 +60,20 @@ at its true sub-pixel position. The layer index of a clip pixel is taken at
 its centre point.
 
 The canvas, the path of the window over it, the objects, their motion and
-the phases are those of the point-rendered clip of the same name, and the
-ffmpeg graphs differ only in their size. ffmpeg's Mandelbrot source scales
-its coordinates with the picture width, so a render at four times the size
-covers the same region of the plane with 16 points per clip pixel. The
-point-rendered clips take one Mandelbrot sample per clip pixel, which aliases
-the fine filaments, and the bicubic scaling to the fine grid keeps that
-aliasing. The test pattern is laid out in proportion to its size, so its
-camera-like render is the same picture with anti-aliased edges.
+the phases are those of the point-rendered twin (section "Clips"). The
+ffmpeg graphs differ only in the size of the render and in the bicubic
+scaling, which the camera-like graphs leave out. ffmpeg's Mandelbrot source
+scales its coordinates with the picture width, so a render at four times the
+size covers the same region of the plane with 16 points per clip pixel. The
+point-rendered clips take one Mandelbrot sample per clip pixel, which
+aliases the fine filaments, and the bicubic scaling to the fine grid keeps
+that aliasing. The test pattern is laid out in proportion to its size, so
+its camera-like render shows nearly the same picture with anti-aliased
+edges.
 
 A Mandelbrot canvas of the 512x256 clips is 6144x3072 points, which takes
-ffmpeg about 15 s and 1.1 GB. Renders are kept in the work folder under a
-hash of the ffmpeg command.
+ffmpeg about 13 s and 1.1 GB when run alone. Renders are kept in the work
+folder under a hash of the ffmpeg command.
 
 Clips
 -----
@@ -490,8 +492,8 @@ pans whose ends are whole samples at every measured phase
 (``quality_pan_64_32`` and ``quality_pan_128_m64``) and the test pattern pan
 pass.
 
-Camera-like clips
------------------
+Camera-like set
+---------------
 
 The camera-like rows of the tables above come from the same diagnosis. The
 three odd pans at 512x256 keep the true vector more often than their
