@@ -11,11 +11,11 @@ The picture quality of the motion path is measured on the NumPy model, not
 on the RTL. Every output frame of a clip goes through the quarter copy, the
 coarse estimate with the previous final field, the refinement, the vector
 median, the occlusion unit and the pixel arithmetic of the interface
-specification (section "Pixel arithmetic"). The same clips are converted by the minterpolate filter of
-ffmpeg, and both results are compared with the scene rendered at the output
-instant. ``make quality`` runs every clip, two at a time, and the test
-``quality_short`` runs the two clips marked short, one at a time, within the
-time of ``make test``.
+specification (section "Pixel arithmetic"). The same clips are converted by
+the minterpolate filter of ffmpeg, and both results are compared with the
+scene rendered at the output instant. ``make quality`` runs every clip, two
+at a time, and the test ``quality_short`` runs the two clips marked short,
+one at a time, within the time of ``make test``.
 
 The clips come in two sets of eleven with the same scenes. The
 point-rendered set samples each source once per clip pixel and scales it up,
