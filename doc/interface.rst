@@ -2219,7 +2219,10 @@ The 4400 x 2250 raster at 120 Hz leaves 133,333 core cycles of blanking,
 about 13 times the start time. The reduced test rasters with ``V_TOTAL`` 133 at
 3840 x 128 and 256 x 128 run below the limit. On such a raster the last
 groups of line 1 can be late, and they are sent co-sited and counted in
-``UNDERFLOW`` as any late group is.
+``UNDERFLOW`` as any late group is. Every group of such a frame is either the
+interpolated group or the co-sited pixels of A, never black, and
+``UNDERFLOW`` counts exactly the groups sent co-sited. The vector fields and
+every other output follow the same rules as on a raster that meets the limit.
 
 Vector median and occlusion ports
 ---------------------------------

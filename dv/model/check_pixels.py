@@ -81,6 +81,7 @@ def check(run, options, tally):
 
     compared = {"black": 0, "copy": 0, "interpolated": 0}
     underflow_groups = 0
+    black_groups = 0
     accounts = []
     verdicts = {}
     for record, observed in run.outputs():
@@ -141,30 +142,41 @@ def check(run, options, tally):
         kind = ("black" if not descriptor.has_a
                 else "copy" if descriptor.copy else f"interpolated k={descriptor.k}")
         compared[kind.split()[0]] += 1
-        accounts.append(FrameAccount(record, descriptor, observed, expected, frames[0]))
+        account = FrameAccount(record, descriptor, observed, expected, frames[0])
+        accounts.append(account)
         verdicts[record.index] = (epoch, seq, False)
 
         if expected == observed:
             tally.passed += 1
             verdicts[record.index] = (epoch, seq, True)
             continue
-        if options.allow_underflow and descriptor.has_a:
+
+        # A copy or interpolated frame may show a group co-sited, and black
+        # only where the case allows a hard underflow. Each is counted below.
+        if descriptor.has_a:
             good = group_matches(observed, expected)
             cosited = group_matches(observed, frames[0])
             black = group_matches(observed, black_frame(width, height))
-            rescued = ~good & (cosited | black)
-            if np.all(good | rescued):
+            allowed = good | cosited | (black if options.allow_black else False)
+            if np.all(allowed):
                 tally.passed += 1
                 verdicts[record.index] = (epoch, seq, True)
-                underflow_groups += int(rescued.sum())
-                tally.note(f"{label}: {int(rescued.sum())} groups co-sited or black")
+                underflow_groups += int((~good & cosited).sum())
+                black_groups += int((~good & ~cosited & black).sum())
+                tally.note(f"{label}: {int((~good & cosited).sum())} groups co-sited, "
+                           f"{int((~good & ~cosited & black).sum())} black")
                 continue
+            tally.fail(f"{label} {kind}: {int((~allowed).sum())} groups match neither the "
+                       f"model nor the co-sited pixels of A"
+                       f"{' nor black' if options.allow_black else ''}: "
+                       f"{mismatch_report(observed, expected)}")
+            continue
         tally.fail(f"{label} {kind}: {mismatch_report(observed, expected)}")
 
     tally.note(f"compared {compared['black']} black, {compared['copy']} copy and "
                f"{compared['interpolated']} interpolated frames")
-    if options.allow_underflow:
-        tally.note(f"{underflow_groups} groups accepted as underflow")
+    tally.note(f"{underflow_groups} groups co-sited and {black_groups} black where the model "
+               f"differs")
     if options.shift is not None:
         tally.check(shifted > 0, "no interpolated frame at k = 8 for the shift check")
     if options.skip_read_errors:
@@ -216,15 +228,17 @@ def read_error_in_frame(run, sessions, timeline, epoch, seq, descriptor):
 # ============================================================================
 class FrameAccount:
     """Groups of one raster frame that can have been drained co-sited or
-    black. The fewest are those that show A or black where the model differs,
-    the most are every group that shows A or black. A frame that was not
-    compared may have drained every one of its groups."""
+    black. A group that differs from the model was drained that way for
+    certain. A group that equals the model and also the co-sited pixel (or
+    black) is ambiguous, so it raises only the upper bound. A frame that was
+    not compared may have drained every one of its groups."""
 
     def __init__(self, record, descriptor, observed=None, expected=None, frame_a=None,
                  groups=0):
         self.record = record
         self.counts = {"UNDERFLOW": (0, groups), "HARD_UNDERFLOW": (0, groups)}
         self.moved = 0
+        self.ambiguous = groups
         if descriptor is None or not descriptor.has_a:
             return
         height, width = observed.luma.shape
@@ -236,47 +250,86 @@ class FrameAccount:
             "UNDERFLOW": (int((~good & cosited & ~black).sum()), int(cosited.sum())),
             "HARD_UNDERFLOW": (int((~good & black & ~cosited).sum()), int(black.sum())),
         }
+        self.ambiguous = int(((good & cosited) | (good & black) | (cosited & black)).sum())
+
+
+def drain_span(run, record, line_cycles):
+    """Core cycles within which the drain can count groups of a raster
+    frame: from active_soon, one line before the first active line, to the
+    last active beat."""
+    first = record.first_de_ps / run.clk_core_ps
+    last = first + ((run.height - 1) * (run.registers["H_TOTAL"] // 4)
+                    + run.width // GROUP) * run.clk_out_ps / run.clk_core_ps
+    return first - line_cycles, last
 
 
 def check_underflow_counts(run, tally, accounts):
     """A copy or interpolated frame counts every group drained co-sited in
     UNDERFLOW and every group drained black in HARD_UNDERFLOW. The counters
-    are read once at the end of the run, so frames shown before the read
-    bound them from below, and frames that may have been drained by then
-    bound them from above."""
-    if run.resets:
-        tally.note("a core reset restarted the counters, underflow counts not compared")
-        return
-    # A replay after an output reset drains the groups of a frame again.
-    replayed = "reset_out" in run.info
+    are read in a vertical blanking, so every raster frame between their
+    last restart (a core reset or STAT_CLEAR) and the read is counted whole,
+    and the count must lie between the certain and the possible groups."""
     line_cycles = (run.registers["H_TOTAL"] // 4) * run.clk_out_ps / run.clk_core_ps
-    frame_cycles = run.out_frame_cycles()
     margin = 100
+    records = [record for record, _ in run.outputs()]
+    replays = len(run.output_resets())
     for name in ("UNDERFLOW", "HARD_UNDERFLOW"):
         entry = run.info.get(f"count_{name}")
-        if entry is None:
-            tally.note(f"{name} was not logged, not compared")
+        if not tally.check(entry is not None, f"{name} was not logged, so the drained groups "
+                                              f"cannot be counted"):
             continue
         cycle, value = (int(word) for word in entry.split())
-        fewest = most = 0
+
+        # Restart of the counters before the read
+        restart, cleared = 0, False
+        for reset in run.resets:
+            if reset < cycle:
+                restart = max(restart, reset)
+        if "stat_clear" in run.info:
+            clear = int(run.info["stat_clear"])
+            if restart < clear < cycle:
+                restart, cleared = clear, True
+
+        # The read and a STAT_CLEAR must fall between the drains of frames
+        inside = [record.index for record in records
+                  if drain_span(run, record, line_cycles)[0] - margin < cycle
+                  < drain_span(run, record, line_cycles)[1] + margin]
+        tally.check(not inside, f"{name} was read at core cycle {cycle}, while raster frame "
+                                f"{inside[:1]} could still drain")
+        if cleared:
+            inside = [record.index for record in records
+                      if drain_span(run, record, line_cycles)[0] - margin < restart
+                      < drain_span(run, record, line_cycles)[1] + margin]
+            tally.check(not inside, f"STAT_CLEAR at core cycle {restart} fell in the drain of "
+                                    f"raster frame {inside[:1]}")
+
+        fewest = most = ambiguous = 0
+        counted = later = 0
         for account in accounts:
-            first = account.record.first_de_ps / run.clk_core_ps
-            if first > cycle + frame_cycles:
+            begin, end = drain_span(run, account.record, line_cycles)
+            if begin <= restart or end >= cycle:
+                later += begin > cycle
                 continue
             low, high = account.counts[name]
-            if first + run.height * line_cycles < cycle - margin:
-                fewest += low
+            fewest += low
             most += high
-        tally.check(value >= fewest, f"{name} counted {value} groups, the raster showed at "
-                                     f"least {fewest} that the frame did not interpolate")
-        if replayed:
-            tally.note(f"{name}: an output reset replayed a frame, so the count has no "
-                       f"upper bound")
-        else:
-            tally.check(value <= most, f"{name} counted {value} groups, the raster showed at "
-                                       f"most {most}")
-        tally.note(f"{name} {value} at core cycle {cycle}, raster shows {fewest} to "
-                   f"{'any' if replayed else most}")
+            ambiguous += account.ambiguous
+            counted += 1
+        if replays:
+            # An output reset loses the words of the running frame that were
+            # still in the crossing, and the replay drains the frame again.
+            most += replays * (run.width // GROUP) * run.height
+        tally.check(counted > 0 or value == 0, f"{name} counted {value} groups, and no raster "
+                                               f"frame lies between its restart and its read")
+        tally.check(fewest <= value <= most,
+                    f"{name} counted {value} groups, the raster frames that it covers show "
+                    f"{fewest} to {most}")
+        tally.note(f"{name} {value} at core cycle {cycle} over {counted} raster frames from "
+                   f"core cycle {restart}, which show {fewest} for certain and {most} at most"
+                   f" ({ambiguous} ambiguous groups"
+                   f"{', one replayed frame per output reset' if replays else ''})")
+        if later:
+            tally.note(f"{later} raster frames after the read are not counted")
 
 
 # ============================================================================
@@ -337,8 +390,9 @@ def check_shift(tally, label, observed, frame_a, options):
 
 
 def options(parser):
-    parser.add_argument("--allow-underflow", action="store_true",
-                        help="accept groups that carry the co-sited pixels of A or black")
+    parser.add_argument("--allow-black", action="store_true",
+                        help="accept black groups in copy and interpolated frames, each "
+                             "counted in HARD_UNDERFLOW")
     parser.add_argument("--shift", type=int, nargs=2, metavar=("X", "Y"),
                         help="even pan step per source frame, checked at k = 8 without "
                              "the model")

@@ -452,6 +452,16 @@ def write_run(directory, result, test="model"):
             handle.write(f"reg_{name} {value:x}\n")
         if config.register_writes:
             handle.write(f"timebase_zero {config.reset_release + SYNC_CYCLES}\n")
+
+        # The model drains no group co-sited or black, and the counters are
+        # read in the blanking after the last frame.
+        last_ps = max((first_de_ps for _, first_de_ps, _ in result.outputs), default=0.0)
+        line_ps = (config.registers["H_TOTAL"] // 4) * config.clk_out_ps
+        blanking = config.registers["V_TOTAL"] - config.height
+        read_cycle = int((last_ps + (config.height + blanking // 2) * line_ps)
+                         // config.clk_core_ps)
+        for name in ("UNDERFLOW", "HARD_UNDERFLOW", "LATE_WRITE"):
+            handle.write(f"count_{name} {read_cycle} 0\n")
         for cycle, name, value in config.register_writes:
             handle.write(f"reg_write {cycle} {name} {value:08x}\n")
 

@@ -208,7 +208,7 @@ def test_faults(work):
     write_clip(path, frames)
     expect(run_dir, "check_pixels", False, "one wrong luma sample")
 
-    # pixels: one group of co-sited A pixels, accepted only as underflow
+    # pixels: one group of co-sited A pixels, accepted only when it is counted
     run_dir = fresh(clean, os.path.join(work, "underflow"))
     path = os.path.join(run_dir, "out_frames.yuv")
     frames = read_clip(path, 128, 32)
@@ -221,30 +221,55 @@ def test_faults(work):
                                       read_clip(os.path.join(clean, "out_frames.yuv"),
                                                 128, 32)[index].luma[9, 40:44]),
                    "co-sited group equals the interpolated one"):
-        expect(run_dir, "check_pixels", False, "a co-sited group")
-        expect(run_dir, "check_pixels", True, "a co-sited group with --allow-underflow",
-               "--allow-underflow")
+        expect(run_dir, "check_pixels", False, "a co-sited group that was not counted")
 
-        # the same group must be counted once the counters are logged
-        def counted(value):
+        def counted(name, value):
             def change(lines):
-                return lines + [f"count_UNDERFLOW {10 ** 9} {value}\n",
-                                f"count_HARD_UNDERFLOW {10 ** 9} 0\n"]
+                words = next(line for line in lines if line.startswith(f"count_{name} "))
+                cycle = words.split()[1]
+                return [line for line in lines if not line.startswith(f"count_{name} ")] + \
+                    [f"count_{name} {cycle} {value}\n"]
             return change
-        edit_lines(os.path.join(run_dir, "run_info.txt"), counted(0))
-        expect(run_dir, "check_pixels", False, "a co-sited group that was not counted",
-               "--allow-underflow")
-        run_dir = fresh(os.path.join(work, "underflow"), os.path.join(work, "underflow_counted"))
-        def recount(lines):
-            return [line for line in lines if not line.startswith("count_")]
-        edit_lines(os.path.join(run_dir, "run_info.txt"), recount)
-        edit_lines(os.path.join(run_dir, "run_info.txt"), counted(1))
-        expect(run_dir, "check_pixels", True, "a co-sited group counted once",
-               "--allow-underflow")
-        edit_lines(os.path.join(run_dir, "run_info.txt"), recount)
-        edit_lines(os.path.join(run_dir, "run_info.txt"), counted(10 ** 6))
-        expect(run_dir, "check_pixels", False, "more groups counted than the raster showed",
-               "--allow-underflow")
+        info = os.path.join(run_dir, "run_info.txt")
+        edit_lines(info, counted("UNDERFLOW", 1))
+        expect(run_dir, "check_pixels", True, "a co-sited group counted once")
+        edit_lines(info, counted("UNDERFLOW", 10 ** 6))
+        expect(run_dir, "check_pixels", False, "more co-sited groups counted than the raster "
+                                               "showed")
+        edit_lines(info, counted("UNDERFLOW", 1))
+        edit_lines(info, counted("HARD_UNDERFLOW", 1))
+        expect(run_dir, "check_pixels", False, "a black group counted that the raster "
+                                               "did not show")
+        edit_lines(info, counted("HARD_UNDERFLOW", 0))
+
+        # the counters must be logged, and read outside every frame's drain
+        run_dir = fresh(os.path.join(work, "underflow"), os.path.join(work, "underflow_lost"))
+        edit_lines(os.path.join(run_dir, "run_info.txt"),
+                   lambda lines: [line for line in lines if not line.startswith("count_")])
+        expect(run_dir, "check_pixels", False, "counters that were not logged")
+        run_dir = fresh(os.path.join(work, "underflow"), os.path.join(work, "underflow_mid"))
+        run = Run(run_dir)
+        middle = int(run.outputs()[index][0].first_de_ps / run.clk_core_ps) + 10
+        def move(lines):
+            return [(" ".join([line.split()[0], str(middle), line.split()[2]]) + "\n")
+                    if line.startswith("count_") else line for line in lines]
+        edit_lines(os.path.join(run_dir, "run_info.txt"), move)
+        expect(run_dir, "check_pixels", False, "counters read in the middle of a frame")
+
+    # pixels: a black group, accepted only with --allow-black and when counted
+    run_dir = fresh(clean, os.path.join(work, "black"))
+    path = os.path.join(run_dir, "out_frames.yuv")
+    frames = read_clip(path, 128, 32)
+    frames[index].luma[9, 40:44] = 64
+    frames[index].chroma[9, 40:44] = 512
+    write_clip(path, frames)
+    edit_lines(os.path.join(run_dir, "run_info.txt"),
+               lambda lines: [line.rsplit(" ", 1)[0] + " 1\n"
+                              if line.startswith("count_HARD_UNDERFLOW ") else line
+                              for line in lines])
+    expect(run_dir, "check_pixels", False, "a counted black group without --allow-black")
+    expect(run_dir, "check_pixels", True, "a counted black group with --allow-black",
+           "--allow-black")
 
     # ownership: a write into buffer A while the frame is in flight
     run_dir = fresh(clean, os.path.join(work, "overwrite"))

@@ -275,6 +275,13 @@ module frc_tb_axi_dram
     return count;
   endfunction
 
+  function automatic int unsigned cache_reads_outstanding();
+    int unsigned count;
+    count = (r_current != null && r_current.id[5] == 1'b0);
+    foreach (r_q[i]) count += (r_q[i].id[5] == 1'b0);
+    return count;
+  endfunction
+
   function automatic int unsigned reads_outstanding();
     int unsigned count;
     count = r_q.size();

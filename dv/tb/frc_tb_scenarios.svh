@@ -112,6 +112,12 @@ localparam string StatusRegs[NumStatusRegs] = '{
 };
 
 bit                 video_ready = 1'b0;
+int unsigned        active_ends = 0;
+
+initial forever begin
+  @(u_panel.active_end);
+  active_ends++;
+end
 
 // ==========================================================================
 // Descriptor follower
@@ -364,6 +370,7 @@ class frc_tb_scenario_lib;
   // with the count of core edges up to the one that completed it.
   task automatic write_reg(string name, logic [31:0] value);
     u_apb.write_reg(name, value);
+    if (name == "STAT_CLEAR" && value[0]) info("stat_clear", $sformatf("%0d", core_cycles));
     if (cfg_enabled_once && shadow_values.exists(name) && shadow_values[name] != value) begin
       info("reg_write", $sformatf("%0d %s %h", core_cycles, name, value));
       shadow_values[name] = value;
@@ -615,8 +622,40 @@ class frc_tb_scenario_lib;
     info({"count_", name.substr(7, name.len() - 1)}, $sformatf("%0d %0d", core_cycles, value));
   endtask
 
-  // Output frames, descriptors and underflow after a clean run
-  task automatic check_output_counts(bit allow_underflow);
+  // ==========================================================================
+  // Drain counters at the end of every scenario
+  // ==========================================================================
+  // The counters are read early in a vertical blanking, after the drain has
+  // sent the last group of the frame before and before active_soon lets the
+  // next frame drain anything but interpolated groups, so every raster frame
+  // recorded so far is counted whole.
+  task automatic log_drain_counts();
+    int unsigned ends;
+    int unsigned waited;
+    int unsigned limit;
+    if (!resets_released || !rst_core_n) return;
+    if (u_panel.enabled && rst_out_n) begin
+      limit  = int'(real'(3 * cfg_h_total / GroupPixels * u_panel.v_total_max) * clk_out_ps /
+                     clk_core_ps);
+      ends   = active_ends;
+      waited = 0;
+      while (active_ends == ends && waited < limit) begin
+        @(posedge clk_core);
+        waited++;
+      end
+    end
+    wait_core(8);
+    log_count(FRC_EV_UNDERFLOW);
+    log_count(FRC_EV_HARD_UNDERFLOW);
+    log_count(FRC_EV_LATE_WRITE);
+    log_count(FRC_EV_VRR_INSERT);
+    log_count(FRC_EV_INPUT_LOSS);
+  endtask
+
+  // Output frames, descriptors and underflow after a clean run. With
+  // allow_underflow at 2 only co-sited groups may be drained, and every
+  // late write belongs to a group that was drained before it.
+  task automatic check_output_counts(int unsigned allow_underflow);
     logic [31:0] seq_before;
     logic [31:0] seq_after;
     int unsigned out_frames;
@@ -634,15 +673,17 @@ class frc_tb_scenario_lib;
     read_stat(FRC_EV_UNDERFLOW, underflow);
     read_stat(FRC_EV_HARD_UNDERFLOW, hard);
     read_stat(FRC_EV_LATE_WRITE, late);
-    info("count_UNDERFLOW", $sformatf("%0d %0d", core_cycles, underflow));
-    info("count_HARD_UNDERFLOW", $sformatf("%0d %0d", core_cycles, hard));
     log_count(FRC_EV_CACHE_FILL);
     log_count(FRC_EV_CACHE_RRESP_ERR);
     log_count(FRC_EV_RESCUE_READ);
     log_count(FRC_EV_RESCUE_RRESP_ERR);
     log_count(FRC_EV_REFINE_RRESP_ERR);
-    check(allow_underflow || (underflow == 0 && hard == 0 && late == 0), $sformatf(
-          "underflow %0d, hard underflow %0d, late writes %0d", underflow, hard, late));
+    if (allow_underflow == 2)
+      check(hard == 0 && late <= underflow, $sformatf(
+            "hard underflow %0d, late writes %0d for %0d co-sited groups", hard, late, underflow));
+    else
+      check(allow_underflow != 0 || (underflow == 0 && hard == 0 && late == 0), $sformatf(
+            "underflow %0d, hard underflow %0d, late writes %0d", underflow, hard, late));
     check(
         u_panel.complete_frames >= cfg_out_frames, $sformatf(
         "%0d complete output frames, at least %0d expected", u_panel.complete_frames, cfg_out_frames
@@ -846,10 +887,26 @@ class frc_tb_scenario_lib;
 
   // The output reset stops the raster, which starts again at its frame
   // start. Output frame numbers carry on.
+  // With +RESET_OUT_ON_FILL=1 the reset comes instead at the start of the
+  // first interpolated frame after an estimator-late frame, while cache fills
+  // are on the bus.
   task automatic test_reset_out();
+    int unsigned late;
     start_run();
     wait_out_frames(6);
-    while (!(u_panel.capturing && u_panel.line == cfg_height / 2)) @(posedge clk_out);
+    if (frc_tb_arg_int("+RESET_OUT_ON_FILL", 0) != 0) begin
+      late = 0;
+      while (late == 0) begin
+        @(u_apb.desc_changed);
+        read_stat(FRC_EV_ESTIMATOR_LATE, late);
+      end
+      do @(u_apb.desc_changed);
+      while (!(u_apb.desc_flags[1] && !u_apb.desc_flags[2] && u_apb.desc_flags[11:8] != 0));
+      while (u_dram.cache_reads_outstanding() == 0) @(posedge clk_core);
+      info("reset_out_frame", $sformatf("%0d %0d", core_cycles, u_apb.desc_seq));
+    end else begin
+      while (!(u_panel.capturing && u_panel.line == cfg_height / 2)) @(posedge clk_out);
+    end
     pulse_reset("out", 40);
     read_id_now("after the output reset");
     wait_out_frames(cfg_out_frames);
@@ -1286,6 +1343,7 @@ class frc_tb_scenario_lib;
       "enable_restart":     test_enable_restart();
       default:              known = 1'b0;
     endcase
+    log_drain_counts();
     check(tready_errors == 0, $sformatf("TREADY low outside reset %0d times", tready_errors));
   endtask
 
