@@ -256,7 +256,8 @@ class FrameAccount:
 def drain_span(run, record, line_cycles):
     """Core cycles within which the drain can count groups of a raster
     frame: from active_soon, one line before the first active line, to the
-    last active beat."""
+    last active beat. The drain runs ahead of the raster, so it has sent the
+    last group before the end of the span."""
     first = record.first_de_ps / run.clk_core_ps
     last = first + ((run.height - 1) * (run.registers["H_TOTAL"] // 4)
                     + run.width // GROUP) * run.clk_out_ps / run.clk_core_ps
@@ -293,13 +294,13 @@ def check_underflow_counts(run, tally, accounts):
         # The read and a STAT_CLEAR must fall between the drains of frames
         inside = [record.index for record in records
                   if drain_span(run, record, line_cycles)[0] - margin < cycle
-                  < drain_span(run, record, line_cycles)[1] + margin]
+                  < drain_span(run, record, line_cycles)[1]]
         tally.check(not inside, f"{name} was read at core cycle {cycle}, while raster frame "
                                 f"{inside[:1]} could still drain")
         if cleared:
             inside = [record.index for record in records
                       if drain_span(run, record, line_cycles)[0] - margin < restart
-                      < drain_span(run, record, line_cycles)[1] + margin]
+                      < drain_span(run, record, line_cycles)[1]]
             tally.check(not inside, f"STAT_CLEAR at core cycle {restart} fell in the drain of "
                                     f"raster frame {inside[:1]}")
 
