@@ -94,6 +94,7 @@ def check(run, options, tally):
     inserts_low = inserts_high = 0
     inserted_interpolated = 0
     checked = 0
+    evaluated = []
     entry = run.info.get("count_VRR_INSERT")
     if not tally.check(entry is not None, "VRR_INSERT was not logged"):
         return
@@ -130,13 +131,17 @@ def check(run, options, tally):
                                           f"{sorted({o[0] for o in outcomes})}"):
             continue
         checked += 1
+        evaluated.append(seq)
         insert_options = {outcome[1] for outcome in matches}
         decided = start + offset
         if decided + READ_SLACK < read_cycle:
             inserts_low += min(insert_options)
         if decided - READ_SLACK < read_cycle:
             inserts_high += max(insert_options)
-        if True in insert_options and seq in records and interpolated(records[seq].descriptor):
+        # The frame that starts after an inserted one lies between two
+        # sources and takes the interpolated phase of its own T.
+        if True in insert_options and seq + 1 in records \
+                and interpolated(records[seq + 1].descriptor):
             inserted_interpolated += 1
 
         # Queue after the frame, taking the first outcome that matches
@@ -145,20 +150,36 @@ def check(run, options, tally):
         queue = [t for t in queue + maybe[:extra] if t.source not in chosen[2]]
         waiting = [t for t in waiting if t not in maybe[:extra]]
 
+    # Frames decided before the read whose length or prediction is not
+    # logged can each have been counted.
+    height_cycles = run.height * line_cycles
+    starts_before = 0
+    for record, _ in run.outputs():
+        first = record.first_de_ps / run.clk_core_ps
+        starts_before += first < read_cycle
+        last_end = first + height_cycles
+    if starts_before and last_end < read_cycle:
+        starts_before += 1
+    unknown = max(starts_before - (max(evaluated) + 1 if evaluated else 0), 0)
+    inserts_high += unknown
+
     tally.check(checked > 0, "no frame length could be checked")
     tally.check(inserts_low <= counted <= inserts_high,
                 f"VRR_INSERT {counted} at core cycle {read_cycle}, the rules give "
                 f"{inserts_low} to {inserts_high}")
     tally.note(f"{checked} frame lengths follow the rules, VRR_INSERT {counted} "
-               f"(rules {inserts_low} to {inserts_high}), {inserted_interpolated} inserted "
-               f"frames interpolated")
+               f"(rules {inserts_low} to {inserts_high}, {unknown} frames decided before the "
+               f"read without a logged length), {inserted_interpolated} frames after an "
+               f"inserted one interpolated")
     if options.require_inserted:
-        tally.check(inserted_interpolated > 0, "no frame inserted at V_MAX was interpolated")
+        tally.check(inserted_interpolated > 0,
+                    "no frame after one inserted at V_MAX was interpolated")
 
 
 def options(parser):
     parser.add_argument("--require-inserted", action="store_true",
-                        help="at least one frame inserted at V_MAX must be interpolated")
+                        help="at least one frame that follows a frame inserted at V_MAX must be "
+                             "interpolated")
 
 
 if __name__ == "__main__":

@@ -633,7 +633,13 @@ class frc_tb_scenario_lib;
     int unsigned ends;
     int unsigned waited;
     int unsigned limit;
+    bit          polling;
     if (!resets_released || !rst_core_n) return;
+
+    // The poller runs meanwhile, so the frame that ends is logged with its
+    // descriptor.
+    polling = u_apb.poll_enable;
+    u_apb.poll_enable = 1'b1;
     if (u_panel.enabled && rst_out_n) begin
       limit  = int'(real'(3 * cfg_h_total / GroupPixels * u_panel.v_total_max) * clk_out_ps /
                      clk_core_ps);
@@ -650,6 +656,7 @@ class frc_tb_scenario_lib;
     log_count(FRC_EV_LATE_WRITE);
     log_count(FRC_EV_VRR_INSERT);
     log_count(FRC_EV_INPUT_LOSS);
+    u_apb.poll_enable = polling;
   endtask
 
   // Output frames, descriptors and underflow after a clean run. With
