@@ -48,8 +48,13 @@ def find_frame(run, timeline, cycle):
     low, high = timeline.offset(epoch)
     instant = cycle - (low + high) // 2
     shown = None
-    for seq in range(0, max(records) + 2):
+    last = max(records)
+    for seq in range(0, last + 2):
         start = timeline.frame_start(epoch, seq)
+        if seq == last + 1 and start is not None:
+            # The length of the last logged frame is not known, and under
+            # variable refresh it can be up to V_MAX lines.
+            start = timeline.frame_start(epoch, last) + round(run.longest_frame_cycles())
         if start is not None and signed_time(instant - start) >= 0:
             shown = seq
     if shown is None:
