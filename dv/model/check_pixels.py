@@ -84,6 +84,7 @@ def check(run, options, tally):
     shifted = 0
     skipped = 0
 
+    line_cycles = (run.registers["H_TOTAL"] // 4) * run.clk_out_ps / run.clk_core_ps
     compared = {"black": 0, "copy": 0, "interpolated": 0}
     underflow_groups = 0
     black_groups = 0
@@ -96,6 +97,10 @@ def check(run, options, tally):
             accounts.append(FrameAccount(record, None, groups=width // GROUP * height))
             continue
         cycle = int(record.first_de_ps // run.clk_core_ps)
+        begin, end = drain_span(run, record, line_cycles)
+        if any(begin <= reset <= end for reset in run.resets):
+            tally.note(f"{label}: cut by a core reset, not compared")
+            continue
         epoch, seq = find_frame(run, timeline, cycle)
         if epoch < options.from_epoch:
             tally.note(f"{label}: before core reset {options.from_epoch}, not compared")
