@@ -1,64 +1,64 @@
 #!/usr/bin/env bash
 # ============================================================================
-# pnr.sh : stock OpenROAD flow on single core-domain units
+# pnr.sh : stock OpenROAD flow and gate-level reset check per unit
 # ============================================================================
-# Usage: syn/pnr.sh [unit ...]   (default: frc_memport)
+# Usage: syn/pnr.sh [unit ...]
 set -uo pipefail
 
 root="$(cd "$(dirname "$0")/.." && pwd)"
 build_root="${BUILD_ROOT:-$root/build}"
 work="$build_root/pnr"
 build="${FRC_BUILD:-tv}"
+export TMPDIR=/tmp
+
+# Smallest first. The refinement lane stands for the refinement, which is
+# too large to route whole, and so do none of the cache, interpolator and
+# coarse estimator.
 units=("$@")
 if [ ${#units[@]} -eq 0 ]; then
-  units=(frc_memport)
+  units=(frc_cadence frc_memport frc_occlusion frc_regs frc_sequencer
+         frc_median frc_output frc_capture frc_refine_lane)
 fi
-
-passed=0
-failed=0
 
 if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
   echo "pnr.sh: FLOW_HOME does not point at OpenROAD-flow-scripts"
   echo "0 passed, ${#units[@]} failed"
   exit 1
 fi
+cells="$FLOW_HOME/platforms/asap7/verilog/stdcell"
 
 mkdir -p "$work"
 
+# ----------------------------------------------------------------------------
+# Layout and gate-level check
+# ----------------------------------------------------------------------------
+gate_failed=0
 for unit in "${units[@]}"; do
   log="$work/$build.$unit.log"
-  reports="$work/reports/asap7/frc_${build}_$unit/base"
-  results="$work/results/asap7/frc_${build}_$unit/base"
   echo "pnr.sh: $unit ($build build), log in $log"
   FRC_BUILD=$build FRC_UNIT=$unit make -f "$FLOW_HOME/Makefile" \
     "DESIGN_CONFIG=$root/syn/config.mk" "WORK_HOME=$work" >"$log" 2>&1
-  status=$?
-  summary="$reports/6_finish.rpt"
-  if [ $status -ne 0 ] || [ ! -s "$results/6_final.odb" ] || [ ! -s "$summary" ]; then
-    tail -n 20 "$log"
-    echo "FAIL $unit (exit $status)"
-    failed=$((failed + 1))
+  echo "pnr.sh: flow exit $?"
+
+  netlist="$work/results/asap7/frc_${build}_$unit/base/6_final.v"
+  if [ ! -s "$netlist" ]; then
+    echo "FAIL $unit gate-level reset (no routed netlist)"
+    gate_failed=$((gate_failed + 1))
     continue
   fi
-  if ! grep -E -i "^(tns|wns|worst slack)|design area" "$summary"; then
-    echo "FAIL $unit (no slack or area in $summary)"
-    failed=$((failed + 1))
-    continue
+  if ! "$root/syn/gate_reset.py" --unit "$unit" --build "$build" \
+      --netlist "$netlist" --cells "$cells" \
+      --macros "$root/rtl/common/frc_asap7_macros.sv" \
+      --work "$work/gate/$build.$unit"; then
+    gate_failed=$((gate_failed + 1))
   fi
-  if awk 'tolower($0) ~ /^(tns|wns|worst slack)/ { if ($NF + 0 < 0) bad = 1 } END { exit !bad }' "$summary"; then
-    echo "FAIL $unit (negative slack in $summary)"
-    failed=$((failed + 1))
-    continue
-  fi
-  drc="$reports/5_route_drc.rpt"
-  if [ ! -f "$drc" ] || [ -s "$drc" ]; then
-    echo "FAIL $unit (router DRC report $drc missing or not empty)"
-    failed=$((failed + 1))
-    continue
-  fi
-  echo "PASS $unit"
-  passed=$((passed + 1))
 done
 
-echo "$passed passed, $failed failed"
-[ $failed -eq 0 ]
+# ----------------------------------------------------------------------------
+# Figures
+# ----------------------------------------------------------------------------
+"$root/syn/pnr_report.py" --work "$work" --build "$build" "${units[@]}" \
+  | tee "$work/$build.summary.txt"
+layout_status=${PIPESTATUS[0]}
+
+[ $layout_status -eq 0 ] && [ $gate_failed -eq 0 ]
