@@ -40,9 +40,9 @@ for unit in "${units[@]}"; do
     "DESIGN_CONFIG=$root/syn/config.mk" "WORK_HOME=$work" >"$log" 2>&1
   echo "pnr.sh: flow exit $?"
 
-  netlist="$work/results/asap7/frc_${build}_$unit/base/6_final.v"
+  netlist="$work/results/asap7/frc_${build}_$unit/base/1_2_yosys.v"
   if [ ! -s "$netlist" ]; then
-    echo "FAIL $unit gate-level reset (no routed netlist)"
+    echo "FAIL $unit gate-level reset (no synthesized netlist)"
     gate_failed=$((gate_failed + 1))
     continue
   fi

@@ -8,7 +8,7 @@ import json
 import os
 import sys
 
-FIELDS = ('unit', 'stage', 'setup_wc', 'hold_bc', 'drc', 'util', 'area', 'cells', 'macros', 'hold_bufs')
+FIELDS = ('unit', 'stage', 'setup_wc', 'setup_bc', 'hold_wc', 'hold_bc', 'drc', 'util', 'area', 'cells', 'macros', 'hold_bufs')
 STAGES = ('1_synth', '2_floorplan', '3_place', '4_cts', '5_route', '6_final')
 
 
@@ -60,6 +60,8 @@ def unit_figures(work, build, unit):
         'unit': unit,
         'stage': stage,
         'setup_wc': slacks.get(('WC', 'max')),
+        'setup_bc': slacks.get(('BC', 'max')),
+        'hold_wc': slacks.get(('WC', 'min')),
         'hold_bc': slacks.get(('BC', 'min')),
         'drc': route.get('detailedroute__route__drc_errors'),
         'util': final.get('finish__design__instance__utilization'),
@@ -77,9 +79,9 @@ def verdict(figures):
     if missing:
         return 'no ' + ', '.join(missing) + ' in the reports'
     faults = []
-    if figures['setup_wc'] < 0:
+    if min(figures['setup_wc'], figures['setup_bc']) < 0:
         faults.append('negative setup slack')
-    if figures['hold_bc'] < 0:
+    if min(figures['hold_wc'], figures['hold_bc']) < 0:
         faults.append('negative hold slack')
     if figures['drc'] != 0:
         faults.append('router DRC violations')
@@ -100,7 +102,7 @@ def main():
     parser.add_argument('units', nargs='+')
     args = parser.parse_args()
 
-    print(f'{"unit":<22} {"stage":<12} {"setup WC ps":>11} {"hold BC ps":>10} {"DRC":>5} '
+    print(f'{"unit":<22} {"stage":<12} {"setup WC ps":>11} {"hold BC ps":>10} {"hold WC ps":>10} {"DRC":>5} '
           f'{"util":>6} {"area um2":>10} {"cells":>7} {"macros":>6} {"hold bufs":>9}  result')
     failed = 0
     for unit in args.units:
@@ -108,7 +110,8 @@ def main():
         fault = verdict(figures)
         failed += bool(fault)
         print(f'{unit:<22} {figures["stage"]:<12} {show(figures["setup_wc"], "+.1f"):>11} '
-              f'{show(figures["hold_bc"], "+.1f"):>10} {show(figures["drc"], "d"):>5} '
+              f'{show(figures["hold_bc"], "+.1f"):>10} {show(figures["hold_wc"], "+.1f"):>10} '
+              f'{show(figures["drc"], "d"):>5} '
               f'{show(figures["util"], ".3f"):>6} {show(figures["area"], ",.0f"):>10} '
               f'{show(figures["cells"], ",d"):>7} {show(figures["macros"], "d"):>6} '
               f'{show(figures["hold_bufs"], "d"):>9}  {"FAIL " + fault if fault else "PASS"}')
