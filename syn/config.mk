@@ -84,9 +84,10 @@ export PLACE_DENSITY    ?= 0.55
 export MACRO_PLACE_HALO  = 2 2
 
 # ----------------------------------------------------------------------------
-# Timing repair and reports
+# Placement, timing repair and reports
 # ----------------------------------------------------------------------------
 export NUM_CORES             ?= 3
+export PRE_DETAIL_PLACE_TCL   = $(FRC_ROOT)/syn/repair.tcl
 export PRE_CTS_TCL            = $(FRC_ROOT)/syn/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL   = $(FRC_ROOT)/syn/repair.tcl
 export POST_FINAL_REPORT_TCL  = $(FRC_ROOT)/syn/corners.tcl
