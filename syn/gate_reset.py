@@ -88,7 +88,7 @@ def testbench(unit, ports, build):
     lines += ['  initial begin', '    unknown = 0;']
     lines += [f'    {name} = 1\'b0;' for name in resets]
     lines += [f'    {name} = \'0;' for _, name, _ in others]
-    core = 'clk_core_i' if 'clk_core_i' in clocks else clocks[0]
+    core = next((name for name in ('clk_core_i', 'clk_i') if name in clocks), clocks[0])
     lines += [f'    repeat ({RESET_CYCLES}) @(posedge {core});']
     lines += [f'    {name} = 1\'b1;' for name in resets]
     lines += [f'    for (cycle = 0; cycle < {RUN_CYCLES}; cycle = cycle + 1) begin',
