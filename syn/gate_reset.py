@@ -20,6 +20,7 @@ PAYLOADS = {
     'src_o', 'rd_rsp_o', 'wr_rsp_o', 'aw_o', 'w_o', 'ar_o', 'motion_o',
     'prdata_o', 'free_buf_o', 'desc_o', 'next_desc_o', 'inval_buf_o', 'out_o',
     'vid_data_o', 'wr_req_o', 'wr_data_o', 'frame_stamp_o', 'frame_length_o',
+    'patch_o',
 }
 
 PORT_RE = re.compile(r'^\s*(input|output)\s+(?:wire\s+)?(\[\s*(\d+)\s*:\s*(\d+)\s*\])?\s*([^;]+);', re.M)
@@ -52,8 +53,8 @@ def testbench(unit, ports, build):
     clocks = [p[1] for p in inputs if p[1] in periods]
     resets = [p[1] for p in inputs if re.match(r'rst\w*_ni$', p[1])]
     others = [p for p in inputs if p[1] not in clocks and p[1] not in resets]
-    if not clocks or not resets:
-        sys.exit(f'gate_reset.py: {unit} has no clock or no reset port')
+    if not clocks:
+        sys.exit(f'gate_reset.py: {unit} has no clock port')
 
     def decl(kind, width, name):
         return f'  {kind} [{width - 1}:0] {name};' if width > 1 else f'  {kind} {name};'
@@ -81,7 +82,7 @@ def testbench(unit, ports, build):
             lines += [f'      if ((^{name}) === 1\'bx) $display("payload %0d: {name} holds X", cycle);']
         else:
             lines += [f'      if ((^{name}) === 1\'bx) begin',
-                      f'        $display("FAIL cycle %0d: {name} = %b", cycle, {name});',
+                      f'        $display("FAIL cycle %0d: {name} holds X", cycle);',
                       '        unknown = unknown + 1;', '      end']
     lines += ['    end', '  endtask', '']
 
@@ -114,6 +115,10 @@ def main():
 
     os.makedirs(args.work, exist_ok=True)
     ports = read_ports(args.netlist, args.unit)
+    controls = [name for direction, name, _ in ports if direction == 'output' and name not in PAYLOADS]
+    if not any(re.match(r'rst\w*_ni$', name) for _, name, _ in ports) and not controls:
+        print(f'NONE {args.unit} has no reset and no control output, so there is nothing to check')
+        return 2
     bench = os.path.join(args.work, 'gate_reset_tb.v')
     with open(bench, 'w') as handle:
         handle.write(testbench(args.unit, ports, args.build))

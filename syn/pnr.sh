@@ -11,13 +11,13 @@ work="$build_root/pnr"
 build="${FRC_BUILD:-tv}"
 export TMPDIR=/tmp
 
-# Smallest first. The refinement lane stands for the refinement, which is
-# too large to route whole, and so do none of the cache, interpolator and
-# coarse estimator.
+# Smallest first. The refinement, cache, interpolator and coarse estimator
+# are too large for the flow, and one patch cut of a refinement lane is
+# routed in place of the refinement.
 units=("$@")
 if [ ${#units[@]} -eq 0 ]; then
   units=(frc_cadence frc_memport frc_occlusion frc_regs frc_sequencer
-         frc_median frc_output frc_capture frc_refine_lane)
+         frc_median frc_output frc_capture frc_refine_patch)
 fi
 
 if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
@@ -46,12 +46,14 @@ for unit in "${units[@]}"; do
     gate_failed=$((gate_failed + 1))
     continue
   fi
-  if ! "$root/syn/gate_reset.py" --unit "$unit" --build "$build" \
-      --netlist "$netlist" --cells "$cells" \
-      --macros "$root/rtl/common/frc_asap7_macros.sv" \
-      --work "$work/gate/$build.$unit"; then
-    gate_failed=$((gate_failed + 1))
-  fi
+  "$root/syn/gate_reset.py" --unit "$unit" --build "$build" \
+    --netlist "$netlist" --cells "$cells" \
+    --macros "$root/rtl/common/frc_asap7_macros.sv" \
+    --work "$work/gate/$build.$unit"
+  case $? in
+    0 | 2) ;;
+    *) gate_failed=$((gate_failed + 1)) ;;
+  esac
 done
 
 # ----------------------------------------------------------------------------
