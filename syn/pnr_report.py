@@ -9,7 +9,9 @@ import os
 import sys
 
 FIELDS = ('unit', 'stage', 'setup_wc', 'setup_bc', 'hold_wc', 'hold_bc', 'drc', 'util', 'area', 'cells', 'macros', 'hold_bufs')
-STAGES = ('1_synth', '2_floorplan', '3_place', '4_cts', '5_route', '6_final')
+STAGES = ('1_synth', '2_floorplan', '3_place', '4_cts', '5_1_grt', '5_route', '6_final')
+METRICS = {'3_place': ('3_5_place_dp', 'detailedplace'), '4_cts': ('4_1_cts', 'cts'),
+           '5_1_grt': ('5_1_grt', 'globalroute'), '5_route': ('5_2_route', 'detailedroute')}
 
 
 def read_json(path):
@@ -56,6 +58,19 @@ def unit_figures(work, build, unit):
         if key in metrics:
             hold_bufs = (hold_bufs or 0) + int(metrics[key])
 
+    # A run that stopped early gives its last stage's size and the worst
+    # slack over both corners.
+    if stage in METRICS:
+        log, prefix = METRICS[stage]
+        metrics = read_json(os.path.join(logs, log + '.json'))
+        final = {key.replace(prefix + '__', 'finish__'): value for key, value in metrics.items()}
+        for check, keys in (('setup', (('WC', 'max'), ('BC', 'max'))),
+                            ('hold', (('WC', 'min'), ('BC', 'min')))):
+            value = final.get(f'finish__timing__{check}__ws')
+            if value is not None:
+                for key in keys:
+                    slacks.setdefault(key, value)
+
     return {
         'unit': unit,
         'stage': stage,
@@ -74,7 +89,7 @@ def unit_figures(work, build, unit):
 
 def verdict(figures):
     if figures['stage'] != '6_final':
-        return f'stopped after {figures["stage"]}'
+        return f'stopped after {figures["stage"]}, slack over both corners'
     missing = [key for key in FIELDS if figures[key] is None]
     if missing:
         return 'no ' + ', '.join(missing) + ' in the reports'
