@@ -26,6 +26,10 @@ endif
 
 .PHONY: all lint elab test mutants formal coverage lock quality throughput synth pnr clean
 
+# Runs a command and prints the wall time of its target.
+timed = @start=$$(date +%s); $(1); status=$$?; \
+  echo "$@: $$(( $$(date +%s) - start )) s, exit $$status"; exit $$status
+
 all: lint elab test
 
 # ----------------------------------------------------------------------------
@@ -34,9 +38,9 @@ all: lint elab test
 lint: $(addprefix lint-,$(BUILDS))
 
 lint-%:
-	verilator --lint-only -Wall --top-module $(TOP) -F rtl/frc_$*.f
-	slang --quiet --top $(TOP) -F rtl/frc_$*.f
-	slang --quiet -DFRC_ASAP7_MACROS --top $(TOP) -F rtl/frc_$*.f rtl/common/frc_asap7_macros.sv
+	$(call timed,verilator --lint-only -Wall --top-module $(TOP) -F rtl/frc_$*.f \
+	  && slang --quiet --top $(TOP) -F rtl/frc_$*.f \
+	  && slang --quiet -DFRC_ASAP7_MACROS --top $(TOP) -F rtl/frc_$*.f rtl/common/frc_asap7_macros.sv)
 
 # ----------------------------------------------------------------------------
 # Elaboration: no latch, loop, undriven or multiply driven net
@@ -45,35 +49,36 @@ elab: $(addprefix elab-,$(BUILDS))
 
 elab-%:
 	mkdir -p $(BUILD_ROOT)/elab
-	TMPDIR=/tmp yosys -q -l $(BUILD_ROOT)/elab/$*.log -p "read_slang -DSYNTHESIS --top $(TOP) -F rtl/frc_$*.f; tcl syn/elab_check.tcl"
+	$(call timed,TMPDIR=/tmp yosys -q -l $(BUILD_ROOT)/elab/$*.log \
+	  -p "read_slang -DSYNTHESIS --top $(TOP) -F rtl/frc_$*.f; tcl syn/elab_check.tcl")
 
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
 test:
-	$(if $(COVERAGE_DIR),COVERAGE_DIR=$(COVERAGE_DIR)) dv/run_tests.sh dv/tests.list
+	$(call timed,$(if $(COVERAGE_DIR),COVERAGE_DIR=$(COVERAGE_DIR)) dv/run_tests.sh dv/tests.list)
 
 # ----------------------------------------------------------------------------
 # Line, branch and cover-point coverage of the RTL over make test
 # ----------------------------------------------------------------------------
 coverage: test
-	dv/coverage/report.py --data $(COVERAGE_DIR) --list dv/tests.list \
-	  --exclude dv/coverage/exclusions.txt --out $(BUILD_ROOT)/report \
-	  --filelist rtl/frc_tv.f --filelist rtl/frc_gaming.f
+	$(call timed,dv/coverage/report.py --data $(COVERAGE_DIR) --list dv/tests.list \
+	  --exclude dv/coverage/exclusions.txt --plan doc/test_plan.rst --out $(BUILD_ROOT)/report \
+	  --build tv=rtl/frc_tv.f --build gaming=rtl/frc_gaming.f)
 
 # ----------------------------------------------------------------------------
 # Deliberate one-line faults, each run on a copy of rtl/
 # ----------------------------------------------------------------------------
-# With make test in the same command, the mutants start after it and take
-# their unchanged-design results from it.
-mutants: | $(filter test,$(MAKECMDGOALS))
-	dv/mutants/run.sh
+# With make test or make coverage in the same command, the mutants start
+# after the tests and take their unchanged-design results from them.
+mutants: | $(if $(filter test coverage,$(MAKECMDGOALS)),test)
+	$(call timed,dv/mutants/run.sh)
 
 # ----------------------------------------------------------------------------
 # SymbiYosys proofs at small sizes
 # ----------------------------------------------------------------------------
 formal:
-	dv/formal/run.sh
+	$(call timed,dv/formal/run.sh)
 
 # ----------------------------------------------------------------------------
 # Frame lock: 2,000-frame runs of the timing units, outside make test

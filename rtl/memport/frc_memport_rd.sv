@@ -263,6 +263,7 @@ module frc_memport_rd
     `FRC_ASSERT(ReqTagRange, rd_req_valid_i[c] && c != 32'(FRC_RD_CACHE) |-> !rd_req_i[c].tag[4])
     `FRC_ASSERT(GrantBelowLimit, grant[c] |-> count_q[c] < limit_i[c])
     `FRC_ASSERT(CountBound, count_q[c] <= count_t'(MaxReadsOut))
+    `FRC_COVER(ClientAtLimit, rd_req_valid_i[c] && count_q[c] >= limit_i[c])
   end
 
   `FRC_ASSERT(TotalBound, total_q <= count_t'(MaxReadsOut))
@@ -270,6 +271,11 @@ module frc_memport_rd
   `FRC_ASSERT(NoGrantWhenStopped, stop_i |-> grant == '0)
   `FRC_ASSERT(CoarseAfterWrite, grant[FRC_RD_COARSE] |-> !table_match)
   `FRC_ASSERT_STABLE(ArStable, ar_valid_o, ar_ready_i, ar_o)
+
+  `FRC_COVER(ReadsAtLimit, total_q == count_t'(MaxReadsOut))
+  `FRC_COVER(CoarseWaitsForWrite,
+             rd_req_valid_i[FRC_RD_COARSE] && coarse_checked_q && coarse_hazard_q)
+  `FRC_COVER(StoppedWithRequest, stop_i && rd_req_valid_i != '0)
 
 `ifdef FRC_ASSERT_ON
   // Interface check on the slave: every R beat belongs to a read whose

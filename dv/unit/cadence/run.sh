@@ -22,7 +22,7 @@ if [ ${#tests[@]} -eq 0 ]; then
 fi
 
 mkdir -p "$build"
-verilator --binary --timing --assert --timescale 1ns/1ps -O2 -j 2 -CFLAGS -O1 \
+verilator --binary --timing --assert --timescale 1ns/1ps -O2 -j "${VERILATOR_JOBS:-2}" -CFLAGS -O1 \
   -Wno-fatal -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
   -I"$rtl/common" --top-module tb_frc_cadence -Mdir "$build/obj" -o sim \
   "$rtl/pkg/frc_pkg.sv" "$rtl/pkg/frc_reg_pkg.sv" "$rtl/cadence/frc_cadence.sv" \

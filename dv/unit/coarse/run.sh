@@ -28,7 +28,7 @@ fi
 build_tb() {
   local obj=$1
   shift
-  verilator --binary --timing --assert -O2 -j 1 \
+  verilator --binary --timing --assert -O2 -j "${VERILATOR_JOBS:-2}" \
     -Wno-fatal -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC "$@" \
     -I"$rtl/common" \
     --top-module frc_coarse_tb -Mdir "$obj" -o frc_coarse_tb \

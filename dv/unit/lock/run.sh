@@ -35,7 +35,7 @@ sources=(
 # ----------------------------------------------------------------------------
 build() {
   local name=$1; shift
-  verilator -j 2 --binary --timing --assert --timescale 1ns/1fs --no-sched-zero-delay -O2 -Wno-lint -Wno-style "$@" \
+  verilator -j "${VERILATOR_JOBS:-2}" --binary --timing --assert --timescale 1ns/1fs --no-sched-zero-delay -O2 -Wno-lint -Wno-style "$@" \
     --top-module tb_frc_lock -I"$rtl/common" --Mdir "$dir/$name" -o sim \
     "${sources[@]}" >"$dir/$name.log" 2>&1
 }

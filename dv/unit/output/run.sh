@@ -27,7 +27,7 @@ rtl=(
   "${RTL_ROOT:-$root/rtl}/timing/frc_output.sv"
 )
 
-verilator -j 2 --binary --timing --assert --timescale 1ns/1ps -Wno-lint -Wno-style \
+verilator -j "${VERILATOR_JOBS:-2}" --binary --timing --assert --timescale 1ns/1ps -Wno-lint -Wno-style \
   --top-module tb_frc_output -I"${RTL_ROOT:-$root/rtl}/common" --Mdir "$dir/obj" -o sim \
   "${rtl[@]}" "$here/tb_frc_output.sv" >"$dir/build.log" 2>&1 ||
   { cat "$dir/build.log"; echo "0 passed, 1 failed"; exit 1; }

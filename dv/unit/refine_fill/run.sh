@@ -15,7 +15,7 @@ if [ ${#tests[@]} -eq 0 ]; then
 fi
 
 mkdir -p "$build"
-verilator --binary --timing --assert -O2 -j 2 \
+verilator --binary --timing --assert -O2 -j "${VERILATOR_JOBS:-2}" \
   -Wno-fatal -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
   -I"$rtl/common" \
   --top-module frc_refine_fill_tb -Mdir "$build/obj" -o frc_refine_fill_tb \

@@ -20,7 +20,7 @@ rtl=(
   "${RTL_ROOT:-$root/rtl}/regs/frc_regs.sv"
 )
 
-vflags=(-j 2 --binary --timing --assert --timescale 1ns/1ps -Wno-lint -Wno-style --top-module)
+vflags=(-j "${VERILATOR_JOBS:-2}" --binary --timing --assert --timescale 1ns/1ps -Wno-lint -Wno-style --top-module)
 
 # A simulation stopped by an assertion ends without its summary line, so
 # one is added for it.
