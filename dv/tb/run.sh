@@ -13,7 +13,6 @@ case "$build_root" in
 esac
 
 selftests="basic format dram_errors resets neg_panel neg_dram vtrim neg_vtrim"
-threads=${TB_THREADS:-1}
 
 total_passed=0
 total_failed=0
@@ -59,7 +58,6 @@ build() {
     gaming) dir="$build_root/tb_gaming" ;;
     *) dir="$build_root/tb" ;;
   esac
-  [ "$threads" -gt 1 ] && dir="${dir}_threads$threads"
   mkdir -p "$dir"
   binary="$dir/frc_tb"
   exec {lock}>"$dir/build.lock"
@@ -129,9 +127,8 @@ build_locked() {
 
   echo "run.sh: building $kind testbench in $dir"
   if ! verilator --binary --timing --assert -Wno-fatal --x-initial unique \
-    --timescale 1ps/1fs --no-sched-zero-delay --threads "$threads" \
-    --top-module frc_tb -Mdir "$dir/obj" -o "$binary" \
-    -j "${VERILATOR_JOBS:-2}" -CFLAGS "-O2 -I$header_dir" \
+    --timescale 1ps/1fs --no-sched-zero-delay --top-module frc_tb -Mdir "$dir/obj" -o "$binary" \
+    -j "${TB_VERILATOR_JOBS:-${VERILATOR_JOBS:-2}}" -CFLAGS "-O2 -I$header_dir" \
     +incdir+"$root/rtl/common" +incdir+"$root/dv/tb" +incdir+"$root/dv/tb/selftest" \
     "${defines[@]}" "${files[@]}" "$root/dv/tb/frc_tb_dpi.c" >"$dir/build.log" 2>&1; then
     tail -n 40 "$dir/build.log" >&2
