@@ -58,7 +58,10 @@ Every feature of the requirements and of the interface specification is
 listed below with the tests that check it and the cover points that show it
 was exercised. Cover points are named as module and label, and section 7
 gives each one's condition. Tests marked *planned* are not yet in the
-suite.
+suite. The features that the requirements leave to later work
+(forward-backward estimation, static-overlay protection, frame-buffer
+compression, the 8K mode and the chroma-consistency check) are not built and
+have no tests.
 
 Video path
 ----------
