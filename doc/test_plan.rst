@@ -392,7 +392,7 @@ following table.
        ``top_motion_thin_line``
      - Vectors and pixels against the model
    * - Vectors whose ends leave the picture
-     - ``unit_refine`` (edges), ``unit_interp``, ``top_motion_edges``,
+     - ``unit_refine`` (edges), ``unit_median`` (edges), ``top_motion_edges``,
        ``top_motion_random_pan_leave``
      - Vectors and pixels against the model at every border
 
