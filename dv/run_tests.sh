@@ -56,21 +56,13 @@ done <"$list"
 # ----------------------------------------------------------------------------
 # Start order
 # ----------------------------------------------------------------------------
-# Tests start from the longest down, so that no long test is left to run
-# alone at the end. A test takes its time from the previous run in this
-# build folder, or else from dv/test_times.txt. A test found in neither
-# starts first, in list order, because it may be a long one.
-declare -A usual
-if [[ -f $top/dv/test_times.txt ]]; then
-  while read -r name secs _; do
-    [[ -z "$name" || "$name" == \#* ]] && continue
-    usual[$name]=$secs
-  done <"$top/dv/test_times.txt"
-fi
+# A test without a previous time starts first, in list order, because it may
+# be a long one. The others follow from the longest down, so that no long
+# test is left to run alone at the end.
 order=$(
   index=0
   for name in "${names[@]}"; do
-    secs=${usual[$name]:-999999}
+    secs=999999
     [[ -f $logs/$name.log.rc ]] && read -r _ secs <"$logs/$name.log.rc"
     printf '%s %s %s\n' "${secs:-999999}" "$index" "$name"
     index=$((index + 1))
