@@ -262,22 +262,42 @@ package frc_pkg;
   // ==========================================================================
   // Reference cache tile port
   // ==========================================================================
-  // A request names one tile of a buffer inside the programmed picture. Its
-  // tag is not carried by any other unanswered request of the same port, and
-  // the answer carries the tag back with the tile's luma.
-  localparam int unsigned TileTagBits   = 4;
+  // A read looks a tile up and answers with its luma. A touch looks a tile
+  // up, fills it on a miss, pins its line and answers with the way once the
+  // line is valid. A take names the tile and way of a pinned line, reads it
+  // without a tag lookup, answers with its luma and releases the pin. A tag
+  // is not carried by any other unanswered request of the same port, and a
+  // requester holds at most TilePinCredit pins per port (touches issued and
+  // not yet taken). A frame start drops every unanswered touch and every pin.
+  localparam int unsigned TileTagBits   = 6;
   localparam int unsigned TileTags      = 1 << TileTagBits;
+  localparam int unsigned TileWayBits   = 2;
+  localparam int unsigned TilePinCredit = 64;
 
   typedef logic [TileTagBits-1:0] frc_tile_tag_t;
+  typedef logic [TileWayBits-1:0] frc_tile_way_t;
 
+  typedef enum logic [1:0] {
+    TileRead  = 2'd0,
+    TileTouch = 2'd1,
+    TileTake  = 2'd2
+  } frc_tile_op_e;
+
+  // rank is the block row that a touch serves, way the line that a take reads
   typedef struct packed {
     frc_tile_tag_t tag;
+    frc_tile_op_e  op;
+    frc_tile_row_t rank;
+    frc_tile_way_t way;
     frc_tile_t     tile;
   } frc_tile_req_t;
 
+  // A touch answer carries no luma
   typedef struct packed {
     frc_tile_tag_t                                tag;
+    frc_tile_op_e                                 op;
     logic                                         err;
+    frc_tile_way_t                                way;
     frc_sample_t [TileHeight-1:0][TileWidth-1:0] luma;
   } frc_tile_rsp_t;
 
