@@ -2610,8 +2610,9 @@ The reference cache holds tiles of the source frames A and B for the
 interpolator and the refinement. The interpolator has two window ports, port 0
 for A and port 1 for B, each taking one window of 2 rows by 8 pixels per cycle
 and answering in request order. The refinement has two tile ports, port 0 for
-A and port 1 for B, each reading the luma of a whole tile and answering in any
-order. A missing tile is read from memory as one 20-beat burst and written
+A and port 1 for B. A tile port reads the luma of a whole tile, or touches a
+tile ahead of its use so that the line is filled and pinned until a later
+take reads it, and answers in any order. A missing tile is read from memory as one 20-beat burst and written
 into the line recorded for its fill. A prefetcher reads the coarse vectors of
 the next block row and requests the tiles of A and B that they reach, so that
 the windows of a block row normally hit.
@@ -2662,9 +2663,9 @@ Order  Client               Rule
 2      Fill row write       One row per cycle. A row waits for its bank at most
                             16 cycles, then takes it and holds the window that
                             needs it for two cycles.
-3      Tile ports           Any of the eight rows of the tile whose banks are
-                            still free. The two ports take turns when they meet
-                            on a bank.
+3      Tile ports           Any rows of the tiles in assembly whose banks are
+                            still free, the oldest tile of a port first. The two
+                            ports take turns when they meet on a bank.
 =====  ===================  ====================================================
 
 A tile read never makes a fill wait. A fill writes the rows of one tile in
@@ -2700,41 +2701,136 @@ the window touches had a read response error on its fill.
 Tile ports
 ----------
 
-A tile port request names a buffer, a tile row and a tile column inside the
-programmed picture, and a tag of 4 bits. It is accepted when
-``tile_req_ready`` is high, which is low during reset and in the first cycle
-after it. The requester never has two unanswered requests with the same tag
-on one port, so at most 16 are unanswered. Every accepted request is answered
-exactly once, with its tag, the eight rows of 32 luma samples of the tile
-(row r, sample c is pixel (32 tx + c, 8 ty + r)) and ``err``, which is set
-when the tile's fill had a read response error. An answer has no
-backpressure. A port gives at most one answer per cycle, never in the cycle in
-which the request is accepted, and answers leave in any order, so a hit can be
-answered behind a miss. A frame start does not cancel a request.
+A tile port request carries a tag of 6 bits, an operation, a rank, a way and
+a tile (a buffer, a tile row and a tile column inside the programmed
+picture). It is accepted when ``tile_req_ready`` is high, which is low during
+reset and in the first cycle after it. The requester never has two
+unanswered requests with the same tag on one port, so at most 64 are
+unanswered. A request takes the entry of its tag, so the port accepts a
+request in every cycle after the first cycle following reset. An answer has
+no backpressure. A port gives at most one answer per cycle, never in the
+cycle in which the request is accepted, and answers leave in any order, so a
+hit can be answered behind a miss. The three operations are given in the
+following table.
 
-A tile whose line is valid is answered 5 cycles after the cycle in which the
-request is accepted when no earlier tile of the port waits for banks and the
-eight banks are free, and a port then answers one tile per cycle. A request
-takes the entry of its tag, so the port accepts a request in every cycle
-after the first cycle following reset. After its first tag lookup a request
-takes one of the following paths.
+=========  ==============================================  ===============================
+Operation  Effect                                          Answer
+=========  ==============================================  ===============================
+Read       Looks the tile up and fills it on a miss        tag, op, luma, err
+Touch      Looks the tile up, fills it on a miss, pins     tag, op, way, err (no luma)
+           its line and raises its reservation to rank
+Take       Reads the line of a pinned tile by its way,     tag, op, luma, err
+           with no tag lookup, and releases one pin
+=========  ==============================================  ===============================
 
-* A tile that is valid waits for the port's row reads. The port reads one
-  tile at a time, in every cycle each of its missing rows whose bank is free,
-  and answers when all eight rows are read. Among waiting tiles it takes
-  first one whose side and column parity no window is about to read.
-* A tile that is being filled waits until a fill lands in its set, then looks
-  up its tag again.
+The luma of an answer holds the eight rows of 32 luma samples of the tile
+(row r, sample c is pixel (32 tx + c, 8 ty + r)). ``err`` is set when the
+fill that wrote the line had a read response error. The ``way`` field of a
+read or take answer and the luma of a touch answer are undefined. The rank
+and way of a request are used only by touches and takes.
+
+Reads
+~~~~~
+
+A read whose line is valid is answered 5 cycles after the cycle in which it
+is accepted when no earlier tile of the port waits for banks and the eight
+banks are free, and a port then answers one tile per cycle. After its first
+tag lookup a read takes one of the following paths.
+
+* A tile that is valid is placed in assembly (section "Tile assembly").
+* A tile that is being filled waits until a fill lands in its set, then
+  looks up its tag again.
 * A tile that is absent is handed to the allocator as a miss of the current
   row, then looked up again. A miss that the allocator could not place is
   handed over again.
 
-A valid tile whose line is chosen as a victim before all its rows are read is
-looked up again from the start, because the new fill will overwrite the line.
-The port keeps up to 16 requests, and hits are answered while misses wait.
-The interpolator's window ports have priority at the data banks (section
-"Data bank arbitration"), and a tile port never waits for all eight banks to
-be free at once.
+A read does not pin its line. A valid tile whose line is chosen as a victim
+before all its rows are read is looked up again from the start, because the
+new fill will overwrite the line. A frame start does not cancel a read.
+
+Touches
+~~~~~~~
+
+The rank of a touch is the block row served by the refinement step that the
+touch is for. After its first tag lookup a touch takes one of the following
+paths.
+
+* A line that holds the tile, valid or being filled, and whose reservation
+  is of the current frame and not below the rank, is pinned at once.
+* A line that holds the tile with a lower reservation, or one of another
+  frame, is handed to the allocator, which pins it and raises its
+  reservation to the rank of the current frame. A line reserved for the
+  frame scheduled next keeps its reservation (section "Allocation and
+  replacement").
+* A tile that is absent is handed to the allocator, which compares its tag
+  again, allocates a way by the touch victim rule, pins the line and starts
+  its fill. If every way of the set is pinned or being filled, the touch is
+  handed over again until a way can be taken.
+
+Once its line is pinned and valid, the touch is answered with the way of the
+line and the ``err`` flag of its fill. A touch of a valid line whose
+reservation it does not raise is answered 4 cycles after acceptance unless
+the port answers another request in that cycle. A touch never waits for the
+interpolator. It waits only for a fill and, when every way of its set is
+pinned or being filled, for a pin to be released or a fill to land.
+
+Takes
+~~~~~
+
+A take names the tile and the way from a touch answer of the same port. The
+port releases one pin of the line when the take is accepted and reads the
+eight rows of that line with no tag lookup, in assembly like a valid read.
+A take of a line whose pins were dropped at a frame start, and whose line is
+then chosen as a victim before all its rows are read, is looked up again as
+a read. A take is never answered with another tile's rows.
+
+Pins and credits
+~~~~~~~~~~~~~~~~
+
+Every line counts its pins exactly, from 0 to 7. A pinned line is never
+chosen as a victim by any request.
+The requester holds at most 64 pins per port (``TilePinCredit``), counted from
+the issue of a touch until the issue of its take, and never more than 7 pins
+of one port on one tile. The two ports never touch the same tile, because
+port 0 names tiles of A and port 1 tiles of B. A take for a line with no pin,
+or a touch that would raise a count above 7, is a requester error, flagged
+by an assertion.
+
+A frame start of the motion path (``motion_start_i``, a frame start or the
+replay of a frame after an output reset) drops every unanswered touch and
+every pin of both ports without an answer. The requester forgets its touches
+and pins at the same event and issues no take for a touch issued before it.
+Reads and takes accepted before it are still answered.
+
+Tile assembly
+~~~~~~~~~~~~~
+
+A port keeps up to 4 tiles in assembly. In every cycle each tile in assembly
+reads every missing row whose bank is free (section "Data bank
+arbitration"), the oldest tile first, so a tile whose banks no window reads
+is complete in one cycle and a tile held up by a window does not hold up the
+tiles behind it. A complete tile is answered in the first cycle in which the
+port's answer is free, the oldest first, and a touch answer waits behind
+complete tiles. Among valid reads and takes waiting for a free assembly
+place, one whose side and column parity no window is about to read is placed
+first. The interpolator's window ports have priority at the data banks, and a
+tile port never waits for all eight banks to be free at once.
+
+Unit interface for the tile ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Besides the request and answer buses, the cache takes the signals in the
+following table from the motion path.
+
+====================  ====  ======================================================
+Signal                Dir   Description
+====================  ====  ======================================================
+``motion_start_i``    in    Frame start or replay of the motion path, one cycle
+``refine_busy_i``     in    The refinement works on the frame being shown, from a
+                            frame start at which it starts refining until it has
+                            left the last block row. Low in copy frames and after
+                            a reset
+====================  ====  ======================================================
 
 Fills
 -----
@@ -2756,31 +2852,47 @@ Allocation and replacement
 --------------------------
 
 An allocator takes one request per cycle, a miss of a window or tile port
-before a prefetch and the ports with misses in turn. Each line records the block row and the
-frame for which it was last requested (its reservation). The current row is
-``consume_row`` of the interpolator, taken as 0 from a frame start until
-``consume_row`` reads 0. Frames are told apart modulo 4.
+(reads and touches) before a prefetch, and the ports with misses in turn. A
+waiting request of the walk of the next frame is offered again in every cycle
+in which no miss is offered, ahead of any new prefetch. Each line records the
+block row and the frame for which it was last requested (its reservation).
+The current row is ``consume_row`` of the interpolator, taken as 0 from a
+frame start until ``consume_row`` reads 0. Frames are told apart modulo 4.
 
-A line that is being filled is never chosen. The other lines of a set are
-ranked in the following order, and the victim is taken from the first class
-that is not empty.
+Every request compares its tag again in the cycle in which the allocator
+decides on it, after any earlier decision on the same set, so a tile that
+another request allocated or filled while this one waited is found there and
+is never allocated twice. A pinned line and a line that is being filled are
+never chosen. The other lines of a set are ranked in the following order, and
+the victim is taken from the first class that is not empty and that the
+request may take.
 
-===========  ===========================================================  ==========  ==========
-Class        Line                                                         Miss        Prefetch
-===========  ===========================================================  ==========  ==========
-Empty        Not valid                                                    taken       taken
-Consumed     Reserved for a row below the current row, or in another      taken       taken
-             frame
-Later        Reserved for a row after the current row                     taken       never
-Current      Reserved for the current row                                 taken       never
-===========  ===========================================================  ==========  ==========
+===========  ===================================================  ======  ======  ========
+Class        Line                                                 Miss    Touch   Prefetch
+===========  ===================================================  ======  ======  ========
+Empty        Not valid                                            taken   taken   taken
+Consumed     Reserved for a row below the current row, or in      taken   taken   taken
+             another frame
+Later        Reserved for a row after the current row             taken   taken   never
+Current      Reserved for the current row                         taken   taken   never
+===========  ===================================================  ======  ======  ========
 
 Within a class the search starts at a way that advances with every
-allocation. A miss whose set has every way being filled waits until one of
-them lands. A prefetch that finds no empty or consumed way is dropped, and so
-is a prefetch when 4 or fewer fill tags are free, so prefetches never hold up
-a miss. A request for a tile that is present or being filled raises the
-reservation of that line to the requested row and does not allocate.
+allocation. A touch therefore takes a line that the interpolator has yet to
+read when no other line is free, and the interpolator then misses on it. A
+miss or a touch whose set has every way pinned or being filled takes no way
+and is handed over again by its port. A prefetch of the frame being shown
+that finds no empty or consumed way is dropped, and so is such a prefetch
+when 4 or fewer fill tags are free, so prefetches never hold up a miss. A
+prefetch of the walk of the next frame that finds no way, or too few fill
+tags, waits in the allocator instead and is offered again. While it waits the
+prefetcher sends nothing else.
+
+A request for a tile that is present or being filled does not allocate. A
+miss or a prefetch raises the reservation of that line to its own row, and a
+touch raises it to its rank in the current frame and pins the line. A request
+of the frame being shown leaves the reservation of a line of the frame
+scheduled next as it is, while the walk of that frame is open.
 
 Prefetch
 --------
@@ -2826,24 +2938,43 @@ only when the allocator takes it, after any miss.
 
 The first active line follows a frame start after the vertical blanking only,
 which on a small raster is shorter than the fills of two block rows. Rows 0
-and 1 of the frame scheduled next are therefore walked before its frame start.
-This walk begins once the walk of the current frame has requested its last
-block row, or at once for a frame without A, and not before
-``next_desc_valid`` is high. It samples A, B, k and copy from ``next_desc``
-when it begins and applies the rules above to that frame. Its coarse vectors
-are asked for rows 0 and 1. A next frame without A requests nothing, and a
-copy requests only the co-sited tiles of A.
+and 1 of the frame scheduled next are therefore walked before its frame
+start. This walk begins when all of the following hold:
+
+* the walk of the current frame has requested its last block row, or the
+  current frame has no A
+* ``next_desc_valid`` is high
+* ``refine_busy_i`` is low, so the refinement has left the last block row of
+  the current frame or does not run in it (a copy frame)
+
+It samples A, B, k and copy from ``next_desc`` when it begins and applies the
+rules above to that frame. Its coarse vectors are asked for rows 0 and 1. A
+next frame without A requests nothing, and a copy requests only the co-sited
+tiles of A.
 
 The tiles of the next frame are reserved for its rows 0 and 1 under the frame
 number that follows the current one. From the start of this walk until the
-next frame start, the allocator ranks such lines as Later, so prefetches never
-take them and a miss takes them only when no empty or consumed way is left. A
-request of the current frame does not move their reservation. At the next
-frame start they become rows 0 and 1 of the current frame, and the walk of
-that frame start finds them present and reads nothing again.
+next frame start, the allocator ranks such lines as Later, so prefetches
+never take them and a miss or a touch takes them only when no empty or
+consumed way is left. Its own prefetches wait for ways (section "Allocation
+and replacement") and take them as the lines of the last rows are consumed
+and, at the latest, at the frame start, when every line of the frame before
+becomes Consumed.
 
-Prefetches queued at a frame start are dropped, those of the next frame
-included. Fills already issued complete normally.
+The walk is for the frame that starts, so it survives that frame start when
+the descriptor of the new frame names the A, B, k and copy that the walk
+sampled. Its queued and waiting tiles are then kept as requests of the new
+frame for rows 0 and 1. Coarse vectors asked for before the frame start and
+not yet answered are dropped, and their blocks are asked for again from the
+current field. The walk then goes on where it stopped, and block row r is
+walked once ``consume_row`` has reached r - 1. When the new descriptor differs,
+the walk is dropped and the new frame walks from row 0.
+
+At a frame start the prefetches of the frame that ends are dropped, queued or
+waiting. When ``next_desc_valid`` falls without a frame start (the schedule is
+withdrawn, for example after an output reset), the walk of the next frame is
+dropped with its queued and waiting tiles, and it begins again once the
+conditions above hold. Fills already issued complete normally.
 
 Working set
 -----------
@@ -2903,14 +3034,108 @@ Fill lands in the set in the cycle a tile compares       The tile looks up its t
 A tile's line is chosen as victim before its rows are    The tile looks up its tag again
 read
 Invalidation while fills of other buffers land           Independent
+A touch and a window or read miss of the same tile       One fill. The touch pins the line and is
+                                                         answered when it lands
+A touch and a prefetch of the same tile                  One fill. The touch pins the line and
+                                                         raises its reservation to its rank
+A touch in a set full of lines the interpolator has yet  The touch takes the Later or Current line
+to read                                                  at the turning way, and the interpolator
+                                                         refetches the tile when it reads it
+A touch in a set whose ways are all pinned or being      The touch waits and is handed over again
+filled                                                   until a take or a fill frees a way
+A waiting walk request and a touch of the same tile      One fill. Whichever the allocator decides
+                                                         on first allocates, and the other finds
+                                                         the line on its own compare
+A waiting walk request and a touch of the same set       The touch is decided first (misses before
+                                                         prefetches) and may take a way that the
+                                                         walk then does not get
+A read response error on a touched tile                  The touch is answered with ``err`` set, the
+                                                         line stays pinned and bad, and its take is
+                                                         answered with ``err`` set
+A take whose line was unpinned at a frame start and is   The take looks its tile up again as a read
+then chosen as a victim
+A frame start with touches waiting or in flight          Unanswered touches are dropped and every pin
+                                                         is released. Their fills land, and the lines
+                                                         become valid and unpinned. Reads and takes
+                                                         are answered
+``CTRL.STOP`` with touches waiting or in flight          Nothing is dropped. Touches of valid lines
+                                                         are answered and takes go on, and touches
+                                                         waiting for a fill wait until its read is
+                                                         granted and lands
+A core reset with touches waiting or in flight           Every line, pin, touch and take is dropped
+                                                         without an answer (section "Cache reset")
+An output reset with touches waiting or in flight        The replay raises ``motion_start_i``, which
+                                                         drops touches and pins as a frame start
+                                                         does. A withdrawn schedule drops the walk
+                                                         of the next frame
 =======================================================  ============================================
+
+Waits and progress
+------------------
+
+Every wait in the cache is listed in the following table with the event that
+ends it.
+
+=============================  ==============================================  ==================================
+Requester                      Waits for                                       Ended by
+=============================  ==============================================  ==================================
+Window request                 Its tiles to be valid                           Fills landing
+Window or read miss            A way, while every way of the set is pinned     A fill landing or a take
+                               or being filled
+Touch                          A fill, and a way while every way of the set    A fill landing or a take
+                               is pinned or being filled
+Read or take in assembly       Free row banks                                  Windows moving on, fill writes
+                                                                               (at most 16 cycles)
+Fill row write                 Its bank, at most 16 cycles                     Forced write
+Walk of the next frame         An empty or consumed way and a fifth free       Rows consumed, the frame start, a
+                               fill tag                                        fill completing
+Invalidation                   Fills of the buffer and requests of the         Fills landing, the requests being
+                               buffer waiting in the allocator or prefetcher   placed or dropped
+=============================  ==============================================  ==================================
+
+No wait can deadlock, because every chain of waits ends at an event that
+needs no further wait:
+
+1. A fill lands within a bounded time of its read data, because its row
+   writes wait at most 16 cycles each. A memory read is always answered.
+2. A take releases its pin when it is accepted, and its row reads wait only
+   for window reads, which end as the windows move on or stop.
+3. A touch waits only for fills and for pins. It never waits for a line of
+   the interpolator, because it takes a line of the Later or Current class
+   when no other is free. The pins it may wait for were taken by earlier
+   touches of the requester, and the window fill releases them by takes in
+   step order without any other unit, provided the requester meets the rules
+   of the next paragraph.
+4. A window or read miss waits only for fills and pins, so by 1 and 3 it
+   waits only for the refinement's window fill.
+5. The walk of the next frame waits for lines to be consumed, which the
+   interpolator does without it, and at the latest for the frame start.
+6. An invalidation waits for fills and for requests that are placed or
+   dropped at a frame start.
+
+The requester keeps the waits of item 3 free of cycles. It issues touches in
+step order, it issues the take of every answered touch of the step being
+filled without waiting for other touches of that step, and the pins that its
+touches hold on one set for the step being filled and the steps before it
+never exceed the four ways. Its window fill must also be able to advance by
+the touch distance while its output is held by the motion path, so that a
+window miss of the interpolator never waits for a pin behind its own
+output.
+
+The case in which the interpolator's last line of a block row waits for the
+refinement's first lines of the next one (the 3x3 median and the divergence
+need them) is covered by item 3. The refinement's touches for the next block
+row may find their sets full of lines of the current row that the
+interpolator has yet to read. They take those lines instead of waiting, so
+the refinement reaches the lines that the interpolator waits for, and the
+interpolator refetches whatever it lost.
 
 Fill read errors
 ----------------
 
 A fill with a SLVERR or DECERR response on any beat is written like any other
-and its line is marked bad. Windows touching a bad line and tiles read from
-one are answered with ``err`` set. The line stays bad until it is replaced or invalidated, and a
+and its line is marked bad. Windows touching a bad line, and reads, touches
+and takes of one, are answered with ``err`` set. The line stays bad until it is replaced or invalidated, and a
 later fill of the tile is judged on its own responses.
 
 Invalidation
@@ -2918,7 +3143,8 @@ Invalidation
 
 The sequencer asks for the invalidation of a buffer with ``inval_valid`` and
 ``inval_buf``, held until ``inval_ready``. The cache first waits until no
-fill of that buffer is outstanding. It then holds the allocator and reads
+fill of that buffer is outstanding and no request for it waits in the
+allocator or in the prefetcher's queue. It then holds the allocator and reads
 every set of every tag bank once, clearing each line of the buffer.
 ``inval_ready`` is high for one cycle when the sweep is complete, 68 cycles
 after the first cycle of the request when no fill of the buffer is
@@ -2937,8 +3163,9 @@ counters may step by one per port in a cycle, the others by one.
 ==================  ========================================================================
 Counter             Steps on
 ==================  ========================================================================
-TILE_HIT            A tile request whose first tag compare finds its tile valid
-TILE_MISS           A tile request whose first tag compare finds its tile absent or being
+TILE_HIT            A read or touch whose first tag compare finds its tile valid. Takes are
+                    not counted
+TILE_MISS           A read or touch whose first tag compare finds its tile absent or being
                     filled
 CACHE_HIT           A window request whose first tag compare finds all its tiles valid
 CACHE_MISS          A window request whose first tag compare finds a tile absent or being
@@ -2957,8 +3184,8 @@ CACHE_REFETCH       A fill read accepted for a tile (side, tile row, tile column
 Cache reset
 -----------
 
-A core reset makes every line invalid and drops every window and tile
-request, fill, prefetch and invalidation in progress. Read data of fills issued before the reset must
+A core reset makes every line invalid and unpinned and drops every window
+and tile request, fill, prefetch and invalidation in progress. Read data of fills issued before the reset must
 not arrive after it, which the AXI reset of the memory ensures.
 
 Memory Port
