@@ -2798,9 +2798,11 @@ by an assertion.
 
 A frame start of the motion path (``motion_start_i``, a frame start or the
 replay of a frame after an output reset) drops every unanswered touch and
-every pin of both ports without an answer. The requester forgets its touches
-and pins at the same event and issues no take for a touch issued before it.
-Reads and takes accepted before it are still answered.
+every pin of both ports without an answer, a touch accepted in the same cycle
+included. An answer shown in that cycle stands. The requester forgets its
+touches and pins at the same event and issues no take for a touch issued
+before it. Reads and takes accepted before it, or in the same cycle, are still
+answered.
 
 Tile assembly
 ~~~~~~~~~~~~~
@@ -3025,7 +3027,8 @@ Case                                                     Outcome
 Two ports, or a port and the prefetcher, miss the same   One fill. Every request waits for it.
 tile
 Requests to a line being filled                          Wait until the line is valid
-Two allocations in one set in consecutive cycles         Taken in turn, the second sees the first
+Two allocations in one set in consecutive cycles         Taken in turn. The second is decided one
+                                                         cycle later and sees the first
 A window hits a line chosen as victim in the same cycle  The window reads the old tile, which stays
                                                          intact until the new fill writes it
 Fill lands in the cycle a window compares its tags       The window sees the line pending and
