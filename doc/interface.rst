@@ -2807,7 +2807,7 @@ answered.
 Tile assembly
 ~~~~~~~~~~~~~
 
-A port keeps up to 4 tiles in assembly. In every cycle each tile in assembly
+A port keeps up to 6 tiles in assembly. In every cycle each tile in assembly
 reads every missing row whose bank is free (section "Data bank
 arbitration"), the oldest tile first, so a tile whose banks no window reads
 is complete in one cycle and a tile held up by a window does not hold up the

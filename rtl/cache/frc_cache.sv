@@ -24,6 +24,8 @@ module frc_cache
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                       next_desc_valid_i,
     input logic      [MaxBuffers-1:0] buf_bank_i,
+    input logic                       motion_start_i,
+    input logic                       refine_busy_i,
 
     // window ports: 0 for A, 1 for B
     input  logic         [NumPorts-1:0] win_req_valid_i,
@@ -114,6 +116,9 @@ module frc_cache
   logic              [  Requesters-1:0]                   demand_valid;
   logic              [  Requesters-1:0]                   demand_ready;
   frc_cache_lookup_t [  Requesters-1:0]                   demand;
+  logic              [  Requesters-1:0]                   demand_touch;
+  frc_tile_row_t     [  Requesters-1:0]                   demand_rank;
+  logic              [  Requesters-1:0]                   result_pinned;
 
   logic              [    NumPorts-1:0]                   data_want;
   logic              [    NumPorts-1:0][NumDataBanks-1:0] data_mask;
@@ -129,6 +134,9 @@ module frc_cache
   logic              [    NumPorts-1:0]                   port_stall;
 
   for (genvar port = 0; port < NumPorts; port++) begin : gen_port
+    assign demand_touch[port] = 1'b0;
+    assign demand_rank[port]  = '0;
+
     frc_cache_port u_port (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
@@ -171,15 +179,27 @@ module frc_cache
   frc_cache_tbank_t [TilePorts-1:0]                 tile_lookup_bank;
   frc_cache_set_t   [TilePorts-1:0]                 tile_lookup_set;
   logic             [TilePorts-1:0]                 tile_lookup_gnt;
-  frc_tile_t        [TilePorts-1:0][      Ways-1:0] tile_line_tile;
+  frc_cache_tag_t   [TilePorts-1:0][      Ways-1:0] tile_line_tag;
   logic             [TilePorts-1:0][      Ways-1:0] tile_line_valid;
   logic             [TilePorts-1:0][      Ways-1:0] tile_line_pending;
   logic             [TilePorts-1:0][      Ways-1:0] tile_line_bad;
-  logic             [TilePorts-1:0][TileHeight-1:0] tile_want;
-  logic             [TilePorts-1:0][TileHeight-1:0] tile_gnt;
-  logic             [TilePorts-1:0]                 tile_side;
-  logic             [TilePorts-1:0]                 tile_parity;
-  frc_cache_entry_t [TilePorts-1:0]                 tile_entry;
+  logic             [TilePorts-1:0][NumDataBanks-1:0] tile_bank_free;
+  logic             [TilePorts-1:0][NumDataBanks-1:0] tile_bank_req;
+  frc_cache_entry_t [TilePorts-1:0][NumDataBanks-1:0] tile_bank_entry;
+  logic             [TilePorts-1:0][NumDataBanks-1:0] tile_bank_gnt;
+  logic             [NumDataBanks-1:0]                tile_read;
+  frc_cache_entry_t [NumDataBanks-1:0]                tile_read_entry;
+  logic             [TilePorts-1:0]                   touch_cmp;
+  frc_cache_tbank_t [TilePorts-1:0]                   touch_cmp_bank;
+  frc_cache_set_t   [TilePorts-1:0]                   touch_cmp_set;
+  logic             [TilePorts-1:0]                   pin_inc;
+  frc_cache_loc_t   [TilePorts-1:0]                   pin_inc_loc;
+  logic             [TilePorts-1:0]                   pin_dec;
+  frc_cache_loc_t   [TilePorts-1:0]                   pin_dec_loc;
+  frc_cache_loc_t   [TilePorts-1:0]                   take_loc;
+  logic             [TilePorts-1:0]                   take_bad;
+  logic                                               alloc_pin;
+  frc_cache_way_t                                     alloc_pin_way;
   logic             [TilePorts-1:0]                 tile_hit;
   logic             [TilePorts-1:0]                 tile_miss;
   logic             [ NumQuads-1:0]                 window_near;
@@ -197,6 +217,8 @@ module frc_cache
         .width_i       (cfg_i.width),
         .height_i      (cfg_i.height),
         .buf_bank_i    (buf_bank_i),
+        .cur_frame_i   (frame_q),
+        .motion_start_i(motion_start_i),
         .req_valid_i   (tile_req_valid_i[port]),
         .req_ready_o   (tile_req_ready_o[port]),
         .req_i         (tile_req_i[port]),
@@ -206,7 +228,7 @@ module frc_cache
         .lookup_bank_o (tile_lookup_bank[port]),
         .lookup_set_o  (tile_lookup_set[port]),
         .lookup_gnt_i  (tile_lookup_gnt[port]),
-        .line_tile_i   (tile_line_tile[port]),
+        .line_tag_i    (tile_line_tag[port]),
         .line_valid_i  (tile_line_valid[port]),
         .line_pending_i(tile_line_pending[port]),
         .line_bad_i    (tile_line_bad[port]),
@@ -217,11 +239,22 @@ module frc_cache
         .alloc_valid_o (demand_valid[NumPorts+port]),
         .alloc_ready_i (demand_ready[NumPorts+port]),
         .alloc_o       (demand[NumPorts+port]),
-        .row_want_o    (tile_want[port]),
-        .row_side_o    (tile_side[port]),
-        .row_parity_o  (tile_parity[port]),
-        .row_entry_o   (tile_entry[port]),
-        .row_gnt_i     (tile_gnt[port]),
+        .alloc_touch_o (demand_touch[NumPorts+port]),
+        .alloc_rank_o  (demand_rank[NumPorts+port]),
+        .result_pinned_i(result_pinned[NumPorts+port]),
+        .touch_cmp_o   (touch_cmp[port]),
+        .touch_cmp_bank_o(touch_cmp_bank[port]),
+        .touch_cmp_set_o(touch_cmp_set[port]),
+        .pin_inc_o     (pin_inc[port]),
+        .pin_inc_loc_o (pin_inc_loc[port]),
+        .pin_dec_o     (pin_dec[port]),
+        .pin_dec_loc_o (pin_dec_loc[port]),
+        .take_loc_o    (take_loc[port]),
+        .take_bad_i    (take_bad[port]),
+        .bank_free_i   (tile_bank_free[port]),
+        .bank_req_o    (tile_bank_req[port]),
+        .bank_entry_o  (tile_bank_entry[port]),
+        .bank_gnt_i    (tile_bank_gnt[port]),
         .window_near_i (window_near),
         .bank_data_i   (read_data),
         .hit_o         (tile_hit[port]),
@@ -288,7 +321,8 @@ module frc_cache
   // Tile rows take the banks that neither a window read nor a fill write
   // holds in this cycle. The fill writes one row per cycle and never the same
   // bank in two cycles running, so it cannot hold a tile row back for long,
-  // and tile reads never make a fill wait.
+  // and tile reads never make a fill wait. The ports meet on a bank only when
+  // their buffers share a side, and then take turns.
   logic             row_write;
   frc_cache_dbank_t row_bank;
   logic             tile_turn_q;
@@ -300,18 +334,15 @@ module frc_cache
     if (row_write) begin
       taken[row_bank] = 1'b1;
     end
-    tile_gnt = '0;
-    for (int step = 0; step < TilePorts; step++) begin
-      int unsigned port;
-      port = step ^ int'(tile_turn_q);
-      for (int row = 0; row < TileHeight; row++) begin
-        frc_cache_dbank_t bank;
-        bank = {tile_side[port], tile_parity[port], TileSubRowBits'(row)};
-        tile_gnt[port][row] = tile_want[port][row] && !taken[bank];
-        if (tile_gnt[port][row]) begin
-          taken[bank] = 1'b1;
-        end
-      end
+    for (int port = 0; port < TilePorts; port++) begin
+      tile_bank_free[port] = ~taken;
+    end
+    tile_bank_gnt[0] = tile_bank_req[0] & ~(tile_turn_q ? tile_bank_req[1] : '0);
+    tile_bank_gnt[1] = tile_bank_req[1] & ~(tile_turn_q ? '0 : tile_bank_req[0]);
+    tile_read = tile_bank_gnt[0] | tile_bank_gnt[1];
+    for (int bank = 0; bank < NumDataBanks; bank++) begin
+      tile_read_entry[bank] = tile_bank_gnt[0][bank] ? tile_bank_entry[0][bank]
+                                                      : tile_bank_entry[1][bank];
     end
   end
 
@@ -332,6 +363,14 @@ module frc_cache
   frc_cache_tag_t    [      Ways-1:0] alloc_tag;
   logic              [      Ways-1:0] alloc_valid;
   logic              [      Ways-1:0] alloc_pending;
+  logic              [      Ways-1:0] alloc_pinned;
+  logic              [MaxBuffers-1:0] buf_wait;
+  logic                               parked;
+  frc_buf_t                           parked_buf;
+  logic                               a1_valid;
+  frc_buf_t                           a1_buf;
+  logic                               pf_wait;
+  logic                               wait_drop;
   logic                               tag_write;
   frc_cache_tbank_t                   tag_write_bank;
   frc_cache_set_t                     tag_write_set;
@@ -370,16 +409,26 @@ module frc_cache
       .tile_bank_i        (tile_lookup_bank),
       .tile_set_i         (tile_lookup_set),
       .tile_gnt_o         (tile_lookup_gnt),
-      .tile_line_tile_o   (tile_line_tile),
+      .tile_line_tag_o    (tile_line_tag),
       .tile_line_valid_o  (tile_line_valid),
       .tile_line_pending_o(tile_line_pending),
       .tile_line_bad_o    (tile_line_bad),
+      .take_loc_i         (take_loc),
+      .take_bad_o         (take_bad),
+      .pin_clear_i        (motion_start_i),
+      .pin_inc_i          (pin_inc),
+      .pin_inc_loc_i      (pin_inc_loc),
+      .pin_dec_i          (pin_dec),
+      .pin_dec_loc_i      (pin_dec_loc),
+      .alloc_pin_i        (alloc_pin),
+      .alloc_pin_way_i    (alloc_pin_way),
       .alloc_read_i       (alloc_read),
       .alloc_bank_i       (alloc_bank),
       .alloc_set_i        (alloc_set),
       .alloc_tag_o        (alloc_tag),
       .alloc_valid_o      (alloc_valid),
       .alloc_pending_o    (alloc_pending),
+      .alloc_pinned_o     (alloc_pinned),
       .write_i            (tag_write),
       .write_bank_i       (tag_write_bank),
       .write_set_i        (tag_write_set),
@@ -392,7 +441,7 @@ module frc_cache
       .inval_valid_i      (inval_valid_i),
       .inval_buf_i        (inval_buf_i),
       .inval_ready_o      (inval_ready_o),
-      .fill_busy_i        (fill_busy),
+      .fill_busy_i        (buf_wait),
       .alloc_block_o      (alloc_block),
       .alloc_idle_i       (alloc_idle)
   );
@@ -407,28 +456,47 @@ module frc_cache
       .cur_row_i       (cur_row_q),
       .cur_frame_i     (frame_q),
       .next_open_i     (next_open),
+      .frame_start_i   (frame_start_i),
+      .motion_start_i  (motion_start_i),
       .block_i         (alloc_block),
       .idle_o          (alloc_idle),
       .demand_valid_i  (demand_valid),
       .demand_ready_o  (demand_ready),
       .demand_i        (demand),
+      .demand_touch_i  (demand_touch),
+      .demand_rank_i   (demand_rank),
+      .result_pinned_o (result_pinned),
       .prefetch_valid_i(pf_valid),
       .prefetch_ready_o(pf_ready),
       .prefetch_i      (pf),
       .prefetch_row_i  (pf_row),
       .prefetch_ahead_i(pf_ahead),
+      .prefetch_wait_i (pf_wait),
+      .wait_drop_i     (wait_drop),
+      .parked_o        (parked),
+      .parked_buf_o    (parked_buf),
+      .a1_valid_o      (a1_valid),
+      .a1_buf_o        (a1_buf),
       .read_o          (alloc_read),
       .read_bank_o     (alloc_bank),
       .read_set_o      (alloc_set),
       .tag_i           (alloc_tag),
       .valid_i         (alloc_valid),
       .pending_i       (alloc_pending),
+      .pinned_i        (alloc_pinned),
+      .touch_cmp_i     (touch_cmp),
+      .touch_cmp_bank_i(touch_cmp_bank),
+      .touch_cmp_set_i (touch_cmp_set),
+      .pin_inc_i       (pin_inc),
+      .pin_inc_loc_i   (pin_inc_loc),
       .write_o         (tag_write),
       .write_bank_o    (tag_write_bank),
       .write_set_o     (tag_write_set),
       .write_tag_o     (tag_write_tag),
       .claim_o         (claim),
       .claim_way_o     (claim_way),
+      .pin_o           (alloc_pin),
+      .pin_way_o       (alloc_pin_way),
       .free_count_i    (free_count),
       .free_tag_i      (free_tag),
       .fill_valid_o    (fill_valid),
@@ -491,10 +559,8 @@ module frc_cache
       .read_entry_i (read_entry),
       .read_busy_o  (read_busy),
       .read_data_o  (read_data),
-      .tile_en_i    (tile_gnt),
-      .tile_side_i  (tile_side),
-      .tile_parity_i(tile_parity),
-      .tile_entry_i (tile_entry),
+      .tile_en_i    (tile_read),
+      .tile_entry_i (tile_read_entry),
       .write_i      (row_write),
       .write_bank_i (row_bank),
       .write_entry_i(row_entry),
@@ -518,6 +584,7 @@ module frc_cache
       .buf_b_i         (desc_i.buf_b),
       .buf_bank_i      (buf_bank_i),
       .cur_row_i       (cur_row_q),
+      .refine_busy_i   (refine_busy_i),
       .next_valid_i    (next_desc_valid_i),
       .next_has_a_i    (next_desc_i.has_a),
       .next_has_b_i    (next_desc_i.has_b),
@@ -536,8 +603,20 @@ module frc_cache
       .pf_ready_i      (pf_ready),
       .pf_o            (pf),
       .pf_row_o        (pf_row),
-      .pf_ahead_o      (pf_ahead)
+      .pf_ahead_o      (pf_ahead),
+      .pf_wait_o       (pf_wait),
+      .wait_drop_o     (wait_drop)
   );
+
+  // A buffer is invalidated only when no fill and no waiting request of it
+  // is left.
+  always_comb begin
+    for (int index = 0; index < MaxBuffers; index++) begin
+      buf_wait[index] = fill_busy[index] || (parked && parked_buf == frc_buf_t'(index))
+                        || (a1_valid && a1_buf == frc_buf_t'(index))
+                        || (pf_valid && pf.tile.buf_idx == frc_buf_t'(index));
+    end
+  end
 
   // ==========================================================================
   // Events
@@ -584,7 +663,7 @@ module frc_cache
   // ==========================================================================
   `FRC_ASSERT_STABLE(InvalStable, inval_valid_i, inval_ready_o, inval_buf_i)
   `FRC_COVER(DataConflict, (data_want & ~data_gnt) != '0)
-  `FRC_COVER(TileRowRefused, (tile_want & ~tile_gnt) != '0)
+  `FRC_COVER(TileRowRefused, (tile_bank_req[0] & ~tile_bank_gnt[0]) != '0)
 
 `ifdef FRC_ASSERT_ON
   // The bound on how long fill writes can hold a tile row rests on this.

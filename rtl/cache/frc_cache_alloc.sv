@@ -16,6 +16,8 @@ module frc_cache_alloc
     input  frc_tile_row_t    cur_row_i,
     input  frc_cache_frame_t cur_frame_i,
     input  logic             next_open_i,
+    input  logic             frame_start_i,
+    input  logic             motion_start_i,
     input  logic             block_i,
     output logic             idle_o,
 
@@ -23,6 +25,9 @@ module frc_cache_alloc
     input  logic              [NumPorts-1:0] demand_valid_i,
     output logic              [NumPorts-1:0] demand_ready_o,
     input  frc_cache_lookup_t [NumPorts-1:0] demand_i,
+    input  logic              [NumPorts-1:0] demand_touch_i,
+    input  frc_tile_row_t     [NumPorts-1:0] demand_rank_i,
+    output logic              [NumPorts-1:0] result_pinned_o,
 
     // prefetches
     input  logic              prefetch_valid_i,
@@ -30,6 +35,12 @@ module frc_cache_alloc
     input  frc_cache_lookup_t prefetch_i,
     input  frc_tile_row_t     prefetch_row_i,
     input  logic              prefetch_ahead_i,
+    input  logic              prefetch_wait_i,
+    input  logic              wait_drop_i,
+    output logic              parked_o,
+    output frc_buf_t          parked_buf_o,
+    output logic              a1_valid_o,
+    output frc_buf_t          a1_buf_o,
 
     // tag read, result one cycle later
     output logic                        read_o,
@@ -38,6 +49,14 @@ module frc_cache_alloc
     input  frc_cache_tag_t   [Ways-1:0] tag_i,
     input  logic             [Ways-1:0] valid_i,
     input  logic             [Ways-1:0] pending_i,
+    input  logic             [Ways-1:0] pinned_i,
+
+    // pins taken by tile port compares, this cycle and the one before
+    input  logic             [TilePorts-1:0] touch_cmp_i,
+    input  frc_cache_tbank_t [TilePorts-1:0] touch_cmp_bank_i,
+    input  frc_cache_set_t   [TilePorts-1:0] touch_cmp_set_i,
+    input  logic             [TilePorts-1:0] pin_inc_i,
+    input  frc_cache_loc_t   [TilePorts-1:0] pin_inc_loc_i,
 
     // tag write
     output logic                        write_o,
@@ -46,6 +65,8 @@ module frc_cache_alloc
     output frc_cache_tag_t   [Ways-1:0] write_tag_o,
     output logic                        claim_o,
     output frc_cache_way_t              claim_way_o,
+    output logic                        pin_o,
+    output frc_cache_way_t              pin_way_o,
 
     // fill engine
     input  logic            [TagBits:0] free_count_i,
@@ -67,7 +88,19 @@ module frc_cache_alloc
   frc_cache_lookup_t a1_req_q;
   logic              a1_prefetch_q;
   logic              a1_ahead_q;
+  logic              a1_wait_q;
+  logic              a1_touch_q;
+  port_t             a1_port_q;
   frc_tile_row_t     a1_row_q;
+
+  // A walk request of the next frame that found no way waits here and is
+  // offered again ahead of new prefetches.
+  logic              parked_q;
+  frc_cache_lookup_t parked_req_q;
+  frc_tile_row_t     parked_row_q;
+  logic              parked_ahead_q;
+  logic              park;
+  logic              parked_take;
 
   port_t             rr_q;
   logic              demand_any;
@@ -92,19 +125,36 @@ module frc_cache_alloc
     end
   end
 
-  // The tag count seen here does not yet include an allocation in A1.
-  assign prefetch_ok = prefetch_valid_i && 32'(free_count_i) > DemandTags + 32'(a1_valid_q);
-  assign accept      = !block_i && (demand_any || prefetch_ok);
-  assign chosen      = demand_any ? demand_i[demand_port] : prefetch_i;
+  // The tag count seen here does not yet include an allocation in A1. A
+  // waiting walk request is not taken behind another prefetch, because the
+  // one place where it can wait may be needed by that one.
+  logic              same_set;
+  logic              a1_prefetch_busy;
+  logic              parked_ok;
+
+  assign a1_prefetch_busy = a1_valid_q && a1_prefetch_q;
+  assign parked_ok   = parked_q && !park && !a1_prefetch_busy;
+  assign prefetch_ok = prefetch_valid_i && !parked_q && !park
+                       && (!prefetch_wait_i || !a1_prefetch_busy)
+                       && (prefetch_wait_i || 32'(free_count_i) > DemandTags + 32'(a1_valid_q));
+  assign chosen      = demand_any ? demand_i[demand_port] : parked_ok ? parked_req_q : prefetch_i;
+
+  // Two decisions on one set are a cycle apart, so a decision never has to
+  // see the one made in the cycle before it.
+  assign same_set = a1_valid_q && chosen.side == a1_req_q.side
+                    && chosen.tile.col[0] == a1_req_q.tile.col[0]
+                    && chosen.tile.row[0] == a1_req_q.tile.row[0] && chosen.set == a1_req_q.set;
+  assign accept = !block_i && !same_set && (demand_any || parked_ok || prefetch_ok);
+  assign parked_take = accept && !demand_any && parked_ok;
 
   always_comb begin
     demand_ready_o = '0;
-    if (!block_i && demand_any) begin
+    if (!block_i && !same_set && demand_any) begin
       demand_ready_o[demand_port] = 1'b1;
     end
   end
 
-  assign prefetch_ready_o = !block_i && !demand_any && prefetch_ok;
+  assign prefetch_ready_o = !block_i && !same_set && !demand_any && !parked_ok && prefetch_ok;
 
   assign read_o           = accept;
   assign read_bank_o      = {chosen.side, chosen.tile.col[0], chosen.tile.row[0]};
@@ -113,9 +163,21 @@ module frc_cache_alloc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       a1_valid_q <= 1'b0;
+      a1_ahead_q <= 1'b0;
+      a1_touch_q <= 1'b0;
       rr_q       <= '0;
     end else begin
       a1_valid_q <= accept;
+      if (frame_start_i) begin
+        a1_ahead_q <= 1'b0;
+      end else if (accept) begin
+        a1_ahead_q <= !demand_any && (parked_ok ? parked_ahead_q : prefetch_ahead_i);
+      end
+      if (motion_start_i) begin
+        a1_touch_q <= 1'b0;
+      end else if (accept) begin
+        a1_touch_q <= demand_any && demand_touch_i[demand_port];
+      end
       if (accept && demand_any) begin
         rr_q <= (int'(demand_port) == NumPorts - 1) ? '0 : demand_port + 1'b1;
       end
@@ -126,10 +188,18 @@ module frc_cache_alloc
     if (accept) begin
       a1_req_q      <= chosen;
       a1_prefetch_q <= !demand_any;
-      a1_ahead_q    <= !demand_any && prefetch_ahead_i;
-      a1_row_q      <= demand_any ? cur_row_i : prefetch_row_i;
+      a1_wait_q     <= !demand_any && (parked_ok || prefetch_wait_i);
+      a1_port_q     <= demand_port;
+      if (demand_any) begin
+        a1_row_q <= demand_touch_i[demand_port] ? demand_rank_i[demand_port] : cur_row_i;
+      end else begin
+        a1_row_q <= parked_ok ? parked_row_q : prefetch_row_i;
+      end
     end
   end
+
+  assign a1_valid_o = a1_valid_q;
+  assign a1_buf_o   = a1_req_q.tile.buf_idx;
 
   assign idle_o = !a1_valid_q;
 
@@ -151,6 +221,25 @@ module frc_cache_alloc
   logic             [Ways-1:0] ahead;
   logic             [Ways-1:0] of_next;
   logic             [Ways-1:0] stale;
+  logic             [Ways-1:0] held;
+  logic             [Ways-1:0] free;
+
+  // A touch compare in this cycle may pin any way of its set, and a pin
+  // counted in the cycle before is not in the read yet.
+  always_comb begin
+    held = pinned_i;
+    for (int port = 0; port < TilePorts; port++) begin
+      if (touch_cmp_i[port] && touch_cmp_bank_i[port] == write_bank_o
+          && touch_cmp_set_i[port] == a1_req_q.set) begin
+        held = '1;
+      end
+      if (pin_inc_i[port] && pin_inc_loc_i[port].bank == write_bank_o
+          && pin_inc_loc_i[port].set == a1_req_q.set) begin
+        held[pin_inc_loc_i[port].way] = 1'b1;
+      end
+    end
+    free = ~held;
+  end
 
   assign next_frame = cur_frame_i + 1'b1;
   assign a1_frame   = a1_ahead_q ? next_frame : cur_frame_i;
@@ -162,10 +251,12 @@ module frc_cache_alloc
       of_next[w]  = tag_i[w].frame == next_frame;
       ahead[w]    = valid_i[w] && next_open_i && of_next[w];
       match[w]    = (valid_i[w] || pending_i[w]) && tag_i[w].tile == a1_req_q.tile;
-      empty[w]    = !valid_i[w] && !pending_i[w];
-      consumed[w] = valid_i[w] && !ahead[w] && (!same_frame || tag_i[w].use_row < cur_row_i);
-      later[w]    = valid_i[w] && (ahead[w] || (same_frame && tag_i[w].use_row > cur_row_i));
-      current[w]  = valid_i[w] && same_frame && tag_i[w].use_row == cur_row_i;
+      empty[w]    = !valid_i[w] && !pending_i[w] && free[w];
+      consumed[w] = valid_i[w] && free[w] && !ahead[w]
+                    && (!same_frame || tag_i[w].use_row < cur_row_i);
+      later[w]    = valid_i[w] && free[w]
+                    && (ahead[w] || (same_frame && tag_i[w].use_row > cur_row_i));
+      current[w]  = valid_i[w] && free[w] && same_frame && tag_i[w].use_row == cur_row_i;
       stale[w]    = tag_i[w].frame != a1_frame || tag_i[w].use_row < a1_row_q;
     end
   end
@@ -222,6 +313,17 @@ module frc_cache_alloc
   // A request of the current frame leaves a line of the frame scheduled next
   // as it is, so that the line is still held when that frame starts.
   logic present;
+  frc_cache_way_t match_way;
+
+  always_comb begin
+    match_way = '0;
+    for (int w = 0; w < Ways; w++) begin
+      if (match[w]) begin
+        match_way = frc_cache_way_t'(w);
+      end
+    end
+  end
+
   logic keep_ahead;
   logic refresh;
   logic tag_ok;
@@ -232,6 +334,42 @@ module frc_cache_alloc
   assign refresh = present && !keep_ahead && (match & stale) != '0;
   assign tag_ok = a1_prefetch_q ? 32'(free_count_i) > DemandTags : free_count_i != '0;
   assign allocate = a1_valid_q && !present && have_victim && tag_ok;
+  assign park = a1_valid_q && a1_wait_q && !present && !allocate && !wait_drop_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parked_q       <= 1'b0;
+      parked_ahead_q <= 1'b0;
+    end else begin
+      if (park) begin
+        parked_q       <= 1'b1;
+        parked_ahead_q <= a1_ahead_q && !frame_start_i;
+      end else if (parked_take || wait_drop_i) begin
+        parked_q <= 1'b0;
+      end else if (frame_start_i) begin
+        parked_ahead_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (park) begin
+      parked_req_q <= a1_req_q;
+      parked_row_q <= a1_row_q;
+    end
+  end
+
+  assign parked_o     = parked_q;
+  assign parked_buf_o = parked_req_q.tile.buf_idx;
+
+  // A touch pins the line it allocates or finds
+  assign pin_o     = a1_valid_q && a1_touch_q && !motion_start_i && (allocate || present);
+  assign pin_way_o = present ? match_way : victim;
+
+  always_comb begin
+    result_pinned_o = '0;
+    result_pinned_o[a1_port_q] = pin_o;
+  end
 
   // A matching way already holds the tile, so the written way takes the
   // whole new tag either way, and each way has a select of its own.
@@ -276,10 +414,17 @@ module frc_cache_alloc
   // ==========================================================================
   `FRC_ASSERT(OneMatch, a1_valid_q |-> $onehot0(match))
   `FRC_ASSERT(VictimNotPending, allocate |-> !pending_i[victim])
+  `FRC_ASSERT(VictimNotPinned, allocate |-> !held[victim])
+  `FRC_ASSERT(NoSameSetInTurn, accept |-> !same_set)
+  `FRC_ASSERT(ParkOnlyEmpty, park |-> !parked_q || parked_take)
+  `FRC_COVER(TouchTakesCurrent, allocate && a1_touch_q && current[victim])
+  `FRC_COVER(TouchFindsLine, pin_o && present)
+  `FRC_COVER(WalkParked, park)
+  `FRC_COVER(AllPinned, a1_valid_q && !present && held == '1)
   `FRC_ASSERT(PrefetchKeepsRows, allocate && a1_prefetch_q |-> empty[victim] || consumed[victim])
   `FRC_ASSERT(DemandFirst, prefetch_ready_o |-> !demand_any)
   `FRC_ASSERT(TagFree, allocate |-> free_count_i != '0)
-  `FRC_ASSERT(AheadWhileOpen, a1_valid_q && a1_ahead_q |-> a1_prefetch_q && next_open_i)
+  `FRC_ASSERT(AheadIsPrefetch, a1_valid_q && a1_ahead_q |-> a1_prefetch_q)
   `FRC_ASSERT(AheadKept, allocate && a1_prefetch_q |-> !ahead[victim])
   `FRC_COVER(DemandTakesLater, allocate && !a1_prefetch_q && later[victim])
   `FRC_COVER(DemandTakesCurrent, allocate && !a1_prefetch_q && current[victim])

@@ -23,11 +23,9 @@ module frc_cache_banks
     output logic             [NumDataBanks-1:0]               read_busy_o,
     output frc_cache_row_t   [NumDataBanks-1:0]               read_data_o,
 
-    // tile port reads, granted rows of one side and column parity each
-    input logic             [TilePorts-1:0][TileHeight-1:0] tile_en_i,
-    input logic             [TilePorts-1:0]                 tile_side_i,
-    input logic             [TilePorts-1:0]                 tile_parity_i,
-    input frc_cache_entry_t [TilePorts-1:0]                 tile_entry_i,
+    // tile port reads, granted per bank
+    input logic             [NumDataBanks-1:0] tile_en_i,
+    input frc_cache_entry_t [NumDataBanks-1:0] tile_entry_i,
 
     // fill writes
     input logic             write_i,
@@ -39,24 +37,17 @@ module frc_cache_banks
   localparam int unsigned NumReaders = NumPorts * NumSlots;
 
   for (genvar bank = 0; bank < NumDataBanks; bank++) begin : gen_bank
-    localparam logic Side = 1'(bank >> (DataBankBits - 1));
-    localparam logic Parity = 1'(bank >> TileSubRowBits);
-    localparam int unsigned Row = bank % TileHeight;
-
     logic             [NumReaders-1:0] hit;
-    logic             [ TilePorts-1:0] tile_hit;
+    logic                              tile_hit;
     frc_cache_entry_t                  read_entry;
     logic                              write;
     frc_cache_row_t                    write_data;
 
     always_comb begin
       read_entry = '0;
-      for (int port = 0; port < TilePorts; port++) begin
-        tile_hit[port] = tile_en_i[port][Row] && tile_side_i[port] == Side
-                         && tile_parity_i[port] == Parity;
-        if (tile_hit[port]) begin
-          read_entry = read_entry | tile_entry_i[port];
-        end
+      tile_hit   = tile_en_i[bank];
+      if (tile_hit) begin
+        read_entry = tile_entry_i[bank];
       end
       for (int port = 0; port < NumPorts; port++) begin
         for (int slot = 0; slot < NumSlots; slot++) begin
@@ -83,7 +74,7 @@ module frc_cache_banks
     ) u_ram (
         .clk_i  (clk_i),
         .rst_ni  (rst_ni),
-        .req_i  (read_busy_o[bank] || tile_hit != '0 || write),
+        .req_i  (read_busy_o[bank] || tile_hit || write),
         .we_i   (write),
         .addr_i (write ? write_entry_i : read_entry),
         .wdata_i(write_data),
@@ -91,7 +82,7 @@ module frc_cache_banks
     );
 
     `FRC_ASSERT(OneReader, $onehot0({hit, tile_hit}))
-    `FRC_ASSERT(ReadOrWrite, !((read_busy_o[bank] || tile_hit != '0) && write))
+    `FRC_ASSERT(ReadOrWrite, !((read_busy_o[bank] || tile_hit) && write))
   end
 
 endmodule

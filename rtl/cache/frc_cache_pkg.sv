@@ -33,6 +33,8 @@ package frc_cache_pkg;
   localparam int unsigned FrameIdBits = 2;
   localparam int unsigned OffsetBits = 5;
   localparam int unsigned TilePorts = 2;
+  localparam int unsigned PinBits = 3;
+  localparam int unsigned AsmSlots = 6;
 
   typedef logic [SetBits-1:0] frc_cache_set_t;
   typedef logic [WayBits-1:0] frc_cache_way_t;

@@ -21,6 +21,7 @@ module frc_cache_prefetch
     input frc_buf_t                       buf_b_i,
     input logic          [MaxBuffers-1:0] buf_bank_i,
     input frc_tile_row_t                  cur_row_i,
+    input logic                           refine_busy_i,
 
     // frame scheduled next
     input  logic       next_valid_i,
@@ -45,7 +46,9 @@ module frc_cache_prefetch
     input  logic              pf_ready_i,
     output frc_cache_lookup_t pf_o,
     output frc_tile_row_t     pf_row_o,
-    output logic              pf_ahead_o
+    output logic              pf_ahead_o,
+    output logic              pf_wait_o,
+    output logic              wait_drop_o
 );
 
   localparam int unsigned Credits = 8;
@@ -82,6 +85,7 @@ module frc_cache_prefetch
     frc_tile_row_t  row;
     frc_block_col_t col;
     logic           ahead;
+    logic           gen;
     epoch_t         epoch;
   } block_t;
 
@@ -113,6 +117,7 @@ module frc_cache_prefetch
     frc_cache_lookup_t lookup;
     frc_tile_row_t     use_row;
     logic              ahead;
+    logic              gen;
     epoch_t            epoch;
   } out_t;
 
@@ -250,6 +255,43 @@ module frc_cache_prefetch
   frc_buf_t   next_buf_b_q;
   logic       ahead_begin;
 
+  // The walk of the next frame goes on in the frame that starts when that
+  // frame's descriptor is the one it sampled, which is known one cycle after
+  // the frame start. A schedule withdrawn before its frame start takes the
+  // walk with it, and gen tells its leftovers from a later walk.
+  logic       ahead_q;
+  logic       carry_q;
+  logic       carry_match;
+  logic       carry_fail;
+  logic       withdraw;
+  logic       gen_q;
+  logic       flush_ahead;
+  logic       new_use_b;
+
+  assign new_use_b = has_a_i && has_b_i && !copy_i && k_i != '0;
+  assign carry_match = has_a_i == next_use_a_q && new_use_b == next_use_b_q && k_i == next_k_q
+                       && buf_a_i == next_buf_a_q && (!new_use_b || buf_b_i == next_buf_b_q);
+  assign carry_fail = start_q && carry_q && !carry_match;
+  assign withdraw = ahead_q && !next_valid_i && !frame_start_i;
+  assign flush_ahead = carry_fail || withdraw;
+  assign wait_drop_o = (frame_start_i && !ahead_q) || flush_ahead;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carry_q <= 1'b0;
+      gen_q   <= 1'b0;
+    end else begin
+      if (frame_start_i) begin
+        carry_q <= ahead_q;
+      end else if (carry_fail) begin
+        carry_q <= 1'b0;
+      end
+      if (withdraw) begin
+        gen_q <= !gen_q;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_use_a_q <= 1'b0;
@@ -274,8 +316,9 @@ module frc_cache_prefetch
   // frame scheduled next are walked, because the vertical blanking alone is
   // shorter than a fill on small rasters. A black frame walks nothing, so it
   // goes on to the next frame at once.
+  logic           side_valid;
+  block_t         side_head;
   logic           walking_q;
-  logic           ahead_q;
   frc_tile_row_t  walk_row_q;
   frc_block_col_t walk_col_q;
   frc_tile_row_t  rows;
@@ -290,7 +333,8 @@ module frc_cache_prefetch
   assign rows = frc_tile_row_t'(height_i >> TileSubRowBits);
   assign last_col = frc_block_col_t'((width_i >> 3) - 1'b1);
   assign current_done = !use_a_q || walk_row_q == rows;
-  assign ahead_begin = enabled_q && !ahead_q && !walking_q && current_done && next_valid_i;
+  assign ahead_begin = enabled_q && !ahead_q && !walking_q && current_done && next_valid_i
+                       && !refine_busy_i;
 
   always_comb begin
     if (ahead_q) begin
@@ -304,7 +348,7 @@ module frc_cache_prefetch
   // because the tiles of rows it has passed would be consumed on arrival.
   assign walk_behind = enabled_q && !walking_q && !ahead_q && use_a_q && walk_row_q < cur_row_i;
   assign walk_start  = enabled_q && !walking_q && walk_row_q < rows && walk_allowed;
-  assign walk_issue  = walking_q && side_ready;
+  assign walk_issue  = enabled_q && walking_q && side_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -312,10 +356,24 @@ module frc_cache_prefetch
       ahead_q    <= 1'b0;
       walk_row_q <= '0;
       walk_col_q <= '0;
-    end else if (frame_start_i) begin
+    end else if (frame_start_i && ahead_q) begin
+      // Blocks asked for but not yet paired are asked for again from the
+      // field that becomes current.
+      ahead_q <= 1'b0;
+      if (side_valid) begin
+        walking_q  <= 1'b1;
+        walk_row_q <= side_head.row;
+        walk_col_q <= side_head.col;
+      end
+    end else if (frame_start_i || carry_fail) begin
       walking_q  <= 1'b0;
       ahead_q    <= 1'b0;
       walk_row_q <= '0;
+      walk_col_q <= '0;
+    end else if (withdraw) begin
+      walking_q  <= 1'b0;
+      ahead_q    <= 1'b0;
+      walk_row_q <= rows;
       walk_col_q <= '0;
     end else if (walk_issue) begin
       if (walk_col_q == last_col) begin
@@ -347,8 +405,6 @@ module frc_cache_prefetch
   // ==========================================================================
   // A request is sent only with room for its answer, and answers that
   // belong to an earlier frame are dropped.
-  logic      side_valid;
-  block_t    side_head;
   logic      vector_valid;
   frc_cvec_t vector_head;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -361,7 +417,7 @@ module frc_cache_prefetch
   logic      f1_ready;
   block_t    block_new;
 
-  assign block_new = '{row: walk_row_q, col: walk_col_q, ahead: ahead_q, epoch: epoch_q};
+  assign block_new = '{row: walk_row_q, col: walk_col_q, ahead: ahead_q, gen: gen_q, epoch: epoch_q};
 
   frc_fifo #(
       .Width($bits(block_t)),
@@ -400,7 +456,8 @@ module frc_cache_prefetch
   );
 
   assign pair_valid = side_valid && vector_valid;
-  assign pair_stale = side_head.epoch != epoch_q;
+  assign pair_stale = side_head.epoch != epoch_q || (side_head.ahead && side_head.gen != gen_q)
+                      || withdraw;
   assign pair_pop   = pair_valid && (pair_stale || (f1_ready && !frame_start_i));
 
   // ==========================================================================
@@ -430,6 +487,8 @@ module frc_cache_prefetch
     if (!rst_ni) begin
       f1_valid_q <= 1'b0;
     end else if (frame_start_i) begin
+      f1_valid_q <= f1_valid_q && f1_ahead_q && ahead_q;
+    end else if (flush_ahead && f1_ahead_q) begin
       f1_valid_q <= 1'b0;
     end else if (f1_ready) begin
       f1_valid_q <= pair_valid && !pair_stale;
@@ -478,6 +537,8 @@ module frc_cache_prefetch
     if (!rst_ni) begin
       f2_valid_q <= 1'b0;
     end else if (frame_start_i) begin
+      f2_valid_q <= f2_valid_q && f2_ahead_q && ahead_q;
+    end else if (flush_ahead && f2_ahead_q) begin
       f2_valid_q <= 1'b0;
     end else if (f2_ready) begin
       f2_valid_q <= f1_valid_q;
@@ -617,7 +678,7 @@ module frc_cache_prefetch
     end
   end
 
-  assign emit      = f3_valid_q && fresh != '0 && out_ready;
+  assign emit      = enabled_q && f3_valid_q && fresh != '0 && out_ready;
   assign rect_done = f3_valid_q && fresh == '0;
   assign f3_ready  = !f3_valid_q || (rect_done && last_rect);
 
@@ -627,9 +688,11 @@ module frc_cache_prefetch
       rect_q     <= '0;
       recent_q   <= '0;
     end else if (frame_start_i) begin
+      f3_valid_q <= f3_valid_q && f3_ahead_q && ahead_q;
+      recent_q   <= '0;
+    end else if (flush_ahead && f3_ahead_q) begin
       f3_valid_q <= 1'b0;
       rect_q     <= '0;
-      recent_q   <= '0;
     end else begin
       if (f3_ready) begin
         f3_valid_q <= f2_valid_q;
@@ -677,7 +740,8 @@ module frc_cache_prefetch
       cand_col[pick], cand_row[pick], frc_cache_pairs(width_i)
   );
   assign out_new.use_row = f3_row_q;
-  assign out_new.ahead = f3_ahead_q;
+  assign out_new.ahead = f3_ahead_q && ahead_q;
+  assign out_new.gen = gen_q;
   assign out_new.epoch = epoch_q;
 
   frc_fifo #(
@@ -700,11 +764,21 @@ module frc_cache_prefetch
 
   // A tile queued before a frame start is dropped, so no prefetch for a
   // buffer of the frame before can land after that buffer is invalidated.
-  assign out_stale  = out_valid && (out_head.epoch != epoch_q || frame_start_i);
-  assign pf_valid_o = out_valid && !out_stale;
-  assign pf_o       = out_head.lookup;
-  assign pf_row_o   = out_head.use_row;
-  assign pf_ahead_o = out_head.ahead;
+  // A tile of the walk of the next frame is kept for the frame that starts,
+  // and held in the cycle in which the walk's survival is decided.
+  logic out_live;
+  logic out_carried;
+
+  assign out_carried = out_head.ahead && out_head.epoch == epoch_t'(epoch_q - 1'b1) && carry_q;
+  assign out_live = (out_head.epoch == epoch_q && !(frame_start_i && !out_head.ahead))
+                    || out_carried;
+  assign out_stale = out_valid && (!out_live || (out_head.ahead && out_head.gen != gen_q)
+                                   || (out_head.ahead && flush_ahead));
+  assign pf_valid_o = out_valid && !out_stale && (enabled_q || frame_start_i);
+  assign pf_o = out_head.lookup;
+  assign pf_row_o = out_head.use_row;
+  assign pf_ahead_o = out_head.ahead && out_head.epoch == epoch_q;
+  assign pf_wait_o = out_head.ahead;
 
   // ==========================================================================
   // Assertions
@@ -717,6 +791,8 @@ module frc_cache_prefetch
               cvec_req_valid_o |-> cvec_req_row_o < rows && cvec_req_col_o <= last_col)
   `FRC_ASSERT(AheadRowsOnly, cvec_req_valid_o && ahead_q |-> 32'(cvec_req_row_o) < AheadRows)
   `FRC_ASSERT(AheadInOwnFrame, pf_valid_o && pf_ahead_o |-> ahead_q)
+  `FRC_COVER(WalkCarried, start_q && carry_q && carry_match)
+  `FRC_COVER(WalkWithdrawn, withdraw)
   `FRC_COVER(UnreliableBlock, f3_valid_q && f3_rect_q[2].valid)
   `FRC_COVER(StaleAnswer, pair_pop && pair_stale)
   `FRC_COVER(AheadTile, pf_valid_o && pf_ready_i && pf_ahead_o)

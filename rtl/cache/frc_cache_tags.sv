@@ -28,10 +28,23 @@ module frc_cache_tags
     input  frc_cache_tbank_t [TilePorts-1:0]           tile_bank_i,
     input  frc_cache_set_t   [TilePorts-1:0]           tile_set_i,
     output logic             [TilePorts-1:0]           tile_gnt_o,
-    output frc_tile_t        [TilePorts-1:0][Ways-1:0] tile_line_tile_o,
+    output frc_cache_tag_t   [TilePorts-1:0][Ways-1:0] tile_line_tag_o,
     output logic             [TilePorts-1:0][Ways-1:0] tile_line_valid_o,
     output logic             [TilePorts-1:0][Ways-1:0] tile_line_pending_o,
     output logic             [TilePorts-1:0][Ways-1:0] tile_line_bad_o,
+
+    // bad flag of the line a take reads
+    input  frc_cache_loc_t [TilePorts-1:0] take_loc_i,
+    output logic           [TilePorts-1:0] take_bad_o,
+
+    // pins
+    input  logic                           pin_clear_i,
+    input  logic           [TilePorts-1:0] pin_inc_i,
+    input  frc_cache_loc_t [TilePorts-1:0] pin_inc_loc_i,
+    input  logic           [TilePorts-1:0] pin_dec_i,
+    input  frc_cache_loc_t [TilePorts-1:0] pin_dec_loc_i,
+    input  logic                           alloc_pin_i,
+    input  frc_cache_way_t                 alloc_pin_way_i,
 
     // allocator read
     input  logic                        alloc_read_i,
@@ -40,6 +53,7 @@ module frc_cache_tags
     output frc_cache_tag_t   [Ways-1:0] alloc_tag_o,
     output logic             [Ways-1:0] alloc_valid_o,
     output logic             [Ways-1:0] alloc_pending_o,
+    output logic             [Ways-1:0] alloc_pinned_o,
 
     // allocator write
     input logic                        write_i,
@@ -69,6 +83,7 @@ module frc_cache_tags
   typedef logic [PortBits-1:0] port_t;
   typedef frc_tile_t [Ways-1:0] tile_row_t;
   typedef frc_cache_tag_t [Ways-1:0] tag_row_t;
+  typedef logic [PinBits-1:0] pin_count_t;
 
   typedef enum logic [2:0] {
     InvIdle,
@@ -85,6 +100,7 @@ module frc_cache_tags
   logic             [       Ways-1:0] valid_q     [NumTagBanks][NumSets];
   logic             [       Ways-1:0] pending_q   [NumTagBanks][NumSets];
   logic             [       Ways-1:0] bad_q       [NumTagBanks][NumSets];
+  pin_count_t       [       Ways-1:0] pins_q      [NumTagBanks][NumSets];
 
   // ==========================================================================
   // Registered writes, forwarded to later reads
@@ -242,7 +258,7 @@ module frc_cache_tags
   assign sweep_read = inv_state_q == InvSweep;
 
   tile_row_t        [NumTagBanks-1:0] lookup_rdata;
-  tile_row_t        [NumTagBanks-1:0] tile_rdata;
+  tag_row_t         [NumTagBanks-1:0] tile_rdata;
   tag_row_t         [NumTagBanks-1:0] alloc_rdata;
   frc_cache_set_t   [NumTagBanks-1:0] lookup_set_q;
   frc_cache_tbank_t                   alloc_bank_q;
@@ -290,14 +306,14 @@ module frc_cache_tags
     );
 
     frc_ram_1r1w #(
-        .Width($bits(tile_row_t)),
+        .Width($bits(tag_row_t)),
         .Depth(NumSets)
     ) u_tile_ram (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .wr_en_i  (ram_write_q[bank]),
         .wr_addr_i(ram_set_q),
-        .wr_data_i(write_tiles),
+        .wr_data_i(ram_tag_q),
         .rd_en_i  (tile_read),
         .rd_addr_i(tile_addr),
         .rd_data_o(tile_rdata[bank])
@@ -360,11 +376,11 @@ module frc_cache_tags
     always_comb begin
       for (int w = 0; w < Ways; w++) begin
         if (tile_forward_q[port][1]) begin
-          tile_line_tile_o[port][w] = wr_tag_q[w].tile;
+          tile_line_tag_o[port][w] = wr_tag_q[w];
         end else if (tile_forward_q[port][0]) begin
-          tile_line_tile_o[port][w] = old_tag_q[w].tile;
+          tile_line_tag_o[port][w] = old_tag_q[w];
         end else begin
-          tile_line_tile_o[port][w] = tile_rdata[tile_bank_q[port]][w];
+          tile_line_tag_o[port][w] = tile_rdata[tile_bank_q[port]][w];
         end
       end
     end
@@ -372,41 +388,51 @@ module frc_cache_tags
     assign tile_line_valid_o[port]   = valid_q[tile_bank_q[port]][tile_set_q[port]];
     assign tile_line_pending_o[port] = pending_q[tile_bank_q[port]][tile_set_q[port]];
     assign tile_line_bad_o[port]     = bad_q[tile_bank_q[port]][tile_set_q[port]];
+    assign take_bad_o[port] = bad_q[take_loc_i[port].bank][take_loc_i[port].set][take_loc_i[port].way];
   end
 
   // ==========================================================================
   // Allocator read result
   // ==========================================================================
   // The line state is read with the tag RAM and registered, so the victim
-  // choice does not start behind a 512-way multiplexer. The claim and the
-  // fill that land in the read cycle are applied on the way in.
+  // choice does not start behind a 512-way multiplexer. The fill that lands
+  // in the read cycle is applied on the way in. The allocator never reads the
+  // set that it decides on in the same cycle, so its own claim, pin and tag
+  // write need no path back into this read.
   logic [Ways-1:0] alloc_valid_d;
   logic [Ways-1:0] alloc_pending_d;
   logic [Ways-1:0] alloc_valid_q;
   logic [Ways-1:0] alloc_pending_q;
-  logic            claim_here;
+  logic [Ways-1:0] alloc_pinned_d;
+  logic [Ways-1:0] alloc_pinned_q;
   logic            done_here;
 
-  assign claim_here = claim_i && write_bank_i == alloc_bank_i && write_set_i == alloc_set_i;
   assign done_here  = done_i && done_loc_i.bank == alloc_bank_i && done_loc_i.set == alloc_set_i;
 
   always_comb begin
     alloc_valid_d   = valid_q[alloc_bank_i][alloc_set_i];
     alloc_pending_d = pending_q[alloc_bank_i][alloc_set_i];
-    if (claim_here) begin
-      alloc_valid_d[claim_way_i]   = 1'b0;
-      alloc_pending_d[claim_way_i] = 1'b1;
-    end
     if (done_here) begin
       alloc_valid_d[done_loc_i.way]   = 1'b1;
       alloc_pending_d[done_loc_i.way] = 1'b0;
+    end
+
+    // Pins counted in this cycle are not in the counts yet.
+    for (int w = 0; w < Ways; w++) begin
+      alloc_pinned_d[w] = pins_q[alloc_bank_i][alloc_set_i][w] != '0;
+    end
+    for (int port = 0; port < TilePorts; port++) begin
+      if (pin_inc_i[port] && pin_inc_loc_i[port].bank == alloc_bank_i
+          && pin_inc_loc_i[port].set == alloc_set_i) begin
+        alloc_pinned_d[pin_inc_loc_i[port].way] = 1'b1;
+      end
     end
   end
 
   // The bank choice is kept one-hot and the forward choice is made in the
   // read cycle, so the victim choice starts right behind the macro outputs.
   logic [NumTagBanks-1:0] alloc_pick_q;
-  logic [            1:0] alloc_forward_q;
+  logic                   alloc_forward_q;
 
   always_ff @(posedge clk_i) begin
     if (alloc_read_i) begin
@@ -414,16 +440,8 @@ module frc_cache_tags
       alloc_set_q <= alloc_set_i;
       alloc_valid_q <= alloc_valid_d;
       alloc_pending_q <= alloc_pending_d;
-      alloc_forward_q <= forward_of(
-          write_i,
-          write_bank_i,
-          write_set_i,
-          wr_valid_q,
-          wr_bank_q,
-          wr_set_q,
-          alloc_bank_i,
-          alloc_set_i
-      );
+      alloc_pinned_q <= pin_clear_i ? '0 : alloc_pinned_d;
+      alloc_forward_q <= wr_valid_q && wr_bank_q == alloc_bank_i && wr_set_q == alloc_set_i;
       for (int bank = 0; bank < NumTagBanks; bank++) begin
         alloc_pick_q[bank] <= alloc_bank_i == frc_cache_tbank_t'(bank);
       end
@@ -431,9 +449,7 @@ module frc_cache_tags
   end
 
   always_comb begin
-    if (alloc_forward_q[1]) begin
-      alloc_tag_o = wr_tag_q;
-    end else if (alloc_forward_q[0]) begin
+    if (alloc_forward_q) begin
       alloc_tag_o = old_tag_q;
     end else begin
       alloc_tag_o = '0;
@@ -447,6 +463,54 @@ module frc_cache_tags
 
   assign alloc_valid_o   = alloc_valid_q;
   assign alloc_pending_o = alloc_pending_q;
+  assign alloc_pinned_o  = alloc_pinned_q;
+
+  // ==========================================================================
+  // Pin counts
+  // ==========================================================================
+  // Each line adds the pins of this cycle and drops its released ones. A
+  // clear wins over every event of its cycle, so a pin or a release that
+  // meets a frame start of the motion path is dropped with it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int bank = 0; bank < NumTagBanks; bank++) begin
+        for (int set = 0; set < NumSets; set++) begin
+          pins_q[bank][set] <= '0;
+        end
+      end
+    end else if (pin_clear_i) begin
+      for (int bank = 0; bank < NumTagBanks; bank++) begin
+        for (int set = 0; set < NumSets; set++) begin
+          pins_q[bank][set] <= '0;
+        end
+      end
+    end else begin
+      for (int bank = 0; bank < NumTagBanks; bank++) begin
+        for (int set = 0; set < NumSets; set++) begin
+          for (int w = 0; w < Ways; w++) begin
+            logic [2:0] up;
+            logic [1:0] down;
+            up   = 3'(alloc_pin_i && write_bank_i == frc_cache_tbank_t'(bank)
+                      && write_set_i == frc_cache_set_t'(set) && alloc_pin_way_i == frc_cache_way_t'(w));
+            down = '0;
+            for (int port = 0; port < TilePorts; port++) begin
+              if (pin_inc_i[port] && pin_inc_loc_i[port] == frc_cache_loc_t'{
+                      frc_cache_tbank_t'(bank), frc_cache_set_t'(set), frc_cache_way_t'(w)}) begin
+                up = up + 1'b1;
+              end
+              if (pin_dec_i[port] && pin_dec_loc_i[port] == frc_cache_loc_t'{
+                      frc_cache_tbank_t'(bank), frc_cache_set_t'(set), frc_cache_way_t'(w)}) begin
+                down = down + 1'b1;
+              end
+            end
+            if (up != '0 || down != '0) begin
+              pins_q[bank][set][w] <= pin_count_t'(pins_q[bank][set][w] + PinBits'(up) - PinBits'(down));
+            end
+          end
+        end
+      end
+    end
+  end
 
   // ==========================================================================
   // Invalidation sweep
@@ -569,6 +633,8 @@ module frc_cache_tags
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  `FRC_ASSERT(NoReadOfDecidedSet,
+              alloc_read_i && !sweep_read && write_i |-> {alloc_bank_i, alloc_set_i} != {write_bank_i, write_set_i})
   `FRC_ASSERT(ClaimNotPending, claim_i |-> !pending_q[write_bank_i][write_set_i][claim_way_i])
   `FRC_ASSERT(ClaimWithWrite, claim_i |-> write_i)
   `FRC_ASSERT(DoneWasPending, done_i |-> pending_q[done_loc_i.bank][done_loc_i.set][done_loc_i.way])
@@ -587,6 +653,17 @@ module frc_cache_tags
       |-> alloc_valid_q == valid_q[alloc_bank_q][alloc_set_q] && alloc_pending_q == pending_q[alloc_bank_q][alloc_set_q])
   `FRC_ASSERT(InvalReadyNoFill, inval_ready_o |-> !fill_busy_i[BufSelBits'(inval_buf_q)])
   `FRC_ASSERT(InvalHeld, inv_state_q != InvIdle |-> inval_valid_i && inval_buf_i == inval_buf_q)
+  for (genvar port = 0; port < TilePorts; port++) begin : gen_pin_checks
+    `FRC_ASSERT(TakeOfPinnedLine, pin_dec_i[port] && !pin_clear_i
+                                  |-> pins_q[pin_dec_loc_i[port].bank][pin_dec_loc_i[port].set][pin_dec_loc_i[port].way] != '0)
+    `FRC_ASSERT(PinCountBound, pin_inc_i[port] && !pin_clear_i
+                               |-> pins_q[pin_inc_loc_i[port].bank][pin_inc_loc_i[port].set][pin_inc_loc_i[port].way] != '1)
+  end
+
+  `FRC_ASSERT(ClaimUnpinned, claim_i |-> pins_q[write_bank_i][write_set_i][claim_way_i] == '0)
+  `FRC_ASSERT(PinOnlyOnLine,
+              alloc_pin_i |-> valid_q[write_bank_i][write_set_i][alloc_pin_way_i]
+                              || pending_q[write_bank_i][write_set_i][alloc_pin_way_i] || claim_i)
   `FRC_COVER(SweepDone, inval_ready_o)
   `FRC_COVER(TileClash, tile_clash)
   `FRC_COVER(LookupConflict, lookup_valid_i != '0 && (lookup_valid_i & ~lookup_gnt_o) != '0)

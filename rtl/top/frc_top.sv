@@ -200,6 +200,7 @@ module frc_top
   // motion path
   logic motion_replay;
   logic motion_start;
+  logic refine_busy;
   logic refine_valid;
   logic refine_ready;
   frc_refine_out_t refine_out;
@@ -369,6 +370,8 @@ module frc_top
       .next_desc_i      (next_desc),
       .next_desc_valid_i(next_desc_valid),
       .buf_bank_i       (buf_bank),
+      .motion_start_i   (motion_start),
+      .refine_busy_i    (refine_busy),
       .win_req_valid_i  (win_req_valid),
       .win_req_ready_o  (win_req_ready),
       .win_req_i        (win_req),
@@ -443,6 +446,10 @@ module frc_top
   // After an output reset the interpolator replays the frame it shows, with
   // the same descriptor, and the motion of that frame starts again with it.
   assign motion_start = frame_start || motion_replay;
+
+  // The refinement does not report its busy frame yet, so the walk of the
+  // next frame starts once the current walk is done and the field is ready.
+  assign refine_busy = 1'b0;
 
   frc_refine u_refine (
       .clk_i           (clk_core_i),
