@@ -2764,15 +2764,23 @@ paths.
   replacement").
 * A tile that is absent is handed to the allocator, which compares its tag
   again, allocates a way by the touch victim rule, pins the line and starts
-  its fill. If every way of the set is pinned or being filled, the touch is
-  handed over again until a way can be taken.
+  its fill.
 
 Once its line is pinned and valid, the touch is answered with the way of the
 line and the ``err`` flag of its fill. A touch of a valid line whose
 reservation it does not raise is answered 4 cycles after acceptance unless
-the port answers another request in that cycle. A touch never waits for the
-interpolator. It waits only for a fill and, when every way of its set is
-pinned or being filled, for a pin to be released or a fill to land.
+the port answers another request in that cycle.
+
+At most three lines of a set are pinned at any time, so a window or read miss
+always finds a way that no pin holds. A touch that would pin a line of its set
+that is not yet pinned waits while three lines of the set are pinned. A touch
+that finds its tile in a pinned line adds its pin at once. Touches of one port
+keep their order per set. A touch that has not yet pinned its line holds back
+every later touch of the same port and set, hits on pinned lines included,
+until it has pinned its line. A waiting touch is looked up and handed to the
+allocator again until it can pin. A touch never waits for the interpolator.
+It waits only for a fill, for a pin of its set to be released and for older
+touches of its set.
 
 Takes
 ~~~~~
@@ -2787,8 +2795,8 @@ a read. A take is never answered with another tile's rows.
 Pins and credits
 ~~~~~~~~~~~~~~~~
 
-Every line counts its pins exactly, from 0 to 7. A pinned line is never
-chosen as a victim by any request.
+Every line counts its pins exactly, from 0 to 7, and at most three lines of a
+set are pinned. A pinned line is never chosen as a victim by any request.
 The requester holds at most 64 pins per port (``TilePinCredit``), counted from
 the issue of a touch until the issue of its take, and never more than 7 pins
 of one port on one tile. The two ports never touch the same tile, because
@@ -2882,8 +2890,11 @@ Current      Reserved for the current row                         taken   taken 
 Within a class the search starts at a way that advances with every
 allocation. A touch therefore takes a line that the interpolator has yet to
 read when no other line is free, and the interpolator then misses on it. A
-miss or a touch whose set has every way pinned or being filled takes no way
-and is handed over again by its port. A prefetch of the frame being shown
+miss whose set has every way pinned or being filled takes no way and is
+handed over again by its port. A touch takes no way, and pins no unpinned
+line that holds its tile, while three lines of its set are pinned or a touch
+of a tile port compares its tags in the same set in that cycle. It is then
+handed over again. A prefetch of the frame being shown
 that finds no empty or consumed way is dropped, and so is such a prefetch
 when 4 or fewer fill tags are free, so prefetches never hold up a miss. A
 prefetch of the walk of the next frame that finds no way, or too few fill
@@ -3044,8 +3055,11 @@ A touch and a prefetch of the same tile                  One fill. The touch pin
 A touch in a set full of lines the interpolator has yet  The touch takes the Later or Current line
 to read                                                  at the turning way, and the interpolator
                                                          refetches the tile when it reads it
-A touch in a set whose ways are all pinned or being      The touch waits and is handed over again
-filled                                                   until a take or a fill frees a way
+A touch that would pin a fourth line of its set          The touch waits and is handed over again
+                                                         until a take releases a line of the set
+A touch behind an older unpinned touch of the same set   The later touch waits until the older one
+                                                         has pinned its line, even if its own tile
+                                                         is in a pinned line
 A waiting walk request and a touch of the same tile      One fill. Whichever the allocator decides
                                                          on first allocates, and the other finds
                                                          the line on its own compare
@@ -3083,10 +3097,10 @@ ends it.
 Requester                      Waits for                                       Ended by
 =============================  ==============================================  ==================================
 Window request                 Its tiles to be valid                           Fills landing
-Window or read miss            A way, while every way of the set is pinned     A fill landing or a take
-                               or being filled
-Touch                          A fill, and a way while every way of the set    A fill landing or a take
-                               is pinned or being filled
+Window or read miss            A way, while every way of the set is pinned     A fill landing
+                               or being filled (at most three are pinned)
+Touch                          A fill, a line while three lines of its set     A fill landing, a take, the older
+                               are pinned, and older touches of its set        touch pinning its line
 Read or take in assembly       Free row banks                                  Windows moving on, fill writes
                                                                                (at most 16 cycles)
 Fill row write                 Its bank, at most 16 cycles                     Forced write
@@ -3103,32 +3117,31 @@ needs no further wait:
    writes wait at most 16 cycles each. A memory read is always answered.
 2. A take releases its pin when it is accepted, and its row reads wait only
    for window reads, which end as the windows move on or stop.
-3. A touch waits only for fills and for pins. It never waits for a line of
-   the interpolator, because it takes a line of the Later or Current class
-   when no other is free. The pins it may wait for were taken by earlier
-   touches of the requester, and the window fill releases them by takes in
-   step order without any other unit, provided the requester meets the rules
-   of the next paragraph.
-4. A window or read miss waits only for fills and pins, so by 1 and 3 it
-   waits only for the refinement's window fill.
+3. A window or read miss never waits for a pin, because at most three lines
+   of a set are pinned. It waits only for fills, so by 1 it always gets a way.
+   The interpolator therefore never waits on the refinement through the
+   cache, whatever holds the refinement's output.
+4. A touch waits only for fills, for pins of its set and for older touches of
+   its set. It never waits for a line of the interpolator, because it takes a
+   line of the Later or Current class when no other is free. Because touches
+   of a set pin in order, the pins that the oldest waiting touch of a set
+   waits for belong to touches of its own step or of earlier steps, which the
+   window fill takes without waiting for that touch (the requester rules
+   below).
 5. The walk of the next frame waits for lines to be consumed, which the
    interpolator does without it, and at the latest for the frame start.
 6. An invalidation waits for fills and for requests that are placed or
    dropped at a frame start.
 
-The requester keeps the waits of item 3 free of cycles. It issues touches in
-step order, it issues the take of every answered touch of the step being
-filled without waiting for other touches of that step, and the pins that its
-touches hold on one set for the step being filled and the steps before it
-never exceed the four ways. Its window fill must also be able to advance by
-the touch distance while its output is held by the motion path, so that a
-window miss of the interpolator never waits for a pin behind its own
-output.
+Item 4 rests on the following rules of the requester: it issues touches in
+step order, it issues takes no later than step order, and the window fill
+takes each answered touch of the step being filled without waiting for the
+other touches of that step.
 
 The case in which the interpolator's last line of a block row waits for the
 refinement's first lines of the next one (the 3x3 median and the divergence
-need them) is covered by item 3. The refinement's touches for the next block
-row may find their sets full of lines of the current row that the
+need them) is covered by items 3 and 4. The refinement's touches for the next
+block row may find their sets full of lines of the current row that the
 interpolator has yet to read. They take those lines instead of waiting, so
 the refinement reaches the lines that the interpolator waits for, and the
 interpolator refetches whatever it lost.
