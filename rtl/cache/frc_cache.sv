@@ -200,6 +200,8 @@ module frc_cache
   logic             [TilePorts-1:0]                   take_bad;
   logic                                               alloc_pin;
   frc_cache_way_t                                     alloc_pin_way;
+  frc_cache_loc_t                                     alloc_pin_loc;
+  logic             [TilePorts-1:0][Ways-1:0]         tile_line_pinned;
   logic             [TilePorts-1:0]                 tile_hit;
   logic             [TilePorts-1:0]                 tile_miss;
   logic             [ NumQuads-1:0]                 window_near;
@@ -232,6 +234,11 @@ module frc_cache
         .line_valid_i  (tile_line_valid[port]),
         .line_pending_i(tile_line_pending[port]),
         .line_bad_i    (tile_line_bad[port]),
+        .line_pinned_i (tile_line_pinned[port]),
+        .pin_seen_i    (pin_inc),
+        .pin_seen_loc_i(pin_inc_loc),
+        .alloc_pin_i   (alloc_pin),
+        .alloc_pin_loc_i(alloc_pin_loc),
         .claim_i       (claim),
         .claim_loc_i   (claim_loc),
         .done_i        (done),
@@ -413,6 +420,7 @@ module frc_cache
       .tile_line_valid_o  (tile_line_valid),
       .tile_line_pending_o(tile_line_pending),
       .tile_line_bad_o    (tile_line_bad),
+      .tile_line_pinned_o (tile_line_pinned),
       .take_loc_i         (take_loc),
       .take_bad_o         (take_bad),
       .pin_clear_i        (motion_start_i),
@@ -447,6 +455,7 @@ module frc_cache
   );
 
   assign claim_loc = '{bank: tag_write_bank, set: tag_write_set, way: claim_way};
+  assign alloc_pin_loc = '{bank: tag_write_bank, set: tag_write_set, way: alloc_pin_way};
 
   frc_cache_alloc #(
       .NumPorts(Requesters)

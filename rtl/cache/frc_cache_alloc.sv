@@ -221,24 +221,32 @@ module frc_cache_alloc
   logic             [Ways-1:0] ahead;
   logic             [Ways-1:0] of_next;
   logic             [Ways-1:0] stale;
+  logic             [Ways-1:0] pinned;
+  logic                        hold_all;
   logic             [Ways-1:0] held;
   logic             [Ways-1:0] free;
+  logic                        pin_room;
 
   // A touch compare in this cycle may pin any way of its set, and a pin
-  // counted in the cycle before is not in the read yet.
+  // counted in the cycle before is not in the read yet. A touch pins a
+  // further line of a set only while fewer than three are pinned, so that a
+  // window miss always finds a way that no pin holds.
   always_comb begin
-    held = pinned_i;
+    pinned   = pinned_i;
+    hold_all = 1'b0;
     for (int port = 0; port < TilePorts; port++) begin
       if (touch_cmp_i[port] && touch_cmp_bank_i[port] == write_bank_o
           && touch_cmp_set_i[port] == a1_req_q.set) begin
-        held = '1;
+        hold_all = 1'b1;
       end
       if (pin_inc_i[port] && pin_inc_loc_i[port].bank == write_bank_o
           && pin_inc_loc_i[port].set == a1_req_q.set) begin
-        held[pin_inc_loc_i[port].way] = 1'b1;
+        pinned[pin_inc_loc_i[port].way] = 1'b1;
       end
     end
-    free = ~held;
+    held     = hold_all ? '1 : pinned;
+    free     = ~held;
+    pin_room = !hold_all && $countones(pinned) < MaxPinnedLines;
   end
 
   assign next_frame = cur_frame_i + 1'b1;
@@ -333,7 +341,7 @@ module frc_cache_alloc
   assign keep_ahead = !a1_ahead_q && next_open_i && (match & of_next) != '0;
   assign refresh = present && !keep_ahead && (match & stale) != '0;
   assign tag_ok = a1_prefetch_q ? 32'(free_count_i) > DemandTags : free_count_i != '0;
-  assign allocate = a1_valid_q && !present && have_victim && tag_ok;
+  assign allocate = a1_valid_q && !present && have_victim && tag_ok && (!a1_touch_q || pin_room);
   assign park = a1_valid_q && a1_wait_q && !present && !allocate && !wait_drop_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -363,7 +371,8 @@ module frc_cache_alloc
   assign parked_buf_o = parked_req_q.tile.buf_idx;
 
   // A touch pins the line it allocates or finds
-  assign pin_o     = a1_valid_q && a1_touch_q && !motion_start_i && (allocate || present);
+  assign pin_o     = a1_valid_q && a1_touch_q && !motion_start_i
+                     && (allocate || (present && (pinned[match_way] || pin_room)));
   assign pin_way_o = present ? match_way : victim;
 
   always_comb begin
@@ -420,7 +429,7 @@ module frc_cache_alloc
   `FRC_COVER(TouchTakesCurrent, allocate && a1_touch_q && current[victim])
   `FRC_COVER(TouchFindsLine, pin_o && present)
   `FRC_COVER(WalkParked, park)
-  `FRC_COVER(AllPinned, a1_valid_q && !present && held == '1)
+  `FRC_COVER(ThreePinned, a1_valid_q && a1_touch_q && !present && !pin_room && !hold_all)
   `FRC_ASSERT(PrefetchKeepsRows, allocate && a1_prefetch_q |-> empty[victim] || consumed[victim])
   `FRC_ASSERT(DemandFirst, prefetch_ready_o |-> !demand_any)
   `FRC_ASSERT(TagFree, allocate |-> free_count_i != '0)

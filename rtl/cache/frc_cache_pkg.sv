@@ -34,6 +34,7 @@ package frc_cache_pkg;
   localparam int unsigned OffsetBits = 5;
   localparam int unsigned TilePorts = 2;
   localparam int unsigned PinBits = 3;
+  localparam int unsigned MaxPinnedLines = 3;
   localparam int unsigned AsmSlots = 6;
 
   typedef logic [SetBits-1:0] frc_cache_set_t;

@@ -32,6 +32,7 @@ module frc_cache_tags
     output logic             [TilePorts-1:0][Ways-1:0] tile_line_valid_o,
     output logic             [TilePorts-1:0][Ways-1:0] tile_line_pending_o,
     output logic             [TilePorts-1:0][Ways-1:0] tile_line_bad_o,
+    output logic             [TilePorts-1:0][Ways-1:0] tile_line_pinned_o,
 
     // bad flag of the line a take reads
     input  frc_cache_loc_t [TilePorts-1:0] take_loc_i,
@@ -100,7 +101,7 @@ module frc_cache_tags
   logic             [       Ways-1:0] valid_q     [NumTagBanks][NumSets];
   logic             [       Ways-1:0] pending_q   [NumTagBanks][NumSets];
   logic             [       Ways-1:0] bad_q       [NumTagBanks][NumSets];
-  pin_count_t       [       Ways-1:0] pins_q      [NumTagBanks][NumSets];
+  pin_count_t                         pins_q      [NumTagBanks][NumSets][Ways];
 
   // ==========================================================================
   // Registered writes, forwarded to later reads
@@ -388,6 +389,9 @@ module frc_cache_tags
     assign tile_line_valid_o[port]   = valid_q[tile_bank_q[port]][tile_set_q[port]];
     assign tile_line_pending_o[port] = pending_q[tile_bank_q[port]][tile_set_q[port]];
     assign tile_line_bad_o[port]     = bad_q[tile_bank_q[port]][tile_set_q[port]];
+    for (genvar w = 0; w < Ways; w++) begin : gen_pinned
+      assign tile_line_pinned_o[port][w] = pins_q[tile_bank_q[port]][tile_set_q[port]][w] != '0;
+    end
     assign take_bad_o[port] = bad_q[take_loc_i[port].bank][take_loc_i[port].set][take_loc_i[port].way];
   end
 
@@ -468,45 +472,64 @@ module frc_cache_tags
   // ==========================================================================
   // Pin counts
   // ==========================================================================
-  // Each line adds the pins of this cycle and drops its released ones. A
-  // clear wins over every event of its cycle, so a pin or a release that
-  // meets a frame start of the motion path is dropped with it.
+  // At most five pin events arrive in a cycle. Each event writes its line
+  // with the sum of every event on that line, so events that meet on one
+  // line write the same value. A clear wins over every event of its cycle,
+  // so a pin or a release that meets a frame start of the motion path is
+  // dropped with it.
+  localparam int unsigned PinEvents = 2 * TilePorts + 1;
+
+  logic           [PinEvents-1:0] event_valid;
+  frc_cache_loc_t [PinEvents-1:0] event_loc;
+  logic           [PinEvents-1:0] event_up;
+  pin_count_t     [PinEvents-1:0] event_count;
+
+  always_comb begin
+    for (int port = 0; port < TilePorts; port++) begin
+      event_valid[2*port]   = pin_inc_i[port];
+      event_loc[2*port]     = pin_inc_loc_i[port];
+      event_up[2*port]      = 1'b1;
+      event_valid[2*port+1] = pin_dec_i[port];
+      event_loc[2*port+1]   = pin_dec_loc_i[port];
+      event_up[2*port+1]    = 1'b0;
+    end
+    event_valid[PinEvents-1] = alloc_pin_i;
+    event_loc[PinEvents-1]   = '{bank: write_bank_i, set: write_set_i, way: alloc_pin_way_i};
+    event_up[PinEvents-1]    = 1'b1;
+
+    for (int index = 0; index < PinEvents; index++) begin
+      pin_count_t count;
+      count = pins_q[event_loc[index].bank][event_loc[index].set][event_loc[index].way];
+      for (int other = 0; other < PinEvents; other++) begin
+        if (event_valid[other] && event_loc[other] == event_loc[index]) begin
+          count = event_up[other] ? count + 1'b1 : count - 1'b1;
+        end
+      end
+      event_count[index] = count;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int bank = 0; bank < NumTagBanks; bank++) begin
         for (int set = 0; set < NumSets; set++) begin
-          pins_q[bank][set] <= '0;
+          for (int w = 0; w < Ways; w++) begin
+            pins_q[bank][set][w] <= '0;
+          end
         end
       end
     end else if (pin_clear_i) begin
       for (int bank = 0; bank < NumTagBanks; bank++) begin
         for (int set = 0; set < NumSets; set++) begin
-          pins_q[bank][set] <= '0;
+          for (int w = 0; w < Ways; w++) begin
+            pins_q[bank][set][w] <= '0;
+          end
         end
       end
     end else begin
-      for (int bank = 0; bank < NumTagBanks; bank++) begin
-        for (int set = 0; set < NumSets; set++) begin
-          for (int w = 0; w < Ways; w++) begin
-            logic [2:0] up;
-            logic [1:0] down;
-            up   = 3'(alloc_pin_i && write_bank_i == frc_cache_tbank_t'(bank)
-                      && write_set_i == frc_cache_set_t'(set) && alloc_pin_way_i == frc_cache_way_t'(w));
-            down = '0;
-            for (int port = 0; port < TilePorts; port++) begin
-              if (pin_inc_i[port] && pin_inc_loc_i[port] == frc_cache_loc_t'{
-                      frc_cache_tbank_t'(bank), frc_cache_set_t'(set), frc_cache_way_t'(w)}) begin
-                up = up + 1'b1;
-              end
-              if (pin_dec_i[port] && pin_dec_loc_i[port] == frc_cache_loc_t'{
-                      frc_cache_tbank_t'(bank), frc_cache_set_t'(set), frc_cache_way_t'(w)}) begin
-                down = down + 1'b1;
-              end
-            end
-            if (up != '0 || down != '0) begin
-              pins_q[bank][set][w] <= pin_count_t'(pins_q[bank][set][w] + PinBits'(up) - PinBits'(down));
-            end
-          end
+      for (int index = 0; index < PinEvents; index++) begin
+        if (event_valid[index]) begin
+          pins_q[event_loc[index].bank][event_loc[index].set][event_loc[index].way] <= event_count[index];
         end
       end
     end

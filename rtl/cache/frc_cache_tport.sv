@@ -35,6 +35,13 @@ module frc_cache_tport
     input  logic             [Ways-1:0] line_valid_i,
     input  logic             [Ways-1:0] line_pending_i,
     input  logic             [Ways-1:0] line_bad_i,
+    input  logic             [Ways-1:0] line_pinned_i,
+
+    // pins counted in this cycle by either port or the allocator
+    input logic           [TilePorts-1:0] pin_seen_i,
+    input frc_cache_loc_t [TilePorts-1:0] pin_seen_loc_i,
+    input logic                           alloc_pin_i,
+    input frc_cache_loc_t                 alloc_pin_loc_i,
 
     // line events
     input logic           claim_i,
@@ -79,6 +86,7 @@ module frc_cache_tport
 
   localparam int unsigned BufSelBits = $clog2(MaxBuffers);
   localparam int unsigned SlotBits = $clog2(AsmSlots);
+  localparam int unsigned SeqBits = TileTagBits + 1;
 
   typedef enum logic [3:0] {
     EntFree,
@@ -97,6 +105,7 @@ module frc_cache_tport
   typedef logic [TileTags-1:0] entry_mask_t;
   typedef logic [TileHeight-1:0] row_mask_t;
   typedef logic [SlotBits-1:0] slot_t;
+  typedef logic [SeqBits-1:0] seq_t;
   typedef frc_sample_t [TileHeight-1:0][TileWidth-1:0] luma_t;
 
   // Lowest set bit at or after start, wrapping around
@@ -143,6 +152,8 @@ module frc_cache_tport
   frc_cache_set_t                  set_q   [TileTags];
   frc_cache_way_t                  way_q   [TileTags];
   logic             [TileTags-1:0] bad_q;
+  seq_t                            seq_q   [TileTags];
+  seq_t                            next_seq_q;
   logic                            alive_q;
   logic                            accept;
 
@@ -186,6 +197,7 @@ module frc_cache_tport
   entry_mask_t waiting;
   entry_mask_t clear;
   entry_mask_t dropped;
+  entry_mask_t unpinned_touch;
 
   always_comb begin
     for (int entry = 0; entry < TileTags; entry++) begin
@@ -201,6 +213,8 @@ module frc_cache_tport
       in_answer[entry] = state_q[entry] == EntAnswer && !dropped[entry];
       clear[entry] = !window_near_i[{bank_q[entry][TagBankBits-1], tile_q[entry].col[0]}];
       waiting[entry] = state_q[entry] inside {EntWait, EntAlloc, EntSent, EntPlaced};
+      unpinned_touch[entry] = op_q[entry] == TileTouch && !pinned_q[entry]
+                              && state_q[entry] inside {EntLookup, EntCompare, EntAlloc, EntSent, EntPlaced};
     end
   end
 
@@ -219,6 +233,7 @@ module frc_cache_tport
   logic             cmp_touch_q;
   logic             cmp_pinned_q;
   frc_tile_row_t    cmp_rank_q;
+  seq_t             cmp_seq_q;
 
   assign lookup_pick    = pick_from(in_lookup, lookup_turn_q);
   assign lookup_valid_o = in_lookup != '0;
@@ -247,6 +262,7 @@ module frc_cache_tport
       cmp_touch_q  <= op_q[lookup_pick] == TileTouch;
       cmp_pinned_q <= pinned_q[lookup_pick];
       cmp_rank_q   <= rank_q[lookup_pick];
+      cmp_seq_q    <= seq_q[lookup_pick];
     end
   end
 
@@ -285,7 +301,37 @@ module frc_cache_tport
   assign cmp_landed = done_i && done_loc_i.bank == cmp_bank_q && done_loc_i.set == cmp_set_q;
   assign cmp_raise = line_tag_i[cmp_way].frame != cur_frame_i
                      || line_tag_i[cmp_way].use_row < cmp_rank_q;
-  assign pin_now = cmp_live && cmp_touch_q && !cmp_pinned_q && cmp_present && !cmp_raise;
+  // Touches of the port keep their order per set. A touch that has not yet
+  // pinned its line holds back every later touch of its set, and a touch
+  // pins a further line of a set only while fewer than three are pinned.
+  logic      [Ways-1:0] cmp_pinned_lines;
+  logic                 cmp_room;
+  logic                 cmp_blocked;
+
+  always_comb begin
+    cmp_pinned_lines = line_pinned_i;
+    for (int port = 0; port < TilePorts; port++) begin
+      if (pin_seen_i[port] && pin_seen_loc_i[port].bank == cmp_bank_q
+          && pin_seen_loc_i[port].set == cmp_set_q) begin
+        cmp_pinned_lines[pin_seen_loc_i[port].way] = 1'b1;
+      end
+    end
+    if (alloc_pin_i && alloc_pin_loc_i.bank == cmp_bank_q && alloc_pin_loc_i.set == cmp_set_q) begin
+      cmp_pinned_lines[alloc_pin_loc_i.way] = 1'b1;
+    end
+    cmp_room = cmp_pinned_lines[cmp_way] || $countones(cmp_pinned_lines) < MaxPinnedLines;
+
+    cmp_blocked = 1'b0;
+    for (int entry = 0; entry < TileTags; entry++) begin
+      seq_t age;
+      age = cmp_seq_q - seq_q[entry];
+      cmp_blocked |= unpinned_touch[entry] && bank_q[entry] == cmp_bank_q
+                     && set_q[entry] == cmp_set_q && age != '0 && !age[SeqBits-1];
+    end
+  end
+
+  assign pin_now = cmp_live && cmp_touch_q && !cmp_pinned_q && cmp_present && !cmp_raise
+                   && cmp_room && !cmp_blocked;
   assign cmp_holds = cmp_pinned_q || pin_now;
 
   assign touch_cmp_o = cmp_valid_q && cmp_touch_q && !cmp_pinned_q;
@@ -296,6 +342,9 @@ module frc_cache_tport
   logic cmp_answer;
   logic cmp_wait;
 
+  logic cmp_retry;
+
+  assign cmp_retry  = cmp_touch_q && !cmp_pinned_q && cmp_blocked;
   assign cmp_read   = cmp_live && !cmp_touch_q && cmp_hit;
   assign cmp_answer = cmp_live && cmp_touch_q && cmp_holds && cmp_hit;
   assign cmp_wait   = cmp_present && (!cmp_touch_q || cmp_holds);
@@ -494,6 +543,14 @@ module frc_cache_tport
   assign answer_pick  = pick_from(in_answer, answer_turn_q);
   assign answer_touch = !answer_slot && in_answer != '0;
 
+  logic [AsmSlots-1:0] slot_leave;
+
+  always_comb begin
+    for (int slot = 0; slot < AsmSlots; slot++) begin
+      slot_leave[slot] = slot_drop[slot] || (answer_slot && answer_index == slot_t'(slot));
+    end
+  end
+
   // Slot load, one a cycle, into the lowest free slot
   logic          slot_free_any;
   slot_t         slot_free;
@@ -530,8 +587,6 @@ module frc_cache_tport
       answer_turn_q <= '0;
     end else begin
       for (int slot = 0; slot < AsmSlots; slot++) begin
-        logic leave;
-        leave = slot_drop[slot] || (answer_slot && answer_index == slot_t'(slot));
         if ((slot_from_read || slot_from_cmp) && slot_free == slot_t'(slot)) begin
           slot_valid_q[slot]  <= 1'b1;
           slot_done_q[slot]   <= '0;
@@ -541,7 +596,7 @@ module frc_cache_tport
             older_q[slot][other] <= 1'b0;
             older_q[other][slot] <= other != slot && slot_valid_q[other];
           end
-        end else if (leave) begin
+        end else if (slot_leave[slot]) begin
           slot_valid_q[slot]  <= 1'b0;
           slot_arrive_q[slot] <= '0;
         end else begin
@@ -598,9 +653,13 @@ module frc_cache_tport
       for (int entry = 0; entry < TileTags; entry++) begin
         state_q[entry] <= EntFree;
       end
-      first_q  <= '0;
-      pinned_q <= '0;
+      first_q    <= '0;
+      pinned_q   <= '0;
+      next_seq_q <= '0;
     end else begin
+      if (accept && req_i.op == TileTouch) begin
+        next_seq_q <= next_seq_q + 1'b1;
+      end
       for (int entry = 0; entry < TileTags; entry++) begin
         unique case (state_q[entry])
           EntWait: begin
@@ -632,6 +691,8 @@ module frc_cache_tport
           state_q[cmp_tag_q] <= EntRead;
         end else if (cmp_answer) begin
           state_q[cmp_tag_q] <= EntAnswer;
+        end else if (cmp_retry) begin
+          state_q[cmp_tag_q] <= EntLookup;
         end else if (cmp_wait && cmp_landed) begin
           state_q[cmp_tag_q] <= EntLookup;
         end else if (cmp_wait) begin
@@ -692,6 +753,7 @@ module frc_cache_tport
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
+      seq_q[req_i.tag]  <= next_seq_q;
       op_q[req_i.tag]   <= req_i.op;
       rank_q[req_i.tag] <= req_i.rank;
       tile_q[req_i.tag] <= req_i.tile;
