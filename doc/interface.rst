@@ -2774,7 +2774,7 @@ the port answers another request in that cycle.
 At most three lines of a set are pinned at any time, so a window or read miss
 always finds a way that no pin holds. A touch that would pin a line of its set
 that is not yet pinned waits while three lines of the set are pinned. A touch
-that finds its tile in a pinned line adds its pin at once. Touches of one port
+that finds its tile in a pinned line adds its pin whatever the count. Touches of one port
 keep their order per set. A touch that has not yet pinned its line holds back
 every later touch of the same port and set, hits on pinned lines included,
 until it has pinned its line. A waiting touch is looked up and handed to the
