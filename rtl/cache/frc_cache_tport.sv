@@ -233,13 +233,29 @@ module frc_cache_tport
   logic             cmp_touch_q;
   logic             cmp_pinned_q;
   frc_tile_row_t    cmp_rank_q;
-  seq_t             cmp_seq_q;
+  logic             cmp_blocked_q;
 
   assign lookup_pick    = pick_from(in_lookup, lookup_turn_q);
   assign lookup_valid_o = in_lookup != '0;
   assign lookup_bank_o  = bank_q[lookup_pick];
   assign lookup_set_o   = set_q[lookup_pick];
   assign lookup_take    = lookup_valid_o && lookup_gnt_i;
+
+  // Touches of the port keep their order per set. A touch that has not yet
+  // pinned its line holds back every later touch of its set. The check is
+  // made on the way into the compare, and an older touch that pins in the
+  // meantime only costs the later one another lookup.
+  logic lookup_blocked;
+
+  always_comb begin
+    lookup_blocked = 1'b0;
+    for (int entry = 0; entry < TileTags; entry++) begin
+      seq_t age;
+      age = seq_q[lookup_pick] - seq_q[entry];
+      lookup_blocked |= unpinned_touch[entry] && bank_q[entry] == bank_q[lookup_pick]
+                        && set_q[entry] == set_q[lookup_pick] && age != '0 && !age[SeqBits-1];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -262,7 +278,7 @@ module frc_cache_tport
       cmp_touch_q  <= op_q[lookup_pick] == TileTouch;
       cmp_pinned_q <= pinned_q[lookup_pick];
       cmp_rank_q   <= rank_q[lookup_pick];
-      cmp_seq_q    <= seq_q[lookup_pick];
+      cmp_blocked_q <= lookup_blocked;
     end
   end
 
@@ -301,9 +317,8 @@ module frc_cache_tport
   assign cmp_landed = done_i && done_loc_i.bank == cmp_bank_q && done_loc_i.set == cmp_set_q;
   assign cmp_raise = line_tag_i[cmp_way].frame != cur_frame_i
                      || line_tag_i[cmp_way].use_row < cmp_rank_q;
-  // Touches of the port keep their order per set. A touch that has not yet
-  // pinned its line holds back every later touch of its set, and a touch
-  // pins a further line of a set only while fewer than three are pinned.
+  // A touch pins a further line of a set only while fewer than three are
+  // pinned.
   logic      [Ways-1:0] cmp_pinned_lines;
   logic                 cmp_room;
   logic                 cmp_blocked;
@@ -321,20 +336,15 @@ module frc_cache_tport
     end
     cmp_room = cmp_pinned_lines[cmp_way] || $countones(cmp_pinned_lines) < MaxPinnedLines;
 
-    cmp_blocked = 1'b0;
-    for (int entry = 0; entry < TileTags; entry++) begin
-      seq_t age;
-      age = cmp_seq_q - seq_q[entry];
-      cmp_blocked |= unpinned_touch[entry] && bank_q[entry] == cmp_bank_q
-                     && set_q[entry] == cmp_set_q && age != '0 && !age[SeqBits-1];
-    end
   end
+
+  assign cmp_blocked = cmp_touch_q && cmp_blocked_q;
 
   assign pin_now = cmp_live && cmp_touch_q && !cmp_pinned_q && cmp_present && !cmp_raise
                    && cmp_room && !cmp_blocked;
   assign cmp_holds = cmp_pinned_q || pin_now;
 
-  assign touch_cmp_o = cmp_valid_q && cmp_touch_q && !cmp_pinned_q;
+  assign touch_cmp_o = cmp_valid_q && cmp_touch_q && !cmp_pinned_q && !cmp_blocked_q;
   assign touch_cmp_bank_o = cmp_bank_q;
   assign touch_cmp_set_o = cmp_set_q;
 
