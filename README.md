@@ -52,7 +52,7 @@ to 120 with uniform jitter, and the quality targets are missed on some clips
 | 3:2 and 2:2 lock from frame differences, film times, repeats freed at once, release within one frame | cadence detector | `unit_cadence`, `top_film_*` |
 | Source list, exact rational phase by sequential divider, step 1/2 to 1/16, special cases, estimator-late rule, buffer ownership with reference counts and bank bits | sequencer | `unit_seq_*`, `check_phase`, `check_ownership` |
 | Programmable raster, frame-start stamps, per-frame release of the vertical total, PI lock servo measured at every input frame with a gain schedule and fractional line accumulator, variable refresh between panel limits | output timing | `unit_output`, `unit_lock`, `model_lock`, `top_lock_*`, `top_vrr_*` |
-| 2,048-tile cache with two window ports and two tile ports, out-of-order fills by tag, allocation rule of DR-02, invalidation, prefetch along coarse vectors and the refinement's reach | reference cache | `unit_cache` |
+| 2,048-tile cache with two window ports and two tile ports, out-of-order fills by tag, allocation rule of DR-02, touches that pin a line until its take (at most three pinned lines per set), six tiles in assembly per tile port, invalidation, prefetch along coarse vectors and the refinement's reach, a next-frame walk that survives the frame start | reference cache | `unit_cache` |
 | Two-pass 3D recursive search on 4x4 quarter-resolution blocks, eight candidates with a programmed penalty per kind, symmetric about the phase, fields in memory, global median | coarse estimator | `unit_coarse`, `check_fields` in every `top_motion_*` run |
 | Per-pixel search of the reference paper, four lanes of four segments, 32x32 register windows filled a tile at a time with reuse, patch reads around the clamped left result, C, H and V scored from bands, flat all-pairs compare | refinement | `unit_refine`, `unit_refine_fill` |
 | 3x3 componentwise vector median, divergence and residual occlusion decision, fade | median, occlusion | `unit_median` |
@@ -130,7 +130,7 @@ the make target that ran it.
 | Refinement tile requests per step and frame, 6-cycle hits, no port stall | 4.98 in the full-range pan, 7.8 to 12.2 on a field changing on every block, 16.4 on B in the small pan at k = 1 | | `make test`, `unit_refine` |
 | Refinement rate with tile answers about 105 cycles late | 0.916 pixels per clock, limited by 16 unanswered requests per port | | `make test`, `unit_refine` (tile_slow) |
 | Refinement, median and occlusion on a pair of each short quality clip | 32,768 vectors and 8,192 median and motion groups per clip match the model, refinement at 3.608 (pan) and 3.764 (crossing) pixels per clock | bit-exact | `make test`, `unit_refine` and `unit_median` (clip_pan, clip_cross) |
-| Tile port of the cache | a hit is answered 5 cycles after acceptance, one tile per cycle; 0.798 tiles per cycle with the interpolator's windows on the same side in 80% of cycles, 0.585 with windows in every cycle | | `make test`, `unit_cache` (tile_hits, tile_pressure_80, tile_pressure) |
+| Tile port of the cache | a hit is answered 5 cycles after acceptance, one tile per cycle; 0.966 tiles per cycle with the interpolator's windows on the same side in 80% of cycles, 0.870 with windows in every cycle | 0.8 | `make test`, `unit_cache` (tile_hits, tile_pressure_80, tile_pressure) |
 | Top level, motion cases that match the model in every vector field and output pixel | `top_motion_paper`, `top_motion_crossing`, `top_motion_fill_rresp`, `top_film_22_25`, `top_motion_half_phase`, `top_motion_thin_line`, `top_motion_field_wresp`, `top_motion_registers`, `top_quality_pan`, `top_quality_cross`, both `top_quality_*_long_line` cases, `top_film_still`, `top_vrr_rule`, eight random motion cases drawn once from a fixed seed (`top_motion_random_*`: pans at K = 0, 64 and in between, about zero and about C, with reduced and zero vertical search range, ends leaving the picture, crossings with every motion register drawn, 50 to 75 and 24 to 60), and 15 `_blank` twins at the start-time blanking (every `top_film_*`, `top_conv_50_62p5` and every listed `top_motion_*` case but `top_motion_late`) | bit-exact | `make test` |
 | Median and occlusion rate | 4.000 pixels per clock each | 4 | `make test`, `unit_median` |
 | Interpolator rate, uniform vectors, 6-cycle cache hit | 3.908 pixels per clock | 3.2 | `make test`, `unit_interp` (throughput) |
