@@ -101,7 +101,11 @@ module frc_cache_tags
   logic             [       Ways-1:0] valid_q     [NumTagBanks][NumSets];
   logic             [       Ways-1:0] pending_q   [NumTagBanks][NumSets];
   logic             [       Ways-1:0] bad_q       [NumTagBanks][NumSets];
-  pin_count_t                         pins_q      [NumTagBanks][NumSets][Ways];
+
+  // The pin counts are one packed vector, because a clear writes all of them
+  // in one cycle, which a memory of lines would turn into a write port per
+  // line.
+  pin_count_t       [NumTagBanks-1:0][NumSets-1:0][Ways-1:0] pins_q;
 
   // ==========================================================================
   // Registered writes, forwarded to later reads
@@ -511,21 +515,9 @@ module frc_cache_tags
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int bank = 0; bank < NumTagBanks; bank++) begin
-        for (int set = 0; set < NumSets; set++) begin
-          for (int w = 0; w < Ways; w++) begin
-            pins_q[bank][set][w] <= '0;
-          end
-        end
-      end
+      pins_q <= '0;
     end else if (pin_clear_i) begin
-      for (int bank = 0; bank < NumTagBanks; bank++) begin
-        for (int set = 0; set < NumSets; set++) begin
-          for (int w = 0; w < Ways; w++) begin
-            pins_q[bank][set][w] <= '0;
-          end
-        end
-      end
+      pins_q <= '0;
     end else begin
       for (int index = 0; index < PinEvents; index++) begin
         if (event_valid[index]) begin

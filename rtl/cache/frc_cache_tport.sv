@@ -123,14 +123,23 @@ module frc_cache_tport
     return start + offset;
   endfunction
 
+  // The eight banks of a side and column parity are chosen first, so that
+  // each sample comes from a fixed position.
   function automatic luma_t unpack_rows(luma_t old, row_mask_t rows, logic side, logic parity,
                                         frc_cache_row_t [NumDataBanks-1:0] data);
-    luma_t luma;
+    luma_t                            luma;
+    frc_cache_row_t [TileHeight-1:0] group;
+    unique case ({side, parity})
+      2'd0: group = data[TileHeight-1:0];
+      2'd1: group = data[2*TileHeight-1:TileHeight];
+      2'd2: group = data[3*TileHeight-1:2*TileHeight];
+      default: group = data[4*TileHeight-1:3*TileHeight];
+    endcase
     luma = old;
     for (int row = 0; row < TileHeight; row++) begin
       if (rows[row]) begin
         for (int col = 0; col < TileWidth; col++) begin
-          luma[row][col] = data[{side, parity, TileSubRowBits'(row)}][2*PixBits*col+:PixBits];
+          luma[row][col] = group[row][2*PixBits*col+:PixBits];
         end
       end
     end
