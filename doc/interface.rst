@@ -2774,13 +2774,14 @@ the port answers another request in that cycle.
 At most three lines of a set are pinned at any time, so a window or read miss
 always finds a way that no pin holds. A touch that would pin a line of its set
 that is not yet pinned waits while three lines of the set are pinned. A touch
-that finds its tile in a pinned line adds its pin whatever the count. Touches of one port
-keep their order per set. A touch that has not yet pinned its line holds back
-every later touch of the same port and set, hits on pinned lines included,
-until it has pinned its line. A waiting touch is looked up and handed to the
-allocator again until it can pin. A touch never waits for the interpolator.
-It waits only for a fill, for a pin of its set to be released and for older
-touches of its set.
+that finds its tile in a pinned line adds its pin whatever the count.
+
+Touches of one port keep their order per set. A touch that has not yet pinned
+its line holds back every later touch of the same port and set, hits on
+pinned lines included, until it has pinned its line. A waiting touch is
+looked up and handed to the allocator again until it can pin. A touch never
+waits for the interpolator. It waits only for a fill, for a pin of its set to
+be released and for older touches of its set.
 
 Takes
 ~~~~~
@@ -2977,9 +2978,9 @@ becomes Consumed.
 The walk is for the frame that starts, so it survives that frame start when
 the descriptor of the new frame names the A, B, k and copy that the walk
 sampled. Its queued and waiting tiles are then kept as requests of the new
-frame for rows 0 and 1. Coarse vectors asked for before the frame start and
-not yet answered are dropped, and their blocks are asked for again from the
-current field. The walk then goes on where it stopped, and block row r is
+frame for rows 0 and 1. Blocks whose coarse vector the walk has not taken in
+before the frame start are asked for again from the current field, and their
+earlier answers are dropped. The walk then goes on where it stopped, and block row r is
 walked once ``consume_row`` has reached r - 1. When the new descriptor differs,
 the walk is dropped and the new frame walks from row 0.
 

@@ -189,9 +189,6 @@ module frc_cache
   logic             [TilePorts-1:0][NumDataBanks-1:0] tile_bank_gnt;
   logic             [NumDataBanks-1:0]                tile_read;
   frc_cache_entry_t [NumDataBanks-1:0]                tile_read_entry;
-  logic             [TilePorts-1:0]                   touch_cmp;
-  frc_cache_tbank_t [TilePorts-1:0]                   touch_cmp_bank;
-  frc_cache_set_t   [TilePorts-1:0]                   touch_cmp_set;
   logic             [TilePorts-1:0]                   pin_inc;
   frc_cache_loc_t   [TilePorts-1:0]                   pin_inc_loc;
   logic             [TilePorts-1:0]                   pin_dec;
@@ -201,6 +198,7 @@ module frc_cache
   logic                                               alloc_pin;
   frc_cache_way_t                                     alloc_pin_way;
   frc_cache_loc_t                                     alloc_pin_loc;
+  logic                                               a1_valid;
   logic             [TilePorts-1:0][Ways-1:0]         tile_line_pinned;
   logic             [TilePorts-1:0]                 tile_hit;
   logic             [TilePorts-1:0]                 tile_miss;
@@ -249,9 +247,9 @@ module frc_cache
         .alloc_touch_o (demand_touch[NumPorts+port]),
         .alloc_rank_o  (demand_rank[NumPorts+port]),
         .result_pinned_i(result_pinned[NumPorts+port]),
-        .touch_cmp_o   (touch_cmp[port]),
-        .touch_cmp_bank_o(touch_cmp_bank[port]),
-        .touch_cmp_set_o(touch_cmp_set[port]),
+        .decide_i      (a1_valid),
+        .decide_bank_i (tag_write_bank),
+        .decide_set_i  (tag_write_set),
         .pin_inc_o     (pin_inc[port]),
         .pin_inc_loc_o (pin_inc_loc[port]),
         .pin_dec_o     (pin_dec[port]),
@@ -374,7 +372,6 @@ module frc_cache
   logic              [MaxBuffers-1:0] buf_wait;
   logic                               parked;
   frc_buf_t                           parked_buf;
-  logic                               a1_valid;
   frc_buf_t                           a1_buf;
   logic                               pf_wait;
   logic                               wait_drop;
@@ -493,9 +490,6 @@ module frc_cache
       .valid_i         (alloc_valid),
       .pending_i       (alloc_pending),
       .pinned_i        (alloc_pinned),
-      .touch_cmp_i     (touch_cmp),
-      .touch_cmp_bank_i(touch_cmp_bank),
-      .touch_cmp_set_i (touch_cmp_set),
       .pin_inc_i       (pin_inc),
       .pin_inc_loc_i   (pin_inc_loc),
       .write_o         (tag_write),

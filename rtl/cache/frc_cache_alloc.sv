@@ -51,10 +51,7 @@ module frc_cache_alloc
     input  logic             [Ways-1:0] pending_i,
     input  logic             [Ways-1:0] pinned_i,
 
-    // pins taken by tile port compares, this cycle and the one before
-    input  logic             [TilePorts-1:0] touch_cmp_i,
-    input  frc_cache_tbank_t [TilePorts-1:0] touch_cmp_bank_i,
-    input  frc_cache_set_t   [TilePorts-1:0] touch_cmp_set_i,
+    // pins taken by tile port compares in the cycle before
     input  logic             [TilePorts-1:0] pin_inc_i,
     input  frc_cache_loc_t   [TilePorts-1:0] pin_inc_loc_i,
 
@@ -222,31 +219,25 @@ module frc_cache_alloc
   logic             [Ways-1:0] of_next;
   logic             [Ways-1:0] stale;
   logic             [Ways-1:0] pinned;
-  logic                        hold_all;
   logic             [Ways-1:0] held;
   logic             [Ways-1:0] free;
   logic                        pin_room;
 
-  // A touch compare in this cycle may pin any way of its set, and a pin
-  // counted in the cycle before is not in the read yet. A touch pins a
-  // further line of a set only while fewer than three are pinned, so that a
-  // window miss always finds a way that no pin holds.
+  // A pin counted in the cycle before is not in the read yet. A tile port
+  // compare pins nothing in a set that is decided on in the same cycle. A
+  // touch pins a further line of a set only while fewer than three are
+  // pinned, so that a window miss always finds a way that no pin holds.
   always_comb begin
-    pinned   = pinned_i;
-    hold_all = 1'b0;
+    pinned = pinned_i;
     for (int port = 0; port < TilePorts; port++) begin
-      if (touch_cmp_i[port] && touch_cmp_bank_i[port] == write_bank_o
-          && touch_cmp_set_i[port] == a1_req_q.set) begin
-        hold_all = 1'b1;
-      end
       if (pin_inc_i[port] && pin_inc_loc_i[port].bank == write_bank_o
           && pin_inc_loc_i[port].set == a1_req_q.set) begin
         pinned[pin_inc_loc_i[port].way] = 1'b1;
       end
     end
-    held     = hold_all ? '1 : pinned;
+    held     = pinned;
     free     = ~held;
-    pin_room = !hold_all && $countones(pinned) < MaxPinnedLines;
+    pin_room = $countones(pinned) < MaxPinnedLines;
   end
 
   assign next_frame = cur_frame_i + 1'b1;
@@ -429,7 +420,7 @@ module frc_cache_alloc
   `FRC_COVER(TouchTakesCurrent, allocate && a1_touch_q && current[victim])
   `FRC_COVER(TouchFindsLine, pin_o && present)
   `FRC_COVER(WalkParked, park)
-  `FRC_COVER(ThreePinned, a1_valid_q && a1_touch_q && !present && !pin_room && !hold_all)
+  `FRC_COVER(ThreePinned, a1_valid_q && a1_touch_q && !present && !pin_room)
   `FRC_ASSERT(PrefetchKeepsRows, allocate && a1_prefetch_q |-> empty[victim] || consumed[victim])
   `FRC_ASSERT(DemandFirst, prefetch_ready_o |-> !demand_any)
   `FRC_ASSERT(TagFree, allocate |-> free_count_i != '0)

@@ -318,6 +318,8 @@ module frc_cache_prefetch
   // goes on to the next frame at once.
   logic           side_valid;
   block_t         side_head;
+  frc_tile_row_t  paired_row_q;
+  frc_block_col_t paired_col_q;
   logic           walking_q;
   frc_tile_row_t  walk_row_q;
   frc_block_col_t walk_col_q;
@@ -360,10 +362,10 @@ module frc_cache_prefetch
       // Blocks asked for but not yet paired are asked for again from the
       // field that becomes current.
       ahead_q <= 1'b0;
-      if (side_valid) begin
+      if (paired_row_q != walk_row_q || paired_col_q != walk_col_q) begin
         walking_q  <= 1'b1;
-        walk_row_q <= side_head.row;
-        walk_col_q <= side_head.col;
+        walk_row_q <= paired_row_q;
+        walk_col_q <= paired_col_q;
       end
     end else if (frame_start_i || carry_fail) begin
       walking_q  <= 1'b0;
@@ -459,6 +461,26 @@ module frc_cache_prefetch
   assign pair_stale = side_head.epoch != epoch_q || (side_head.ahead && side_head.gen != gen_q)
                       || withdraw;
   assign pair_pop   = pair_valid && (pair_stale || (f1_ready && !frame_start_i));
+
+  // The block after the last one of the next frame's walk that was paired
+  // with its vector, where that walk goes on after the frame start
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      paired_row_q <= '0;
+      paired_col_q <= '0;
+    end else if (ahead_begin) begin
+      paired_row_q <= '0;
+      paired_col_q <= '0;
+    end else if (pair_pop && !pair_stale && side_head.ahead) begin
+      if (side_head.col == last_col) begin
+        paired_row_q <= side_head.row + 1'b1;
+        paired_col_q <= '0;
+      end else begin
+        paired_row_q <= side_head.row;
+        paired_col_q <= side_head.col + 1'b1;
+      end
+    end
+  end
 
   // ==========================================================================
   // Displacement

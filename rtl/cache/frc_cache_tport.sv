@@ -60,10 +60,12 @@ module frc_cache_tport
     output frc_tile_row_t     alloc_rank_o,
     input  logic              result_pinned_i,
 
+    // set the allocator decides on in this cycle
+    input logic             decide_i,
+    input frc_cache_tbank_t decide_bank_i,
+    input frc_cache_set_t   decide_set_i,
+
     // pins
-    output logic             touch_cmp_o,
-    output frc_cache_tbank_t touch_cmp_bank_o,
-    output frc_cache_set_t   touch_cmp_set_o,
     output logic             pin_inc_o,
     output frc_cache_loc_t   pin_inc_loc_o,
     output logic             pin_dec_o,
@@ -347,15 +349,15 @@ module frc_cache_tport
 
   end
 
-  assign cmp_blocked = cmp_touch_q && cmp_blocked_q;
+  // The allocator may claim a line of the set it decides on, so a compare in
+  // that set pins nothing and the touch looks its tile up again.
+  assign cmp_blocked = cmp_touch_q && (cmp_blocked_q || (decide_i && decide_bank_i == cmp_bank_q
+                                                         && decide_set_i == cmp_set_q));
 
   assign pin_now = cmp_live && cmp_touch_q && !cmp_pinned_q && cmp_present && !cmp_raise
                    && cmp_room && !cmp_blocked;
   assign cmp_holds = cmp_pinned_q || pin_now;
 
-  assign touch_cmp_o = cmp_valid_q && cmp_touch_q && !cmp_pinned_q && !cmp_blocked_q;
-  assign touch_cmp_bank_o = cmp_bank_q;
-  assign touch_cmp_set_o = cmp_set_q;
 
   logic cmp_read;
   logic cmp_answer;
