@@ -2893,9 +2893,10 @@ allocation. A touch therefore takes a line that the interpolator has yet to
 read when no other line is free, and the interpolator then misses on it. A
 miss whose set has every way pinned or being filled takes no way and is
 handed over again by its port. A touch takes no way, and pins no unpinned
-line that holds its tile, while three lines of its set are pinned or a touch
-of a tile port compares its tags in the same set in that cycle. It is then
-handed over again. A prefetch of the frame being shown
+line that holds its tile, while three lines of its set are pinned. It is then
+handed over again. A touch whose tag compare falls in the cycle in which the
+allocator decides on the same set pins nothing and looks its tile up again,
+so the allocator never claims a line that a compare pins in the same cycle. A prefetch of the frame being shown
 that finds no empty or consumed way is dropped, and so is such a prefetch
 when 4 or fewer fill tags are free, so prefetches never hold up a miss. A
 prefetch of the walk of the next frame that finds no way, or too few fill
