@@ -175,95 +175,95 @@ module frc_cache
   // ==========================================================================
   // Tile ports
   // ==========================================================================
-  logic             [TilePorts-1:0]                 tile_lookup_valid;
-  frc_cache_tbank_t [TilePorts-1:0]                 tile_lookup_bank;
-  frc_cache_set_t   [TilePorts-1:0]                 tile_lookup_set;
-  logic             [TilePorts-1:0]                 tile_lookup_gnt;
-  frc_cache_tag_t   [TilePorts-1:0][      Ways-1:0] tile_line_tag;
-  logic             [TilePorts-1:0][      Ways-1:0] tile_line_valid;
-  logic             [TilePorts-1:0][      Ways-1:0] tile_line_pending;
-  logic             [TilePorts-1:0][      Ways-1:0] tile_line_bad;
-  logic             [TilePorts-1:0][NumDataBanks-1:0] tile_bank_free;
-  logic             [TilePorts-1:0][NumDataBanks-1:0] tile_bank_req;
-  frc_cache_entry_t [TilePorts-1:0][NumDataBanks-1:0] tile_bank_entry;
-  logic             [TilePorts-1:0][NumDataBanks-1:0] tile_bank_gnt;
-  logic             [NumDataBanks-1:0]                tile_read;
-  frc_cache_entry_t [NumDataBanks-1:0]                tile_read_entry;
-  logic             [TilePorts-1:0]                   pin_inc;
-  frc_cache_loc_t   [TilePorts-1:0]                   pin_inc_loc;
-  logic             [TilePorts-1:0]                   pin_dec;
-  frc_cache_loc_t   [TilePorts-1:0]                   pin_dec_loc;
-  frc_cache_loc_t   [TilePorts-1:0]                   take_loc;
-  logic             [TilePorts-1:0]                   take_bad;
-  logic                                               alloc_pin;
-  frc_cache_way_t                                     alloc_pin_way;
-  frc_cache_loc_t                                     alloc_pin_loc;
-  logic                                               a1_valid;
-  logic             [TilePorts-1:0][Ways-1:0]         tile_line_pinned;
-  logic             [TilePorts-1:0]                 tile_hit;
-  logic             [TilePorts-1:0]                 tile_miss;
-  logic             [ NumQuads-1:0]                 window_near;
+  logic             [   TilePorts-1:0]                   tile_lookup_valid;
+  frc_cache_tbank_t [   TilePorts-1:0]                   tile_lookup_bank;
+  frc_cache_set_t   [   TilePorts-1:0]                   tile_lookup_set;
+  logic             [   TilePorts-1:0]                   tile_lookup_gnt;
+  frc_cache_tag_t   [   TilePorts-1:0][        Ways-1:0] tile_line_tag;
+  logic             [   TilePorts-1:0][        Ways-1:0] tile_line_valid;
+  logic             [   TilePorts-1:0][        Ways-1:0] tile_line_pending;
+  logic             [   TilePorts-1:0][        Ways-1:0] tile_line_bad;
+  logic             [   TilePorts-1:0][NumDataBanks-1:0] tile_bank_free;
+  logic             [   TilePorts-1:0][NumDataBanks-1:0] tile_bank_req;
+  frc_cache_entry_t [   TilePorts-1:0][NumDataBanks-1:0] tile_bank_entry;
+  logic             [   TilePorts-1:0][NumDataBanks-1:0] tile_bank_gnt;
+  logic             [NumDataBanks-1:0]                   tile_read;
+  frc_cache_entry_t [NumDataBanks-1:0]                   tile_read_entry;
+  logic             [   TilePorts-1:0]                   pin_inc;
+  frc_cache_loc_t   [   TilePorts-1:0]                   pin_inc_loc;
+  logic             [   TilePorts-1:0]                   pin_dec;
+  frc_cache_loc_t   [   TilePorts-1:0]                   pin_dec_loc;
+  frc_cache_loc_t   [   TilePorts-1:0]                   take_loc;
+  logic             [   TilePorts-1:0]                   take_bad;
+  logic                                                  alloc_pin;
+  frc_cache_way_t                                        alloc_pin_way;
+  frc_cache_loc_t                                        alloc_pin_loc;
+  logic                                                  a1_valid;
+  logic             [   TilePorts-1:0][        Ways-1:0] tile_line_pinned;
+  logic             [   TilePorts-1:0]                   tile_hit;
+  logic             [   TilePorts-1:0]                   tile_miss;
+  logic             [    NumQuads-1:0]                   window_near;
 
-  logic                                             claim;
-  frc_cache_way_t                                   claim_way;
-  frc_cache_loc_t                                   claim_loc;
-  logic                                             done;
-  frc_cache_loc_t                                   done_loc;
+  logic                                                  claim;
+  frc_cache_way_t                                        claim_way;
+  frc_cache_loc_t                                        claim_loc;
+  logic                                                  done;
+  frc_cache_loc_t                                        done_loc;
 
   for (genvar port = 0; port < TilePorts; port++) begin : gen_tport
     frc_cache_tport u_tport (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .width_i       (cfg_i.width),
-        .height_i      (cfg_i.height),
-        .buf_bank_i    (buf_bank_i),
-        .cur_frame_i   (frame_q),
-        .motion_start_i(motion_start_i),
-        .req_valid_i   (tile_req_valid_i[port]),
-        .req_ready_o   (tile_req_ready_o[port]),
-        .req_i         (tile_req_i[port]),
-        .rsp_valid_o   (tile_rsp_valid_o[port]),
-        .rsp_o         (tile_rsp_o[port]),
-        .lookup_valid_o(tile_lookup_valid[port]),
-        .lookup_bank_o (tile_lookup_bank[port]),
-        .lookup_set_o  (tile_lookup_set[port]),
-        .lookup_gnt_i  (tile_lookup_gnt[port]),
-        .line_tag_i    (tile_line_tag[port]),
-        .line_valid_i  (tile_line_valid[port]),
-        .line_pending_i(tile_line_pending[port]),
-        .line_bad_i    (tile_line_bad[port]),
-        .line_pinned_i (tile_line_pinned[port]),
-        .pin_seen_i    (pin_inc),
-        .pin_seen_loc_i(pin_inc_loc),
-        .alloc_pin_i   (alloc_pin),
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .width_i        (cfg_i.width),
+        .height_i       (cfg_i.height),
+        .buf_bank_i     (buf_bank_i),
+        .cur_frame_i    (frame_q),
+        .motion_start_i (motion_start_i),
+        .req_valid_i    (tile_req_valid_i[port]),
+        .req_ready_o    (tile_req_ready_o[port]),
+        .req_i          (tile_req_i[port]),
+        .rsp_valid_o    (tile_rsp_valid_o[port]),
+        .rsp_o          (tile_rsp_o[port]),
+        .lookup_valid_o (tile_lookup_valid[port]),
+        .lookup_bank_o  (tile_lookup_bank[port]),
+        .lookup_set_o   (tile_lookup_set[port]),
+        .lookup_gnt_i   (tile_lookup_gnt[port]),
+        .line_tag_i     (tile_line_tag[port]),
+        .line_valid_i   (tile_line_valid[port]),
+        .line_pending_i (tile_line_pending[port]),
+        .line_bad_i     (tile_line_bad[port]),
+        .line_pinned_i  (tile_line_pinned[port]),
+        .pin_seen_i     (pin_inc),
+        .pin_seen_loc_i (pin_inc_loc),
+        .alloc_pin_i    (alloc_pin),
         .alloc_pin_loc_i(alloc_pin_loc),
-        .claim_i       (claim),
-        .claim_loc_i   (claim_loc),
-        .done_i        (done),
-        .done_loc_i    (done_loc),
-        .alloc_valid_o (demand_valid[NumPorts+port]),
-        .alloc_ready_i (demand_ready[NumPorts+port]),
-        .alloc_o       (demand[NumPorts+port]),
-        .alloc_touch_o (demand_touch[NumPorts+port]),
-        .alloc_rank_o  (demand_rank[NumPorts+port]),
+        .claim_i        (claim),
+        .claim_loc_i    (claim_loc),
+        .done_i         (done),
+        .done_loc_i     (done_loc),
+        .alloc_valid_o  (demand_valid[NumPorts+port]),
+        .alloc_ready_i  (demand_ready[NumPorts+port]),
+        .alloc_o        (demand[NumPorts+port]),
+        .alloc_touch_o  (demand_touch[NumPorts+port]),
+        .alloc_rank_o   (demand_rank[NumPorts+port]),
         .result_pinned_i(result_pinned[NumPorts+port]),
-        .decide_i      (a1_valid),
-        .decide_bank_i (tag_write_bank),
-        .decide_set_i  (tag_write_set),
-        .pin_inc_o     (pin_inc[port]),
-        .pin_inc_loc_o (pin_inc_loc[port]),
-        .pin_dec_o     (pin_dec[port]),
-        .pin_dec_loc_o (pin_dec_loc[port]),
-        .take_loc_o    (take_loc[port]),
-        .take_bad_i    (take_bad[port]),
-        .bank_free_i   (tile_bank_free[port]),
-        .bank_req_o    (tile_bank_req[port]),
-        .bank_entry_o  (tile_bank_entry[port]),
-        .bank_gnt_i    (tile_bank_gnt[port]),
-        .window_near_i (window_near),
-        .bank_data_i   (read_data),
-        .hit_o         (tile_hit[port]),
-        .miss_o        (tile_miss[port])
+        .decide_i       (a1_valid),
+        .decide_bank_i  (tag_write_bank),
+        .decide_set_i   (tag_write_set),
+        .pin_inc_o      (pin_inc[port]),
+        .pin_inc_loc_o  (pin_inc_loc[port]),
+        .pin_dec_o      (pin_dec[port]),
+        .pin_dec_loc_o  (pin_dec_loc[port]),
+        .take_loc_o     (take_loc[port]),
+        .take_bad_i     (take_bad[port]),
+        .bank_free_i    (tile_bank_free[port]),
+        .bank_req_o     (tile_bank_req[port]),
+        .bank_entry_o   (tile_bank_entry[port]),
+        .bank_gnt_i     (tile_bank_gnt[port]),
+        .window_near_i  (window_near),
+        .bank_data_i    (read_data),
+        .hit_o          (tile_hit[port]),
+        .miss_o         (tile_miss[port])
     );
   end
 

@@ -52,8 +52,8 @@ module frc_cache_alloc
     input  logic             [Ways-1:0] pinned_i,
 
     // pins taken by tile port compares in the cycle before
-    input  logic             [TilePorts-1:0] pin_inc_i,
-    input  frc_cache_loc_t   [TilePorts-1:0] pin_inc_loc_i,
+    input logic           [TilePorts-1:0] pin_inc_i,
+    input frc_cache_loc_t [TilePorts-1:0] pin_inc_loc_i,
 
     // tag write
     output logic                        write_o,
@@ -125,16 +125,16 @@ module frc_cache_alloc
   // The tag count seen here does not yet include an allocation in A1. A
   // waiting walk request is not taken behind another prefetch, because the
   // one place where it can wait may be needed by that one.
-  logic              same_set;
-  logic              a1_prefetch_busy;
-  logic              parked_ok;
+  logic same_set;
+  logic a1_prefetch_busy;
+  logic parked_ok;
 
   assign a1_prefetch_busy = a1_valid_q && a1_prefetch_q;
-  assign parked_ok   = parked_q && !park && !a1_prefetch_busy;
+  assign parked_ok = parked_q && !park && !a1_prefetch_busy;
   assign prefetch_ok = prefetch_valid_i && !parked_q && !park
                        && (!prefetch_wait_i || !a1_prefetch_busy)
                        && (prefetch_wait_i || 32'(free_count_i) > DemandTags + 32'(a1_valid_q));
-  assign chosen      = demand_any ? demand_i[demand_port] : parked_ok ? parked_req_q : prefetch_i;
+  assign chosen = demand_any ? demand_i[demand_port] : parked_ok ? parked_req_q : prefetch_i;
 
   // Two decisions on one set are a cycle apart, so a decision never has to
   // see the one made in the cycle before it.
@@ -196,7 +196,7 @@ module frc_cache_alloc
   end
 
   assign a1_valid_o = a1_valid_q;
-  assign a1_buf_o   = a1_req_q.tile.buf_idx;
+  assign a1_buf_o = a1_req_q.tile.buf_idx;
 
   assign idle_o = !a1_valid_q;
 
@@ -246,17 +246,17 @@ module frc_cache_alloc
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
       logic same_frame;
-      same_frame  = tag_i[w].frame == cur_frame_i;
-      of_next[w]  = tag_i[w].frame == next_frame;
-      ahead[w]    = valid_i[w] && next_open_i && of_next[w];
-      match[w]    = (valid_i[w] || pending_i[w]) && tag_i[w].tile == a1_req_q.tile;
-      empty[w]    = !valid_i[w] && !pending_i[w] && free[w];
+      same_frame = tag_i[w].frame == cur_frame_i;
+      of_next[w] = tag_i[w].frame == next_frame;
+      ahead[w] = valid_i[w] && next_open_i && of_next[w];
+      match[w] = (valid_i[w] || pending_i[w]) && tag_i[w].tile == a1_req_q.tile;
+      empty[w] = !valid_i[w] && !pending_i[w] && free[w];
       consumed[w] = valid_i[w] && free[w] && !ahead[w]
                     && (!same_frame || tag_i[w].use_row < cur_row_i);
       later[w]    = valid_i[w] && free[w]
                     && (ahead[w] || (same_frame && tag_i[w].use_row > cur_row_i));
-      current[w]  = valid_i[w] && free[w] && same_frame && tag_i[w].use_row == cur_row_i;
-      stale[w]    = tag_i[w].frame != a1_frame || tag_i[w].use_row < a1_row_q;
+      current[w] = valid_i[w] && free[w] && same_frame && tag_i[w].use_row == cur_row_i;
+      stale[w] = tag_i[w].frame != a1_frame || tag_i[w].use_row < a1_row_q;
     end
   end
 
@@ -358,7 +358,7 @@ module frc_cache_alloc
     end
   end
 
-  assign parked_o     = parked_q;
+  assign parked_o = parked_q;
   assign parked_buf_o = parked_req_q.tile.buf_idx;
 
   // A touch pins the line it allocates or finds

@@ -419,7 +419,13 @@ module frc_cache_prefetch
   logic      f1_ready;
   block_t    block_new;
 
-  assign block_new = '{row: walk_row_q, col: walk_col_q, ahead: ahead_q, gen: gen_q, epoch: epoch_q};
+  assign block_new = '{
+          row: walk_row_q,
+          col: walk_col_q,
+          ahead: ahead_q,
+          gen: gen_q,
+          epoch: epoch_q
+      };
 
   frc_fifo #(
       .Width($bits(block_t)),
@@ -460,7 +466,7 @@ module frc_cache_prefetch
   assign pair_valid = side_valid && vector_valid;
   assign pair_stale = side_head.epoch != epoch_q || (side_head.ahead && side_head.gen != gen_q)
                       || withdraw;
-  assign pair_pop   = pair_valid && (pair_stale || (f1_ready && !frame_start_i));
+  assign pair_pop = pair_valid && (pair_stale || (f1_ready && !frame_start_i));
 
   // The block after the last one of the next frame's walk that was paired
   // with its vector, where that walk goes on after the frame start

@@ -39,13 +39,13 @@ module frc_cache_tags
     output logic           [TilePorts-1:0] take_bad_o,
 
     // pins
-    input  logic                           pin_clear_i,
-    input  logic           [TilePorts-1:0] pin_inc_i,
-    input  frc_cache_loc_t [TilePorts-1:0] pin_inc_loc_i,
-    input  logic           [TilePorts-1:0] pin_dec_i,
-    input  frc_cache_loc_t [TilePorts-1:0] pin_dec_loc_i,
-    input  logic                           alloc_pin_i,
-    input  frc_cache_way_t                 alloc_pin_way_i,
+    input logic                           pin_clear_i,
+    input logic           [TilePorts-1:0] pin_inc_i,
+    input frc_cache_loc_t [TilePorts-1:0] pin_inc_loc_i,
+    input logic           [TilePorts-1:0] pin_dec_i,
+    input frc_cache_loc_t [TilePorts-1:0] pin_dec_loc_i,
+    input logic                           alloc_pin_i,
+    input frc_cache_way_t                 alloc_pin_way_i,
 
     // allocator read
     input  logic                        alloc_read_i,
@@ -98,9 +98,9 @@ module frc_cache_tags
   // ==========================================================================
   // Line state
   // ==========================================================================
-  logic             [       Ways-1:0] valid_q     [NumTagBanks][NumSets];
-  logic             [       Ways-1:0] pending_q   [NumTagBanks][NumSets];
-  logic             [       Ways-1:0] bad_q       [NumTagBanks][NumSets];
+  logic             [       Ways-1:0]                        valid_q     [NumTagBanks][NumSets];
+  logic             [       Ways-1:0]                        pending_q   [NumTagBanks][NumSets];
+  logic             [       Ways-1:0]                        bad_q       [NumTagBanks][NumSets];
 
   // The pin counts are one packed vector, because a clear writes all of them
   // in one cycle, which a memory of lines would turn into a write port per
@@ -115,16 +115,16 @@ module frc_cache_tags
   // own. A read then misses the last two writes, which are held in wr_tag_q
   // (the newer) and old_tag_q. Every write is a whole set, so a held row
   // replaces the RAM output outright.
-  logic             [NumTagBanks-1:0] ram_write_q;
-  frc_cache_set_t                     ram_set_q;
-  tag_row_t                           ram_tag_q;
+  logic             [NumTagBanks-1:0]                        ram_write_q;
+  frc_cache_set_t                                            ram_set_q;
+  tag_row_t                                                  ram_tag_q;
 
-  logic                               wr_valid_q;
-  frc_cache_tbank_t                   wr_bank_q;
-  frc_cache_set_t                     wr_set_q;
-  tag_row_t                           wr_tag_q;
+  logic                                                      wr_valid_q;
+  frc_cache_tbank_t                                          wr_bank_q;
+  frc_cache_set_t                                            wr_set_q;
+  tag_row_t                                                  wr_tag_q;
 
-  tag_row_t                           old_tag_q;
+  tag_row_t                                                  old_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -415,7 +415,7 @@ module frc_cache_tags
   logic [Ways-1:0] alloc_pinned_q;
   logic            done_here;
 
-  assign done_here  = done_i && done_loc_i.bank == alloc_bank_i && done_loc_i.set == alloc_set_i;
+  assign done_here = done_i && done_loc_i.bank == alloc_bank_i && done_loc_i.set == alloc_set_i;
 
   always_comb begin
     alloc_valid_d   = valid_q[alloc_bank_i][alloc_set_i];
@@ -648,8 +648,9 @@ module frc_cache_tags
   // ==========================================================================
   // Assertions
   // ==========================================================================
-  `FRC_ASSERT(NoReadOfDecidedSet,
-              alloc_read_i && !sweep_read && write_i |-> {alloc_bank_i, alloc_set_i} != {write_bank_i, write_set_i})
+  `FRC_ASSERT(
+      NoReadOfDecidedSet,
+      alloc_read_i && !sweep_read && write_i |-> {alloc_bank_i, alloc_set_i} != {write_bank_i, write_set_i})
   `FRC_ASSERT(ClaimNotPending, claim_i |-> !pending_q[write_bank_i][write_set_i][claim_way_i])
   `FRC_ASSERT(ClaimWithWrite, claim_i |-> write_i)
   `FRC_ASSERT(DoneWasPending, done_i |-> pending_q[done_loc_i.bank][done_loc_i.set][done_loc_i.way])
@@ -669,16 +670,18 @@ module frc_cache_tags
   `FRC_ASSERT(InvalReadyNoFill, inval_ready_o |-> !fill_busy_i[BufSelBits'(inval_buf_q)])
   `FRC_ASSERT(InvalHeld, inv_state_q != InvIdle |-> inval_valid_i && inval_buf_i == inval_buf_q)
   for (genvar port = 0; port < TilePorts; port++) begin : gen_pin_checks
-    `FRC_ASSERT(TakeOfPinnedLine, pin_dec_i[port] && !pin_clear_i
+    `FRC_ASSERT(TakeOfPinnedLine,
+                pin_dec_i[port] && !pin_clear_i
                                   |-> pins_q[pin_dec_loc_i[port].bank][pin_dec_loc_i[port].set][pin_dec_loc_i[port].way] != '0)
-    `FRC_ASSERT(PinCountBound, pin_inc_i[port] && !pin_clear_i
+    `FRC_ASSERT(PinCountBound,
+                pin_inc_i[port] && !pin_clear_i
                                |-> pins_q[pin_inc_loc_i[port].bank][pin_inc_loc_i[port].set][pin_inc_loc_i[port].way] != '1)
   end
 
   `FRC_ASSERT(ClaimUnpinned, claim_i |-> pins_q[write_bank_i][write_set_i][claim_way_i] == '0)
-  `FRC_ASSERT(PinOnlyOnLine,
-              alloc_pin_i |-> valid_q[write_bank_i][write_set_i][alloc_pin_way_i]
-                              || pending_q[write_bank_i][write_set_i][alloc_pin_way_i] || claim_i)
+  `FRC_ASSERT(
+      PinOnlyOnLine,
+      alloc_pin_i |-> valid_q[write_bank_i][write_set_i][alloc_pin_way_i] || pending_q[write_bank_i][write_set_i][alloc_pin_way_i] || claim_i)
   `FRC_COVER(SweepDone, inval_ready_o)
   `FRC_COVER(TileClash, tile_clash)
   `FRC_COVER(LookupConflict, lookup_valid_i != '0 && (lookup_valid_i & ~lookup_gnt_o) != '0)

@@ -66,12 +66,12 @@ module frc_cache_tport
     input frc_cache_set_t   decide_set_i,
 
     // pins
-    output logic             pin_inc_o,
-    output frc_cache_loc_t   pin_inc_loc_o,
-    output logic             pin_dec_o,
-    output frc_cache_loc_t   pin_dec_loc_o,
-    output frc_cache_loc_t   take_loc_o,
-    input  logic             take_bad_i,
+    output logic           pin_inc_o,
+    output frc_cache_loc_t pin_inc_loc_o,
+    output logic           pin_dec_o,
+    output frc_cache_loc_t pin_dec_loc_o,
+    output frc_cache_loc_t take_loc_o,
+    input  logic           take_bad_i,
 
     // data banks
     input  logic             [NumDataBanks-1:0] bank_free_i,
@@ -129,9 +129,11 @@ module frc_cache_tport
   // each sample comes from a fixed position.
   function automatic luma_t unpack_rows(luma_t old, row_mask_t rows, logic side, logic parity,
                                         frc_cache_row_t [NumDataBanks-1:0] data);
-    luma_t                            luma;
+    luma_t                           luma;
     frc_cache_row_t [TileHeight-1:0] group;
-    unique case ({side, parity})
+    unique case ({
+      side, parity
+    })
       2'd0: group = data[TileHeight-1:0];
       2'd1: group = data[2*TileHeight-1:TileHeight];
       2'd2: group = data[3*TileHeight-1:2*TileHeight];
@@ -153,17 +155,17 @@ module frc_cache_tport
   // ==========================================================================
   // The requester never reuses a tag before its answer, so a request takes
   // the entry of its own tag and the port is never full.
-  entry_state_e                    state_q [TileTags];
-  frc_tile_op_e                    op_q    [TileTags];
-  frc_tile_row_t                   rank_q  [TileTags];
+  entry_state_e                    state_q    [TileTags];
+  frc_tile_op_e                    op_q       [TileTags];
+  frc_tile_row_t                   rank_q     [TileTags];
   logic             [TileTags-1:0] first_q;
   logic             [TileTags-1:0] pinned_q;
-  frc_tile_t                       tile_q  [TileTags];
-  frc_cache_tbank_t                bank_q  [TileTags];
-  frc_cache_set_t                  set_q   [TileTags];
-  frc_cache_way_t                  way_q   [TileTags];
+  frc_tile_t                       tile_q     [TileTags];
+  frc_cache_tbank_t                bank_q     [TileTags];
+  frc_cache_set_t                  set_q      [TileTags];
+  frc_cache_way_t                  way_q      [TileTags];
   logic             [TileTags-1:0] bad_q;
-  seq_t                            seq_q   [TileTags];
+  seq_t                            seq_q      [TileTags];
   seq_t                            next_seq_q;
   logic                            alive_q;
   logic                            accept;
@@ -330,9 +332,9 @@ module frc_cache_tport
                      || line_tag_i[cmp_way].use_row < cmp_rank_q;
   // A touch pins a further line of a set only while fewer than three are
   // pinned.
-  logic      [Ways-1:0] cmp_pinned_lines;
-  logic                 cmp_room;
-  logic                 cmp_blocked;
+  logic [Ways-1:0] cmp_pinned_lines;
+  logic            cmp_room;
+  logic            cmp_blocked;
 
   always_comb begin
     cmp_pinned_lines = line_pinned_i;
@@ -481,23 +483,23 @@ module frc_cache_tport
   // Several tiles collect their rows at once. Each row goes to the oldest
   // slot that wants its bank, so a tile held up by a window leaves the
   // other banks to the tiles behind it.
-  logic             [AsmSlots-1:0]                 slot_valid_q;
-  frc_tile_tag_t    [AsmSlots-1:0]                 slot_tag_q;
-  logic             [AsmSlots-1:0]                 slot_side_q;
-  logic             [AsmSlots-1:0]                 slot_parity_q;
-  frc_cache_entry_t [AsmSlots-1:0]                 slot_entry_q;
-  frc_cache_tbank_t [AsmSlots-1:0]                 slot_bank_q;
-  logic             [AsmSlots-1:0]                 slot_err_q;
-  row_mask_t        [AsmSlots-1:0]                 slot_done_q;
-  row_mask_t        [AsmSlots-1:0]                 slot_got_q;
-  row_mask_t        [AsmSlots-1:0]                 slot_arrive_q;
-  luma_t            [AsmSlots-1:0]                 slot_luma_q;
-  logic             [AsmSlots-1:0][AsmSlots-1:0]   older_q;
+  logic             [AsmSlots-1:0]               slot_valid_q;
+  frc_tile_tag_t    [AsmSlots-1:0]               slot_tag_q;
+  logic             [AsmSlots-1:0]               slot_side_q;
+  logic             [AsmSlots-1:0]               slot_parity_q;
+  frc_cache_entry_t [AsmSlots-1:0]               slot_entry_q;
+  frc_cache_tbank_t [AsmSlots-1:0]               slot_bank_q;
+  logic             [AsmSlots-1:0]               slot_err_q;
+  row_mask_t        [AsmSlots-1:0]               slot_done_q;
+  row_mask_t        [AsmSlots-1:0]               slot_got_q;
+  row_mask_t        [AsmSlots-1:0]               slot_arrive_q;
+  luma_t            [AsmSlots-1:0]               slot_luma_q;
+  logic             [AsmSlots-1:0][AsmSlots-1:0] older_q;
 
-  row_mask_t        [AsmSlots-1:0]                 win;
-  row_mask_t        [AsmSlots-1:0]                 gnt;
-  logic             [AsmSlots-1:0]                 slot_full;
-  logic             [AsmSlots-1:0]                 slot_drop;
+  row_mask_t        [AsmSlots-1:0]               win;
+  row_mask_t        [AsmSlots-1:0]               gnt;
+  logic             [AsmSlots-1:0]               slot_full;
+  logic             [AsmSlots-1:0]               slot_drop;
 
   always_comb begin
     bank_req_o   = '0;
@@ -531,19 +533,19 @@ module frc_cache_tport
       slot_full[slot] = slot_valid_q[slot] && (slot_got_q[slot] | slot_arrive_q[slot]) == '1;
       slot_drop[slot] = slot_valid_q[slot] && !slot_full[slot] && claim_q
                         && claim_loc_q == frc_cache_loc_t'{
-                               slot_bank_q[slot],
-                               slot_entry_q[slot][EntryBits-2:WayBits],
-                               slot_entry_q[slot][WayBits-1:0]
-                           };
+          slot_bank_q[slot],
+          slot_entry_q[slot][EntryBits-2:WayBits],
+          slot_entry_q[slot][WayBits-1:0]
+      };
     end
   end
 
   // Oldest complete tile, then a touch answer
-  logic                    answer_slot;
-  slot_t                   answer_index;
-  logic                    answer_touch;
-  frc_tile_tag_t           answer_turn_q;
-  frc_tile_tag_t           answer_pick;
+  logic          answer_slot;
+  slot_t         answer_index;
+  logic          answer_touch;
+  frc_tile_tag_t answer_turn_q;
+  frc_tile_tag_t answer_pick;
 
   always_comb begin
     answer_slot  = 1'b0;
@@ -766,7 +768,7 @@ module frc_cache_tport
       if (accept) begin
         state_q[req_i.tag]  <= req_i.op == TileTake ? EntTake
                                : (req_i.op == TileTouch && motion_start_i) ? EntFree : EntLookup;
-        first_q[req_i.tag]  <= req_i.op != TileTake;
+        first_q[req_i.tag] <= req_i.op != TileTake;
         pinned_q[req_i.tag] <= 1'b0;
       end
     end
@@ -805,10 +807,10 @@ module frc_cache_tport
 
   always_ff @(posedge clk_i) begin
     if (answer_slot) begin
-      rsp_o.tag  <= slot_tag_q[answer_index];
-      rsp_o.op   <= op_q[slot_tag_q[answer_index]];
-      rsp_o.err  <= slot_err_q[answer_index];
-      rsp_o.way  <= slot_entry_q[answer_index][WayBits-1:0];
+      rsp_o.tag <= slot_tag_q[answer_index];
+      rsp_o.op <= op_q[slot_tag_q[answer_index]];
+      rsp_o.err <= slot_err_q[answer_index];
+      rsp_o.way <= slot_entry_q[answer_index][WayBits-1:0];
       rsp_o.luma <= unpack_rows(
           slot_luma_q[answer_index],
           slot_arrive_q[answer_index],
@@ -843,8 +845,9 @@ module frc_cache_tport
   `FRC_ASSERT(AllocOwn, alloc_valid_q && !alloc_touch_q |-> state_q[alloc_tag_q] == EntSent)
   `FRC_ASSERT(PinnedTouchFinds, cmp_live && cmp_touch_q && cmp_pinned_q |-> cmp_present)
   `FRC_ASSERT(OneAnswer, !(answer_slot && answer_touch))
-  `FRC_ASSERT(SlotGrantOnce, (gnt[0] & gnt[1]) == '0 || slot_side_q[0] != slot_side_q[1]
-                             || slot_parity_q[0] != slot_parity_q[1])
+  `FRC_ASSERT(
+      SlotGrantOnce,
+      (gnt[0] & gnt[1]) == '0 || slot_side_q[0] != slot_side_q[1] || slot_parity_q[0] != slot_parity_q[1])
   `FRC_ASSERT_KNOWN(RspValidKnown, rsp_valid_o)
   `FRC_COVER(HitBehindMiss, answer_slot && waiting != '0)
   `FRC_COVER(RowsOverCycles, slot_valid_q[0] && slot_done_q[0] != '0 && !slot_full[0])

@@ -449,7 +449,7 @@ module frc_top
 
   // The refinement does not report its busy frame yet, so the walk of the
   // next frame starts once the current walk is done and the field is ready.
-  assign refine_busy = 1'b0;
+  assign refine_busy  = 1'b0;
 
   frc_refine u_refine (
       .clk_i           (clk_core_i),
