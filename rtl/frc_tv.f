@@ -52,12 +52,15 @@ interp/frc_interp_geom.sv
 interp/frc_outbuf.sv
 interp/frc_rescue.sv
 refine/frc_refine.sv
+refine/frc_refine_ahead.sv
 refine/frc_refine_band.sv
 refine/frc_refine_band_cut.sv
 refine/frc_refine_fill.sv
 refine/frc_refine_lane.sv
 refine/frc_refine_loop.sv
 refine/frc_refine_patch.sv
+refine/frc_refine_plan.sv
+refine/frc_refine_touch.sv
 refine/frc_refine_prep.sv
 refine/frc_refine_walk.sv
 refine/frc_refine_win.sv

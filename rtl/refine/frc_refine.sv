@@ -8,7 +8,9 @@ module frc_refine
   import frc_pkg::*;
   import frc_reg_pkg::*;
   import frc_refine_pkg::*;
-(
+#(
+    parameter int unsigned TouchSteps = 8
+) (
     input logic      clk_i,
     // Assertions sample the reset in their disable condition.
     /* verilator lint_off SYNCASYNCNET */
@@ -42,7 +44,8 @@ module frc_refine
     input  logic            out_ready_i,
     output frc_refine_out_t out_o,
 
-    output frc_events_t events_o
+    output frc_events_t events_o,
+    output logic        refine_busy_o
 );
 
   localparam int unsigned OutDepth = 8;
@@ -122,9 +125,16 @@ module frc_refine
   // ==========================================================================
   // Coarse vectors and block tables
   // ==========================================================================
+  logic             walk_valid;
+  logic             walk_ready;
+  frc_refine_blk_t  walk_blk;
   logic             blk_valid;
   logic             blk_ready;
   frc_refine_blk_t  blk;
+  logic       [1:0]                      touch_valid;
+  logic       [1:0]                      touch_ready;
+  frc_reach_t [1:0][RefineSegs-1:0]      touch_reach;
+  frc_tile_row_t                         touch_rank;
   logic             desc_valid;
   logic             desc_ready;
   frc_refine_desc_t desc;
@@ -143,9 +153,30 @@ module frc_refine
       .cvec_req_col_o  (cvec_req_col_o),
       .cvec_rsp_valid_i(cvec_rsp_valid_i),
       .cvec_rsp_i      (cvec_rsp_i),
-      .blk_valid_o     (blk_valid),
-      .blk_ready_i     (blk_ready),
-      .blk_o           (blk)
+      .blk_valid_o     (walk_valid),
+      .blk_ready_i     (walk_ready),
+      .blk_o           (walk_blk)
+  );
+
+  frc_refine_ahead #(
+      .TouchSteps(TouchSteps)
+  ) u_ahead (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush),
+      .k_i         (k_q),
+      .search_x_i  (search_x_q),
+      .search_y_i  (search_y_q),
+      .blk_valid_i (walk_valid),
+      .blk_ready_o (walk_ready),
+      .blk_i       (walk_blk),
+      .blk_valid_o (blk_valid),
+      .blk_ready_i (blk_ready),
+      .blk_o       (blk),
+      .step_valid_o(touch_valid),
+      .step_ready_i(touch_ready),
+      .step_reach_o(touch_reach),
+      .step_rank_o (touch_rank)
   );
 
   frc_refine_prep u_prep (
@@ -274,8 +305,13 @@ module frc_refine
   // ==========================================================================
   // Window fills
   // ==========================================================================
-  frc_window_t win_a[RefineSegs][WinBanks];
-  frc_window_t win_b[RefineSegs][WinBanks];
+  frc_window_t                   win_a         [RefineSegs][WinBanks];
+  frc_window_t                   win_b         [RefineSegs][WinBanks];
+  logic          [Sides-1:0]     fill_req_valid;
+  logic          [Sides-1:0]     fill_req_ready;
+  frc_tile_req_t [Sides-1:0]     fill_req;
+  logic          [Sides-1:0]     fill_rsp_valid;
+  frc_tile_rsp_t [Sides-1:0]     fill_rsp;
 
   always_comb begin
     for (int side = 0; side < Sides; side++) begin
@@ -286,7 +322,9 @@ module frc_refine
     end
   end
 
-  frc_refine_fill u_fill_a (
+  frc_refine_fill #(
+      .Tags(RefineTakeTags)
+  ) u_fill_a (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .flush_i         (flush),
@@ -299,15 +337,17 @@ module frc_refine
       .filled_o        (filled[0]),
       .bad_o           (bad[0]),
       .release_i       (release_bank),
-      .tile_req_valid_o(tile_req_valid_o[0]),
-      .tile_req_ready_i(tile_req_ready_i[0]),
-      .tile_req_o      (tile_req_o[0]),
-      .tile_rsp_valid_i(tile_rsp_valid_i[0]),
-      .tile_rsp_i      (tile_rsp_i[0]),
+      .tile_req_valid_o(fill_req_valid[0]),
+      .tile_req_ready_i(fill_req_ready[0]),
+      .tile_req_o      (fill_req[0]),
+      .tile_rsp_valid_i(fill_rsp_valid[0]),
+      .tile_rsp_i      (fill_rsp[0]),
       .win_o           (win_a)
   );
 
-  frc_refine_fill u_fill_b (
+  frc_refine_fill #(
+      .Tags(RefineTakeTags)
+  ) u_fill_b (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .flush_i         (flush),
@@ -320,13 +360,43 @@ module frc_refine
       .filled_o        (filled[1]),
       .bad_o           (bad[1]),
       .release_i       (release_bank),
-      .tile_req_valid_o(tile_req_valid_o[1]),
-      .tile_req_ready_i(tile_req_ready_i[1]),
-      .tile_req_o      (tile_req_o[1]),
-      .tile_rsp_valid_i(tile_rsp_valid_i[1]),
-      .tile_rsp_i      (tile_rsp_i[1]),
+      .tile_req_valid_o(fill_req_valid[1]),
+      .tile_req_ready_i(fill_req_ready[1]),
+      .tile_req_o      (fill_req[1]),
+      .tile_rsp_valid_i(fill_rsp_valid[1]),
+      .tile_rsp_i      (fill_rsp[1]),
       .win_o           (win_b)
   );
+
+  // ==========================================================================
+  // Touches
+  // ==========================================================================
+  // Each frame's touches run ahead of its fill on the same tile port, and
+  // the fill reads every touched tile by its way.
+  for (genvar side = 0; side < Sides; side++) begin : gen_touch
+    frc_refine_touch u_touch (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .flush_i         (flush),
+        .buf_i           (buf_q[side]),
+        .width_i         (width_q),
+        .height_i        (height_q),
+        .step_valid_i    (touch_valid[side]),
+        .step_ready_o    (touch_ready[side]),
+        .step_reach_i    (touch_reach[side]),
+        .step_rank_i     (touch_rank),
+        .fill_req_valid_i(fill_req_valid[side]),
+        .fill_req_ready_o(fill_req_ready[side]),
+        .fill_req_i      (fill_req[side]),
+        .fill_rsp_valid_o(fill_rsp_valid[side]),
+        .fill_rsp_o      (fill_rsp[side]),
+        .tile_req_valid_o(tile_req_valid_o[side]),
+        .tile_req_ready_i(tile_req_ready_i[side]),
+        .tile_req_o      (tile_req_o[side]),
+        .tile_rsp_valid_i(tile_rsp_valid_i[side]),
+        .tile_rsp_i      (tile_rsp_i[side])
+    );
+  end
 
   // ==========================================================================
   // Bands
@@ -446,6 +516,36 @@ module frc_refine
   // The output drops in the cycle of a frame start.
   assign out_valid_o = queue_valid && !flush;
   assign out_pop     = out_valid_o && out_ready_i;
+
+  // ==========================================================================
+  // Busy
+  // ==========================================================================
+  // Busy rises at every frame start and falls once the descriptor shows a
+  // frame that is not refined, so that a cache waiting for the refinement
+  // to leave the frame never starts early. A refined frame ends its busy
+  // time with the last step of its last group.
+  logic       busy_q;
+  logic       last_step;
+  frc_coord_t last_x;
+  frc_coord_t last_y;
+
+  assign last_x        = (width_q >> 2) - frc_coord_t'(BlockSize);
+  assign last_y        = height_q - frc_coord_t'(RefineLanes);
+  assign last_step     = step_desc_q[cur_step_q][0].x == last_x
+                         && step_desc_q[cur_step_q][0].y == last_y;
+  assign refine_busy_o = busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+    end else if (frame_start_i) begin
+      busy_q <= 1'b1;
+    end else if (setup_q && !start) begin
+      busy_q <= 1'b0;
+    end else if (step_end && last_step) begin
+      busy_q <= 1'b0;
+    end
+  end
 
   // ==========================================================================
   // Events

@@ -45,6 +45,23 @@ package frc_refine_pkg;
   typedef logic signed [LineBits-1:0] frc_line_t;
 
   // ==========================================================================
+  // Block steps
+  // ==========================================================================
+  // A step is one block of every segment for the four lines of a group.
+  // Four steps are held at once: the one being issued and those being
+  // filled ahead of it.
+  localparam int unsigned Steps = 4;
+  localparam int unsigned StepBits = 2;
+  localparam int unsigned SegBits = 2;
+  localparam int unsigned RowGroupBits = 10;
+  localparam int unsigned PixelBits = 3;
+  localparam int unsigned IssueBits = 5;
+
+  typedef logic [StepBits-1:0] frc_step_t;
+  typedef logic [SegBits-1:0] frc_seg_t;
+  typedef logic [RowGroupBits-1:0] frc_row_group_t;
+
+  // ==========================================================================
   // Search windows
   // ==========================================================================
   // Every segment has two windows per frame, chosen by the parity of the
@@ -67,21 +84,46 @@ package frc_refine_pkg;
   typedef frc_win_row_t [TileHeight-1:0] frc_win_block_t;
 
   // ==========================================================================
-  // Block steps
+  // Window plans
   // ==========================================================================
-  // A step is one block of every segment for the four lines of a group.
-  // Four steps are held at once: the one being issued and those being
-  // filled ahead of it.
-  localparam int unsigned Steps = 4;
-  localparam int unsigned StepBits = 2;
-  localparam int unsigned SegBits = 2;
-  localparam int unsigned RowGroupBits = 10;
-  localparam int unsigned PixelBits = 3;
-  localparam int unsigned IssueBits = 5;
+  // A window reads at most two tile columns, part 0 at the first tile column
+  // of its reach and part 1 after it.
+  localparam int unsigned WinParts = 2;
+  localparam int unsigned WinSlots = WinQuarters * WinParts;
+  localparam int unsigned SlotCountBits = 4;
 
-  typedef logic [StepBits-1:0] frc_step_t;
-  typedef logic [SegBits-1:0] frc_seg_t;
-  typedef logic [RowGroupBits-1:0] frc_row_group_t;
+  typedef logic [SlotCountBits-1:0] frc_slot_count_t;
+
+  // Tags of a tile port kept for the takes of the window fill. The touches
+  // use the others.
+  localparam int unsigned RefineTakeTags = 16;
+
+  // Samples of an answer written in place or as a copy of its edge
+  typedef enum logic [1:0] {
+    EdgeOwn   = 2'd0,
+    EdgeFirst = 2'd1,
+    EdgeLast  = 2'd2
+  } frc_refine_edge_e;
+
+  // Where one answer goes: window, quarters, parts and window columns
+  typedef struct packed {
+    logic                   stale;
+    logic                   bank;
+    frc_seg_t               seg;
+    logic [WinQuarters-1:0] quarters;
+    logic [WinParts-1:0]    parts;
+    frc_win_col_t           col_first;
+    frc_win_col_t           col_last;
+    frc_refine_edge_e       row_edge;
+    frc_refine_edge_e       col_edge;
+  } frc_refine_target_t;
+
+  typedef struct packed {
+    logic               valid;
+    frc_tile_row_t      row;
+    frc_tile_col_t      col;
+    frc_refine_target_t target;
+  } frc_refine_slot_t;
 
   // Coarse vectors of a block: C, the left and right neighbours and the
   // vertical one, each already replaced by C when outside the grid

@@ -23,7 +23,12 @@ HIT_LATENCY = 6
 # Pixels per core clock that the refinement must deliver at the top level
 RATE_TARGET = 3.2
 RATE_CASES = ("perf_pan4k_mixed", "perf_jitter", "random_a", "random_b", "perf_small_k1", "perf_vary_k1",
-              "perf_vary_k15")
+              "perf_vary_k15", "miss_pan4k", "miss_pan4k_k15")
+
+# Touches that miss wait for a 250-cycle memory and the fill behind it, and
+# a port holds about three tile rows of its frame.
+MISS_LATENCY = 300
+CACHE_TILES = 360
 
 
 # ============================================================================
@@ -71,7 +76,7 @@ def random_field(rng, height, width, search_x, search_y):
 def base(width, height, k, **extra):
     case = dict(width=width, height=height, k=k, search_x=128, search_y=64, k_weight=0, center=0,
                 ready_pct=100, stall_pct=0, cvec_lat_max=8, hit_latency=HIT_LATENCY, tile_extra_max=0,
-                seq=[(SEQ_FULL, 0)], err=[])
+                miss_latency=0, cache_tiles=0, seq=[(SEQ_FULL, 0)], err=[])
     case.update(extra)
     return case
 
@@ -255,12 +260,27 @@ def case_perf(name):
     return base(width, height, k, k_weight=13), ya, yb, field
 
 
+def case_miss(name):
+    """The full-range pan and the field that changes on every block, each
+    behind a cache model in which a tile not touched before misses."""
+    if name == "miss_abort":
+        # frame starts while touches wait for their fills
+        case, ya, yb, field = case_random("random_a", 21)
+        case["seq"] = [(SEQ_ABORT, 400), (SEQ_FULL, 0), (SEQ_ABORT, 1500), (SEQ_FULL, 0)]
+        case.update(stall_pct=20, tile_extra_max=10)
+    else:
+        case, ya, yb, field = case_perf(name.replace("miss_", "perf_"))
+    case.update(miss_latency=MISS_LATENCY, cache_tiles=CACHE_TILES)
+    return case, ya, yb, field
+
+
 CASES = ["paper", "paper_coarse", "pan_even", "pan_odd", "pan_wide", "thin_line_still", "thin_line_moving", "edges",
          "random_a", "random_b", "random_wide", "min_size", "random_center", "k_max", "k_zero", "search_y_zero",
          "k_phase_1", "k_phase_15", "ties", "rresp_err", "abort", "reset", "backpressure", "skip", "perf_pan4k",
          "perf_small_k1", "perf_jitter", "clip_pan", "clip_cross", "perf_pan4k_k15",
          "perf_pan4k_mixed", "perf_vary_k1", "perf_vary_k15", "rresp_err_edges", "rresp_err_far",
-         "rresp_err_stall", "tile_slow", "abort_slow"] + clamp_cases.CASES
+         "rresp_err_stall", "tile_slow", "abort_slow", "miss_pan4k", "miss_pan4k_k15", "miss_vary_k1",
+         "miss_vary_k15", "miss_abort"] + clamp_cases.CASES
 
 
 def make(name):
@@ -283,6 +303,8 @@ def make(name):
         return case_read_error(name)
     if name.startswith("perf_"):
         return case_perf(name)
+    if name.startswith("miss_"):
+        return case_miss(name)
     if name.startswith("clip_"):
         import clip_cases
         return clip_cases.case_clip(name, base)
@@ -303,7 +325,8 @@ def write(folder, case, ya, yb, field):
     os.makedirs(folder, exist_ok=True)
     with open(os.path.join(folder, "case.txt"), "w") as out:
         for key in ("width", "height", "k", "search_x", "search_y", "k_weight", "center", "ready_pct",
-                    "stall_pct", "cvec_lat_max", "hit_latency", "tile_extra_max"):
+                    "stall_pct", "cvec_lat_max", "hit_latency", "tile_extra_max", "miss_latency",
+                    "cache_tiles"):
             out.write(f"{key} {case[key]}\n")
         for key in ("paper", "rate_target"):
             if key in case:

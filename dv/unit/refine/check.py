@@ -19,7 +19,8 @@ import motion  # noqa: E402
 SEQ_FULL, SEQ_COPY, SEQ_ABORT, SEQ_RESET, SEQ_STILL = range(5)
 UNMATCHED = 8191
 MEASURE_FIELDS = ("cycles", "first", "requests_a", "requests_b", "stalls_a", "stalls_b", "answers_a",
-                  "answers_b", "latency_a", "latency_b", "wait", "peak_a", "peak_b")
+                  "answers_b", "latency_a", "latency_b", "wait", "peak_a", "peak_b", "takes_a", "takes_b",
+                  "misses_a", "misses_b", "pins_a", "pins_b")
 TILE_W, TILE_H = 32, 8
 
 
@@ -83,9 +84,11 @@ def measure(name, case, frames):
         answers = total[f"answers_{port}"]
         latency = total[f"latency_{port}"] / answers if answers else 0.0
         line += [f"stall_{port}={total[f'stalls_{port}']}", f"latency_{port}={latency:.2f}",
-                 f"tiles_{port}={total[f'requests_{port}']}",
-                 f"tiles_per_step_{port}={total[f'requests_{port}'] / (len(full) * steps):.2f}",
-                 f"unanswered_max_{port}={max(figures[f'peak_{port}'] for figures in full)}"]
+                 f"lookups_{port}={total[f'requests_{port}']}",
+                 f"lookups_per_step_{port}={total[f'requests_{port}'] / (len(full) * steps):.2f}",
+                 f"takes_{port}={total[f'takes_{port}']}", f"misses_{port}={total[f'misses_{port}']}",
+                 f"unanswered_max_{port}={max(figures[f'peak_{port}'] for figures in full)}",
+                 f"pins_max_{port}={max(figures[f'pins_{port}'] for figures in full)}"]
     line += [f"refine_wait={total['wait']}", f"frames={len(full)}"]
     print("measure: " + " ".join(line))
     if "rate_target" in case:

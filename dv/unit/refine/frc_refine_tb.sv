@@ -14,7 +14,8 @@ module frc_refine_tb;
   localparam int MaxTiles = 120 * 8;
   localparam int MaxSeq = 8;
   localparam int HitLatency = 6;
-  localparam int TileLimit = 16;
+  localparam int TilePinsPerLine = 7;
+  localparam int Ways = 4;
   localparam int CvecLimit = 8;
   localparam int BufA = 1;
   localparam int BufB = 2;
@@ -48,6 +49,8 @@ module frc_refine_tb;
   int                  cvec_lat_max = 8;
   int                  hit_latency = HitLatency;
   int                  tile_extra_max = 0;
+  int                  miss_latency = 0;
+  int                  cache_tiles = 0;
   int                  max_cycles = 2000000;
   int                  max_idle = 50000;
   int                  paper = 0;
@@ -68,10 +71,10 @@ module frc_refine_tb;
   localparam int SeqReset = 3;
   localparam int SeqStill = 4;
 
-  task automatic fail(string msg);
+  function automatic void fail(string msg);
     failures++;
     if (failures < 20) $display("FAIL %0d: %s", cycle, msg);
-  endtask
+  endfunction
 
   task automatic read_case();
     int    fd;
@@ -114,6 +117,8 @@ module frc_refine_tb;
           "cvec_lat_max":   cvec_lat_max = value;
           "hit_latency":    hit_latency = value;
           "tile_extra_max": tile_extra_max = value;
+          "miss_latency":   miss_latency = value;
+          "cache_tiles":    cache_tiles = value;
           "max_cycles":     max_cycles = value;
           "max_idle":       max_idle = value;
           "paper":          paper = value;
@@ -147,6 +152,7 @@ module frc_refine_tb;
   logic                  out_ready = 1'b0;
   frc_refine_out_t       out;
   frc_events_t           events;
+  logic                  refine_busy;
 
   frc_refine dut (
       .clk_i           (clk),
@@ -167,7 +173,8 @@ module frc_refine_tb;
       .out_valid_o     (out_valid),
       .out_ready_i     (out_ready),
       .out_o           (out),
-      .events_o        (events)
+      .events_o        (events),
+      .refine_busy_o   (refine_busy)
   );
 
   // ==========================================================================
@@ -217,26 +224,51 @@ module frc_refine_tb;
   // Cache tile ports
   // ==========================================================================
   // Every accepted request is answered after hit_latency cycles plus a random
-  // extra, one answer a cycle per port, the earliest due first.
+  // extra, one answer a cycle per port, the earliest due first. With
+  // miss_latency set, a port also models its share of the cache: a touch of
+  // a tile that it does not hold allocates a line, evicting the least
+  // recently touched line without pins once cache_tiles lines are held, and
+  // is answered miss_latency cycles later. Touches of a line being filled
+  // wait for it. Without miss_latency every touch hits.
   typedef struct {
     longint        accepted;
     longint        due;
     frc_tile_req_t req;
   } tile_pend_t;
 
+  typedef struct {
+    longint ready;
+    longint used;
+    int     way;
+    int     pins;
+  } line_t;
+
   tile_pend_t    tile_queue      [2]           [       $];
   bit            tag_busy        [2]           [TileTags];
+  line_t         lines           [2]           [int];
+  int            pins            [2] = '{0, 0};
+  int            next_way        [2] = '{0, 0};
   longint        tile_count      [2] = '{0, 0};
   bit            tile_held       [2] = '{0, 0};
   frc_tile_req_t tile_held_req   [2];
 
   // Per frame measurement
   longint        tile_requests   [2] = '{0, 0};
+  longint        tile_takes      [2] = '{0, 0};
+  longint        tile_misses     [2] = '{0, 0};
   longint        tile_stalls     [2] = '{0, 0};
   longint        tile_answers    [2] = '{0, 0};
   longint        tile_latency    [2] = '{0, 0};
   int            tile_peak       [2] = '{0, 0};
+  int            pin_peak        [2] = '{0, 0};
   longint        wait_events = 0;
+
+  bit            held_at_start = 1'b0;
+  int            out_row = 0;
+
+  function automatic int tile_key(frc_tile_req_t req);
+    return int'(req.tile.row) * 1024 + int'(req.tile.col);
+  endfunction
 
   function automatic frc_tile_rsp_t answer(int side, frc_tile_req_t req);
     frc_tile_rsp_t rsp;
@@ -246,27 +278,89 @@ module frc_refine_tb;
     y0      = TileHeight * int'(req.tile.row);
     rsp     = '0;
     rsp.tag = req.tag;
+    rsp.op  = req.op;
     rsp.err = err_tile[side][int'(req.tile.row)*120+int'(req.tile.col)];
-    for (int r = 0; r < TileHeight; r++) begin
-      for (int c = 0; c < TileWidth; c++) begin
-        rsp.luma[r][c] = side == 0 ? img_a[(y0+r)*width+x0+c] : img_b[(y0+r)*width+x0+c];
+    if (req.op == TileTouch) begin
+      rsp.way = frc_tile_way_t'(lines[side][tile_key(req)].way);
+    end else begin
+      for (int r = 0; r < TileHeight; r++) begin
+        for (int c = 0; c < TileWidth; c++) begin
+          rsp.luma[r][c] = side == 0 ? img_a[(y0+r)*width+x0+c] : img_b[(y0+r)*width+x0+c];
+        end
       end
     end
     return rsp;
   endfunction
+
+  // Lookup of a touch, returning the cycle from which it can be answered
+  function automatic longint touch_line(int side, frc_tile_req_t req);
+    int     key;
+    int     victim;
+    longint oldest;
+    key = tile_key(req);
+    if (!lines[side].exists(key)) begin
+      if (miss_latency > 0 && cache_tiles > 0 && lines[side].num() >= cache_tiles) begin
+        victim = -1;
+        oldest = 0;
+        foreach (lines[side][other]) begin
+          if (lines[side][other].pins == 0 && lines[side][other].ready <= cycle
+              && (victim < 0 || lines[side][other].used < oldest)) begin
+            victim = other;
+            oldest = lines[side][other].used;
+          end
+        end
+        if (victim < 0) fail($sformatf("port %0d has no line without a pin", side));
+        else lines[side].delete(victim);
+      end
+      lines[side][key].ready = miss_latency > 0 ? cycle + miss_latency : cycle;
+      lines[side][key].way   = next_way[side];
+      lines[side][key].pins  = 0;
+      next_way[side]         = (next_way[side] + 1) % Ways;
+      if (miss_latency > 0) tile_misses[side]++;
+    end
+    lines[side][key].used = cycle;
+    lines[side][key].pins++;
+    if (lines[side][key].pins > TilePinsPerLine)
+      fail($sformatf("port %0d holds %0d pins on tile (%0d, %0d)", side, lines[side][key].pins,
+                     req.tile.col, req.tile.row));
+    return lines[side][key].ready;
+  endfunction
+
+  // A frame start drops every pin and every touch not yet answered.
+  task automatic drop_pins(int side);
+    foreach (lines[side][key]) lines[side][key].pins = 0;
+    pins[side] = 0;
+    for (int i = tile_queue[side].size() - 1; i >= 0; i--) begin
+      if (tile_queue[side][i].req.op == TileTouch) begin
+        tag_busy[side][tile_queue[side][i].req.tag] = 1'b0;
+        tile_queue[side].delete(i);
+      end
+    end
+  endtask
 
   for (genvar side = 0; side < 2; side++) begin : gen_cache
     always @(posedge clk) begin
       tile_rsp_valid[side] <= 1'b0;
       if (!rst_n) begin
         tile_queue[side].delete();
+        lines[side].delete();
+        pins[side] = 0;
         for (int t = 0; t < TileTags; t++) tag_busy[side][t] = 1'b0;
         tile_held[side] = 1'b0;
         tile_req_ready[side] <= 1'b0;
       end else begin
-        // Held request
-        if (tile_held[side] && !(tile_req_valid[side] && tile_req[side] == tile_held_req[side]))
-          fail($sformatf("tile request of port %0d dropped or changed before ready", side));
+        // Held request. After a frame start a held touch may be withdrawn
+        // and a held take may become a read of the same tag and tile.
+        if (tile_held[side] && !(tile_req_valid[side] && tile_req[side] == tile_held_req[side])) begin
+          frc_tile_req_t as_read;
+          as_read    = tile_held_req[side];
+          as_read.op = TileRead;
+          if (!(held_at_start && (tile_held_req[side].op == TileTouch && !tile_req_valid[side]
+                || tile_held_req[side].op == TileTake && tile_req_valid[side]
+                && tile_req[side].op == TileRead && tile_req[side].tag == as_read.tag
+                && tile_req[side].tile == as_read.tile)))
+            fail($sformatf("tile request of port %0d dropped or changed before ready", side));
+        end
         tile_held[side]     = tile_req_valid[side] && !tile_req_ready[side];
         tile_held_req[side] = tile_req[side];
         if (tile_held[side]) tile_stalls[side]++;
@@ -275,6 +369,7 @@ module frc_refine_tb;
         if (tile_req_valid[side] && tile_req_ready[side]) begin
           tile_pend_t    pend;
           frc_tile_req_t req;
+          longint        ready;
           req = tile_req[side];
           if (int'(req.tile.buf_idx) != (side == 0 ? BufA : BufB))
             fail($sformatf("tile request of port %0d for buffer %0d", side, req.tile.buf_idx));
@@ -283,17 +378,61 @@ module frc_refine_tb;
                  "port %0d tile (%0d, %0d) outside the picture", side, req.tile.col, req.tile.row));
           if (tag_busy[side][req.tag])
             fail($sformatf("tag %0d of port %0d reused while unanswered", req.tag, side));
-          tag_busy[side][req.tag] = 1'b1;
+          ready         = cycle;
           pend.accepted = cycle;
-          pend.due = cycle + hit_latency - 1 + longint'($urandom_range(tile_extra_max, 0));
-          pend.req = req;
-          tile_queue[side].push_back(pend);
+          pend.req      = req;
+          case (req.op)
+            TileTouch: begin
+              // A touch serves a block row at or after the one leaving the
+              // unit, and its reach spans at most 9 tile rows either way.
+              if (int'(req.rank) < out_row || int'(req.rank) > out_row + 4
+                  || int'(req.rank) >= height / 8
+                  || int'(req.tile.row) > int'(req.rank) + 10
+                  || int'(req.tile.row) < int'(req.rank) - 10)
+                fail($sformatf("touch of port %0d for tile row %0d with rank %0d, output at row %0d",
+                               side, req.tile.row, req.rank, out_row));
+              if (!frame_start) begin
+                ready = touch_line(side, req);
+                pins[side]++;
+                if (pins[side] > pin_peak[side]) pin_peak[side] = pins[side];
+                if (pins[side] > TilePinCredit)
+                  fail($sformatf("port %0d holds %0d pins", side, pins[side]));
+              end
+              tile_requests[side]++;
+            end
+            TileTake: begin
+              int key;
+              key = tile_key(req);
+              if (frame_start) begin
+                // the pins are dropped in this cycle anyway
+              end else if (!lines[side].exists(key) || lines[side][key].pins == 0)
+                fail($sformatf("take of port %0d for tile (%0d, %0d) without a pin", side,
+                               req.tile.col, req.tile.row));
+              else if (int'(req.way) != lines[side][key].way)
+                fail($sformatf("take of port %0d names way %0d, line is in way %0d", side, req.way,
+                               lines[side][key].way));
+              else begin
+                lines[side][key].pins--;
+                pins[side]--;
+              end
+              tile_takes[side]++;
+            end
+            TileRead: begin
+              tile_requests[side]++;
+            end
+            default: fail($sformatf("request of port %0d with op %0d", side, req.op));
+          endcase
+          pend.due = (ready > cycle + hit_latency - 1 ? ready : cycle + hit_latency - 1)
+                     + longint'($urandom_range(tile_extra_max, 0));
+          // A touch taken in the cycle of a frame start is dropped with it.
+          if (!(req.op == TileTouch && frame_start)) begin
+            tag_busy[side][req.tag] = 1'b1;
+            tile_queue[side].push_back(pend);
+          end
           if (tile_queue[side].size() > tile_peak[side]) tile_peak[side] = tile_queue[side].size();
-          if (tile_queue[side].size() > TileLimit)
-            fail($sformatf("more than %0d tile requests of port %0d unanswered", TileLimit, side));
           tile_count[side]++;
-          tile_requests[side]++;
         end
+        if (frame_start) drop_pins(side);
 
         // Answer
         begin
@@ -320,6 +459,8 @@ module frc_refine_tb;
       end
     end
   end
+
+  always @(posedge clk) held_at_start <= frame_start;
 
   // ==========================================================================
   // Output sink and contract checks
@@ -361,6 +502,7 @@ module frc_refine_tb;
           if (y < group_y) fail("groups out of order");
           group_y    = y;
           group_cols = 0;
+          out_row    = y / 8;
           for (int c = 0; c < 3840; c++) seen_col[c] = 1'b0;
         end
         if (x < width) begin
@@ -388,6 +530,17 @@ module frc_refine_tb;
     end
   end
 
+  // Busy covers every output of a refined frame but its last group, and
+  // falls within three cycles of the start of any other frame.
+  always @(posedge clk) begin
+    if (rst_n && frame_idx >= 0) begin
+      if (out_valid && int'(out.y) + 4 < height && !refine_busy)
+        fail($sformatf("output at line %0d while refine_busy_o is low", out.y));
+      if ((frame_kind == SeqCopy || frame_kind == SeqStill) && cycle > frame_begin + 3 && refine_busy)
+        fail("refine_busy_o high in a frame that is not interpolated");
+    end
+  end
+
   `FRC_ASSERT_CLK(OutStable, out_valid && !out_ready |=> out_valid && $stable(out) || frame_start,
                   clk, rst_n)
 
@@ -405,11 +558,15 @@ module frc_refine_tb;
     frame_kind  = kind;
     group_y     = -1;
     group_cols  = 0;
+    out_row     = 0;
     words       = 0;
     err_events  = 0;
     wait_events = 0;
     for (int side = 0; side < 2; side++) begin
       tile_requests[side] = 0;
+      tile_takes[side]    = 0;
+      tile_misses[side]   = 0;
+      pin_peak[side]      = 0;
       tile_stalls[side]   = 0;
       tile_answers[side]  = 0;
       tile_latency[side]  = 0;
@@ -453,13 +610,16 @@ module frc_refine_tb;
       end
     end
     run_cycles(4);
+    if (refine_busy) fail($sformatf("refine_busy_o still high after frame %0d", frame_idx));
     if (words != longint'(width / 4 * height)) begin
       fail($sformatf("frame %0d delivered %0d of %0d words", frame_idx, words, width / 4 * height));
     end else begin
-      $fdisplay(dump, "R %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", frame_idx,
-                last_out - frame_begin + 1, first_out - frame_begin, tile_requests[0],
+      $fdisplay(dump, "R %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+                frame_idx, last_out - frame_begin + 1, first_out - frame_begin, tile_requests[0],
                 tile_requests[1], tile_stalls[0], tile_stalls[1], tile_answers[0], tile_answers[1],
-                tile_latency[0], tile_latency[1], wait_events, tile_peak[0], tile_peak[1]);
+                tile_latency[0], tile_latency[1], wait_events, tile_peak[0], tile_peak[1],
+                tile_takes[0], tile_takes[1], tile_misses[0], tile_misses[1], pin_peak[0],
+                pin_peak[1]);
     end
   endtask
 

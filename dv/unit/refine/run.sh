@@ -26,7 +26,10 @@ verilator --binary --timing --assert -O2 -j 2 \
   "$rtl/refine/frc_refine_pkg.sv" \
   "$rtl/refine/frc_refine_walk.sv" \
   "$rtl/refine/frc_refine_prep.sv" \
+  "$rtl/refine/frc_refine_ahead.sv" \
   "$rtl/refine/frc_refine_win.sv" \
+  "$rtl/refine/frc_refine_plan.sv" \
+  "$rtl/refine/frc_refine_touch.sv" \
   "$rtl/refine/frc_refine_fill.sv" \
   "$rtl/refine/frc_refine_win_select.sv" \
   "$rtl/refine/frc_refine_band_cut.sv" \

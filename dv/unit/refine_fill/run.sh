@@ -23,6 +23,7 @@ verilator --binary --timing --assert -O2 -j 2 \
   "$rtl/pkg/frc_reg_pkg.sv" \
   "$rtl/refine/frc_refine_pkg.sv" \
   "$rtl/refine/frc_refine_win.sv" \
+  "$rtl/refine/frc_refine_plan.sv" \
   "$rtl/refine/frc_refine_fill.sv" \
   "$here/frc_refine_fill_tb.sv" > "$build/build.log" 2>&1
 if [ $? -ne 0 ]; then

@@ -1,0 +1,325 @@
+// ============================================================================
+// frc_refine_touch.sv : touches ahead of the window fill of one frame
+// ============================================================================
+
+`include "frc_assert.svh"
+
+module frc_refine_touch
+  import frc_pkg::*;
+  import frc_refine_pkg::*;
+(
+    input logic       clk_i,
+    // Assertions sample the reset in their disable condition.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic       rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic       flush_i,
+    input frc_buf_t   buf_i,
+    input frc_coord_t width_i,
+    input frc_coord_t height_i,
+
+    // steps ahead of the fill
+    input  logic                        step_valid_i,
+    output logic                        step_ready_o,
+    input  frc_reach_t [RefineSegs-1:0] step_reach_i,
+    input  frc_tile_row_t               step_rank_i,
+
+    // tile reads of the window fill
+    input  logic          fill_req_valid_i,
+    output logic          fill_req_ready_o,
+    input  frc_tile_req_t fill_req_i,
+    output logic          fill_rsp_valid_o,
+    output frc_tile_rsp_t fill_rsp_o,
+
+    // cache tile port
+    output logic          tile_req_valid_o,
+    input  logic          tile_req_ready_i,
+    output frc_tile_req_t tile_req_o,
+    input  logic          tile_rsp_valid_i,
+    input  frc_tile_rsp_t tile_rsp_i
+);
+
+  localparam int unsigned Pins = TilePinCredit;
+  localparam int unsigned PinBits = $clog2(Pins);
+  localparam int unsigned TakeTags = RefineTakeTags;
+  localparam int unsigned TakeTagBits = $clog2(TakeTags);
+  localparam int unsigned TouchTags = TileTags - TakeTags;
+  localparam int unsigned Buckets = 64;
+  localparam int unsigned BucketBits = 6;
+  localparam int unsigned TilePins = 7;
+  localparam int unsigned TilePinBits = 3;
+
+  typedef logic [PinBits-1:0] pin_t;
+  typedef logic [BucketBits-1:0] bucket_t;
+
+  // Neighbouring tiles fall in different buckets. Tiles that share a bucket
+  // only make the limit stricter.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bucket_t bucket(frc_tile_row_t row, frc_tile_col_t col);
+    return {row[2:0], col[2:0]};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Plan of the touched tiles
+  // ==========================================================================
+  // The plan is the same as that of the window fill, so the fill asks for
+  // the touched tiles one for one and in the same order.
+  logic                         slot_valid;
+  // Only the tile of a slot is touched. Its window target is the fill's.
+  /* verilator lint_off UNUSEDSIGNAL */
+  frc_refine_slot_t             slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  frc_tile_row_t                slot_rank;
+  logic                         touch;
+  // Nothing is written here, so no tile is ever marked bad.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [WinBanks-1:0][RefineSegs-1:0] unused_bad;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  frc_refine_plan u_plan (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush_i),
+      .width_i        (width_i),
+      .height_i       (height_i),
+      .step_valid_i   (step_valid_i),
+      .step_ready_o   (step_ready_o),
+      .step_reach_i   (step_reach_i),
+      .step_rank_i    (step_rank_i),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Touches need neither banks nor the end of each plan.
+      .next_bank_o    (),
+      .slot_valid_o   (slot_valid),
+      .slot_o         (slot),
+      .slot_rank_o    (slot_rank),
+      .slot_take_i    (touch),
+      .done_o         (),
+      .done_bank_o    (),
+      .done_seg_o     (),
+      .done_count_o   (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .mark_valid_i   (1'b0),
+      .mark_bank_i    (1'b0),
+      .mark_seg_i     ('0),
+      .mark_quarters_i('0),
+      .mark_parts_i   ('0),
+      .mark_err_i     (1'b0),
+      .bad_o          (unused_bad)
+  );
+
+  // ==========================================================================
+  // Pin ring
+  // ==========================================================================
+  // Entry n holds the nth touch of the frame from its issue until its take.
+  frc_tile_row_t [Pins-1:0] ring_row_q;
+  frc_tile_col_t [Pins-1:0] ring_col_q;
+  logic          [Pins-1:0] ring_done_q;
+  logic          [Pins-1:0] ring_err_q;
+  frc_tile_way_t [Pins-1:0] ring_way_q;
+  pin_t                     wr_q;
+  pin_t                     rd_q;
+  logic          [PinBits:0] pins_q;
+
+  // Requests left on the fill's port from before a frame start go out as
+  // reads, so the cache answers them and nothing is pinned.
+  logic old_q;
+  logic out_free;
+  logic take;
+  logic pass_old;
+  logic head_ready;
+
+  assign head_ready = pins_q != '0 && ring_done_q[rd_q];
+  assign out_free   = !tile_req_valid_o || tile_req_ready_i;
+  assign take       = !flush_i && out_free && fill_req_valid_i && !old_q && head_ready;
+  assign pass_old   = !flush_i && out_free && fill_req_valid_i && old_q;
+  assign fill_req_ready_o = take || pass_old;
+
+  // ==========================================================================
+  // Touch issue
+  // ==========================================================================
+  logic          [TouchTags-1:0]  touch_busy_q;
+  pin_t          [TouchTags-1:0]  touch_pin_q;
+  frc_tile_tag_t                  touch_tag;
+  logic                           touch_tag_any;
+  logic [Buckets-1:0][TilePinBits-1:0] bucket_q;
+  bucket_t                        touch_bucket;
+  bucket_t                        take_bucket;
+
+  always_comb begin
+    touch_tag     = '0;
+    touch_tag_any = 1'b0;
+    for (int tag = TouchTags - 1; tag >= 0; tag--) begin
+      if (!touch_busy_q[tag]) begin
+        touch_tag     = frc_tile_tag_t'(tag);
+        touch_tag_any = 1'b1;
+      end
+    end
+  end
+
+  assign touch_bucket = bucket(slot.row, slot.col);
+  assign take_bucket  = bucket(ring_row_q[rd_q], ring_col_q[rd_q]);
+
+  // A take has the port first, because it frees a pin.
+  assign touch = !flush_i && out_free && slot_valid && !take && !pass_old && touch_tag_any
+                 && pins_q < (PinBits + 1)'(Pins)
+                 && bucket_q[touch_bucket] < TilePinBits'(TilePins);
+
+  // ==========================================================================
+  // Port
+  // ==========================================================================
+  // A touch still waiting at a frame start is withdrawn and a take waiting
+  // there turns into a read, because the frame start has dropped the pins.
+  logic          req_valid_q;
+  frc_tile_req_t req_q;
+
+  assign tile_req_valid_o = req_valid_q;
+  assign tile_req_o       = req_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+      req_q       <= '0;
+    end else begin
+      if (tile_req_valid_o && tile_req_ready_i) begin
+        req_valid_q <= 1'b0;
+      end else if (flush_i && req_q.op == TileTouch) begin
+        req_valid_q <= 1'b0;
+      end else if (flush_i) begin
+        req_q.op <= TileRead;
+      end
+      if (take || pass_old) begin
+        req_valid_q  <= 1'b1;
+        req_q        <= fill_req_i;
+        req_q.tag    <= frc_tile_tag_t'(TouchTags) + fill_req_i.tag;
+        req_q.op     <= take ? TileTake : TileRead;
+        req_q.rank   <= '0;
+        req_q.way    <= take ? ring_way_q[rd_q] : '0;
+      end
+      if (touch) begin
+        req_valid_q       <= 1'b1;
+        req_q.tag         <= touch_tag;
+        req_q.op          <= TileTouch;
+        req_q.rank        <= slot_rank;
+        req_q.way         <= '0;
+        req_q.tile.buf_idx <= buf_i;
+        req_q.tile.row    <= slot.row;
+        req_q.tile.col    <= slot.col;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Ring and tag state
+  // ==========================================================================
+  // A frame start drops every touch not yet answered and every pin, so the
+  // ring and the touch tags start empty. Touch answers in that cycle are
+  // for the frame that ends.
+  // The err of a touch answer travels with the take of its line.
+  logic                    touch_rsp;
+  pin_t                    rsp_pin;
+  logic [    TakeTags-1:0] take_err_q;
+  logic [TakeTagBits-1:0] take_slot;
+
+  assign take_slot = fill_req_i.tag[TakeTagBits-1:0];
+
+  assign touch_rsp = tile_rsp_valid_i && tile_rsp_i.op == TileTouch && !flush_i;
+  assign rsp_pin   = touch_pin_q[tile_rsp_i.tag];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_done_q  <= '0;
+      wr_q         <= '0;
+      rd_q         <= '0;
+      pins_q       <= '0;
+      touch_busy_q <= '0;
+      old_q        <= 1'b0;
+      take_err_q   <= '0;
+      for (int b = 0; b < Buckets; b++) begin
+        bucket_q[b] <= '0;
+      end
+    end else if (flush_i) begin
+      ring_done_q  <= '0;
+      wr_q         <= '0;
+      rd_q         <= '0;
+      pins_q       <= '0;
+      touch_busy_q <= '0;
+      old_q        <= fill_req_valid_i;
+      for (int b = 0; b < Buckets; b++) begin
+        bucket_q[b] <= '0;
+      end
+    end else begin
+      if (pass_old) begin
+        old_q <= 1'b0;
+      end
+
+      // Touch issue and answer
+      if (touch) begin
+        ring_done_q[wr_q]       <= 1'b0;
+        wr_q                    <= wr_q + 1'b1;
+        touch_busy_q[touch_tag] <= 1'b1;
+      end
+      if (touch_rsp) begin
+        touch_busy_q[tile_rsp_i.tag] <= 1'b0;
+        ring_done_q[rsp_pin]         <= 1'b1;
+      end
+
+      // Take
+      if (take) begin
+        rd_q <= rd_q + 1'b1;
+      end
+      if (take || pass_old) begin
+        take_err_q[take_slot] <= take && ring_err_q[rd_q];
+      end
+      pins_q <= pins_q + (PinBits + 1)'(touch) - (PinBits + 1)'(take);
+
+      // Pins per bucket
+      for (int b = 0; b < Buckets; b++) begin
+        bucket_q[b] <= bucket_q[b] + TilePinBits'(touch && touch_bucket == bucket_t'(b))
+                       - TilePinBits'(take && take_bucket == bucket_t'(b));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (touch) begin
+      ring_row_q[wr_q]          <= slot.row;
+      ring_col_q[wr_q]          <= slot.col;
+      touch_pin_q[touch_tag] <= wr_q;
+    end
+    if (touch_rsp) begin
+      ring_way_q[rsp_pin] <= tile_rsp_i.way;
+      ring_err_q[rsp_pin] <= tile_rsp_i.err;
+    end
+  end
+
+  // ==========================================================================
+  // Answers to the fill
+  // ==========================================================================
+  logic [TakeTagBits-1:0] take_tag;
+
+  assign take_tag         = TakeTagBits'(tile_rsp_i.tag - frc_tile_tag_t'(TouchTags));
+  assign fill_rsp_valid_o = tile_rsp_valid_i && tile_rsp_i.op != TileTouch;
+
+  always_comb begin
+    fill_rsp_o     = tile_rsp_i;
+    fill_rsp_o.tag = frc_tile_tag_t'(take_tag);
+    fill_rsp_o.err = tile_rsp_i.err || take_err_q[take_tag];
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  `FRC_ASSERT(ReqStable, tile_req_valid_o && !tile_req_ready_i && !flush_i |=> tile_req_valid_o
+                         && $stable(tile_req_o))
+  `FRC_ASSERT(PinCredit, pins_q <= (PinBits + 1)'(Pins))
+  `FRC_ASSERT(TakeMatchesTouch, take |-> fill_req_i.tile.row == ring_row_q[rd_q]
+                                && fill_req_i.tile.col == ring_col_q[rd_q])
+  `FRC_ASSERT(FillTagRange, fill_req_valid_i |-> fill_req_i.tag < frc_tile_tag_t'(TakeTags))
+  `FRC_ASSERT(TouchAnswerKnown, touch_rsp |-> tile_rsp_i.tag < frc_tile_tag_t'(TouchTags)
+                                && touch_busy_q[tile_rsp_i.tag])
+  `FRC_ASSERT(FillAnswerTag, fill_rsp_valid_o |-> tile_rsp_i.tag >= frc_tile_tag_t'(TouchTags))
+  `FRC_ASSERT(TouchTagFree, touch |-> !touch_busy_q[touch_tag])
+  `FRC_ASSERT(TilePinLimit, touch |-> bucket_q[touch_bucket] < TilePinBits'(TilePins))
+
+endmodule
