@@ -1807,7 +1807,10 @@ holds 32 x 32 luma samples, and sample (p, y) of the picture is placed at
 line ``y mod 32`` and column ``p mod 32``. It is filled through the cache
 tile ports so that it holds the reach of its block (section "Window fills").
 Up to four steps are held in the unit, from the last coarse vector of the
-step until its last pixel has read the windows.
+step until its last pixel has read the windows. The block records of up to
+D = 8 further steps wait in a queue ahead of them, and the tiles that those
+steps will read are touched in the cache while they wait (section
+"Touches").
 
 The nine neighbours of L are read from a patch. Clamping moves a vector by
 no more than it moves its argument, and f(u) changes by at most one when u
@@ -1856,13 +1859,15 @@ cvec_req_row_o, _col_o   out   Block row and column of the request
 cvec_rsp_valid_i, _i     in    Answer, in request order
 tile_req_valid_o[1:0]    out   Tile request, 0 for A and 1 for B, held until ready
 tile_req_ready_i[1:0]    in    Cache takes the request
-tile_req_o[1:0]          out   Tag, buffer, tile row and tile column
+tile_req_o[1:0]          out   Tag, op (touch, take or read), rank, way, buffer, tile row
+                               and tile column
 tile_rsp_valid_i[1:0]    in    Tile answer, in any order per port
-tile_rsp_i[1:0]          in    Tag, luma of the tile and ``err``
+tile_rsp_i[1:0]          in    Tag, op, ``err``, way of a touch, luma of a take or read
 out_valid_o              out   Refined vectors of one column of a group
 out_ready_i              in    The vector median takes them
 out_o                    out   x, y = 4g and the result of pixel (x, y + l) in lane l
 events_o                 out   ``REFINE_RRESP_ERR`` and ``REFINE_WAIT``
+refine_busy_o            out   The unit is working on the frame (section "Busy")
 =======================  ====  ==========================================================
 
 Operation
@@ -1877,10 +1882,8 @@ The output carries the groups in increasing order. Within a group every
 column is delivered exactly once, and columns come in step order, that is by
 block, then by pixel within the block, then by segment. ``out_valid_o`` is
 low in the cycle of ``frame_start_i``, and nothing of a frame is delivered
-after its frame start. Requests still unanswered at a frame start are
-answered normally and their answers are dropped. A tile request that is
-waiting for ``tile_req_ready_i`` stays valid across the frame start until the
-cache takes it.
+after its frame start. What a frame start does to the tile ports is given
+in section "Touches".
 
 ``SEARCH.X`` above 128 and ``SEARCH.Y`` above 64 are taken as 128 and 64.
 ``REFINE_CTRL.K`` is used as programmed, values above 64 included. When the
@@ -1934,9 +1937,10 @@ written.
 
 A window is filled from the tile port of its frame, one tile at a time. The
 reach, clamped into the picture, touches at most 2 tile columns and 4 tile
-rows, so at most 8 tiles per segment and 32 per step and port are read. One
-request is issued per cycle, with a tag that no other unanswered request of
-the port carries. An answer is written in the cycle after it arrives. Tile
+rows, so at most 8 tiles per segment and 32 per step and port are read. The
+fill asks for one tile per cycle, and every tile it asks for has been
+touched before (section "Touches"). An answer is written in the cycle after
+it arrives. Tile
 line r and column c go to window line ``(8 ty + r) mod 32`` and column c,
 and for a tile row or column of the reach outside the picture the first or
 last line or column of the edge tile is written instead. All tile rows above
@@ -1962,6 +1966,77 @@ segment and step.
 A frame start forgets the held samples and the steps of the frame. Answers
 still due are dropped as they arrive, and their tags stay in use until
 then.
+
+Touches
+~~~~~~~
+
+The tiles of a step are touched in the cache before the window fill asks
+for them, so that a miss is filled while the steps before it are searched.
+A touch walker takes the block records of each step as they leave the
+coarse-vector walk, forms the reach of every block in A and B as in the
+table above, and plans the reads of every window with the same rule as the
+window fill, including the reuse of what the window of the same segment and
+bank will hold. It therefore touches exactly the tiles that the fill will
+ask for, in the same order, one touch per tile read. The block records wait
+in a queue of D = 8 steps (32 records) before the search takes them, and
+the touches of a step can go out as soon as its records have entered that
+queue. A miss at 250-cycle memory costs about 300 cycles, which is 8 steps
+at the target rate of 3.2 pixels per cycle, and the four steps held in the
+unit add to that distance.
+
+Every touch carries as rank the block row of its step (``g / 2`` for lane
+group g). The cache answers a touch with the way of the line once the line
+is valid and keeps the line pinned until the take that names it. The fill
+then reads the tile by a take with that way, which needs no tag lookup, so a
+tile costs one lookup in the cache. The refinement keeps the following
+limits per port.
+
+===================================  =======  =========================================
+Limit                                Value    Held while
+===================================  =======  =========================================
+Pins (touches issued, not taken)     64       From the issue of a touch to the issue
+                                              of its take
+Unanswered touches                   32       Tags 0 to 31
+Unanswered takes and reads           32       Tags 32 to 63, enough for the 32 tiles
+                                              of a step
+Pins on tiles of one bucket          7        Tiles whose tile row and tile column
+                                              agree in their three low bits
+===================================  =======  =========================================
+
+The bucket limit keeps the pins on any one tile at 7 or fewer, because a
+tile touched twice is in the same bucket. Tiles that only share a bucket
+make the limit stricter than needed, and the walker then waits for a take.
+
+Touches leave in step order. The fill asks for its tiles in step order as
+well, and a tile is taken as soon as the fill has asked for it and its touch
+has been answered, whichever comes last. Every answered touch of the step
+being filled is therefore taken without waiting for the other touches of
+that step, and no pin is released later than in step order. A take and a
+touch ready in the same cycle leave in that order, because the take frees a
+pin. The fill asks for the tiles of step n + 1 once the search of step n - 1
+has released their window bank, whether or not step n is complete.
+
+A frame start drops every touch that the cache has not answered and every
+pin on both ports, and the refinement forgets its touches and pins in the
+same cycle. It treats a touch that the cache takes in the cycle of the frame
+start as dropped, and it ignores a touch answer in that cycle. A take or
+read that the cache takes in that cycle, or before it, is answered, and the
+answer is dropped. A request still waiting for ``tile_req_ready_i`` at the
+frame start changes in the next cycle: a touch is withdrawn, and a take
+becomes a read with the same tag and tile, because the pin it would release
+is gone. A tile that the fill had asked for and that was not yet taken is
+never requested. Its tag is freed by an answer that the refinement gives
+its own fill, in a cycle without an answer from the cache.
+
+Busy
+~~~~
+
+``refine_busy_o`` is high while the refinement works on a frame. It rises in
+the cycle after every frame start. When the descriptor shows a frame that is
+not refined (a copy, k = 0, or a frame without A or B) it falls two cycles
+after the frame start. Otherwise it falls in the cycle after the last step
+of the last lane group has been issued to the search, when every take of the
+frame has been issued. It is low after reset.
 
 Read errors
 ~~~~~~~~~~~

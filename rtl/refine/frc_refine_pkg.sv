@@ -94,9 +94,9 @@ package frc_refine_pkg;
 
   typedef logic [SlotCountBits-1:0] frc_slot_count_t;
 
-  // Tags of a tile port kept for the takes of the window fill. The touches
-  // use the others.
-  localparam int unsigned RefineTakeTags = 16;
+  // Tags of a tile port kept for the takes of the window fill, enough for
+  // every tile of a step. The touches use the others.
+  localparam int unsigned RefineTakeTags = 32;
 
   // Samples of an answer written in place or as a copy of its edge
   typedef enum logic [1:0] {

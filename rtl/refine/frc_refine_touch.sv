@@ -27,7 +27,10 @@ module frc_refine_touch
     // tile reads of the window fill
     input  logic          fill_req_valid_i,
     output logic          fill_req_ready_o,
+    // The fill names a tag and a tile. Op, rank and way are set here.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  frc_tile_req_t fill_req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic          fill_rsp_valid_o,
     output frc_tile_rsp_t fill_rsp_o,
 
@@ -41,9 +44,11 @@ module frc_refine_touch
 
   localparam int unsigned Pins = TilePinCredit;
   localparam int unsigned PinBits = $clog2(Pins);
+  localparam int unsigned QueueDepth = RefineTakeTags;
   localparam int unsigned TakeTags = RefineTakeTags;
   localparam int unsigned TakeTagBits = $clog2(TakeTags);
   localparam int unsigned TouchTags = TileTags - TakeTags;
+  localparam int unsigned TouchTagBits = $clog2(TouchTags);
   localparam int unsigned Buckets = 64;
   localparam int unsigned BucketBits = 6;
   localparam int unsigned TilePins = 7;
@@ -112,57 +117,108 @@ module frc_refine_touch
   // Pin ring
   // ==========================================================================
   // Entry n holds the nth touch of the frame from its issue until its take.
-  frc_tile_row_t [Pins-1:0] ring_row_q;
-  frc_tile_col_t [Pins-1:0] ring_col_q;
-  logic          [Pins-1:0] ring_done_q;
-  logic          [Pins-1:0] ring_err_q;
-  frc_tile_way_t [Pins-1:0] ring_way_q;
-  pin_t                     wr_q;
-  pin_t                     rd_q;
-  logic          [PinBits:0] pins_q;
+  // The fill asks for the entries in order, and an entry is taken once it
+  // is both asked for and answered, whichever comes last.
+  frc_tile_row_t [Pins-1:0]        ring_row_q;
+  frc_tile_col_t [Pins-1:0]        ring_col_q;
+  frc_tile_way_t [Pins-1:0]        ring_way_q;
+  logic          [Pins-1:0]        ring_err_q;
+  logic          [Pins-1:0][TakeTagBits-1:0] ring_tag_q;
+  logic          [Pins-1:0]        busy_q;
+  logic          [Pins-1:0]        done_q;
+  logic          [Pins-1:0]        asked_q;
+  pin_t                            wr_q;
+  pin_t                            next_q;
+  logic          [PinBits:0]       pins_q;
 
-  // Requests left on the fill's port from before a frame start go out as
-  // reads, so the cache answers them and nothing is pinned.
-  logic old_q;
-  logic out_free;
-  logic take;
-  logic pass_old;
-  logic head_ready;
+  // Requests left on the fill's port from before a frame start are answered
+  // here, without the cache.
+  logic                            old_q;
+  logic                            ask;
+  logic                            ask_old;
+  logic                            out_free;
+  logic                            take;
+  pin_t                            take_pin;
+  logic                            touch_rsp;
+  pin_t                            rsp_pin;
 
-  assign head_ready = pins_q != '0 && ring_done_q[rd_q];
-  assign out_free   = !tile_req_valid_o || tile_req_ready_i;
-  assign take       = !flush_i && out_free && fill_req_valid_i && !old_q && head_ready;
-  assign pass_old   = !flush_i && out_free && fill_req_valid_i && old_q;
-  assign fill_req_ready_o = take || pass_old;
+  assign ask              = !flush_i && !old_q && fill_req_valid_i && busy_q[next_q]
+                            && !asked_q[next_q];
+  assign ask_old          = !flush_i && old_q && fill_req_valid_i;
+  assign fill_req_ready_o = ask || ask_old;
+  assign out_free         = !tile_req_valid_o || tile_req_ready_i;
+
+  // ==========================================================================
+  // Take queues
+  // ==========================================================================
+  // One queue takes entries answered before they were asked for, the other
+  // entries asked for before their answer. Each holds at most one entry per
+  // take tag.
+  logic [1:0]       push;
+  pin_t [1:0]       push_pin;
+  logic [1:0]       queue_ready;
+  logic [1:0]       queue_valid;
+  logic [1:0]       pop;
+  pin_t [1:0]       head_pin;
+
+  assign push[0]     = ask && (done_q[next_q] || touch_rsp && rsp_pin == next_q);
+  assign push_pin[0] = next_q;
+  assign push[1]     = touch_rsp && asked_q[rsp_pin];
+  assign push_pin[1] = rsp_pin;
+
+  for (genvar queue = 0; queue < 2; queue++) begin : gen_queue
+    frc_fifo #(
+        .Width(PinBits),
+        .Depth(QueueDepth)
+    ) u_take_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (flush_i),
+        .in_valid_i (push[queue]),
+        .in_ready_o (queue_ready[queue]),
+        .in_data_i  (push_pin[queue]),
+        .out_valid_o(queue_valid[queue]),
+        .out_ready_i(pop[queue]),
+        .out_data_o (head_pin[queue]),
+        /* verilator lint_off PINCONNECTEMPTY */
+        // A take tag is held by at most one entry, so neither queue fills.
+        .count_o    ()
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
+  end
+
+  assign take     = !flush_i && out_free && queue_valid != '0;
+  assign pop[0]   = take && queue_valid[0];
+  assign pop[1]   = take && !queue_valid[0];
+  assign take_pin = queue_valid[0] ? head_pin[0] : head_pin[1];
 
   // ==========================================================================
   // Touch issue
   // ==========================================================================
-  logic          [TouchTags-1:0]  touch_busy_q;
-  pin_t          [TouchTags-1:0]  touch_pin_q;
-  frc_tile_tag_t                  touch_tag;
-  logic                           touch_tag_any;
-  logic [Buckets-1:0][TilePinBits-1:0] bucket_q;
-  bucket_t                        touch_bucket;
-  bucket_t                        take_bucket;
+  logic          [TouchTags-1:0]           touch_busy_q;
+  pin_t          [TouchTags-1:0]           touch_pin_q;
+  logic          [TouchTagBits-1:0]        touch_tag;
+  logic                                    touch_tag_any;
+  logic          [Buckets-1:0][TilePinBits-1:0] bucket_q;
+  bucket_t                                 touch_bucket;
+  bucket_t                                 take_bucket;
 
   always_comb begin
     touch_tag     = '0;
     touch_tag_any = 1'b0;
     for (int tag = TouchTags - 1; tag >= 0; tag--) begin
       if (!touch_busy_q[tag]) begin
-        touch_tag     = frc_tile_tag_t'(tag);
+        touch_tag     = TouchTagBits'(tag);
         touch_tag_any = 1'b1;
       end
     end
   end
 
   assign touch_bucket = bucket(slot.row, slot.col);
-  assign take_bucket  = bucket(ring_row_q[rd_q], ring_col_q[rd_q]);
+  assign take_bucket  = bucket(ring_row_q[take_pin], ring_col_q[take_pin]);
 
   // A take has the port first, because it frees a pin.
-  assign touch = !flush_i && out_free && slot_valid && !take && !pass_old && touch_tag_any
-                 && pins_q < (PinBits + 1)'(Pins)
+  assign touch = !flush_i && out_free && slot_valid && !take && touch_tag_any && !busy_q[wr_q]
                  && bucket_q[touch_bucket] < TilePinBits'(TilePins);
 
   // ==========================================================================
@@ -188,23 +244,25 @@ module frc_refine_touch
       end else if (flush_i) begin
         req_q.op <= TileRead;
       end
-      if (take || pass_old) begin
-        req_valid_q  <= 1'b1;
-        req_q        <= fill_req_i;
-        req_q.tag    <= frc_tile_tag_t'(TouchTags) + fill_req_i.tag;
-        req_q.op     <= take ? TileTake : TileRead;
-        req_q.rank   <= '0;
-        req_q.way    <= take ? ring_way_q[rd_q] : '0;
+      if (take) begin
+        req_valid_q        <= 1'b1;
+        req_q.tag          <= frc_tile_tag_t'(TouchTags) + frc_tile_tag_t'(ring_tag_q[take_pin]);
+        req_q.op           <= TileTake;
+        req_q.rank         <= '0;
+        req_q.way          <= ring_way_q[take_pin];
+        req_q.tile.buf_idx <= buf_i;
+        req_q.tile.row     <= ring_row_q[take_pin];
+        req_q.tile.col     <= ring_col_q[take_pin];
       end
       if (touch) begin
-        req_valid_q       <= 1'b1;
-        req_q.tag         <= touch_tag;
-        req_q.op          <= TileTouch;
-        req_q.rank        <= slot_rank;
-        req_q.way         <= '0;
+        req_valid_q        <= 1'b1;
+        req_q.tag          <= frc_tile_tag_t'(touch_tag);
+        req_q.op           <= TileTouch;
+        req_q.rank         <= slot_rank;
+        req_q.way          <= '0;
         req_q.tile.buf_idx <= buf_i;
-        req_q.tile.row    <= slot.row;
-        req_q.tile.col    <= slot.col;
+        req_q.tile.row     <= slot.row;
+        req_q.tile.col     <= slot.col;
       end
     end
   end
@@ -213,63 +271,92 @@ module frc_refine_touch
   // Ring and tag state
   // ==========================================================================
   // A frame start drops every touch not yet answered and every pin, so the
-  // ring and the touch tags start empty. Touch answers in that cycle are
-  // for the frame that ends.
-  // The err of a touch answer travels with the take of its line.
-  logic                    touch_rsp;
-  pin_t                    rsp_pin;
-  logic [    TakeTags-1:0] take_err_q;
-  logic [TakeTagBits-1:0] take_slot;
-
-  assign take_slot = fill_req_i.tag[TakeTagBits-1:0];
+  // ring and the touch tags start empty. A touch answer in that cycle is
+  // for the frame that ends. Reads that the fill asked for and that were
+  // not taken yet are answered here instead.
+  logic [TakeTags-1:0] pending_q;
+  logic [TakeTags-1:0] orphan_q;
+  logic [TakeTags-1:0] take_err_q;
+  logic [TakeTagBits-1:0] ask_tag;
+  logic [TakeTagBits-1:0] orphan_tag;
+  logic                   inject;
+  logic [TouchTagBits-1:0] rsp_tag;
 
   assign touch_rsp = tile_rsp_valid_i && tile_rsp_i.op == TileTouch && !flush_i;
-  assign rsp_pin   = touch_pin_q[tile_rsp_i.tag];
+  assign rsp_tag   = tile_rsp_i.tag[TouchTagBits-1:0];
+  assign rsp_pin   = touch_pin_q[rsp_tag];
+  assign ask_tag   = fill_req_i.tag[TakeTagBits-1:0];
+
+  always_comb begin
+    orphan_tag = '0;
+    for (int tag = TakeTags - 1; tag >= 0; tag--) begin
+      if (orphan_q[tag]) begin
+        orphan_tag = TakeTagBits'(tag);
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ring_done_q  <= '0;
+      busy_q       <= '0;
+      done_q       <= '0;
+      asked_q      <= '0;
       wr_q         <= '0;
-      rd_q         <= '0;
+      next_q       <= '0;
       pins_q       <= '0;
       touch_busy_q <= '0;
       old_q        <= 1'b0;
+      pending_q    <= '0;
+      orphan_q     <= '0;
       take_err_q   <= '0;
       for (int b = 0; b < Buckets; b++) begin
         bucket_q[b] <= '0;
       end
     end else if (flush_i) begin
-      ring_done_q  <= '0;
+      busy_q       <= '0;
+      done_q       <= '0;
+      asked_q      <= '0;
       wr_q         <= '0;
-      rd_q         <= '0;
+      next_q       <= '0;
       pins_q       <= '0;
       touch_busy_q <= '0;
       old_q        <= fill_req_valid_i;
+      pending_q    <= '0;
+      orphan_q     <= (orphan_q | pending_q) & ~(TakeTags'(inject) << orphan_tag);
       for (int b = 0; b < Buckets; b++) begin
         bucket_q[b] <= '0;
       end
     end else begin
-      if (pass_old) begin
+      // Fill requests
+      if (ask) begin
+        asked_q[next_q]    <= 1'b1;
+        next_q             <= next_q + 1'b1;
+        pending_q[ask_tag] <= 1'b1;
+      end
+      if (ask_old) begin
         old_q <= 1'b0;
       end
+      orphan_q <= (orphan_q | (TakeTags'(ask_old) << ask_tag))
+                  & ~(TakeTags'(inject) << orphan_tag);
 
       // Touch issue and answer
       if (touch) begin
-        ring_done_q[wr_q]       <= 1'b0;
+        busy_q[wr_q]            <= 1'b1;
+        done_q[wr_q]            <= 1'b0;
+        asked_q[wr_q]           <= 1'b0;
         wr_q                    <= wr_q + 1'b1;
         touch_busy_q[touch_tag] <= 1'b1;
       end
       if (touch_rsp) begin
-        touch_busy_q[tile_rsp_i.tag] <= 1'b0;
-        ring_done_q[rsp_pin]         <= 1'b1;
+        touch_busy_q[rsp_tag] <= 1'b0;
+        done_q[rsp_pin]              <= 1'b1;
       end
 
       // Take
       if (take) begin
-        rd_q <= rd_q + 1'b1;
-      end
-      if (take || pass_old) begin
-        take_err_q[take_slot] <= take && ring_err_q[rd_q];
+        busy_q[take_pin]                 <= 1'b0;
+        pending_q[ring_tag_q[take_pin]]  <= 1'b0;
+        take_err_q[ring_tag_q[take_pin]] <= ring_err_q[take_pin];
       end
       pins_q <= pins_q + (PinBits + 1)'(touch) - (PinBits + 1)'(take);
 
@@ -283,28 +370,41 @@ module frc_refine_touch
 
   always_ff @(posedge clk_i) begin
     if (touch) begin
-      ring_row_q[wr_q]          <= slot.row;
-      ring_col_q[wr_q]          <= slot.col;
+      ring_row_q[wr_q]       <= slot.row;
+      ring_col_q[wr_q]       <= slot.col;
       touch_pin_q[touch_tag] <= wr_q;
     end
     if (touch_rsp) begin
       ring_way_q[rsp_pin] <= tile_rsp_i.way;
       ring_err_q[rsp_pin] <= tile_rsp_i.err;
     end
+    if (ask) begin
+      ring_tag_q[next_q] <= ask_tag;
+    end
   end
 
   // ==========================================================================
   // Answers to the fill
   // ==========================================================================
+  // An orphan is answered in a cycle without a real answer for the fill.
+  // The fill drops it like every answer of an earlier frame.
+  logic                   fill_rsp;
   logic [TakeTagBits-1:0] take_tag;
 
+  assign fill_rsp         = tile_rsp_valid_i && tile_rsp_i.op != TileTouch;
+  assign inject           = !fill_rsp && orphan_q != '0;
   assign take_tag         = TakeTagBits'(tile_rsp_i.tag - frc_tile_tag_t'(TouchTags));
-  assign fill_rsp_valid_o = tile_rsp_valid_i && tile_rsp_i.op != TileTouch;
+  assign fill_rsp_valid_o = fill_rsp || inject;
 
   always_comb begin
-    fill_rsp_o     = tile_rsp_i;
-    fill_rsp_o.tag = frc_tile_tag_t'(take_tag);
-    fill_rsp_o.err = tile_rsp_i.err || take_err_q[take_tag];
+    fill_rsp_o = tile_rsp_i;
+    if (fill_rsp) begin
+      fill_rsp_o.tag = frc_tile_tag_t'(take_tag);
+      fill_rsp_o.err = tile_rsp_i.err || take_err_q[take_tag];
+    end else begin
+      fill_rsp_o.tag = frc_tile_tag_t'(orphan_tag);
+      fill_rsp_o.err = 1'b0;
+    end
   end
 
   // ==========================================================================
@@ -313,13 +413,17 @@ module frc_refine_touch
   `FRC_ASSERT(ReqStable, tile_req_valid_o && !tile_req_ready_i && !flush_i |=> tile_req_valid_o
                          && $stable(tile_req_o))
   `FRC_ASSERT(PinCredit, pins_q <= (PinBits + 1)'(Pins))
-  `FRC_ASSERT(TakeMatchesTouch, take |-> fill_req_i.tile.row == ring_row_q[rd_q]
-                                && fill_req_i.tile.col == ring_col_q[rd_q])
+  `FRC_ASSERT(AskMatchesTouch, ask |-> fill_req_i.tile.row == ring_row_q[next_q]
+                               && fill_req_i.tile.col == ring_col_q[next_q])
   `FRC_ASSERT(FillTagRange, fill_req_valid_i |-> fill_req_i.tag < frc_tile_tag_t'(TakeTags))
+  `FRC_ASSERT(FillTagFree, ask || ask_old |-> !pending_q[ask_tag] && !orphan_q[ask_tag])
   `FRC_ASSERT(TouchAnswerKnown, touch_rsp |-> tile_rsp_i.tag < frc_tile_tag_t'(TouchTags)
-                                && touch_busy_q[tile_rsp_i.tag])
-  `FRC_ASSERT(FillAnswerTag, fill_rsp_valid_o |-> tile_rsp_i.tag >= frc_tile_tag_t'(TouchTags))
+                                && touch_busy_q[rsp_tag])
+  `FRC_ASSERT(FillAnswerTag, fill_rsp |-> tile_rsp_i.tag >= frc_tile_tag_t'(TouchTags))
   `FRC_ASSERT(TouchTagFree, touch |-> !touch_busy_q[touch_tag])
   `FRC_ASSERT(TilePinLimit, touch |-> bucket_q[touch_bucket] < TilePinBits'(TilePins))
+  `FRC_ASSERT(TakeReady, take |-> busy_q[take_pin] && done_q[take_pin] && asked_q[take_pin])
+  `FRC_ASSERT(TakeQueues, (push & ~queue_ready) == '0)
+  `FRC_ASSERT(PinsCounted, pins_q == (PinBits + 1)'($countones(busy_q)))
 
 endmodule
