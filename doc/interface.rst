@@ -1976,8 +1976,13 @@ A touch walker takes the block records of each step as they leave the
 coarse-vector walk, forms the reach of every block in A and B as in the
 table above, and plans the reads of every window with the same rule as the
 window fill, including the reuse of what the window of the same segment and
-bank will hold. It therefore touches exactly the tiles that the fill will
-ask for, in the same order, one touch per tile read. The block records wait
+bank will hold. It therefore knows every tile that the fill will ask for,
+in the same order, and touches each of them, with one exception. A tile
+that an earlier touch has pinned and that the fill has not yet asked for is
+not touched again, and the fill's later read of it goes out as a read
+without a pin (a shared read). The line is then held by the earlier pin
+until at least the fill's earlier request, so the read hits unless the
+line is replaced in between. The block records wait
 in a queue of D = 8 steps (32 records) before the search takes them, and
 the touches of a step can go out as soon as its records have entered that
 queue. A miss at 250-cycle memory costs about 300 cycles, which is 8 steps
@@ -1996,6 +2001,8 @@ Limit                                Value    Held while
 ===================================  =======  =========================================
 Pins (touches issued, not taken)     64       From the issue of a touch to the issue
                                               of its take
+Tiles planned, not yet read          128      From the touch or the decision to share
+                                              to the issue of the take or read
 Unanswered touches                   32       Tags 0 to 31
 Unanswered takes and reads           32       Tags 32 to 63, enough for the 32 tiles
                                               of a step
@@ -2009,7 +2016,8 @@ make the limit stricter than needed, and the walker then waits for a take.
 
 Touches leave in step order. The fill asks for its tiles in step order as
 well, and a tile is taken as soon as the fill has asked for it and its touch
-has been answered, whichever comes last. Every answered touch of the step
+has been answered, whichever comes last. A shared read goes out as soon as
+the fill asks for it. Every answered touch of the step
 being filled is therefore taken without waiting for the other touches of
 that step, and no pin is released later than in step order. A take and a
 touch ready in the same cycle leave in that order, because the take frees a

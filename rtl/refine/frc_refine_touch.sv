@@ -44,6 +44,8 @@ module frc_refine_touch
 
   localparam int unsigned Pins = TilePinCredit;
   localparam int unsigned PinBits = $clog2(Pins);
+  localparam int unsigned Entries = 2 * Pins;
+  localparam int unsigned EntryBits = $clog2(Entries);
   localparam int unsigned QueueDepth = RefineTakeTags;
   localparam int unsigned TakeTags = RefineTakeTags;
   localparam int unsigned TakeTagBits = $clog2(TakeTags);
@@ -54,7 +56,7 @@ module frc_refine_touch
   localparam int unsigned TilePins = 7;
   localparam int unsigned TilePinBits = 3;
 
-  typedef logic [PinBits-1:0] pin_t;
+  typedef logic [EntryBits-1:0] pin_t;
   typedef logic [BucketBits-1:0] bucket_t;
 
   // Neighbouring tiles fall in different buckets. Tiles that share a bucket
@@ -98,7 +100,7 @@ module frc_refine_touch
       .slot_valid_o   (slot_valid),
       .slot_o         (slot),
       .slot_rank_o    (slot_rank),
-      .slot_take_i    (touch),
+      .slot_take_i    (touch || share),
       .done_o         (),
       .done_bank_o    (),
       .done_seg_o     (),
@@ -116,17 +118,21 @@ module frc_refine_touch
   // ==========================================================================
   // Pin ring
   // ==========================================================================
-  // Entry n holds the nth touch of the frame from its issue until its take.
+  // Entry n holds the nth tile of the frame from its touch until its take.
   // The fill asks for the entries in order, and an entry is taken once it
-  // is both asked for and answered, whichever comes last.
-  frc_tile_row_t [Pins-1:0]        ring_row_q;
-  frc_tile_col_t [Pins-1:0]        ring_col_q;
-  frc_tile_way_t [Pins-1:0]        ring_way_q;
-  logic          [Pins-1:0]        ring_err_q;
-  logic          [Pins-1:0][TakeTagBits-1:0] ring_tag_q;
-  logic          [Pins-1:0]        busy_q;
-  logic          [Pins-1:0]        done_q;
-  logic          [Pins-1:0]        asked_q;
+  // is both asked for and answered, whichever comes last. A tile that an
+  // entry still waiting for the fill has pinned gets no second touch. Its
+  // entry is shared and read without a pin once the fill asks for it, while
+  // the other entry still holds the line or shortly after.
+  frc_tile_row_t [Entries-1:0]        ring_row_q;
+  frc_tile_col_t [Entries-1:0]        ring_col_q;
+  frc_tile_way_t [Entries-1:0]        ring_way_q;
+  logic          [Entries-1:0]        ring_err_q;
+  logic          [Entries-1:0][TakeTagBits-1:0] ring_tag_q;
+  logic          [Entries-1:0]        busy_q;
+  logic          [Entries-1:0]        done_q;
+  logic          [Entries-1:0]        asked_q;
+  logic          [Entries-1:0]        shared_q;
   pin_t                            wr_q;
   pin_t                            next_q;
   logic          [PinBits:0]       pins_q;
@@ -168,7 +174,7 @@ module frc_refine_touch
 
   for (genvar queue = 0; queue < 2; queue++) begin : gen_queue
     frc_fifo #(
-        .Width(PinBits),
+        .Width(EntryBits),
         .Depth(QueueDepth)
     ) u_take_queue (
         .clk_i      (clk_i),
@@ -200,8 +206,13 @@ module frc_refine_touch
   logic          [TouchTagBits-1:0]        touch_tag;
   logic                                    touch_tag_any;
   logic          [Buckets-1:0][TilePinBits-1:0] bucket_q;
+  pin_t          [Buckets-1:0]             bucket_last_q;
+  logic          [Buckets-1:0]             bucket_live_q;
   bucket_t                                 touch_bucket;
   bucket_t                                 take_bucket;
+  pin_t                                    last;
+  logic                                    share;
+  logic                                    take_pinned;
 
   always_comb begin
     touch_tag     = '0;
@@ -217,9 +228,18 @@ module frc_refine_touch
   assign touch_bucket = bucket(slot.row, slot.col);
   assign take_bucket  = bucket(ring_row_q[take_pin], ring_col_q[take_pin]);
 
+  // The last touch of the tile's bucket is shared when it names the same
+  // tile and the fill has not asked for it yet.
+  assign last  = bucket_last_q[touch_bucket];
+  assign share = !flush_i && slot_valid && !busy_q[wr_q] && bucket_live_q[touch_bucket]
+                 && busy_q[last] && !asked_q[last] && !shared_q[last]
+                 && ring_row_q[last] == slot.row && ring_col_q[last] == slot.col;
+
   // A take has the port first, because it frees a pin.
-  assign touch = !flush_i && out_free && slot_valid && !take && touch_tag_any && !busy_q[wr_q]
+  assign touch = !flush_i && out_free && slot_valid && !share && !take && touch_tag_any
+                 && !busy_q[wr_q] && pins_q < (PinBits + 1)'(Pins)
                  && bucket_q[touch_bucket] < TilePinBits'(TilePins);
+  assign take_pinned = take && !shared_q[take_pin];
 
   // ==========================================================================
   // Port
@@ -247,7 +267,7 @@ module frc_refine_touch
       if (take) begin
         req_valid_q        <= 1'b1;
         req_q.tag          <= frc_tile_tag_t'(TouchTags) + frc_tile_tag_t'(ring_tag_q[take_pin]);
-        req_q.op           <= TileTake;
+        req_q.op           <= shared_q[take_pin] ? TileRead : TileTake;
         req_q.rank         <= '0;
         req_q.way          <= ring_way_q[take_pin];
         req_q.tile.buf_idx <= buf_i;
@@ -298,14 +318,17 @@ module frc_refine_touch
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q       <= '0;
-      done_q       <= '0;
-      asked_q      <= '0;
-      wr_q         <= '0;
-      next_q       <= '0;
-      pins_q       <= '0;
-      touch_busy_q <= '0;
-      old_q        <= 1'b0;
+      busy_q        <= '0;
+      done_q        <= '0;
+      asked_q       <= '0;
+      shared_q      <= '0;
+      bucket_live_q <= '0;
+      bucket_last_q <= '0;
+      wr_q          <= '0;
+      next_q        <= '0;
+      pins_q        <= '0;
+      touch_busy_q  <= '0;
+      old_q         <= 1'b0;
       pending_q    <= '0;
       orphan_q     <= '0;
       take_err_q   <= '0;
@@ -313,14 +336,15 @@ module frc_refine_touch
         bucket_q[b] <= '0;
       end
     end else if (flush_i) begin
-      busy_q       <= '0;
-      done_q       <= '0;
-      asked_q      <= '0;
-      wr_q         <= '0;
-      next_q       <= '0;
-      pins_q       <= '0;
-      touch_busy_q <= '0;
-      old_q        <= fill_req_valid_i;
+      busy_q        <= '0;
+      done_q        <= '0;
+      asked_q       <= '0;
+      bucket_live_q <= '0;
+      wr_q          <= '0;
+      next_q        <= '0;
+      pins_q        <= '0;
+      touch_busy_q  <= '0;
+      old_q         <= fill_req_valid_i;
       pending_q    <= '0;
       orphan_q     <= (orphan_q | pending_q) & ~(TakeTags'(inject) << orphan_tag);
       for (int b = 0; b < Buckets; b++) begin
@@ -341,11 +365,21 @@ module frc_refine_touch
 
       // Touch issue and answer
       if (touch) begin
-        busy_q[wr_q]            <= 1'b1;
-        done_q[wr_q]            <= 1'b0;
-        asked_q[wr_q]           <= 1'b0;
-        wr_q                    <= wr_q + 1'b1;
-        touch_busy_q[touch_tag] <= 1'b1;
+        busy_q[wr_q]                <= 1'b1;
+        done_q[wr_q]                <= 1'b0;
+        asked_q[wr_q]               <= 1'b0;
+        shared_q[wr_q]              <= 1'b0;
+        wr_q                        <= wr_q + 1'b1;
+        touch_busy_q[touch_tag]     <= 1'b1;
+        bucket_live_q[touch_bucket] <= 1'b1;
+        bucket_last_q[touch_bucket] <= wr_q;
+      end
+      if (share) begin
+        busy_q[wr_q]   <= 1'b1;
+        done_q[wr_q]   <= 1'b1;
+        asked_q[wr_q]  <= 1'b0;
+        shared_q[wr_q] <= 1'b1;
+        wr_q           <= wr_q + 1'b1;
       end
       if (touch_rsp) begin
         touch_busy_q[rsp_tag] <= 1'b0;
@@ -356,22 +390,24 @@ module frc_refine_touch
       if (take) begin
         busy_q[take_pin]                 <= 1'b0;
         pending_q[ring_tag_q[take_pin]]  <= 1'b0;
-        take_err_q[ring_tag_q[take_pin]] <= ring_err_q[take_pin];
+        take_err_q[ring_tag_q[take_pin]] <= take_pinned && ring_err_q[take_pin];
       end
-      pins_q <= pins_q + (PinBits + 1)'(touch) - (PinBits + 1)'(take);
+      pins_q <= pins_q + (PinBits + 1)'(touch) - (PinBits + 1)'(take_pinned);
 
       // Pins per bucket
       for (int b = 0; b < Buckets; b++) begin
         bucket_q[b] <= bucket_q[b] + TilePinBits'(touch && touch_bucket == bucket_t'(b))
-                       - TilePinBits'(take && take_bucket == bucket_t'(b));
+                       - TilePinBits'(take_pinned && take_bucket == bucket_t'(b));
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
+    if (touch || share) begin
+      ring_row_q[wr_q] <= slot.row;
+      ring_col_q[wr_q] <= slot.col;
+    end
     if (touch) begin
-      ring_row_q[wr_q]       <= slot.row;
-      ring_col_q[wr_q]       <= slot.col;
       touch_pin_q[touch_tag] <= wr_q;
     end
     if (touch_rsp) begin
@@ -424,6 +460,7 @@ module frc_refine_touch
   `FRC_ASSERT(TilePinLimit, touch |-> bucket_q[touch_bucket] < TilePinBits'(TilePins))
   `FRC_ASSERT(TakeReady, take |-> busy_q[take_pin] && done_q[take_pin] && asked_q[take_pin])
   `FRC_ASSERT(TakeQueues, (push & ~queue_ready) == '0)
-  `FRC_ASSERT(PinsCounted, pins_q == (PinBits + 1)'($countones(busy_q)))
+  `FRC_ASSERT(PinsCounted, pins_q == (PinBits + 1)'($countones(busy_q & ~shared_q)))
+  `FRC_ASSERT(ShareOrTouch, !(share && touch))
 
 endmodule

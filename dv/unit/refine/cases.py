@@ -23,12 +23,15 @@ HIT_LATENCY = 6
 # Pixels per core clock that the refinement must deliver at the top level
 RATE_TARGET = 3.2
 RATE_CASES = ("perf_pan4k_mixed", "perf_jitter", "random_a", "random_b", "perf_small_k1", "perf_vary_k1",
-              "perf_vary_k15", "miss_pan4k", "miss_pan4k_k15")
+              "perf_vary_k15", "miss_pan4k", "miss_pan4k_k15", "miss_tall_pan4k", "miss_tall_pan4k_k15")
 
-# Touches that miss wait for a 250-cycle memory and the fill behind it, and
-# a port holds about three tile rows of its frame.
+# Touches that miss wait for a 250-cycle memory and the fill behind it. A
+# port holds three tile rows of its frame at 3840 wide on the pictures of 32
+# lines, and five, its share of the working set in the block plan, on those
+# of 64 lines, which need eight.
 MISS_LATENCY = 300
 CACHE_TILES = 360
+CACHE_TILES_TALL = 600
 
 
 # ============================================================================
@@ -217,7 +220,7 @@ def case_paper(name):
     return case, scene["ya"], scene["yb"], scene["field"]
 
 
-def case_perf(name):
+def case_perf(name, height=None):
     rng = np.random.default_rng(5)
     if name == "perf_jitter":
         # An odd pan whose coarse vectors round either way from block to
@@ -232,7 +235,8 @@ def case_perf(name):
     if name in ("perf_vary_k1", "perf_vary_k15"):
         # Every other block keeps the true vector and the blocks between take
         # small vectors, so no block shares its coarse vector with a neighbour.
-        width, height, k, vx, vy = 3840, 32, int(name[len("perf_vary_k"):]), 128, 64
+        width, k, vx, vy = 3840, int(name[len("perf_vary_k"):]), 128, 64
+        height = height or 32
         ya = texture(rng, height, width, smooth=1)
         yb = shifted(ya, vx, vy)
         field = uniform_field(height, width, vx // 2, vy // 2)
@@ -241,13 +245,14 @@ def case_perf(name):
         field[:, 1::2, 1] = rng.integers(-8, 8, size=shape)
         return base(width, height, k, k_weight=13), ya, yb, field
     if name == "perf_pan4k":
-        width, height, k, vx, vy = 3840, 32, 8, 128, 64
+        width, k, vx, vy = 3840, 8, 128, 64
     elif name == "perf_pan4k_k15":
-        width, height, k, vx, vy = 3840, 32, 15, 128, 64
+        width, k, vx, vy = 3840, 15, 128, 64
     elif name == "perf_pan4k_mixed":
-        width, height, k, vx, vy = 3840, 32, 7, 128, 64
+        width, k, vx, vy = 3840, 7, 128, 64
     else:
-        width, height, k, vx, vy = 3840, 16, 1, 6, 2
+        width, k, vx, vy = 3840, 1, 6, 2
+    height = height or (16 if name == "perf_small_k1" else 32)
     ya = texture(rng, height, width, smooth=1)
     yb = shifted(ya, vx, vy)
     field = uniform_field(height, width, vx // 2, vy // 2)
@@ -268,9 +273,13 @@ def case_miss(name):
         case, ya, yb, field = case_random("random_a", 21)
         case["seq"] = [(SEQ_ABORT, 400), (SEQ_FULL, 0), (SEQ_ABORT, 1500), (SEQ_FULL, 0)]
         case.update(stall_pct=20, tile_extra_max=10)
+        case.update(miss_latency=MISS_LATENCY, cache_tiles=CACHE_TILES)
+    elif name.startswith("miss_tall_"):
+        case, ya, yb, field = case_perf(name.replace("miss_tall_", "perf_"), height=64)
+        case.update(miss_latency=MISS_LATENCY, cache_tiles=CACHE_TILES_TALL)
     else:
         case, ya, yb, field = case_perf(name.replace("miss_", "perf_"))
-    case.update(miss_latency=MISS_LATENCY, cache_tiles=CACHE_TILES)
+        case.update(miss_latency=MISS_LATENCY, cache_tiles=CACHE_TILES)
     return case, ya, yb, field
 
 
@@ -280,7 +289,8 @@ CASES = ["paper", "paper_coarse", "pan_even", "pan_odd", "pan_wide", "thin_line_
          "perf_small_k1", "perf_jitter", "clip_pan", "clip_cross", "perf_pan4k_k15",
          "perf_pan4k_mixed", "perf_vary_k1", "perf_vary_k15", "rresp_err_edges", "rresp_err_far",
          "rresp_err_stall", "tile_slow", "abort_slow", "miss_pan4k", "miss_pan4k_k15", "miss_vary_k1",
-         "miss_vary_k15", "miss_abort"] + clamp_cases.CASES
+         "miss_vary_k15", "miss_abort", "miss_tall_pan4k", "miss_tall_pan4k_k15", "miss_tall_vary_k1",
+         "miss_tall_vary_k15"] + clamp_cases.CASES
 
 
 def make(name):

@@ -292,8 +292,9 @@ module frc_refine_tb;
     return rsp;
   endfunction
 
-  // Lookup of a touch, returning the cycle from which it can be answered
-  function automatic longint touch_line(int side, frc_tile_req_t req);
+  // Lookup of a touch or read, returning the cycle from which it can be
+  // answered. A touch pins the line.
+  function automatic longint touch_line(int side, frc_tile_req_t req, bit pin);
     int     key;
     int     victim;
     longint oldest;
@@ -319,7 +320,7 @@ module frc_refine_tb;
       if (miss_latency > 0) tile_misses[side]++;
     end
     lines[side][key].used = cycle;
-    lines[side][key].pins++;
+    if (pin) lines[side][key].pins++;
     if (lines[side][key].pins > TilePinsPerLine)
       fail($sformatf("port %0d holds %0d pins on tile (%0d, %0d)", side, lines[side][key].pins,
                      req.tile.col, req.tile.row));
@@ -392,7 +393,7 @@ module frc_refine_tb;
                 fail($sformatf("touch of port %0d for tile row %0d with rank %0d, output at row %0d",
                                side, req.tile.row, req.rank, out_row));
               if (!frame_start) begin
-                ready = touch_line(side, req);
+                ready = touch_line(side, req, 1'b1);
                 pins[side]++;
                 if (pins[side] > pin_peak[side]) pin_peak[side] = pins[side];
                 if (pins[side] > TilePinCredit)
@@ -418,6 +419,7 @@ module frc_refine_tb;
               tile_takes[side]++;
             end
             TileRead: begin
+              if (miss_latency > 0) ready = touch_line(side, req, 1'b0);
               tile_requests[side]++;
             end
             default: fail($sformatf("request of port %0d with op %0d", side, req.op));
