@@ -125,19 +125,19 @@ module frc_refine
   // ==========================================================================
   // Coarse vectors and block tables
   // ==========================================================================
-  logic             walk_valid;
-  logic             walk_ready;
-  frc_refine_blk_t  walk_blk;
-  logic             blk_valid;
-  logic             blk_ready;
-  frc_refine_blk_t  blk;
-  logic       [1:0]                      touch_valid;
-  logic       [1:0]                      touch_ready;
-  frc_reach_t [1:0][RefineSegs-1:0]      touch_reach;
-  frc_tile_row_t                         touch_rank;
-  logic             desc_valid;
-  logic             desc_ready;
-  frc_refine_desc_t desc;
+  logic                                   walk_valid;
+  logic                                   walk_ready;
+  frc_refine_blk_t                        walk_blk;
+  logic                                   blk_valid;
+  logic                                   blk_ready;
+  frc_refine_blk_t                        blk;
+  logic             [1:0]                 touch_valid;
+  logic             [1:0]                 touch_ready;
+  frc_reach_t       [1:0][RefineSegs-1:0] touch_reach;
+  frc_tile_row_t                          touch_rank;
+  logic                                   desc_valid;
+  logic                                   desc_ready;
+  frc_refine_desc_t                       desc;
 
   frc_refine_walk u_walk (
       .clk_i           (clk_i),
@@ -305,13 +305,13 @@ module frc_refine
   // ==========================================================================
   // Window fills
   // ==========================================================================
-  frc_window_t                   win_a         [RefineSegs][WinBanks];
-  frc_window_t                   win_b         [RefineSegs][WinBanks];
-  logic          [Sides-1:0]     fill_req_valid;
-  logic          [Sides-1:0]     fill_req_ready;
-  frc_tile_req_t [Sides-1:0]     fill_req;
-  logic          [Sides-1:0]     fill_rsp_valid;
-  frc_tile_rsp_t [Sides-1:0]     fill_rsp;
+  frc_window_t               win_a          [RefineSegs][WinBanks];
+  frc_window_t               win_b          [RefineSegs][WinBanks];
+  logic          [Sides-1:0] fill_req_valid;
+  logic          [Sides-1:0] fill_req_ready;
+  frc_tile_req_t [Sides-1:0] fill_req;
+  logic          [Sides-1:0] fill_rsp_valid;
+  frc_tile_rsp_t [Sides-1:0] fill_rsp;
 
   always_comb begin
     for (int side = 0; side < Sides; side++) begin
@@ -529,8 +529,8 @@ module frc_refine
   frc_coord_t last_x;
   frc_coord_t last_y;
 
-  assign last_x        = (width_q >> 2) - frc_coord_t'(BlockSize);
-  assign last_y        = height_q - frc_coord_t'(RefineLanes);
+  assign last_x = (width_q >> 2) - frc_coord_t'(BlockSize);
+  assign last_y = height_q - frc_coord_t'(RefineLanes);
   assign last_step     = step_desc_q[cur_step_q][0].x == last_x
                          && step_desc_q[cur_step_q][0].y == last_y;
   assign refine_busy_o = busy_q;

@@ -31,10 +31,10 @@ module frc_refine_ahead
     output frc_refine_blk_t blk_o,
 
     // reach of every step, to the touches of A and B
-    output logic       [1:0]                 step_valid_o,
-    input  logic       [1:0]                 step_ready_i,
-    output frc_reach_t [1:0][RefineSegs-1:0] step_reach_o,
-    output frc_tile_row_t                    step_rank_o
+    output logic          [1:0]                 step_valid_o,
+    input  logic          [1:0]                 step_ready_i,
+    output frc_reach_t    [1:0][RefineSegs-1:0] step_reach_o,
+    output frc_tile_row_t                       step_rank_o
 );
 
   localparam int unsigned Depth = TouchSteps * RefineSegs;
@@ -147,22 +147,22 @@ module frc_refine_ahead
     wide_t f_lo_y;
     wide_t f_hi_y;
 
-    x0     = wide_t'({box_q.blk.bx, 3'b000});
-    y0     = wide_t'({box_q.blk.group, 2'b00});
-    f_lo_x = shift_a(k_i, box_q.lo_x);
-    f_hi_x = shift_a(k_i, box_q.hi_x);
-    f_lo_y = shift_a(k_i, box_q.lo_y);
-    f_hi_y = shift_a(k_i, box_q.hi_y);
+    x0                   = wide_t'({box_q.blk.bx, 3'b000});
+    y0                   = wide_t'({box_q.blk.group, 2'b00});
+    f_lo_x               = shift_a(k_i, box_q.lo_x);
+    f_hi_x               = shift_a(k_i, box_q.hi_x);
+    f_lo_y               = shift_a(k_i, box_q.lo_y);
+    f_hi_y               = shift_a(k_i, box_q.hi_y);
 
-    rec.blk                 = box_q.blk;
-    rec.reach[0].col_lo     = LineBits'(x0 - f_hi_x - QuinReachX);
-    rec.reach[0].col_hi     = LineBits'(x0 + BlockEnd - f_lo_x);
-    rec.reach[1].col_lo     = LineBits'(x0 + box_q.lo_x - f_lo_x - QuinReachX);
-    rec.reach[1].col_hi     = LineBits'(x0 + BlockEnd + box_q.hi_x - f_hi_x);
-    rec.reach[0].line_lo    = LineBits'(y0 - f_hi_y - QuinReachY);
-    rec.reach[0].line_hi    = LineBits'(y0 + LineEnd - f_lo_y);
-    rec.reach[1].line_lo    = LineBits'(y0 + box_q.lo_y - f_lo_y - QuinReachY);
-    rec.reach[1].line_hi    = LineBits'(y0 + LineEnd + box_q.hi_y - f_hi_y);
+    rec.blk              = box_q.blk;
+    rec.reach[0].col_lo  = LineBits'(x0 - f_hi_x - QuinReachX);
+    rec.reach[0].col_hi  = LineBits'(x0 + BlockEnd - f_lo_x);
+    rec.reach[1].col_lo  = LineBits'(x0 + box_q.lo_x - f_lo_x - QuinReachX);
+    rec.reach[1].col_hi  = LineBits'(x0 + BlockEnd + box_q.hi_x - f_hi_x);
+    rec.reach[0].line_lo = LineBits'(y0 - f_hi_y - QuinReachY);
+    rec.reach[0].line_hi = LineBits'(y0 + LineEnd - f_lo_y);
+    rec.reach[1].line_lo = LineBits'(y0 + box_q.lo_y - f_lo_y - QuinReachY);
+    rec.reach[1].line_hi = LineBits'(y0 + LineEnd + box_q.hi_y - f_hi_y);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -224,11 +224,11 @@ module frc_refine_ahead
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      gather_q      <= '0;
-      gather_seg_q  <= '0;
-      pending_q     <= '0;
-      step_reach_o  <= '0;
-      step_rank_o   <= '0;
+      gather_q     <= '0;
+      gather_seg_q <= '0;
+      pending_q    <= '0;
+      step_reach_o <= '0;
+      step_rank_o  <= '0;
     end else if (flush_i) begin
       gather_seg_q <= '0;
       pending_q    <= '0;
@@ -243,8 +243,8 @@ module frc_refine_ahead
           pending_q   <= '1;
           step_rank_o <= frc_tile_row_t'(rec_q.blk.group >> 1);
           for (int side = 0; side < Sides; side++) begin
-            step_reach_o[side]                 <= gather_q[side];
-            step_reach_o[side][RefineSegs-1]   <= rec_q.reach[side];
+            step_reach_o[side]               <= gather_q[side];
+            step_reach_o[side][RefineSegs-1] <= rec_q.reach[side];
           end
         end
       end
@@ -255,8 +255,9 @@ module frc_refine_ahead
   // Assertions
   // ==========================================================================
   `FRC_ASSERT(QueueTaken, rec_take |-> queue_ready)
-  `FRC_ASSERT(StepHeld, step_valid_o[0] && !step_ready_i[0] && !flush_i |=> step_valid_o[0]
-                        && $stable(step_reach_o))
+  `FRC_ASSERT(StepHeld,
+              step_valid_o[0] && !step_ready_i[0] && !flush_i |=> step_valid_o[0] && $stable
+              (step_reach_o))
   `FRC_ASSERT(QueueBound, queue_count <= ($clog2(Depth + 1))'(Depth))
 
 endmodule

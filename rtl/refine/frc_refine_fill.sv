@@ -56,26 +56,26 @@ module frc_refine_fill
   // Banks and plans
   // ==========================================================================
   // Step n takes bank n mod 2 once the search of step n - 2 has released it.
-  logic                                  next_bank;
-  logic            [WinBanks-1:0]        busy_q;
-  logic                                  plan_ready;
-  logic                                  step_take;
-  logic                                  slot_valid;
+  logic                            next_bank;
+  logic             [WinBanks-1:0] busy_q;
+  logic                            plan_ready;
+  logic                            step_take;
+  logic                            slot_valid;
   // The valid bit of the picked slot is implied by slot_valid.
   /* verilator lint_off UNUSEDSIGNAL */
-  frc_refine_slot_t                      pick;
+  frc_refine_slot_t                pick;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                  issue;
-  logic                                  done;
-  logic                                  done_bank;
-  frc_seg_t                              done_seg;
-  count_t                                done_count;
-  logic                                  wr_valid_q;
-  logic                                  wr_bank_q;
-  frc_seg_t                              wr_seg_q;
-  logic            [Quarters-1:0]        wr_quarters_q;
-  logic            [   Parts-1:0]        wr_parts_q;
-  logic                                  wr_err_q;
+  logic                            issue;
+  logic                            done;
+  logic                            done_bank;
+  frc_seg_t                        done_seg;
+  count_t                          done_count;
+  logic                            wr_valid_q;
+  logic                            wr_bank_q;
+  frc_seg_t                        wr_seg_q;
+  logic             [Quarters-1:0] wr_quarters_q;
+  logic             [   Parts-1:0] wr_parts_q;
+  logic                            wr_err_q;
 
   assign step_ready_o = plan_ready && !busy_q[next_bank];
   assign step_take    = step_valid_i && step_ready_o;
@@ -127,10 +127,10 @@ module frc_refine_fill
   // ==========================================================================
   // Tags
   // ==========================================================================
-  logic          [Tags-1:0] tag_busy_q;
-  tag_t                     tag_free;
-  logic                     tag_any;
-  logic                     out_free;
+  logic [Tags-1:0] tag_busy_q;
+  tag_t            tag_free;
+  logic            tag_any;
+  logic            out_free;
 
   always_comb begin
     tag_free = '0;
@@ -151,16 +151,16 @@ module frc_refine_fill
   // ==========================================================================
   // A request on the port stays there across a flush until it is taken, and
   // its answer is dropped like every other answer still due.
-  logic          req_valid_q;
-  frc_tile_req_t req_q;
+  logic               req_valid_q;
+  frc_tile_req_t      req_q;
   frc_refine_target_t tag_info_q  [Tags];
   frc_refine_target_t rsp_info;
-  logic          rsp_live;
-  tag_t          rsp_tag;
-  tag_t          req_tag;
+  logic               rsp_live;
+  tag_t               rsp_tag;
+  tag_t               req_tag;
 
-  assign rsp_tag = tile_rsp_i.tag[TagBits-1:0];
-  assign req_tag = tile_req_o.tag[TagBits-1:0];
+  assign rsp_tag          = tile_rsp_i.tag[TagBits-1:0];
+  assign req_tag          = tile_req_o.tag[TagBits-1:0];
 
   assign tile_req_valid_o = req_valid_q;
   assign tile_req_o       = req_q;
@@ -236,8 +236,8 @@ module frc_refine_fill
   end
 
   // Write stage
-  logic           [ WinCols-1:0] wr_cols_q;
-  frc_win_block_t                wr_block_q;
+  logic           [WinCols-1:0] wr_cols_q;
+  frc_win_block_t               wr_block_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -18,11 +18,11 @@ module frc_refine_plan
     input frc_coord_t height_i,
 
     // steps in bank order
-    input  logic                        step_valid_i,
-    output logic                        step_ready_o,
-    input  frc_reach_t [RefineSegs-1:0] step_reach_i,
-    input  frc_tile_row_t               step_rank_i,
-    output logic                        next_bank_o,
+    input  logic                           step_valid_i,
+    output logic                           step_ready_o,
+    input  frc_reach_t    [RefineSegs-1:0] step_reach_i,
+    input  frc_tile_row_t                  step_rank_i,
+    output logic                           next_bank_o,
 
     // tiles in read order
     output logic             slot_valid_o,
@@ -37,12 +37,12 @@ module frc_refine_plan
     output frc_slot_count_t done_count_o,
 
     // error marks of written tiles
-    input logic                   mark_valid_i,
-    input logic                   mark_bank_i,
-    input frc_seg_t               mark_seg_i,
-    input logic [WinQuarters-1:0] mark_quarters_i,
-    input logic [   WinParts-1:0] mark_parts_i,
-    input logic                   mark_err_i,
+    input logic                       mark_valid_i,
+    input logic                       mark_bank_i,
+    input frc_seg_t                   mark_seg_i,
+    input logic     [WinQuarters-1:0] mark_quarters_i,
+    input logic     [   WinParts-1:0] mark_parts_i,
+    input logic                       mark_err_i,
 
     output logic [WinBanks-1:0][RefineSegs-1:0] bad_o
 );
@@ -64,31 +64,31 @@ module frc_refine_plan
   // rows, one per quarter) holds columns col_lo..col_hi. Part 0 is the
   // tile column of col_lo and part 1 the one after it.
   typedef struct packed {
-    logic                           valid;
-    frc_line_t                      col_lo;
-    frc_line_t                      col_hi;
-    ext_row_t                       row_lo;
-    ext_row_t                       row_hi;
+    logic                                 valid;
+    frc_line_t                            col_lo;
+    frc_line_t                            col_hi;
+    ext_row_t                             row_lo;
+    ext_row_t                             row_hi;
     logic [WinQuarters-1:0][WinParts-1:0] bad;
     logic [WinQuarters-1:0][WinParts-1:0] used;
   } hold_t;
 
   // Plan of one window between its two stages
   typedef struct packed {
-    logic                           valid;
-    logic                           bank;
-    frc_seg_t                       seg;
-    frc_tile_row_t                  rank;
-    ext_col_t                       col_tile;
-    logic                           two;
-    ext_row_t                       row_lo;
-    ext_row_t                       row_hi;
-    logic [Quarters-1:0]            row_on;
-    logic [Quarters-1:0]            kept;
-    logic [Parts-1:0]               need_kept;
-    frc_line_t                      avail_lo;
-    frc_line_t                      avail_hi;
-    frc_line_t                      col_cap;
+    logic                                 valid;
+    logic                                 bank;
+    frc_seg_t                             seg;
+    frc_tile_row_t                        rank;
+    ext_col_t                             col_tile;
+    logic                                 two;
+    ext_row_t                             row_lo;
+    ext_row_t                             row_hi;
+    logic [Quarters-1:0]                  row_on;
+    logic [Quarters-1:0]                  kept;
+    logic [Parts-1:0]                     need_kept;
+    frc_line_t                            avail_lo;
+    frc_line_t                            avail_hi;
+    frc_line_t                            col_cap;
     logic [WinQuarters-1:0][WinParts-1:0] bad;
   } plan_t;
 
@@ -136,19 +136,19 @@ module frc_refine_plan
   // ==========================================================================
   // Steps
   // ==========================================================================
-  logic                        next_bank_q;
-  logic                        step_valid_q;
-  logic                        step_bank_q;
-  frc_reach_t [RefineSegs-1:0] step_reach_q;
-  frc_tile_row_t               step_rank_q;
-  frc_seg_t                    seg_q;
-  logic                        step_take;
-  logic                        p1_go;
-  logic                        p1_last;
-  logic                        p2_go;
-  hold_t                       hold_q      [WinBanks][RefineSegs];
-  plan_t                       plan_q;
-  plan_t                       plan;
+  logic                           next_bank_q;
+  logic                           step_valid_q;
+  logic                           step_bank_q;
+  frc_reach_t    [RefineSegs-1:0] step_reach_q;
+  frc_tile_row_t                  step_rank_q;
+  frc_seg_t                       seg_q;
+  logic                           step_take;
+  logic                           p1_go;
+  logic                           p1_last;
+  logic                           p2_go;
+  hold_t                          hold_q       [WinBanks][RefineSegs];
+  plan_t                          plan_q;
+  plan_t                          plan;
 
   assign p1_last      = p1_go && seg_q == frc_seg_t'(RefineSegs - 1);
   assign step_ready_o = !flush_i && (!step_valid_q || p1_last);
@@ -289,11 +289,11 @@ module frc_refine_plan
   // ==========================================================================
   // Plan, second stage: held area and requests
   // ==========================================================================
-  frc_line_t             new_hi;
-  frc_line_t             new_lo;
+  frc_line_t                    new_hi;
+  frc_line_t                    new_lo;
   frc_refine_slot_t [Slots-1:0] slots;
-  hold_t                 hold_new;
-  count_t                slot_count;
+  hold_t                        hold_new;
+  count_t                       slot_count;
 
   always_comb begin
     ext_row_t                           row            [Quarters];

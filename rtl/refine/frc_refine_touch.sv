@@ -19,10 +19,10 @@ module frc_refine_touch
     input frc_coord_t height_i,
 
     // steps ahead of the fill
-    input  logic                        step_valid_i,
-    output logic                        step_ready_o,
-    input  frc_reach_t [RefineSegs-1:0] step_reach_i,
-    input  frc_tile_row_t               step_rank_i,
+    input  logic                           step_valid_i,
+    output logic                           step_ready_o,
+    input  frc_reach_t    [RefineSegs-1:0] step_reach_i,
+    input  frc_tile_row_t                  step_rank_i,
 
     // tile reads of the window fill
     input  logic          fill_req_valid_i,
@@ -72,16 +72,17 @@ module frc_refine_touch
   // ==========================================================================
   // The plan is the same as that of the window fill, so the fill asks for
   // the touched tiles one for one and in the same order.
-  logic                         slot_valid;
+  logic                                            slot_valid;
   // Only the tile of a slot is touched. Its window target is the fill's.
   /* verilator lint_off UNUSEDSIGNAL */
-  frc_refine_slot_t             slot;
+  frc_refine_slot_t                                slot;
   /* verilator lint_on UNUSEDSIGNAL */
-  frc_tile_row_t                slot_rank;
-  logic                         touch;
+  frc_tile_row_t                                   slot_rank;
+  logic                                            touch;
+  logic                                            share;
   // Nothing is written here, so no tile is ever marked bad.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [WinBanks-1:0][RefineSegs-1:0] unused_bad;
+  logic             [WinBanks-1:0][RefineSegs-1:0] unused_bad;
   /* verilator lint_on UNUSEDSIGNAL */
 
   frc_refine_plan u_plan (
@@ -124,35 +125,34 @@ module frc_refine_touch
   // entry still waiting for the fill has pinned gets no second touch. Its
   // entry is shared and read without a pin once the fill asks for it, while
   // the other entry still holds the line or shortly after.
-  frc_tile_row_t [Entries-1:0]        ring_row_q;
-  frc_tile_col_t [Entries-1:0]        ring_col_q;
-  frc_tile_way_t [Entries-1:0]        ring_way_q;
-  logic          [Entries-1:0]        ring_err_q;
+  frc_tile_row_t [Entries-1:0]                  ring_row_q;
+  frc_tile_col_t [Entries-1:0]                  ring_col_q;
+  frc_tile_way_t [Entries-1:0]                  ring_way_q;
+  logic          [Entries-1:0]                  ring_err_q;
   logic          [Entries-1:0][TakeTagBits-1:0] ring_tag_q;
-  logic          [Entries-1:0]        busy_q;
-  logic          [Entries-1:0]        done_q;
-  logic          [Entries-1:0]        asked_q;
-  logic          [Entries-1:0]        shared_q;
-  pin_t                            wr_q;
-  pin_t                            next_q;
-  logic          [PinBits:0]       pins_q;
+  logic          [Entries-1:0]                  busy_q;
+  logic          [Entries-1:0]                  done_q;
+  logic          [Entries-1:0]                  asked_q;
+  logic          [Entries-1:0]                  shared_q;
+  pin_t                                         wr_q;
+  pin_t                                         next_q;
+  logic          [  PinBits:0]                  pins_q;
 
   // Requests left on the fill's port from before a frame start are answered
   // here, without the cache.
-  logic                            old_q;
-  logic                            ask;
-  logic                            ask_old;
-  logic                            out_free;
-  logic                            take;
-  pin_t                            take_pin;
-  logic                            touch_rsp;
-  pin_t                            rsp_pin;
+  logic                                         old_q;
+  logic                                         ask;
+  logic                                         ask_old;
+  logic                                         out_free;
+  logic                                         take;
+  pin_t                                         take_pin;
+  logic                                         touch_rsp;
+  pin_t                                         rsp_pin;
 
-  assign ask              = !flush_i && !old_q && fill_req_valid_i && busy_q[next_q]
-                            && !asked_q[next_q];
-  assign ask_old          = !flush_i && old_q && fill_req_valid_i;
+  assign ask = !flush_i && !old_q && fill_req_valid_i && busy_q[next_q] && !asked_q[next_q];
+  assign ask_old = !flush_i && old_q && fill_req_valid_i;
   assign fill_req_ready_o = ask || ask_old;
-  assign out_free         = !tile_req_valid_o || tile_req_ready_i;
+  assign out_free = !tile_req_valid_o || tile_req_ready_i;
 
   // ==========================================================================
   // Take queues
@@ -160,12 +160,12 @@ module frc_refine_touch
   // One queue takes entries answered before they were asked for, the other
   // entries asked for before their answer. Each holds at most one entry per
   // take tag.
-  logic [1:0]       push;
-  pin_t [1:0]       push_pin;
-  logic [1:0]       queue_ready;
-  logic [1:0]       queue_valid;
-  logic [1:0]       pop;
-  pin_t [1:0]       head_pin;
+  logic [1:0] push;
+  pin_t [1:0] push_pin;
+  logic [1:0] queue_ready;
+  logic [1:0] queue_valid;
+  logic [1:0] pop;
+  pin_t [1:0] head_pin;
 
   assign push[0]     = ask && (done_q[next_q] || touch_rsp && rsp_pin == next_q);
   assign push_pin[0] = next_q;
@@ -201,18 +201,17 @@ module frc_refine_touch
   // ==========================================================================
   // Touch issue
   // ==========================================================================
-  logic          [TouchTags-1:0]           touch_busy_q;
-  pin_t          [TouchTags-1:0]           touch_pin_q;
-  logic          [TouchTagBits-1:0]        touch_tag;
-  logic                                    touch_tag_any;
-  logic          [Buckets-1:0][TilePinBits-1:0] bucket_q;
-  pin_t          [Buckets-1:0]             bucket_last_q;
-  logic          [Buckets-1:0]             bucket_live_q;
-  bucket_t                                 touch_bucket;
-  bucket_t                                 take_bucket;
-  pin_t                                    last;
-  logic                                    share;
-  logic                                    take_pinned;
+  logic    [   TouchTags-1:0]                  touch_busy_q;
+  pin_t    [   TouchTags-1:0]                  touch_pin_q;
+  logic    [TouchTagBits-1:0]                  touch_tag;
+  logic                                        touch_tag_any;
+  logic    [     Buckets-1:0][TilePinBits-1:0] bucket_q;
+  pin_t    [     Buckets-1:0]                  bucket_last_q;
+  logic    [     Buckets-1:0]                  bucket_live_q;
+  bucket_t                                     touch_bucket;
+  bucket_t                                     take_bucket;
+  pin_t                                        last;
+  logic                                        take_pinned;
 
   always_comb begin
     touch_tag     = '0;
@@ -226,11 +225,11 @@ module frc_refine_touch
   end
 
   assign touch_bucket = bucket(slot.row, slot.col);
-  assign take_bucket  = bucket(ring_row_q[take_pin], ring_col_q[take_pin]);
+  assign take_bucket = bucket(ring_row_q[take_pin], ring_col_q[take_pin]);
 
   // The last touch of the tile's bucket is shared when it names the same
   // tile and the fill has not asked for it yet.
-  assign last  = bucket_last_q[touch_bucket];
+  assign last = bucket_last_q[touch_bucket];
   assign share = !flush_i && slot_valid && !busy_q[wr_q] && bucket_live_q[touch_bucket]
                  && busy_q[last] && !asked_q[last] && !shared_q[last]
                  && ring_row_q[last] == slot.row && ring_col_q[last] == slot.col;
@@ -294,12 +293,12 @@ module frc_refine_touch
   // ring and the touch tags start empty. A touch answer in that cycle is
   // for the frame that ends. Reads that the fill asked for and that were
   // not taken yet are answered here instead.
-  logic [TakeTags-1:0] pending_q;
-  logic [TakeTags-1:0] orphan_q;
-  logic [TakeTags-1:0] take_err_q;
-  logic [TakeTagBits-1:0] ask_tag;
-  logic [TakeTagBits-1:0] orphan_tag;
-  logic                   inject;
+  logic [    TakeTags-1:0] pending_q;
+  logic [    TakeTags-1:0] orphan_q;
+  logic [    TakeTags-1:0] take_err_q;
+  logic [ TakeTagBits-1:0] ask_tag;
+  logic [ TakeTagBits-1:0] orphan_tag;
+  logic                    inject;
   logic [TouchTagBits-1:0] rsp_tag;
 
   assign touch_rsp = tile_rsp_valid_i && tile_rsp_i.op == TileTouch && !flush_i;
@@ -329,9 +328,9 @@ module frc_refine_touch
       pins_q        <= '0;
       touch_busy_q  <= '0;
       old_q         <= 1'b0;
-      pending_q    <= '0;
-      orphan_q     <= '0;
-      take_err_q   <= '0;
+      pending_q     <= '0;
+      orphan_q      <= '0;
+      take_err_q    <= '0;
       for (int b = 0; b < Buckets; b++) begin
         bucket_q[b] <= '0;
       end
@@ -345,8 +344,8 @@ module frc_refine_touch
       pins_q        <= '0;
       touch_busy_q  <= '0;
       old_q         <= fill_req_valid_i;
-      pending_q    <= '0;
-      orphan_q     <= (orphan_q | pending_q) & ~(TakeTags'(inject) << orphan_tag);
+      pending_q     <= '0;
+      orphan_q      <= (orphan_q | pending_q) & ~(TakeTags'(inject) << orphan_tag);
       for (int b = 0; b < Buckets; b++) begin
         bucket_q[b] <= '0;
       end
@@ -360,8 +359,7 @@ module frc_refine_touch
       if (ask_old) begin
         old_q <= 1'b0;
       end
-      orphan_q <= (orphan_q | (TakeTags'(ask_old) << ask_tag))
-                  & ~(TakeTags'(inject) << orphan_tag);
+      orphan_q <= (orphan_q | (TakeTags'(ask_old) << ask_tag)) & ~(TakeTags'(inject) << orphan_tag);
 
       // Touch issue and answer
       if (touch) begin
@@ -383,7 +381,7 @@ module frc_refine_touch
       end
       if (touch_rsp) begin
         touch_busy_q[rsp_tag] <= 1'b0;
-        done_q[rsp_pin]              <= 1'b1;
+        done_q[rsp_pin]       <= 1'b1;
       end
 
       // Take
@@ -446,15 +444,17 @@ module frc_refine_touch
   // ==========================================================================
   // Assertions
   // ==========================================================================
-  `FRC_ASSERT(ReqStable, tile_req_valid_o && !tile_req_ready_i && !flush_i |=> tile_req_valid_o
-                         && $stable(tile_req_o))
+  `FRC_ASSERT(ReqStable,
+              tile_req_valid_o && !tile_req_ready_i && !flush_i |=> tile_req_valid_o && $stable
+              (tile_req_o))
   `FRC_ASSERT(PinCredit, pins_q <= (PinBits + 1)'(Pins))
-  `FRC_ASSERT(AskMatchesTouch, ask |-> fill_req_i.tile.row == ring_row_q[next_q]
-                               && fill_req_i.tile.col == ring_col_q[next_q])
+  `FRC_ASSERT(
+      AskMatchesTouch,
+      ask |-> fill_req_i.tile.row == ring_row_q[next_q] && fill_req_i.tile.col == ring_col_q[next_q])
   `FRC_ASSERT(FillTagRange, fill_req_valid_i |-> fill_req_i.tag < frc_tile_tag_t'(TakeTags))
   `FRC_ASSERT(FillTagFree, ask || ask_old |-> !pending_q[ask_tag] && !orphan_q[ask_tag])
-  `FRC_ASSERT(TouchAnswerKnown, touch_rsp |-> tile_rsp_i.tag < frc_tile_tag_t'(TouchTags)
-                                && touch_busy_q[rsp_tag])
+  `FRC_ASSERT(TouchAnswerKnown,
+              touch_rsp |-> tile_rsp_i.tag < frc_tile_tag_t'(TouchTags) && touch_busy_q[rsp_tag])
   `FRC_ASSERT(FillAnswerTag, fill_rsp |-> tile_rsp_i.tag >= frc_tile_tag_t'(TouchTags))
   `FRC_ASSERT(TouchTagFree, touch |-> !touch_busy_q[touch_tag])
   `FRC_ASSERT(TilePinLimit, touch |-> bucket_q[touch_bucket] < TilePinBits'(TilePins))

@@ -243,24 +243,24 @@ module frc_refine_tb;
     int     pins;
   } line_t;
 
-  tile_pend_t    tile_queue      [2]           [       $];
-  bit            tag_busy        [2]           [TileTags];
-  line_t         lines           [2]           [int];
-  int            pins            [2] = '{0, 0};
-  int            next_way        [2] = '{0, 0};
-  longint        tile_count      [2] = '{0, 0};
-  bit            tile_held       [2] = '{0, 0};
-  frc_tile_req_t tile_held_req   [2];
+  tile_pend_t    tile_queue           [2]           [       $];
+  bit            tag_busy             [2]           [TileTags];
+  line_t         lines                [2]           [int];
+  int            pins                 [2] = '{0, 0};
+  int            next_way             [2] = '{0, 0};
+  longint        tile_count           [2] = '{0, 0};
+  bit            tile_held            [2] = '{0, 0};
+  frc_tile_req_t tile_held_req        [2];
 
   // Per frame measurement
-  longint        tile_requests   [2] = '{0, 0};
-  longint        tile_takes      [2] = '{0, 0};
-  longint        tile_misses     [2] = '{0, 0};
-  longint        tile_stalls     [2] = '{0, 0};
-  longint        tile_answers    [2] = '{0, 0};
-  longint        tile_latency    [2] = '{0, 0};
-  int            tile_peak       [2] = '{0, 0};
-  int            pin_peak        [2] = '{0, 0};
+  longint        tile_requests        [2] = '{0, 0};
+  longint        tile_takes           [2] = '{0, 0};
+  longint        tile_misses          [2] = '{0, 0};
+  longint        tile_stalls          [2] = '{0, 0};
+  longint        tile_answers         [2] = '{0, 0};
+  longint        tile_latency         [2] = '{0, 0};
+  int            tile_peak            [2] = '{0, 0};
+  int            pin_peak             [2] = '{0, 0};
   longint        wait_events = 0;
 
   bit            held_at_start = 1'b0;
@@ -322,8 +322,13 @@ module frc_refine_tb;
     lines[side][key].used = cycle;
     if (pin) lines[side][key].pins++;
     if (lines[side][key].pins > TilePinsPerLine)
-      fail($sformatf("port %0d holds %0d pins on tile (%0d, %0d)", side, lines[side][key].pins,
-                     req.tile.col, req.tile.row));
+      fail($sformatf(
+           "port %0d holds %0d pins on tile (%0d, %0d)",
+           side,
+           lines[side][key].pins,
+           req.tile.col,
+           req.tile.row
+           ));
     return lines[side][key].ready;
   endfunction
 
@@ -390,8 +395,13 @@ module frc_refine_tb;
                   || int'(req.rank) >= height / 8
                   || int'(req.tile.row) > int'(req.rank) + 10
                   || int'(req.tile.row) < int'(req.rank) - 10)
-                fail($sformatf("touch of port %0d for tile row %0d with rank %0d, output at row %0d",
-                               side, req.tile.row, req.rank, out_row));
+                fail($sformatf(
+                     "touch of port %0d for tile row %0d with rank %0d, output at row %0d",
+                     side,
+                     req.tile.row,
+                     req.rank,
+                     out_row
+                     ));
               if (!frame_start) begin
                 ready = touch_line(side, req, 1'b1);
                 pins[side]++;
@@ -407,11 +417,19 @@ module frc_refine_tb;
               if (frame_start) begin
                 // the pins are dropped in this cycle anyway
               end else if (!lines[side].exists(key) || lines[side][key].pins == 0)
-                fail($sformatf("take of port %0d for tile (%0d, %0d) without a pin", side,
-                               req.tile.col, req.tile.row));
+                fail($sformatf(
+                     "take of port %0d for tile (%0d, %0d) without a pin",
+                     side,
+                     req.tile.col,
+                     req.tile.row
+                     ));
               else if (int'(req.way) != lines[side][key].way)
-                fail($sformatf("take of port %0d names way %0d, line is in way %0d", side, req.way,
-                               lines[side][key].way));
+                fail($sformatf(
+                     "take of port %0d names way %0d, line is in way %0d",
+                     side,
+                     req.way,
+                     lines[side][key].way
+                     ));
               else begin
                 lines[side][key].pins--;
                 pins[side]--;
@@ -467,6 +485,7 @@ module frc_refine_tb;
   // ==========================================================================
   // Output sink and contract checks
   // ==========================================================================
+  longint frame_begin = 0;
   int     frame_idx = -1;
   int     frame_kind = SeqFull;
   int     group_y = -1;
@@ -549,8 +568,6 @@ module frc_refine_tb;
   // ==========================================================================
   // Sequence
   // ==========================================================================
-  longint frame_begin;
-
   // Frame bookkeeping changes on the falling edge, so the sink and the port
   // models, which sample on the rising edge, see it without a race.
   task automatic start_frame(int kind);
@@ -616,12 +633,12 @@ module frc_refine_tb;
     if (words != longint'(width / 4 * height)) begin
       fail($sformatf("frame %0d delivered %0d of %0d words", frame_idx, words, width / 4 * height));
     end else begin
-      $fdisplay(dump, "R %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
-                frame_idx, last_out - frame_begin + 1, first_out - frame_begin, tile_requests[0],
-                tile_requests[1], tile_stalls[0], tile_stalls[1], tile_answers[0], tile_answers[1],
-                tile_latency[0], tile_latency[1], wait_events, tile_peak[0], tile_peak[1],
-                tile_takes[0], tile_takes[1], tile_misses[0], tile_misses[1], pin_peak[0],
-                pin_peak[1]);
+      $fdisplay(
+          dump, "R %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+          frame_idx, last_out - frame_begin + 1, first_out - frame_begin, tile_requests[0],
+          tile_requests[1], tile_stalls[0], tile_stalls[1], tile_answers[0], tile_answers[1],
+          tile_latency[0], tile_latency[1], wait_events, tile_peak[0], tile_peak[1], tile_takes[0],
+          tile_takes[1], tile_misses[0], tile_misses[1], pin_peak[0], pin_peak[1]);
     end
   endtask
 
