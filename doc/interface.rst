@@ -2112,23 +2112,61 @@ reads take 16 cycles once its windows are filled. A step therefore waits
 when its fill and band reads together take longer than the issue of the step
 before it.
 
-The rates measured in the unit test (6-cycle hits) are given in the
-following table.
+Every tile that the fill reads costs the tile port a touch and a take, or a
+touch of an earlier entry and a shared read, so the port carries up to two
+requests per tile. Takes go first and touches use the other cycles. A miss
+is hidden when its touch leaves at least the miss latency before the fill
+asks for the tile. The lead is bounded by the 8 steps of the record queue
+and the four steps in the unit, and by the 64 pins, which last 64 takes.
+In the full-range pan about one tile read in four is a take and the others
+are shared reads (3,404 takes of 14,340 lookups on port A in
+miss_tall_pan4k), and at most 48 pins were held, so the pins did not limit
+the lead there.
 
-================  ============  ==  ====================================  =============
-Case              Picture       k   Field                                 Pixels/cycle
-================  ============  ==  ====================================  =============
-perf_pan4k        3840 x 32     8   Uniform pan (128, 64)                 3.96
-perf_pan4k_k15    3840 x 32     15  Uniform pan (128, 64)                 3.93
-perf_pan4k_mixed  3840 x 32     7   Pan (128, 64), 37% small vectors      3.85
-perf_vary_k1      3840 x 32     1   Pan (128, 64) and small vectors,      3.67
+The rates measured in the unit test with 6-cycle hits, where every touch
+hits, are given in the following table. Lookups are touches and reads per
+step, on port A and port B.
+
+================  ============  ==  ====================================  =============  ===========
+Case              Picture       k   Field                                 Pixels/cycle   Lookups
+================  ============  ==  ====================================  =============  ===========
+perf_pan4k        3840 x 32     8   Uniform pan (128, 64)                 3.90           5.0, 5.0
+perf_pan4k_k15    3840 x 32     15  Uniform pan (128, 64)                 3.82           5.0, 8.0
+perf_pan4k_mixed  3840 x 32     7   Pan (128, 64), 37% small vectors      3.76           9.3, 8.8
+perf_vary_k1      3840 x 32     1   Pan (128, 64) and small vectors,      3.57           7.8, 12.2
                                     alternating block by block
-perf_vary_k15     3840 x 32     15  As perf_vary_k1                       3.68
-perf_small_k1     3840 x 16     1   Uniform pan (6, 2)                    3.58
-perf_jitter       256 x 32      8   Pan (5, 3), C rounding either way     3.61
-random_a          128 x 32      5   Random                                3.55
-random_b          128 x 32      1   Random                                3.58
-================  ============  ==  ====================================  =============
+perf_vary_k15     3840 x 32     15  As perf_vary_k1                       3.58           11.1, 7.9
+perf_small_k1     3840 x 16     1   Uniform pan (6, 2)                    3.48           8.0, 16.4
+perf_jitter       256 x 32      8   Pan (5, 3), C rounding either way     3.48           13.4, 12.4
+random_a          128 x 32      5   Random                                3.40           9.8, 15.3
+random_b          128 x 32      1   Random                                3.47           5.1, 11.8
+================  ============  ==  ====================================  =============  ===========
+
+The testbench also models a cache behind each port. A touch of a tile that
+the port does not hold is answered 300 cycles after it is taken (250-cycle
+memory and the fill), a touch of a line being filled waits for that line,
+and a port holds 360 lines on the pictures of 32 lines and 600 on those of
+64 lines, replacing the least recently used line without a pin. The rates
+with this model are given in the following table, with the misses per
+port.
+
+===================  ============  ==  ================================  =============  ===========
+Case                 Picture       k   Field                             Pixels/cycle   Misses
+===================  ============  ==  ================================  =============  ===========
+miss_pan4k           3840 x 32     8   Uniform pan (128, 64)             3.86           119, 119
+miss_pan4k_k15       3840 x 32     15  Uniform pan (128, 64)             3.74           117, 480
+miss_tall_pan4k      3840 x 64     8   Uniform pan (128, 64)             3.71           595, 595
+miss_tall_pan4k_k15  3840 x 64     15  Uniform pan (128, 64)             3.69           234, 960
+miss_vary_k1         3840 x 32     1   As perf_vary_k1                   2.92           480, 3479
+miss_vary_k15        3840 x 32     15  As perf_vary_k15                  3.14           3478, 480
+miss_tall_vary_k1    3840 x 64     1   As perf_vary_k1                   2.56           960, 6894
+miss_tall_vary_k15   3840 x 64     15  As perf_vary_k15                  2.65           7255, 960
+===================  ============  ==  ================================  =============  ===========
+
+On the field that changes on every block, the port of the frame that the
+alternating vectors spread over two regions needs more lines than the
+model holds, and most of its misses are repeated fetches of tiles
+replaced within the frame.
 
 Two-object example
 ------------------

@@ -32,8 +32,11 @@ cadence detector, sequencer, output timing with the frame-lock servo and
 variable refresh, reference cache, coarse estimator, refinement, vector
 median, occlusion, interpolator, memory port and registers. The refinement
 searches a patch around the clamped left result in 32x32 register windows that
-the cache fills a tile at a time, and it reaches 3.55 to 3.96 pixels per clock
-in its unit test. Both builds synthesize at full size on ASAP7 and meet 400
+the cache fills a tile at a time. It touches the tiles of up to eight steps
+ahead, so that the cache fills a miss before the window fill reads the tile by
+its way, and it reaches 3.40 to 3.90 pixels per clock in its unit test with
+every touch a hit, and 3.69 to 3.86 in the full-range pan behind a cache
+model with 300-cycle misses. Both builds synthesize at full size on ASAP7 and meet 400
 MHz before placement. At the top level most motion cases that run at the
 specified start-time blanking match the model in every vector field and output
 pixel. The reduced rasters of many older cases have less vertical blanking
@@ -54,7 +57,7 @@ to 120 with uniform jitter, and the quality targets are missed on some clips
 | Programmable raster, frame-start stamps, per-frame release of the vertical total, PI lock servo measured at every input frame with a gain schedule and fractional line accumulator, variable refresh between panel limits | output timing | `unit_output`, `unit_lock`, `model_lock`, `top_lock_*`, `top_vrr_*` |
 | 2,048-tile cache with two window ports and two tile ports, out-of-order fills by tag, allocation rule of DR-02, invalidation, prefetch along coarse vectors and the refinement's reach | reference cache | `unit_cache` |
 | Two-pass 3D recursive search on 4x4 quarter-resolution blocks, eight candidates with a programmed penalty per kind, symmetric about the phase, fields in memory, global median | coarse estimator | `unit_coarse`, `check_fields` in every `top_motion_*` run |
-| Per-pixel search of the reference paper, four lanes of four segments, 32x32 register windows filled a tile at a time with reuse, patch reads around the clamped left result, C, H and V scored from bands, flat all-pairs compare | refinement | `unit_refine`, `unit_refine_fill` |
+| Per-pixel search of the reference paper, four lanes of four segments, 32x32 register windows filled a tile at a time with reuse, touches eight steps ahead of the fill with pins and takes by way, patch reads around the clamped left result, C, H and V scored from bands, flat all-pairs compare | refinement | `unit_refine`, `unit_refine_fill` |
 | 3x3 componentwise vector median, divergence and residual occlusion decision, fade | median, occlusion | `unit_median` |
 | Bilinear 1/8-pixel interpolation with chroma on the chroma grid, six-slot output line buffer, drain, rescue reader, replay after an output reset | interpolator | `unit_interp`, `check_pixels` |
 | AXI4 master with QoS, per-client limits, 32 reads, read-after-write ordering, stop with drain of accepted work and idle, beat counters | memory port | `unit_memport`, `top_stop_idle`, `top_quiesce`, DRAM model in every `top_*` run |
@@ -122,14 +125,16 @@ the make target that ran it.
 | Coarse estimator, 250-cycle memory shared as at the top level (four reads, 20 other bursts on the read data) | 2.43 M cycles for 3840x2160 (287,467 at 3840x256, scaled) | 3.0 M | `make test`, `unit_coarse` (perf4k_shared) |
 | Coarse estimator at the top level, first quarter-line or field-row read to last field write, full-range pan | 2.50 M cycles for 3840x2160 (148,251 at 3840x128, scaled) | 3.0 M | `make throughput`, `top_throughput` |
 | Coarse estimator at the top level, same pan, 22 fields of the short run | 2.38 M cycles for 3840x2160 (140,874 at 3840x128, scaled) | 3.0 M | `make test`, `top_throughput_short` |
-| Refinement rate, full-range pan (128, 64), 3840x32, 6-cycle hits | 3.960 pixels per clock at k = 8, 3.932 at k = 15 | 3.2 | `make test`, `unit_refine` (perf_pan4k, perf_pan4k_k15) |
-| Refinement rate, same pan at k = 7 with 37% of the coarse vectors small and random, 6-cycle hits | 3.849 pixels per clock | 3.2 | `make test`, `unit_refine` (perf_pan4k_mixed) |
-| Refinement rate, coarse vector changing on every block, 3840x32, 6-cycle hits | 3.669 pixels per clock at k = 1, 3.683 at k = 15 | 3.2 | `make test`, `unit_refine` (perf_vary_k1, perf_vary_k15) |
-| Refinement rate, small pan (6, 2), k = 1, 3840x16 | 3.583 pixels per clock | 3.2 | `make test`, `unit_refine` (perf_small_k1) |
-| Refinement rate, odd pan with coarse vectors rounding either way per block, and random fields, 256 wide | 3.610 (perf_jitter), 3.552 (random_a), 3.577 (random_b) pixels per clock | 3.2 | `make test`, `unit_refine` |
-| Refinement tile requests per step and frame, 6-cycle hits, no port stall | 4.98 in the full-range pan, 7.8 to 12.2 on a field changing on every block, 16.4 on B in the small pan at k = 1 | | `make test`, `unit_refine` |
-| Refinement rate with tile answers about 105 cycles late | 0.916 pixels per clock, limited by 16 unanswered requests per port | | `make test`, `unit_refine` (tile_slow) |
-| Refinement, median and occlusion on a pair of each short quality clip | 32,768 vectors and 8,192 median and motion groups per clip match the model, refinement at 3.608 (pan) and 3.764 (crossing) pixels per clock | bit-exact | `make test`, `unit_refine` and `unit_median` (clip_pan, clip_cross) |
+| Refinement rate, full-range pan (128, 64), 3840x32, 6-cycle hits | 3.897 pixels per clock at k = 8, 3.816 at k = 15 | 3.2 | `make test`, `unit_refine` (perf_pan4k, perf_pan4k_k15) |
+| Refinement rate, same pan at k = 7 with 37% of the coarse vectors small and random, 6-cycle hits | 3.755 pixels per clock | 3.2 | `make test`, `unit_refine` (perf_pan4k_mixed) |
+| Refinement rate, coarse vector changing on every block, 3840x32, 6-cycle hits | 3.566 pixels per clock at k = 1, 3.578 at k = 15 | 3.2 | `make test`, `unit_refine` (perf_vary_k1, perf_vary_k15) |
+| Refinement rate, small pan (6, 2), k = 1, 3840x16 | 3.480 pixels per clock | 3.2 | `make test`, `unit_refine` (perf_small_k1) |
+| Refinement rate, odd pan with coarse vectors rounding either way per block, and random fields, 256 wide | 3.480 (perf_jitter), 3.399 (random_a), 3.465 (random_b) pixels per clock | 3.2 | `make test`, `unit_refine` |
+| Refinement lookups (touches and reads) per step and frame, 6-cycle hits, no port stall | 4.98 in the full-range pan, 7.8 to 12.2 on a field changing on every block at k = 1 and 15, 16.4 on B in the small pan at k = 1 | | `make test`, `unit_refine` |
+| Refinement rate, full-range pan behind the testbench's cache model (300-cycle misses, 360 lines per port at 3840x32, 600 at 3840x64) | 3.860 and 3.737 pixels per clock at k = 8 and 15 on 3840x32, 3.713 and 3.689 on 3840x64, with 119 to 960 misses per port | 3.2 | `make test`, `unit_refine` (miss_pan4k, miss_pan4k_k15, miss_tall_pan4k, miss_tall_pan4k_k15) |
+| Refinement rate, field changing on every block behind the same cache model | 2.920 and 3.138 pixels per clock at k = 1 and 15 on 3840x32, 2.558 and 2.652 on 3840x64, with up to 7,255 misses on one port | | `make test`, `unit_refine` (miss_vary_k1, miss_vary_k15, miss_tall_vary_*) |
+| Refinement rate with tile answers about 105 cycles late | 0.937 pixels per clock | | `make test`, `unit_refine` (tile_slow) |
+| Refinement, median and occlusion on a pair of each short quality clip | 32,768 vectors and 8,192 median and motion groups per clip match the model, refinement at 3.510 (pan) and 3.645 (crossing) pixels per clock | bit-exact | `make test`, `unit_refine` and `unit_median` (clip_pan, clip_cross) |
 | Tile port of the cache | a hit is answered 5 cycles after acceptance, one tile per cycle; 0.798 tiles per cycle with the interpolator's windows on the same side in 80% of cycles, 0.585 with windows in every cycle | | `make test`, `unit_cache` (tile_hits, tile_pressure_80, tile_pressure) |
 | Top level, motion cases that match the model in every vector field and output pixel | `top_motion_paper`, `top_motion_crossing`, `top_motion_fill_rresp`, `top_film_22_25`, `top_motion_half_phase`, `top_motion_thin_line`, `top_motion_field_wresp`, `top_motion_registers`, `top_quality_pan`, `top_quality_cross`, both `top_quality_*_long_line` cases, `top_film_still`, `top_vrr_rule`, eight random motion cases drawn once from a fixed seed (`top_motion_random_*`: pans at K = 0, 64 and in between, about zero and about C, with reduced and zero vertical search range, ends leaving the picture, crossings with every motion register drawn, 50 to 75 and 24 to 60), and 15 `_blank` twins at the start-time blanking (every `top_film_*`, `top_conv_50_62p5` and every listed `top_motion_*` case but `top_motion_late`) | bit-exact | `make test` |
 | Median and occlusion rate | 4.000 pixels per clock each | 4 | `make test`, `unit_median` |
@@ -238,7 +243,8 @@ shift across the whole store, which removed about 600,000 generic cells.
 |---|---|
 | Start-time blanking of the reduced rasters | The motion path needs the start time of the specification's section "Start time" between a frame start and the first active line. The 256x128 and 3840x128 rasters with `V_TOTAL` 133 have 5 blanking lines and run below that limit, so the last groups of line 1 of an interpolated frame can be sent co-sited and counted in `UNDERFLOW`. Every listed case of this kind has a twin named with `_blank` at the blanking that the start time needs, with the same picture, clip, seed and checks and the input raster scaled to keep the conversion ratio. The twins of `top_conv_50_62p5`, every `top_film_*` case and every listed `top_motion_*` case except `top_motion_late` pass bit for bit with no underflow. `top_conv_50_75_blank` (4,552 groups late in its first interpolated frame), `top_motion_late_blank`, `top_throughput_blank` and the four `top_vrr_*_blank` twins still underflow because the refinement is late, and are listed. The VRR twins interpolate only their first frame, because a field on these rasters takes longer than a frame. A change of the vector median and occlusion units that releases the last group of a line without waiting for the next line moves the late groups from line 1 to line 2 and is not in this release. |
 | Interpolator throughput at the top level | Missed after two attempts. In the full-range pan (128, 64) at 3840x128 with 250-cycle memory (`top_throughput`, run by `make throughput`) the interpolator reaches 0.573, 1.764 and 0.801 pixels per clock over active lines against 3.2, because the refinement waits for its windows (REFINE_WAIT 45,083 to 62,591 cycles per frame) on 179 to 272 tile misses per frame, each at least one memory latency, and the late interpolator then adds rescue reads (2.17 GB/s). Most misses follow prefetches that the allocator dropped because the set was full: on this 128-line picture half of the blocks of a 64-line pan have no match, the vertical spread of A within a block row reaches 9 tile rows, more than the 8 that a cache half holds per set at 3840 wide, and the walk of the next frame's rows 0 and 1 is dropped in sets that the last rows fill. A prefetch keyed to the refinement's own row was tried and made it slower (0.488, 1.635 and 0.358), so it is not in the design. The memory traffic of this case (8.79 GB/s) is above the 7.3 GB/s budget for the same reason. `make test` runs `top_throughput_short` instead, which measures only the first of these frames at the 7 blanking lines and repeats the first figure of `top_throughput_blank`. It misses both targets (0.816 pixels per clock, 9.15 GB/s, measured alone) and is listed. In the CI run of this release, beside the full-size synthesis, it reached the 1,800 s time-out of `make test` before its measured frame. Its traffic is above that of the three-frame window because the k = 15 frames of the pan need the most rescue reads. The third case of `make throughput`, `top_throughput_long` at 3840x256, was not run on this release and is not listed. |
-| Refinement with slow tile answers | The window fill keeps at most 16 tile requests unanswered per port and issues one request per cycle, so tile answers about 105 cycles late limit the refinement to 0.92 pixels per clock (`tile_slow`), and a step that needs more than about 28 tiles on one port cannot be filled within a 40-cycle step. |
+| Refinement with slow tile answers | A window bank is filled only after the search of the step two before it has released it, so every step waits for at least one take answer. Tile answers about 105 cycles late, takes included, limit the refinement to 0.94 pixels per clock (`tile_slow`). The cache answers a take of a valid line 5 cycles after it is taken. |
+| Refinement behind a small cache | On the field that changes on every block, the testbench's cache model of 360 or 600 lines per port refetches most tiles of the frame whose reach alternates between two regions, and the refinement reaches 2.56 to 3.14 pixels per clock (`miss_vary_*`, `miss_tall_vary_*`, no target). Whether the cache's own sets hold this working set is shown only at the top level. |
 | Tile port under window pressure | A tile port assembles one tile at a time. With the interpolator's windows on the same side in every cycle it delivers 0.585 tiles per cycle, below the 0.8 of the worst case in the block plan (`tile_pressure`). |
 | Small rasters and the coarse estimator | On the 296-pixel rasters of the older top-level cases a field takes longer than an output frame, so every frame there is a copy under the estimator-late rule, and `top_conv_60_120` does not exercise interpolation. `top_vrr_240` interpolates only its first frame for the same reason. |
 | Quality targets missed | With `COARSE_PENALTY` at its reset value 0x00C01804, chosen on tuning clips of its own (`doc/quality.rst`), the model misses 97% true vectors on 1 of 11 clips (90.76% on `quality_cross_pan`, whose global vector is zero, so the zero penalty has no effect there) and 38 dB on 8 of 11 clips. The rendered truth is a plain shift of the input frames, but the bilinear sum along the true vectors reaches only 27.0 to 36.4 dB on the clips with half-sample ends, so the PSNR target cannot be met there with the specified interpolator (best worst frame 36.38 dB, `quality_pan_2_0`). `quality_short` fails on PSNR and is listed. |
