@@ -265,7 +265,7 @@ module frc_refine_touch
       end
       if (take) begin
         req_valid_q        <= 1'b1;
-        req_q.tag          <= frc_tile_tag_t'(TouchTags) + frc_tile_tag_t'(ring_tag_q[take_pin]);
+        req_q.tag          <= {1'b1, ring_tag_q[take_pin]};
         req_q.op           <= shared_q[take_pin] ? TileRead : TileTake;
         req_q.rank         <= '0;
         req_q.way          <= ring_way_q[take_pin];
@@ -427,7 +427,9 @@ module frc_refine_touch
 
   assign fill_rsp         = tile_rsp_valid_i && tile_rsp_i.op != TileTouch;
   assign inject           = !fill_rsp && orphan_q != '0;
-  assign take_tag         = TakeTagBits'(tile_rsp_i.tag - frc_tile_tag_t'(TouchTags));
+  // Take tags are the upper half, so their low bits are the fill's tag
+  // without a subtraction on the answer path.
+  assign take_tag         = tile_rsp_i.tag[TakeTagBits-1:0];
   assign fill_rsp_valid_o = fill_rsp || inject;
 
   always_comb begin
@@ -462,5 +464,6 @@ module frc_refine_touch
   `FRC_ASSERT(TakeQueues, (push & ~queue_ready) == '0)
   `FRC_ASSERT(PinsCounted, pins_q == (PinBits + 1)'($countones(busy_q & ~shared_q)))
   `FRC_ASSERT(ShareOrTouch, !(share && touch))
+  `FRC_ASSERT_INIT(TagHalves, TouchTags == TakeTags && TakeTagBits + 1 == TileTagBits)
 
 endmodule
