@@ -1807,7 +1807,10 @@ holds 32 x 32 luma samples, and sample (p, y) of the picture is placed at
 line ``y mod 32`` and column ``p mod 32``. It is filled through the cache
 tile ports so that it holds the reach of its block (section "Window fills").
 Up to four steps are held in the unit, from the last coarse vector of the
-step until its last pixel has read the windows.
+step until its last pixel has read the windows. The block records of up to
+D = 8 further steps wait in a queue ahead of them, and the tiles that those
+steps will read are touched in the cache while they wait (section
+"Touches").
 
 The nine neighbours of L are read from a patch. Clamping moves a vector by
 no more than it moves its argument, and f(u) changes by at most one when u
@@ -1856,13 +1859,15 @@ cvec_req_row_o, _col_o   out   Block row and column of the request
 cvec_rsp_valid_i, _i     in    Answer, in request order
 tile_req_valid_o[1:0]    out   Tile request, 0 for A and 1 for B, held until ready
 tile_req_ready_i[1:0]    in    Cache takes the request
-tile_req_o[1:0]          out   Tag, buffer, tile row and tile column
+tile_req_o[1:0]          out   Tag, op (touch, take or read), rank, way, buffer, tile row
+                               and tile column
 tile_rsp_valid_i[1:0]    in    Tile answer, in any order per port
-tile_rsp_i[1:0]          in    Tag, luma of the tile and ``err``
+tile_rsp_i[1:0]          in    Tag, op, ``err``, way of a touch, luma of a take or read
 out_valid_o              out   Refined vectors of one column of a group
 out_ready_i              in    The vector median takes them
 out_o                    out   x, y = 4g and the result of pixel (x, y + l) in lane l
 events_o                 out   ``REFINE_RRESP_ERR`` and ``REFINE_WAIT``
+refine_busy_o            out   The unit is working on the frame (section "Busy")
 =======================  ====  ==========================================================
 
 Operation
@@ -1877,10 +1882,8 @@ The output carries the groups in increasing order. Within a group every
 column is delivered exactly once, and columns come in step order, that is by
 block, then by pixel within the block, then by segment. ``out_valid_o`` is
 low in the cycle of ``frame_start_i``, and nothing of a frame is delivered
-after its frame start. Requests still unanswered at a frame start are
-answered normally and their answers are dropped. A tile request that is
-waiting for ``tile_req_ready_i`` stays valid across the frame start until the
-cache takes it.
+after its frame start. What a frame start does to the tile ports is given
+in section "Touches".
 
 ``SEARCH.X`` above 128 and ``SEARCH.Y`` above 64 are taken as 128 and 64.
 ``REFINE_CTRL.K`` is used as programmed, values above 64 included. When the
@@ -1934,9 +1937,10 @@ written.
 
 A window is filled from the tile port of its frame, one tile at a time. The
 reach, clamped into the picture, touches at most 2 tile columns and 4 tile
-rows, so at most 8 tiles per segment and 32 per step and port are read. One
-request is issued per cycle, with a tag that no other unanswered request of
-the port carries. An answer is written in the cycle after it arrives. Tile
+rows, so at most 8 tiles per segment and 32 per step and port are read. The
+fill asks for one tile per cycle, and every tile it asks for has been
+touched before (section "Touches"). An answer is written in the cycle after
+it arrives. Tile
 line r and column c go to window line ``(8 ty + r) mod 32`` and column c,
 and for a tile row or column of the reach outside the picture the first or
 last line or column of the edge tile is written instead. All tile rows above
@@ -1962,6 +1966,85 @@ segment and step.
 A frame start forgets the held samples and the steps of the frame. Answers
 still due are dropped as they arrive, and their tags stay in use until
 then.
+
+Touches
+~~~~~~~
+
+The tiles of a step are touched in the cache before the window fill asks
+for them, so that a miss is filled while the steps before it are searched.
+A touch walker takes the block records of each step as they leave the
+coarse-vector walk, forms the reach of every block in A and B as in the
+table above, and plans the reads of every window with the same rule as the
+window fill, including the reuse of what the window of the same segment and
+bank will hold. It therefore knows every tile that the fill will ask for,
+in the same order, and touches each of them, with one exception. A tile
+that an earlier touch has pinned and that the fill has not yet asked for is
+not touched again, and the fill's later read of it goes out as a read
+without a pin (a shared read). The line is then held by the earlier pin
+until at least the fill's earlier request, so the read hits unless the
+line is replaced in between. The block records wait
+in a queue of D = 8 steps (32 records) before the search takes them, and
+the touches of a step can go out as soon as its records have entered that
+queue. A miss at 250-cycle memory costs about 300 cycles, which is 8 steps
+at the target rate of 3.2 pixels per cycle, and the four steps held in the
+unit add to that distance.
+
+Every touch carries as rank the block row of its step (``g / 2`` for lane
+group g). The cache answers a touch with the way of the line once the line
+is valid and keeps the line pinned until the take that names it. The fill
+then reads the tile by a take with that way, which needs no tag lookup, so a
+tile costs one lookup in the cache. The refinement keeps the following
+limits per port.
+
+===================================  =======  =========================================
+Limit                                Value    Held while
+===================================  =======  =========================================
+Pins (touches issued, not taken)     64       From the issue of a touch to the issue
+                                              of its take
+Tiles planned, not yet read          128      From the touch or the decision to share
+                                              to the issue of the take or read
+Unanswered touches                   32       Tags 0 to 31
+Unanswered takes and reads           32       Tags 32 to 63, enough for the 32 tiles
+                                              of a step
+Pins on tiles of one bucket          7        Tiles whose tile row and tile column
+                                              agree in their three low bits
+===================================  =======  =========================================
+
+The bucket limit keeps the pins on any one tile at 7 or fewer, because a
+tile touched twice is in the same bucket. Tiles that only share a bucket
+make the limit stricter than needed, and the walker then waits for a take.
+
+Touches leave in step order. The fill asks for its tiles in step order as
+well, and a tile is taken as soon as the fill has asked for it and its touch
+has been answered, whichever comes last. A shared read goes out as soon as
+the fill asks for it. Every answered touch of the step
+being filled is therefore taken without waiting for the other touches of
+that step, and no pin is released later than in step order. A take and a
+touch ready in the same cycle leave in that order, because the take frees a
+pin. The fill asks for the tiles of step n + 1 once the search of step n - 1
+has released their window bank, whether or not step n is complete.
+
+A frame start drops every touch that the cache has not answered and every
+pin on both ports, and the refinement forgets its touches and pins in the
+same cycle. It treats a touch that the cache takes in the cycle of the frame
+start as dropped, and it ignores a touch answer in that cycle. A take or
+read that the cache takes in that cycle, or before it, is answered, and the
+answer is dropped. A request still waiting for ``tile_req_ready_i`` at the
+frame start changes in the next cycle: a touch is withdrawn, and a take
+becomes a read with the same tag and tile, because the pin it would release
+is gone. A tile that the fill had asked for and that was not yet taken is
+never requested. Its tag is freed by an answer that the refinement gives
+its own fill, in a cycle without an answer from the cache.
+
+Busy
+~~~~
+
+``refine_busy_o`` is high while the refinement works on a frame. It rises in
+the cycle after every frame start. When the descriptor shows a frame that is
+not refined (a copy, k = 0, or a frame without A or B) it falls two cycles
+after the frame start. Otherwise it falls in the cycle after the last step
+of the last lane group has been issued to the search, when every take of the
+frame has been issued. It is low after reset.
 
 Read errors
 ~~~~~~~~~~~
@@ -2029,23 +2112,61 @@ reads take 16 cycles once its windows are filled. A step therefore waits
 when its fill and band reads together take longer than the issue of the step
 before it.
 
-The rates measured in the unit test (6-cycle hits) are given in the
-following table.
+Every tile that the fill reads costs the tile port a touch and a take, or a
+touch of an earlier entry and a shared read, so the port carries up to two
+requests per tile. Takes go first and touches use the other cycles. A miss
+is hidden when its touch leaves at least the miss latency before the fill
+asks for the tile. The lead is bounded by the 8 steps of the record queue
+and the four steps in the unit, and by the 64 pins, which last 64 takes.
+In the full-range pan about one tile read in four is a take and the others
+are shared reads (3,404 takes of 14,340 lookups on port A in
+miss_tall_pan4k), and at most 48 pins were held, so the pins did not limit
+the lead there.
 
-================  ============  ==  ====================================  =============
-Case              Picture       k   Field                                 Pixels/cycle
-================  ============  ==  ====================================  =============
-perf_pan4k        3840 x 32     8   Uniform pan (128, 64)                 3.96
-perf_pan4k_k15    3840 x 32     15  Uniform pan (128, 64)                 3.93
-perf_pan4k_mixed  3840 x 32     7   Pan (128, 64), 37% small vectors      3.85
-perf_vary_k1      3840 x 32     1   Pan (128, 64) and small vectors,      3.67
+The rates measured in the unit test with 6-cycle hits, where every touch
+hits, are given in the following table. Lookups are touches and reads per
+step, on port A and port B.
+
+================  ============  ==  ====================================  =============  ===========
+Case              Picture       k   Field                                 Pixels/cycle   Lookups
+================  ============  ==  ====================================  =============  ===========
+perf_pan4k        3840 x 32     8   Uniform pan (128, 64)                 3.90           5.0, 5.0
+perf_pan4k_k15    3840 x 32     15  Uniform pan (128, 64)                 3.82           5.0, 8.0
+perf_pan4k_mixed  3840 x 32     7   Pan (128, 64), 37% small vectors      3.76           9.3, 8.8
+perf_vary_k1      3840 x 32     1   Pan (128, 64) and small vectors,      3.57           7.8, 12.2
                                     alternating block by block
-perf_vary_k15     3840 x 32     15  As perf_vary_k1                       3.68
-perf_small_k1     3840 x 16     1   Uniform pan (6, 2)                    3.58
-perf_jitter       256 x 32      8   Pan (5, 3), C rounding either way     3.61
-random_a          128 x 32      5   Random                                3.55
-random_b          128 x 32      1   Random                                3.58
-================  ============  ==  ====================================  =============
+perf_vary_k15     3840 x 32     15  As perf_vary_k1                       3.58           11.1, 7.9
+perf_small_k1     3840 x 16     1   Uniform pan (6, 2)                    3.48           8.0, 16.4
+perf_jitter       256 x 32      8   Pan (5, 3), C rounding either way     3.48           13.4, 12.4
+random_a          128 x 32      5   Random                                3.40           9.8, 15.3
+random_b          128 x 32      1   Random                                3.47           5.1, 11.8
+================  ============  ==  ====================================  =============  ===========
+
+The testbench also models a cache behind each port. A touch of a tile that
+the port does not hold is answered 300 cycles after it is taken (250-cycle
+memory and the fill), a touch of a line being filled waits for that line,
+and a port holds 360 lines on the pictures of 32 lines and 600 on those of
+64 lines, replacing the least recently used line without a pin. The rates
+with this model are given in the following table, with the misses per
+port.
+
+===================  ============  ==  ================================  =============  ===========
+Case                 Picture       k   Field                             Pixels/cycle   Misses
+===================  ============  ==  ================================  =============  ===========
+miss_pan4k           3840 x 32     8   Uniform pan (128, 64)             3.86           119, 119
+miss_pan4k_k15       3840 x 32     15  Uniform pan (128, 64)             3.74           117, 480
+miss_tall_pan4k      3840 x 64     8   Uniform pan (128, 64)             3.71           595, 595
+miss_tall_pan4k_k15  3840 x 64     15  Uniform pan (128, 64)             3.69           234, 960
+miss_vary_k1         3840 x 32     1   As perf_vary_k1                   2.92           480, 3479
+miss_vary_k15        3840 x 32     15  As perf_vary_k15                  3.14           3478, 480
+miss_tall_vary_k1    3840 x 64     1   As perf_vary_k1                   2.56           960, 6894
+miss_tall_vary_k15   3840 x 64     15  As perf_vary_k15                  2.65           7255, 960
+===================  ============  ==  ================================  =============  ===========
+
+On the field that changes on every block, the port of the frame that the
+alternating vectors spread over two regions needs more lines than the
+model holds, and most of its misses are repeated fetches of tiles
+replaced within the frame.
 
 Two-object example
 ------------------

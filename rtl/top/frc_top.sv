@@ -447,10 +447,6 @@ module frc_top
   // the same descriptor, and the motion of that frame starts again with it.
   assign motion_start = frame_start || motion_replay;
 
-  // The refinement does not report its busy frame yet, so the walk of the
-  // next frame starts once the current walk is done and the field is ready.
-  assign refine_busy  = 1'b0;
-
   frc_refine u_refine (
       .clk_i           (clk_core_i),
       .rst_ni          (rst_core_n),
@@ -470,6 +466,7 @@ module frc_top
       .out_valid_o     (refine_valid),
       .out_ready_i     (refine_ready),
       .out_o           (refine_out),
+      .refine_busy_o   (refine_busy),
       .events_o        (ev_refine)
   );
 

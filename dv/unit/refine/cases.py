@@ -23,7 +23,15 @@ HIT_LATENCY = 6
 # Pixels per core clock that the refinement must deliver at the top level
 RATE_TARGET = 3.2
 RATE_CASES = ("perf_pan4k_mixed", "perf_jitter", "random_a", "random_b", "perf_small_k1", "perf_vary_k1",
-              "perf_vary_k15")
+              "perf_vary_k15", "miss_pan4k", "miss_pan4k_k15", "miss_tall_pan4k", "miss_tall_pan4k_k15")
+
+# Touches that miss wait for a 250-cycle memory and the fill behind it. A
+# port holds three tile rows of its frame at 3840 wide on the pictures of 32
+# lines, and five, its share of the working set in the block plan, on those
+# of 64 lines, which need eight.
+MISS_LATENCY = 300
+CACHE_TILES = 360
+CACHE_TILES_TALL = 600
 
 
 # ============================================================================
@@ -71,7 +79,7 @@ def random_field(rng, height, width, search_x, search_y):
 def base(width, height, k, **extra):
     case = dict(width=width, height=height, k=k, search_x=128, search_y=64, k_weight=0, center=0,
                 ready_pct=100, stall_pct=0, cvec_lat_max=8, hit_latency=HIT_LATENCY, tile_extra_max=0,
-                seq=[(SEQ_FULL, 0)], err=[])
+                miss_latency=0, cache_tiles=0, seq=[(SEQ_FULL, 0)], err=[])
     case.update(extra)
     return case
 
@@ -212,7 +220,7 @@ def case_paper(name):
     return case, scene["ya"], scene["yb"], scene["field"]
 
 
-def case_perf(name):
+def case_perf(name, height=None):
     rng = np.random.default_rng(5)
     if name == "perf_jitter":
         # An odd pan whose coarse vectors round either way from block to
@@ -227,7 +235,8 @@ def case_perf(name):
     if name in ("perf_vary_k1", "perf_vary_k15"):
         # Every other block keeps the true vector and the blocks between take
         # small vectors, so no block shares its coarse vector with a neighbour.
-        width, height, k, vx, vy = 3840, 32, int(name[len("perf_vary_k"):]), 128, 64
+        width, k, vx, vy = 3840, int(name[len("perf_vary_k"):]), 128, 64
+        height = height or 32
         ya = texture(rng, height, width, smooth=1)
         yb = shifted(ya, vx, vy)
         field = uniform_field(height, width, vx // 2, vy // 2)
@@ -236,13 +245,14 @@ def case_perf(name):
         field[:, 1::2, 1] = rng.integers(-8, 8, size=shape)
         return base(width, height, k, k_weight=13), ya, yb, field
     if name == "perf_pan4k":
-        width, height, k, vx, vy = 3840, 32, 8, 128, 64
+        width, k, vx, vy = 3840, 8, 128, 64
     elif name == "perf_pan4k_k15":
-        width, height, k, vx, vy = 3840, 32, 15, 128, 64
+        width, k, vx, vy = 3840, 15, 128, 64
     elif name == "perf_pan4k_mixed":
-        width, height, k, vx, vy = 3840, 32, 7, 128, 64
+        width, k, vx, vy = 3840, 7, 128, 64
     else:
-        width, height, k, vx, vy = 3840, 16, 1, 6, 2
+        width, k, vx, vy = 3840, 1, 6, 2
+    height = height or (16 if name == "perf_small_k1" else 32)
     ya = texture(rng, height, width, smooth=1)
     yb = shifted(ya, vx, vy)
     field = uniform_field(height, width, vx // 2, vy // 2)
@@ -255,12 +265,32 @@ def case_perf(name):
     return base(width, height, k, k_weight=13), ya, yb, field
 
 
+def case_miss(name):
+    """The full-range pan and the field that changes on every block, each
+    behind a cache model in which a tile not touched before misses."""
+    if name == "miss_abort":
+        # frame starts while touches wait for their fills
+        case, ya, yb, field = case_random("random_a", 21)
+        case["seq"] = [(SEQ_ABORT, 400), (SEQ_FULL, 0), (SEQ_ABORT, 1500), (SEQ_FULL, 0)]
+        case.update(stall_pct=20, tile_extra_max=10)
+        case.update(miss_latency=MISS_LATENCY, cache_tiles=CACHE_TILES)
+    elif name.startswith("miss_tall_"):
+        case, ya, yb, field = case_perf(name.replace("miss_tall_", "perf_"), height=64)
+        case.update(miss_latency=MISS_LATENCY, cache_tiles=CACHE_TILES_TALL)
+    else:
+        case, ya, yb, field = case_perf(name.replace("miss_", "perf_"))
+        case.update(miss_latency=MISS_LATENCY, cache_tiles=CACHE_TILES)
+    return case, ya, yb, field
+
+
 CASES = ["paper", "paper_coarse", "pan_even", "pan_odd", "pan_wide", "thin_line_still", "thin_line_moving", "edges",
          "random_a", "random_b", "random_wide", "min_size", "random_center", "k_max", "k_zero", "search_y_zero",
          "k_phase_1", "k_phase_15", "ties", "rresp_err", "abort", "reset", "backpressure", "skip", "perf_pan4k",
          "perf_small_k1", "perf_jitter", "clip_pan", "clip_cross", "perf_pan4k_k15",
          "perf_pan4k_mixed", "perf_vary_k1", "perf_vary_k15", "rresp_err_edges", "rresp_err_far",
-         "rresp_err_stall", "tile_slow", "abort_slow"] + clamp_cases.CASES
+         "rresp_err_stall", "tile_slow", "abort_slow", "miss_pan4k", "miss_pan4k_k15", "miss_vary_k1",
+         "miss_vary_k15", "miss_abort", "miss_tall_pan4k", "miss_tall_pan4k_k15", "miss_tall_vary_k1",
+         "miss_tall_vary_k15"] + clamp_cases.CASES
 
 
 def make(name):
@@ -283,6 +313,8 @@ def make(name):
         return case_read_error(name)
     if name.startswith("perf_"):
         return case_perf(name)
+    if name.startswith("miss_"):
+        return case_miss(name)
     if name.startswith("clip_"):
         import clip_cases
         return clip_cases.case_clip(name, base)
@@ -303,7 +335,8 @@ def write(folder, case, ya, yb, field):
     os.makedirs(folder, exist_ok=True)
     with open(os.path.join(folder, "case.txt"), "w") as out:
         for key in ("width", "height", "k", "search_x", "search_y", "k_weight", "center", "ready_pct",
-                    "stall_pct", "cvec_lat_max", "hit_latency", "tile_extra_max"):
+                    "stall_pct", "cvec_lat_max", "hit_latency", "tile_extra_max", "miss_latency",
+                    "cache_tiles"):
             out.write(f"{key} {case[key]}\n")
         for key in ("paper", "rate_target"):
             if key in case:
