@@ -13,6 +13,7 @@ module frc_cache_tb;
   localparam int NumTilePorts = 2;
   localparam int TileBeat = 20;
   localparam int ErrorBeat = 7;
+  localparam int MaxPinsPerTile = 7;
 
   // ==========================================================================
   // Clock, reset and results
@@ -62,6 +63,8 @@ module frc_cache_tb;
   logic           [NumTilePorts-1:0] tile_rsp_valid;
   frc_tile_rsp_t  [NumTilePorts-1:0] tile_rsp;
   logic           [TileRowBits-1:0] consume_row;
+  logic                             refine_busy;
+  logic                             motion_start;
   logic                             cvec_req_valid;
   logic                             cvec_req_next;
   frc_tile_row_t                    cvec_req_row;
@@ -166,6 +169,7 @@ module frc_cache_tb;
   bit     tag_out          [32];
   int     eligible         [ $];
   int     peak_bursts;
+  bit     mem_stop;
 
   function automatic int outstanding_of(int buf_idx);
     int count;
@@ -276,7 +280,7 @@ module frc_cache_tb;
       if (bursts.size() > peak_bursts) begin
         peak_bursts = bursts.size();
       end
-      rd_req_ready <= bursts.size() < mem_limit && $urandom_range(99) < mem_ready_pct;
+      rd_req_ready <= !mem_stop && bursts.size() < mem_limit && $urandom_range(99) < mem_ready_pct;
     end
   end
 
@@ -540,11 +544,15 @@ module frc_cache_tb;
   // ==========================================================================
   // A request takes a random free tag. Expected luma and err come from the
   // memory image, and each answer must carry a tag that was accepted in an
-  // earlier cycle and not yet answered.
+  // earlier cycle and not yet answered. A touch answer opens a pin, and takes
+  // go out for the pins of a port in the order of their touches.
   typedef struct {
-    int buf_idx;
-    int tx;
-    int ty;
+    frc_tile_op_e op;
+    int           buf_idx;
+    int           tx;
+    int           ty;
+    int           rank;
+    int           way;
   } tile_ask_t;
 
   typedef struct {
@@ -554,26 +562,103 @@ module frc_cache_tb;
     longint      seq;
   } tile_open_t;
 
-  tile_ask_t  tile_queue    [NumTilePorts] [$];
-  tile_open_t tile_open     [NumTilePorts] [int];
+  // A pin lives from its touch's acceptance until its take is accepted.
+  typedef struct {
+    tile_ask_t   ask;
+    int unsigned gen;
+    longint      seq;
+    bit          answered;
+    int          way;
+    longint      answer_cycle;
+  } pin_t;
+
+  tile_ask_t  tile_queue     [NumTilePorts] [$];
+  tile_open_t tile_open      [NumTilePorts] [int];
+  pin_t       pins           [NumTilePorts] [$];
   int         tile_valid_pct;
   int         tile_credit;
-  longint     tile_accepts  [NumTilePorts];
-  longint     tile_answers  [NumTilePorts];
-  longint     tile_seq      [NumTilePorts];
-  longint     tile_lat_min  [NumTilePorts];
-  longint     tile_lat_max  [NumTilePorts];
-  longint     tile_lat_sum  [NumTilePorts];
-  longint     tile_overtakes[NumTilePorts];
-  longint     tile_first    [NumTilePorts];
-  longint     tile_last     [NumTilePorts];
-  longint     tile_round    [NumTilePorts];
-  longint     tile_answer_at[NumTilePorts] [$];
+  bit         auto_take;
+  int         take_delay;
+  bit         hold_takes;
+  longint     tile_accepts   [NumTilePorts];
+  longint     tile_answers   [NumTilePorts];
+  longint     tile_seq       [NumTilePorts];
+  longint     tile_lat_min   [NumTilePorts];
+  longint     tile_lat_max   [NumTilePorts];
+  longint     tile_lat_sum   [NumTilePorts];
+  longint     tile_overtakes [NumTilePorts];
+  longint     tile_first     [NumTilePorts];
+  longint     tile_last      [NumTilePorts];
+  longint     tile_round     [NumTilePorts];
+  longint     tile_answer_at [NumTilePorts] [$];
+  longint     lookup_accepts [NumTilePorts];
+  longint     touch_accepts  [NumTilePorts];
+  longint     touch_answers  [NumTilePorts];
+  longint     touch_dropped  [NumTilePorts];
+  longint     take_accepts   [NumTilePorts];
+  longint     take_answers   [NumTilePorts];
+  longint     touch_lat_min  [NumTilePorts];
+  longint     touch_lat_max  [NumTilePorts];
+  longint     take_lat_max   [NumTilePorts];
+  longint     last_touch_at  [NumTilePorts];
+  int         last_touch_way [NumTilePorts];
   bit         tile_in_reset;
   bit         tile_verbose;
 
   function automatic bit tile_err(tile_ask_t ask);
     return err_tiles.exists(tile_addr(layout, ask.buf_idx, ask.tx, ask.ty));
+  endfunction
+
+  function automatic bit same_tile(tile_ask_t first, tile_ask_t second);
+    return first.buf_idx == second.buf_idx && first.tx == second.tx && first.ty == second.ty;
+  endfunction
+
+  function automatic bit tile_luma_ok(int port, tile_ask_t ask, int unsigned gen);
+    bit ok;
+    ok = 1'b1;
+    for (int row = 0; row < TileHeight; row++) begin
+      for (int col = 0; col < TileWidth; col++) begin
+        logic [19:0] value;
+        value = pixel(layout, ask.buf_idx, 32 * ask.tx + col, 8 * ask.ty + row, gen);
+        ok &= tile_rsp[port].luma[row][col] == value[9:0];
+      end
+    end
+    return ok;
+  endfunction
+
+  // Touch answers carry the way of a valid line, so the tile has landed and
+  // every other answered pin of it names the same way.
+  function automatic void check_touch(int port, tile_open_t entry);
+    longint unsigned addr;
+    int              way;
+    bit              found;
+    addr = tile_addr(layout, entry.ask.buf_idx, entry.ask.tx, entry.ask.ty);
+    way  = int'(tile_rsp[port].way);
+    check(tile_done.exists(addr) && tile_done[addr] < cycle, $sformatf(
+          "tile port %0d touch of tile (%0d, %0d) answered once its line is valid", port,
+          entry.ask.tx, entry.ask.ty));
+    foreach (pins[port][i]) begin
+      if (pins[port][i].answered && same_tile(pins[port][i].ask, entry.ask)) begin
+        check(pins[port][i].way == way, $sformatf(
+              "tile port %0d tile (%0d, %0d) pinned in way %0d and way %0d", port,
+              entry.ask.tx, entry.ask.ty, pins[port][i].way, way));
+      end
+    end
+    found = 1'b0;
+    foreach (pins[port][i]) begin
+      if (pins[port][i].seq == entry.seq) begin
+        pins[port][i].answered     = 1'b1;
+        pins[port][i].way          = way;
+        pins[port][i].answer_cycle = cycle;
+        found                      = 1'b1;
+      end
+    end
+    check(found, $sformatf("tile port %0d touch answer finds its pin", port));
+    if (cycle - entry.cycle < touch_lat_min[port]) touch_lat_min[port] = cycle - entry.cycle;
+    if (cycle - entry.cycle > touch_lat_max[port]) touch_lat_max[port] = cycle - entry.cycle;
+    last_touch_at[port]  = cycle;
+    last_touch_way[port] = way;
+    touch_answers[port]++;
   endfunction
 
   function automatic void check_tile(int port);
@@ -588,24 +673,30 @@ module frc_cache_tb;
     end
     entry    = tile_open[port][tag];
     want_err = tile_err(entry.ask);
-    ok       = tile_rsp[port].err == want_err;
-    if (!want_err) begin
-      for (int row = 0; row < TileHeight; row++) begin
-        for (int col = 0; col < TileWidth; col++) begin
-          logic [19:0] value;
-          value = pixel(layout, entry.ask.buf_idx, 32 * entry.ask.tx + col, 8 * entry.ask.ty + row,
-                        entry.gen);
-          ok &= tile_rsp[port].luma[row][col] == value[9:0];
-        end
-      end
+    ok       = tile_rsp[port].err == want_err && tile_rsp[port].op == entry.ask.op;
+    if (entry.ask.op == TileTouch) begin
+      check(ok, $sformatf("tile port %0d tag %0d touch of buffer %0d tile (%0d, %0d) err %0d op %0d",
+                          port, tag, entry.ask.buf_idx, entry.ask.tx, entry.ask.ty,
+                          tile_rsp[port].err, tile_rsp[port].op));
+      check_touch(port, entry);
+      tile_open[port].delete(tag);
+      return;
     end
-    check(ok, $sformatf("tile port %0d tag %0d buffer %0d tile (%0d, %0d) err %0d", port, tag,
-                        entry.ask.buf_idx, entry.ask.tx, entry.ask.ty, tile_rsp[port].err));
+    if (!want_err) begin
+      ok &= tile_luma_ok(port, entry.ask, entry.gen);
+    end
+    check(ok, $sformatf("tile port %0d tag %0d %s of buffer %0d tile (%0d, %0d) err %0d op %0d",
+                        port, tag, entry.ask.op == TileTake ? "take" : "read", entry.ask.buf_idx,
+                        entry.ask.tx, entry.ask.ty, tile_rsp[port].err, tile_rsp[port].op));
     foreach (tile_open[port][other]) begin
       if (tile_open[port][other].seq < entry.seq) begin
         tile_overtakes[port]++;
         break;
       end
+    end
+    if (entry.ask.op == TileTake) begin
+      take_answers[port]++;
+      if (cycle - entry.cycle > take_lat_max[port]) take_lat_max[port] = cycle - entry.cycle;
     end
     if (cycle - entry.cycle < tile_lat_min[port]) tile_lat_min[port] = cycle - entry.cycle;
     if (cycle - entry.cycle > tile_lat_max[port]) tile_lat_max[port] = cycle - entry.cycle;
@@ -635,6 +726,81 @@ module frc_cache_tb;
     return choices.size() == 0 ? -1 : choices[$urandom_range(choices.size() - 1)];
   endfunction
 
+  function automatic int pins_of(int port, tile_ask_t ask);
+    int count;
+    count = 0;
+    foreach (pins[port][i]) begin
+      if (same_tile(pins[port][i].ask, ask)) count++;
+    end
+    return count;
+  endfunction
+
+  // The oldest pin is taken once answered, which is the order in which the
+  // window fill reads its steps. With take_shuffle any answered pin may go.
+  bit     take_shuffle;
+  longint take_only;
+  longint take_seq     [NumTilePorts];
+
+  function automatic int take_choice(int port);
+    int ready[$];
+    if (!auto_take || hold_takes) begin
+      return -1;
+    end
+    foreach (pins[port][i]) begin
+      if (take_only >= 0 && pins[port][i].seq != take_only) continue;
+      if (pins[port][i].answered && cycle >= pins[port][i].answer_cycle + take_delay) begin
+        ready.push_back(i);
+      end
+      if (!take_shuffle) break;
+    end
+    return ready.size() == 0 ? -1 : ready[$urandom_range(ready.size() - 1)];
+  endfunction
+
+  function automatic int pin_index(int port, longint seq);
+    foreach (pins[port][i]) begin
+      if (pins[port][i].seq == seq) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic void drive_tile(int port, tile_ask_t ask, int tag);
+    tile_req_valid[port]           <= 1'b1;
+    tile_req[port].tag             <= frc_tile_tag_t'(tag);
+    tile_req[port].op              <= ask.op;
+    tile_req[port].rank            <= frc_tile_row_t'(ask.rank);
+    tile_req[port].way             <= frc_tile_way_t'(ask.way);
+    tile_req[port].tile.buf_idx    <= frc_buf_t'(ask.buf_idx);
+    tile_req[port].tile.col        <= frc_tile_col_t'(ask.tx);
+    tile_req[port].tile.row        <= frc_tile_row_t'(ask.ty);
+  endfunction
+
+  function automatic tile_ask_t ask_of(frc_tile_req_t req);
+    tile_ask_t ask;
+    ask.op      = req.op;
+    ask.buf_idx = int'(req.tile.buf_idx);
+    ask.tx      = int'(req.tile.col);
+    ask.ty      = int'(req.tile.row);
+    ask.rank    = int'(req.rank);
+    ask.way     = int'(req.way);
+    return ask;
+  endfunction
+
+  // A frame start of the motion path drops every unanswered touch and every
+  // pin. Reads and takes accepted before it are still answered.
+  function automatic void drop_touches();
+    for (int port = 0; port < NumTilePorts; port++) begin
+      int tags[$];
+      foreach (tile_open[port][tag]) begin
+        if (tile_open[port][tag].ask.op == TileTouch) tags.push_back(tag);
+      end
+      foreach (tags[i]) begin
+        tile_open[port].delete(tags[i]);
+        touch_dropped[port]++;
+      end
+      pins[port].delete();
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       if (!tile_in_reset) begin
@@ -642,8 +808,15 @@ module frc_cache_tb;
       end
       for (int port = 0; port < NumTilePorts; port++) begin
         tile_open[port].delete();
-        tile_accepts[port] = 0;
-        tile_answers[port] = 0;
+        pins[port].delete();
+        tile_accepts[port]   = 0;
+        tile_answers[port]   = 0;
+        lookup_accepts[port] = 0;
+        touch_accepts[port]  = 0;
+        touch_answers[port]  = 0;
+        touch_dropped[port]  = 0;
+        take_accepts[port]   = 0;
+        take_answers[port]   = 0;
       end
       if (tile_req_ready != '0) begin
         check(1'b0, "tile port ready in reset");
@@ -656,29 +829,71 @@ module frc_cache_tb;
 
         if (tile_req_valid[port] && tile_req_ready[port]) begin
           tile_open_t entry;
-          entry.ask.buf_idx = int'(tile_req[port].tile.buf_idx);
-          entry.ask.tx      = int'(tile_req[port].tile.col);
-          entry.ask.ty      = int'(tile_req[port].tile.row);
-          entry.gen         = gen[entry.ask.buf_idx];
-          entry.cycle       = cycle;
-          entry.seq         = tile_seq[port]++;
+          entry.ask   = ask_of(tile_req[port]);
+          entry.gen   = gen[entry.ask.buf_idx];
+          entry.cycle = cycle;
+          entry.seq   = tile_seq[port]++;
+          if (entry.ask.op == TileTake) begin
+            int index;
+            // the take reads the tile and data generation of its pin
+            index = pin_index(port, take_seq[port]);
+            check(index >= 0 && pins[port][index].way == entry.ask.way,
+                  "take names an answered pin");
+            if (index >= 0) begin
+              entry.gen = pins[port][index].gen;
+              pins[port].delete(index);
+            end
+            take_accepts[port]++;
+          end else begin
+            void'(tile_queue[port].pop_front());
+            lookup_accepts[port]++;
+          end
+          if (entry.ask.op == TileTouch) begin
+            pin_t pin;
+            pin.ask      = entry.ask;
+            pin.gen      = entry.gen;
+            pin.seq      = entry.seq;
+            pin.answered = 1'b0;
+            pin.way      = -1;
+            check(pins_of(port, entry.ask) < MaxPinsPerTile, "at most seven pins of one tile");
+            pins[port].push_back(pin);
+            touch_accepts[port]++;
+          end
           tile_open[port][int'(tile_req[port].tag)] = entry;
-          void'(tile_queue[port].pop_front());
           tile_accepts[port]++;
         end
+      end
 
+      // a touch accepted in the cycle of a frame start is dropped with it
+      if (motion_start) begin
+        drop_touches();
+      end
+
+      for (int port = 0; port < NumTilePorts; port++) begin
+        int index;
+        index = take_choice(port);
         if (tile_req_valid[port] && !tile_req_ready[port]) begin
           // held until accepted
+        end else if (index >= 0) begin
+          int        tag;
+          tile_ask_t ask;
+          tag     = free_tag(port);
+          ask     = pins[port][index].ask;
+          ask.op  = TileTake;
+          ask.way = pins[port][index].way;
+          if (tag >= 0) begin
+            take_seq[port] = pins[port][index].seq;
+            drive_tile(port, ask, tag);
+          end else begin
+            tile_req_valid[port] <= 1'b0;
+          end
         end else if (tile_queue[port].size() > 0 && tile_open[port].size() < tile_credit
+                     && (tile_queue[port][0].op != TileTouch || pins[port].size() < TilePinCredit)
                      && $urandom_range(99) < tile_valid_pct) begin
           int tag;
           tag = free_tag(port);
           if (tag >= 0) begin
-            tile_req_valid[port]             <= 1'b1;
-            tile_req[port].tag               <= frc_tile_tag_t'(tag);
-            tile_req[port].tile.buf_idx      <= frc_buf_t'(tile_queue[port][0].buf_idx);
-            tile_req[port].tile.col          <= frc_tile_col_t'(tile_queue[port][0].tx);
-            tile_req[port].tile.row          <= frc_tile_row_t'(tile_queue[port][0].ty);
+            drive_tile(port, tile_queue[port][0], tag);
           end else begin
             tile_req_valid[port] <= 1'b0;
           end
@@ -689,17 +904,32 @@ module frc_cache_tb;
     end
   end
 
-  function automatic void push_tile(int port, int buf_idx, int tx, int ty);
+  function automatic void push_ask(int port, frc_tile_op_e op, int buf_idx, int tx, int ty,
+                                   int rank);
     tile_ask_t ask;
+    ask.op      = op;
     ask.buf_idx = buf_idx;
     ask.tx      = tx;
     ask.ty      = ty;
+    ask.rank    = rank;
+    ask.way     = 0;
     tile_queue[port].push_back(ask);
+  endfunction
+
+  function automatic void push_tile(int port, int buf_idx, int tx, int ty);
+    push_ask(port, TileRead, buf_idx, tx, ty, 0);
+  endfunction
+
+  function automatic void push_touch(int port, int buf_idx, int tx, int ty, int rank);
+    push_ask(port, TileTouch, buf_idx, tx, ty, rank);
   endfunction
 
   function automatic bit tiles_idle();
     for (int port = 0; port < NumTilePorts; port++) begin
       if (tile_queue[port].size() != 0 || tile_open[port].size() != 0 || tile_req_valid[port]) begin
+        return 1'b0;
+      end
+      if (auto_take && pins[port].size() != 0) begin
         return 1'b0;
       end
     end
@@ -724,18 +954,26 @@ module frc_cache_tb;
       tile_lat_max[port]   = 0;
       tile_lat_sum[port]   = 0;
       tile_overtakes[port] = 0;
+      touch_lat_min[port]  = 1 << 30;
+      touch_lat_max[port]  = 0;
+      take_lat_max[port]   = 0;
       tile_answer_at[port].delete();
     end
   endfunction
 
+  // Reads and touches look their tile up, and takes do not.
   function automatic void check_tile_counters();
+    longint lookups;
     longint accepts;
-    accepts = tile_accepts[0] + tile_accepts[1];
-    check(ev[FRC_EV_TILE_HIT] + ev[FRC_EV_TILE_MISS] == accepts, $sformatf(
-          "tile hits %0d and misses %0d add up to %0d requests", ev[FRC_EV_TILE_HIT],
-          ev[FRC_EV_TILE_MISS], accepts));
-    check(tile_answers[0] + tile_answers[1] == accepts, $sformatf(
-          "%0d tile answers for %0d requests", tile_answers[0] + tile_answers[1], accepts));
+    longint answers;
+    lookups = lookup_accepts[0] + lookup_accepts[1];
+    accepts = tile_accepts[0] + tile_accepts[1] - touch_dropped[0] - touch_dropped[1];
+    answers = tile_answers[0] + tile_answers[1] + touch_answers[0] + touch_answers[1];
+    check(ev[FRC_EV_TILE_HIT] + ev[FRC_EV_TILE_MISS] == lookups, $sformatf(
+          "tile hits %0d and misses %0d add up to %0d lookups", ev[FRC_EV_TILE_HIT],
+          ev[FRC_EV_TILE_MISS], lookups));
+    check(answers == accepts, $sformatf(
+          "%0d tile answers for %0d requests not dropped", answers, accepts));
   endfunction
 
   // Invalidation must wait for every read of its buffer.
@@ -789,10 +1027,13 @@ module frc_cache_tb;
   // an announcement is out.
   task automatic start_frame(bit has_a, bit has_b, int k, int buf_a, int buf_b);
     frc_desc_t value;
-    value = make_desc(has_a, has_b, k, buf_a, buf_b);
+    value      = make_desc(has_a, has_b, k, buf_a, buf_b);
+    hold_takes = 1'b1;
     @(posedge clk);
-    frame_start <= 1'b1;
+    frame_start  <= 1'b1;
+    motion_start <= 1'b1;
     @(posedge clk);
+    hold_takes = 1'b0;
     check(plan.size() > 0 && plan[0] == value, "frame started as planned");
     if (next_desc_valid) begin
       check(next_desc == value, "frame started as announced");
@@ -800,9 +1041,10 @@ module frc_cache_tb;
     if (plan.size() > 0) begin
       void'(plan.pop_front());
     end
-    frame_start <= 1'b0;
-    desc        <= value;
-    consume_row <= '0;
+    frame_start  <= 1'b0;
+    motion_start <= 1'b0;
+    desc         <= value;
+    consume_row  <= '0;
   endtask
 
   function automatic void push_window(int port, int buf_idx, int x, int y);
@@ -1494,6 +1736,8 @@ module frc_cache_tb;
   // Without a frame start the prefetcher stays idle, so every fill below
   // comes from a tile or window request.
   localparam int TileHitLatency = 5;
+  localparam int TouchHitLatency = 4;
+  localparam real TileRateTarget = 0.8;
 
   task automatic tile_setup(int width, int height, int latency);
     set_layout(width, height);
@@ -1870,6 +2114,592 @@ module frc_cache_tb;
   endtask
 
   // ==========================================================================
+  // Touches and takes
+  // ==========================================================================
+  // Tiles of one side share a set when they agree in column parity, row
+  // parity and the set formula of the specification.
+  function automatic int set_key(int buf_idx, int tx, int ty);
+    int side;
+    int set;
+    side = int'(buf_bank[buf_idx]);
+    set  = (tx / 2 + (ty / 2) * (layout.width / 64)) % 64;
+    return ((side * 2 + tx % 2) * 2 + ty % 2) * 64 + set;
+  endfunction
+
+  // The first count tiles of a buffer, in raster order from tile row ty0,
+  // that share the set of tile (tx0, ty0)
+  function automatic void set_mates(int buf_idx, int tx0, int ty0, int count,
+                                    ref int mate_tx[$], ref int mate_ty[$]);
+    int key;
+    key = set_key(buf_idx, tx0, ty0);
+    mate_tx.delete();
+    mate_ty.delete();
+    for (int ty = ty0; ty < layout.height / 8 && mate_tx.size() < count; ty++) begin
+      for (int tx = 0; tx < layout.width / 32 && mate_tx.size() < count; tx++) begin
+        if (set_key(buf_idx, tx, ty) == key) begin
+          mate_tx.push_back(tx);
+          mate_ty.push_back(ty);
+        end
+      end
+    end
+  endfunction
+
+  // The prefetcher stays idle: its coarse vectors are held.
+  task automatic touch_setup(int width, int height, int latency);
+    tile_setup(width, height, latency);
+    cvec_hold_row = 0;
+    auto_take     = 1'b1;
+    take_delay    = 0;
+    take_shuffle  = 1'b0;
+    tile_credit   = TileTags;
+    plan_frame(1'b1, 1'b1, 8, 0, 1);
+    start_frame(1'b1, 1'b1, 8, 0, 1);
+  endtask
+
+  function automatic void report_touches(string name);
+    for (int port = 0; port < NumTilePorts; port++) begin
+      $display("%s: port %0d %0d touches, %0d takes, touch answer within %0d cycles, take within %0d",
+               name, port, touch_answers[port], take_answers[port], touch_lat_max[port],
+               take_lat_max[port]);
+    end
+  endfunction
+
+  // A touch of a valid line pins it and its take reads it, with no fill. A
+  // touch that leaves the reservation as it is is answered in 4 cycles.
+  task automatic test_touch_hit();
+    longint fills;
+    longint hits;
+
+    touch_setup(256, 64, 250);
+    for (int port = 0; port < NumTilePorts; port++) begin
+      for (int i = 0; i < 16; i++) begin
+        push_tile(port, port, (i * 3) % 8, i / 2);
+      end
+    end
+    wait_tiles(20000);
+    fills = mem_accepts;
+    hits  = ev[FRC_EV_TILE_HIT];
+    clear_tiles();
+
+    // the reads reserved their lines for row 0, so rank 0 raises nothing
+    auto_take = 1'b0;
+    for (int port = 0; port < NumTilePorts; port++) begin
+      for (int i = 0; i < 16; i++) begin
+        push_touch(port, port, (i * 3) % 8, i / 2, 0);
+      end
+    end
+    while (touch_answers[0] + touch_answers[1] < 32 && cycle < 20000) @(posedge clk);
+    for (int port = 0; port < NumTilePorts; port++) begin
+      check(touch_lat_min[port] == TouchHitLatency && touch_lat_max[port] == TouchHitLatency,
+            $sformatf("port %0d touch hit answered after %0d to %0d cycles", port,
+                      touch_lat_min[port], touch_lat_max[port]));
+    end
+    report_touches("touch_hit");
+    auto_take = 1'b1;
+    wait_tiles(20000);
+
+    // touches that raise the reservation, twice over
+    for (int round = 0; round < 2; round++) begin
+      for (int port = 0; port < NumTilePorts; port++) begin
+        for (int i = 0; i < 16; i++) begin
+          push_touch(port, port, (i * 3) % 8, i / 2, 1 + i / 2);
+        end
+      end
+    end
+    wait_tiles(20000);
+    check(mem_accepts == fills, $sformatf("touch hits fill nothing (%0d reads)",
+                                          mem_accepts - fills));
+    check(ev[FRC_EV_TILE_HIT] - hits == 96, $sformatf("96 touch hits counted (%0d)",
+                                                      ev[FRC_EV_TILE_HIT] - hits));
+    for (int port = 0; port < NumTilePorts; port++) begin
+      check(touch_answers[port] == 48 && take_answers[port] == 48, $sformatf(
+            "port %0d answers every touch and take (%0d, %0d)", port, touch_answers[port],
+            take_answers[port]));
+    end
+    report_touches("touch_hit");
+    check_tile_counters();
+  endtask
+
+  // Touches of absent tiles fill each tile once, two touches of one tile
+  // share its line, and a read of the tile meanwhile fills nothing more.
+  task automatic test_touch_miss();
+    touch_setup(512, 64, 300);
+    for (int port = 0; port < NumTilePorts; port++) begin
+      for (int i = 0; i < 12; i++) begin
+        push_touch(port, port, i, 2 + i % 3, 2);
+      end
+      push_touch(port, port, 4, 3, 3);
+      push_tile(port, port, 4, 3);
+      push_touch(port, port, 7, 3, 3);
+    end
+    wait_tiles(20000);
+    wait_memory(100, 20000);
+    for (int port = 0; port < NumTilePorts; port++) begin
+      for (int i = 0; i < 12; i++) begin
+        check(fills_of(port, i, 2 + i % 3) == 1, $sformatf(
+              "port %0d tile (%0d, %0d) filled once (%0d)", port, i, 2 + i % 3,
+              fills_of(port, i, 2 + i % 3)));
+      end
+      check(touch_answers[port] == 14 && take_answers[port] == 14, $sformatf(
+            "port %0d answers every touch and take (%0d, %0d)", port, touch_answers[port],
+            take_answers[port]));
+    end
+    check(mem_accepts == 24, $sformatf("24 fills for 24 tiles (%0d)", mem_accepts));
+    report_touches("touch_miss");
+    check_tile_counters();
+  endtask
+
+  // A window miss and a touch of the same tile, a few cycles apart either
+  // way, share one fill.
+  task automatic test_touch_window();
+    touch_setup(512, 64, 250);
+    for (int offset = -3; offset <= 3; offset++) begin
+      int tx;
+      int ty;
+      tx = offset + 3;
+      ty = 1 + (offset + 3) % 5;
+      if (offset < 0) begin
+        push_touch(0, 0, tx, ty, ty);
+        wait_cycles(-offset);
+        push_window(0, 0, tx * 32 + 8, ty * 8 + 2);
+      end else begin
+        push_window(0, 0, tx * 32 + 8, ty * 8 + 2);
+        wait_cycles(offset);
+        push_touch(0, 0, tx, ty, ty);
+      end
+      wait_ports(20000);
+      wait_tiles(20000);
+      check(fills_of(0, tx, ty) == 1, $sformatf(
+            "window and touch %0d cycles apart fill tile (%0d, %0d) once (%0d)", offset, tx, ty,
+            fills_of(0, tx, ty)));
+    end
+    wait_memory(100, 20000);
+    report_touches("touch_window");
+    check_tile_counters();
+    check_counters(port_accepts[0] + port_accepts[1]);
+  endtask
+
+  // The walk of block rows 0 and 1 at a frame start reads tiles that are
+  // touched while their fills are in flight.
+  task automatic test_touch_prefetch();
+    int     caught;
+    longint deadline;
+
+    tile_setup(256, 64, 400);
+    auto_take     = 1'b1;
+    tile_credit   = TileTags;
+    cvec_mode     = CvecZero;
+    cvec_hold_row = -1;
+    plan_frame(1'b1, 1'b1, 8, 0, 1);
+    start_frame(1'b1, 1'b1, 8, 0, 1);
+
+    caught   = 0;
+    deadline = cycle + 5000;
+    for (int ty = 0; ty < 2; ty++) begin
+      for (int tx = 0; tx < layout.width / 32; tx++) begin
+        while (fills_of(0, tx, ty) == 0 && cycle < deadline) @(posedge clk);
+        if (!tile_done.exists(tile_addr(layout, 0, tx, ty))) begin
+          caught++;
+        end
+        push_touch(0, 0, tx, ty, ty);
+        push_touch(1, 1, tx, ty, ty);
+      end
+    end
+    wait_tiles(20000);
+    wait_memory(200, 20000);
+    check(caught >= 8, $sformatf("touches met prefetch fills in flight (%0d)", caught));
+    for (int buf_idx = 0; buf_idx < 2; buf_idx++) begin
+      for (int ty = 0; ty < 2; ty++) begin
+        for (int tx = 0; tx < layout.width / 32; tx++) begin
+          check(fills_of(buf_idx, tx, ty) == 1, $sformatf(
+                "buffer %0d tile (%0d, %0d) filled once (%0d)", buf_idx, tx, ty,
+                fills_of(buf_idx, tx, ty)));
+        end
+      end
+    end
+    $display("touch_prefetch: %0d of %0d touches of A met a fill in flight", caught,
+             2 * layout.width / 32);
+    report_touches("touch_prefetch");
+    check_tile_counters();
+  endtask
+
+  // A set holds four lines of the current row that the interpolator has yet
+  // to read. A touch of a fifth tile takes one of them at once, with no
+  // window read and no change of the current row.
+  task automatic test_touch_unread();
+    int     mate_tx [$];
+    int     mate_ty [$];
+    longint issued;
+    longint misses;
+    int     first_miss;
+
+    touch_setup(512, 768, 250);
+    set_mates(0, 2, 2, 5, mate_tx, mate_ty);
+    check(mate_tx.size() == 5, "five tiles share a set");
+    @(posedge clk);
+    consume_row <= TileRowBits'(mate_ty[0]);
+    for (int m = 0; m < 4; m++) begin
+      push_window(0, 0, mate_tx[m] * 32 + 4, mate_ty[m] * 8 + 2);
+      wait_ports(20000);
+    end
+    wait_memory(50, 20000);
+
+    issued = cycle;
+    push_touch(0, 0, mate_tx[4], mate_ty[4], mate_ty[0]);
+    wait_tiles(3 * 250 + 200);
+    check(touch_answers[0] == 1 && take_answers[0] == 1, $sformatf(
+          "touch in a set of unread lines answered within %0d cycles (%0d answers)",
+          3 * 250 + 200, touch_answers[0]));
+    check(fills_of(0, mate_tx[4], mate_ty[4]) == 1, "touched tile filled once");
+    $display("touch_unread: touch answered %0d cycles after it was queued", last_touch_at[0] - issued);
+
+    // Reads of the four tiles one at a time. Until the first miss nothing
+    // else is allocated, so that miss names the line the touch replaced.
+    first_miss = -1;
+    for (int m = 0; m < 4 && first_miss < 0; m++) begin
+      misses = ev[FRC_EV_TILE_MISS];
+      push_tile(0, 0, mate_tx[m], mate_ty[m]);
+      wait_tiles(20000);
+      if (ev[FRC_EV_TILE_MISS] != misses) begin
+        first_miss = m;
+      end
+    end
+    check(first_miss >= 0, "an unread line replaced by the touch");
+    $display("touch_unread: the touch replaced the line of tile (%0d, %0d)",
+             first_miss < 0 ? -1 : mate_tx[first_miss], first_miss < 0 ? -1 : mate_ty[first_miss]);
+    wait_memory(50, 20000);
+    check_tile_counters();
+    check_counters(port_accepts[0] + port_accepts[1]);
+  endtask
+
+  // Every way of a set pinned: a fifth touch waits for a pin to go and then
+  // takes that line, while other tiles of the port are still answered.
+  task automatic test_touch_pinned();
+    int mate_tx  [$];
+    int mate_ty  [$];
+    int freed_way;
+
+    touch_setup(512, 768, 250);
+    auto_take = 1'b0;
+    set_mates(0, 3, 1, 5, mate_tx, mate_ty);
+    check(mate_tx.size() == 5, "five tiles share a set");
+    for (int m = 0; m < 4; m++) begin
+      push_touch(0, 0, mate_tx[m], mate_ty[m], 1);
+    end
+    while (touch_answers[0] < 4 && cycle < 20000) @(posedge clk);
+    check(touch_answers[0] == 4, "four pins held");
+
+    push_touch(0, 0, mate_tx[4], mate_ty[4], 1);
+    push_tile(0, 0, 0, 0);
+    push_tile(0, 0, 1, 0);
+    wait_cycles(2000);
+    check(touch_answers[0] == 4, "touch waits while every way is pinned");
+    check(tile_answers[0] == 2, $sformatf("reads answered behind it (%0d)", tile_answers[0]));
+    check(fills_of(0, mate_tx[4], mate_ty[4]) == 0, "no fill while every way is pinned");
+
+    // release the pin of the third touch
+    freed_way = pins[0][2].way;
+    take_only = pins[0][2].seq;
+    auto_take = 1'b1;
+    while (take_accepts[0] == 0) @(posedge clk);
+    auto_take = 1'b0;
+    take_only = -1;
+    while (touch_answers[0] < 5 && cycle < 40000) @(posedge clk);
+    check(touch_answers[0] == 5, "touch answered once a pin was released");
+    check(last_touch_way[0] == freed_way, $sformatf(
+          "touch took the released way %0d (%0d)", freed_way, last_touch_way[0]));
+    check(fills_of(0, mate_tx[4], mate_ty[4]) == 1, "touched tile filled once");
+    auto_take = 1'b1;
+    wait_tiles(20000);
+    check(take_answers[0] == 5, "every pin taken");
+    check(fills_of(0, mate_tx[2], mate_ty[2]) == 1, "released tile not read again");
+    wait_memory(50, 20000);
+    check_tile_counters();
+  endtask
+
+  // Touches of four tiles in each of several sets, taken in random order,
+  // each returning the luma of the line its way names.
+  task automatic test_touch_take();
+    int mate_tx[$];
+    int mate_ty[$];
+
+    touch_setup(512, 768, 200);
+    take_shuffle = 1'b1;
+    take_delay   = 20;
+    for (int set = 0; set < 6; set++) begin
+      for (int port = 0; port < NumTilePorts; port++) begin
+        set_mates(port, set, set % 2, 4, mate_tx, mate_ty);
+        foreach (mate_tx[m]) begin
+          push_touch(port, port, mate_tx[m], mate_ty[m], 0);
+          if (m % 2 == 0) begin
+            push_touch(port, port, mate_tx[m], mate_ty[m], 0);
+          end
+        end
+      end
+    end
+    wait_tiles(50000);
+    for (int port = 0; port < NumTilePorts; port++) begin
+      check(take_answers[port] == 36, $sformatf("port %0d 36 takes answered (%0d)", port,
+                                                take_answers[port]));
+    end
+    check(mem_accepts == 48, $sformatf("48 tiles filled once each (%0d reads)", mem_accepts));
+    report_touches("touch_take");
+    check_tile_counters();
+  endtask
+
+  // A fill with a read error marks the touch answer and the take.
+  task automatic test_touch_rresp();
+    touch_setup(256, 64, 250);
+    err_tiles[tile_addr(layout, 0, 3, 2)] = 1'b1;
+    err_tiles[tile_addr(layout, 1, 6, 5)] = 1'b1;
+    for (int round = 0; round < 2; round++) begin
+      for (int tx = 0; tx < 8; tx++) begin
+        push_touch(0, 0, tx, 2, 2);
+        push_touch(1, 1, tx, 5, 5);
+      end
+    end
+    wait_tiles(20000);
+    wait_memory(100, 20000);
+    check(ev[FRC_EV_CACHE_RRESP_ERR] == 2, $sformatf("two fills with an error (%0d)",
+                                                     ev[FRC_EV_CACHE_RRESP_ERR]));
+    check(take_answers[0] == 16 && take_answers[1] == 16, "every take answered");
+    check_tile_counters();
+  endtask
+
+  // The memory grants no read while stopped. Touches whose fills were
+  // issued are answered, the others wait, and all are answered once reads
+  // are granted again, each tile filled once.
+  task automatic test_touch_stop();
+    longint answered;
+    longint accepted;
+
+    touch_setup(512, 64, 300);
+    for (int i = 0; i < 24; i++) begin
+      push_touch(0, 0, i % 16, i / 16, 0);
+      push_touch(1, 1, i % 16, 2 + i / 16, 2);
+    end
+    while (mem_accepts < 10) @(posedge clk);
+    mem_stop = 1'b1;
+    @(posedge clk);
+    @(posedge clk);
+    accepted = mem_accepts;
+    check(bursts.size() > 0, "fills in flight when the memory stops");
+    wait_cycles(2000);
+    answered = touch_answers[0] + touch_answers[1];
+    check(mem_accepts == accepted, "no read granted while stopped");
+    check(answered == accepted, $sformatf(
+          "touches of the %0d issued fills answered (%0d)", accepted, answered));
+    check(bursts.size() == 0, "issued fills landed");
+
+    mem_stop = 1'b0;
+    wait_tiles(20000);
+    wait_memory(100, 20000);
+    check(mem_accepts == 48, $sformatf("48 fills in all (%0d)", mem_accepts));
+    check(take_answers[0] == 24 && take_answers[1] == 24, "every take answered");
+    check_tile_counters();
+  endtask
+
+  // A frame start of the motion path, or the replay after an output reset,
+  // drops touches not yet answered and every pin. A take accepted before it
+  // is still answered.
+  task automatic replay_motion();
+    hold_takes = 1'b1;
+    @(posedge clk);
+    motion_start <= 1'b1;
+    @(posedge clk);
+    hold_takes = 1'b0;
+    motion_start <= 1'b0;
+  endtask
+
+  task automatic test_touch_frame(bit replay);
+    int mate_tx[$];
+    int mate_ty[$];
+
+    touch_setup(512, 768, 800);
+    plan_frame(1'b1, 1'b1, 8, 0, 1);
+    set_mates(0, 5, 0, 5, mate_tx, mate_ty);
+
+    // pins on every way of one set
+    auto_take = 1'b0;
+    for (int m = 0; m < 4; m++) begin
+      push_touch(0, 0, mate_tx[m], mate_ty[m], 0);
+    end
+    while (touch_answers[0] < 4 && cycle < 20000) @(posedge clk);
+
+    // touches whose fills are still in flight
+    for (int i = 0; i < 8; i++) begin
+      push_touch(1, 1, i, 3, 3);
+    end
+    while (tile_open[1].size() < 8) @(posedge clk);
+    wait_cycles(100);
+
+    // a take accepted right before the frame start
+    auto_take = 1'b1;
+    while (take_accepts[0] == 0) @(posedge clk);
+    auto_take = 1'b0;
+    if (replay) begin
+      replay_motion();
+    end else begin
+      start_frame(1'b1, 1'b1, 8, 0, 1);
+    end
+    check(tile_open[0].size() > 0, "take outstanding at the frame start");
+    check(touch_dropped[1] == 8, $sformatf("eight touches dropped (%0d)", touch_dropped[1]));
+    wait_cycles(20);
+    check(take_answers[0] == take_accepts[0], "take accepted before the frame start answered");
+    check(pins[0].size() == 0, "no pin left");
+
+    // the set is free of pins, so a touch there is answered without a take
+    push_touch(0, 0, mate_tx[4], mate_ty[4], 0);
+    wait_cycles(2000);
+    check(touch_answers[0] == 5, "touch of a formerly pinned set answered");
+    wait_memory(100, 20000);
+    check(bursts.size() == 0, "dropped touches left no read behind");
+    for (int i = 0; i < 8; i++) begin
+      check(fills_of(1, i, 3) <= 1, $sformatf("tile (%0d, 3) filled at most once", i));
+    end
+    auto_take = 1'b1;
+    wait_tiles(20000);
+    check_tile_counters();
+  endtask
+
+  // A request of the walk of the next frame waits, first on pinned ways and
+  // then for a fifth free fill tag. It survives the frame start, a touch of
+  // the new frame allocates its tile, and the walk then finds the tile on its
+  // own compare, so the tile is read once and held in one way.
+  task automatic test_touch_walk();
+    int mate_tx[$];
+    int mate_ty[$];
+    int filler;
+
+    touch_setup(512, 768, 300);
+    auto_take = 1'b0;
+    hold_next = 1'b1;
+    plan.delete();
+    plan_frame(1'b0, 1'b0, 0, 0, 0);
+    start_frame(1'b0, 1'b0, 0, 0, 0);
+    plan_frame(1'b1, 1'b1, 8, 2, 3);
+    cvec_hold_row = -1;
+    cvec_mode     = CvecZero;
+    refine_busy   = 1'b0;
+
+    // tile (0, 0) of buffer 2 shares its set with four pinned tiles of
+    // buffer 0, which sits on the same side
+    check(set_key(2, 0, 0) == set_key(0, 0, 16), "buffers 0 and 2 share the set");
+    set_mates(0, 0, 16, 4, mate_tx, mate_ty);
+    for (int m = 0; m < 4; m++) begin
+      push_touch(0, 0, mate_tx[m], mate_ty[m], 0);
+    end
+    while (touch_answers[0] < 4 && cycle < 20000) @(posedge clk);
+
+    // reads of buffer 4 hold all but four fill tags
+    mem_stop = 1'b1;
+    filler   = 0;
+    for (int ty = 8; ty < 12; ty++) begin
+      for (int tx = 0; tx < 16 && filler < 28; tx++) begin
+        push_tile(0, 4, tx, ty);
+        filler++;
+      end
+    end
+    wait_cycles(200);
+
+    // the walk begins and waits
+    hold_next = 1'b0;
+    wait_cycles(300);
+    check(fills_of(2, 0, 0) == 0, "walk request waits");
+    start_frame(1'b1, 1'b1, 8, 2, 3);
+    wait_cycles(4);
+    push_touch(0, 2, 0, 0, 0);
+    wait_cycles(300);
+    mem_stop = 1'b0;
+    auto_take = 1'b1;
+    wait_tiles(20000);
+    wait_memory(300, 50000);
+
+    check(fills_of(2, 0, 0) == 1, $sformatf("tile (0, 0) of buffer 2 read once (%0d)",
+                                            fills_of(2, 0, 0)));
+    for (int buf_idx = 2; buf_idx <= 3; buf_idx++) begin
+      for (int ty = 0; ty < 2; ty++) begin
+        for (int tx = 0; tx < layout.width / 32; tx++) begin
+          check(fills_of(buf_idx, tx, ty) <= 1, $sformatf(
+                "buffer %0d tile (%0d, %0d) read at most once (%0d)", buf_idx, tx, ty,
+                fills_of(buf_idx, tx, ty)));
+        end
+      end
+    end
+    check(fills_of(2, 1, 0) == 1 && fills_of(3, 0, 0) == 1, "walk went on after the frame start");
+
+    // three pins on the tile at once name one way
+    auto_take = 1'b0;
+    for (int m = 0; m < 3; m++) begin
+      push_touch(0, 2, 0, 0, 0);
+    end
+    while (touch_answers[0] < 8 && cycle < 200000) @(posedge clk);
+    check(touch_answers[0] == 8, "three more touches of the tile answered");
+    auto_take = 1'b1;
+    wait_tiles(20000);
+    check(fills_of(2, 0, 0) == 1, "tile still held in one line");
+    check_tile_counters();
+  endtask
+
+  // A core reset with touches waiting on pinned ways and fills in flight.
+  // No old touch is answered, and a touch presented in the first cycle after
+  // the reset waits for ready and is then served.
+  task automatic test_touch_reset();
+    int mate_tx[$];
+    int mate_ty[$];
+
+    touch_setup(512, 768, 300);
+    auto_take = 1'b0;
+    set_mates(0, 1, 1, 5, mate_tx, mate_ty);
+    for (int m = 0; m < 4; m++) begin
+      push_touch(0, 0, mate_tx[m], mate_ty[m], 1);
+    end
+    while (touch_answers[0] < 4 && cycle < 20000) @(posedge clk);
+    push_touch(0, 0, mate_tx[4], mate_ty[4], 1);
+    for (int i = 0; i < 12; i++) begin
+      push_touch(1, 1, i, 4, 4);
+    end
+    wait_cycles(150);
+    check(bursts.size() > 0 && tile_open[1].size() > 0, "touches in flight at reset");
+    check(tile_open[0].size() == 1, "a touch waits on pinned ways at reset");
+
+    @(posedge clk);
+    rst_n <= 1'b0;
+    wait_cycles(1);
+    clear_tiles();
+    wait_cycles(3);
+    tile_in_reset = 1'b1;
+    push_touch(0, 0, 5, 3, 3);
+    rst_n <= 1'b1;
+    drive_tile(0, tile_queue[0][0], 17);
+    @(posedge clk);
+    tile_in_reset = 1'b0;
+    check(tile_req_valid[0] && !tile_req_ready[0], "touch waits in the first cycle after reset");
+    @(posedge clk);
+    check(tile_req_ready[0], "ready in the second cycle after reset");
+    auto_take = 1'b1;
+    wait_tiles(20000);
+    check(touch_answers[0] == 1 && take_answers[0] == 1, "touch after reset answered and taken");
+
+    // the set that was pinned takes all five tiles again
+    for (int m = 0; m < 5; m++) begin
+      push_touch(0, 0, mate_tx[m], mate_ty[m], 1);
+    end
+    wait_tiles(20000);
+    check(take_answers[0] == 6, "touches after reset answered");
+    wait_memory(100, 20000);
+    check_tile_counters();
+  endtask
+
+  // Under the interpolator's windows in every cycle the tile port must still
+  // deliver TileRateTarget tiles per cycle.
+  task automatic test_tile_rate();
+    test_tile_pressure(100);
+    check(tile_rate(0) >= TileRateTarget, $sformatf(
+          "tile port 0 delivers %0.3f tiles per cycle under full window load", tile_rate(0)));
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
   initial begin
@@ -1886,6 +2716,7 @@ module frc_cache_tb;
 
     rst_n            = 1'b0;
     frame_start      = 1'b0;
+    motion_start     = 1'b0;
     desc             = '0;
     next_desc        = '0;
     next_delay       = 20;
@@ -1899,6 +2730,13 @@ module frc_cache_tb;
     tile_credit      = 16;
     tile_in_reset    = 1'b0;
     tile_verbose     = $test$plusargs("VERBOSE");
+    auto_take        = 1'b0;
+    take_delay       = 0;
+    hold_takes       = 1'b0;
+    take_shuffle     = 1'b0;
+    take_only        = -1;
+    mem_stop         = 1'b0;
+    refine_busy      = 1'b0;
     consume_row      = '0;
     inval_valid      = 1'b0;
     inval_buf        = '0;
@@ -1941,6 +2779,20 @@ module frc_cache_tb;
       "tile_random":  test_tile_random();
       "tile_reach":   test_tile_reach(5, 40, 24);
       "tile_reach_k15": test_tile_reach(15, -128, -64);
+      "tile_rate":    test_tile_rate();
+      "touch_hit":    test_touch_hit();
+      "touch_miss":   test_touch_miss();
+      "touch_window": test_touch_window();
+      "touch_prefetch": test_touch_prefetch();
+      "touch_unread": test_touch_unread();
+      "touch_pinned": test_touch_pinned();
+      "touch_take":   test_touch_take();
+      "touch_rresp":  test_touch_rresp();
+      "touch_stop":   test_touch_stop();
+      "touch_frame":  test_touch_frame(1'b0);
+      "touch_replay": test_touch_frame(1'b1);
+      "touch_walk":   test_touch_walk();
+      "touch_reset":  test_touch_reset();
       default:        check(1'b0, $sformatf("unknown test %s", test));
     endcase
 

@@ -2,16 +2,36 @@
 # ============================================================================
 # run.sh : build and run the reference cache unit tests
 # ============================================================================
-# Usage: dv/unit/cache/run.sh [test ...]   (default: every test)
+# Usage: dv/unit/cache/run.sh [test ...]        (default: the base group)
+#        dv/unit/cache/run.sh --group NAME      (base, touch or rate)
+# A group builds in a folder of its own, so groups can run side by side.
 set -u
 
 here="$(cd "$(dirname "$0")" && pwd)"
 root="$(cd "$here/../../.." && pwd)"
 build="${BUILD_ROOT:-$root/build}/unit_cache"
+group=base
+if [ "${1:-}" = --group ]; then
+  group=${2:-}
+  shift 2
+  [ "$group" = base ] || build="${build}_$group"
+fi
 tests=("$@")
 if [ ${#tests[@]} -eq 0 ]; then
-  tests=(ooo rresp frames ahead inval dr02_valid dr02_pending dr02_current reset random perf perf4k pan pan4k
-    tile_hits tile_miss tile_pressure tile_pressure_80 tile_rresp tile_frame tile_reset tile_random tile_reach tile_reach_k15)
+  case "$group" in
+    base)
+      tests=(ooo rresp frames ahead inval dr02_valid dr02_pending dr02_current reset random perf perf4k pan pan4k
+        tile_hits tile_miss tile_pressure tile_pressure_80 tile_rresp tile_frame tile_reset tile_random tile_reach tile_reach_k15) ;;
+    touch)
+      tests=(touch_hit touch_miss touch_window touch_prefetch touch_unread touch_pinned touch_take touch_rresp
+        touch_stop touch_frame touch_replay touch_reset touch_walk) ;;
+    rate)
+      tests=(tile_rate) ;;
+    *)
+      echo "unknown group $group"
+      echo "0 passed, 1 failed"
+      exit 1 ;;
+  esac
 fi
 
 mkdir -p "$build"
@@ -58,7 +78,7 @@ for test in "${tests[@]}"; do
     echo "FAIL $test (exit $status, ${summary:-no summary})"
     grep -E 'FAIL|Error|Assertion|%Warning' "$log" | head -n 10
   fi
-  grep -E "^(perf|random|frames|ahead|inval|tile_[a-z]+):" "$log" || true
+  grep -E "^(perf|random|frames|ahead|inval|tile_[a-z]+|touch_[a-z]+):" "$log" || true
 done
 
 echo "$pass passed, $fail failed"

@@ -240,6 +240,7 @@ shift across the whole store, which removed about 600,000 generic cells.
 | Interpolator throughput at the top level | Missed after two attempts. In the full-range pan (128, 64) at 3840x128 with 250-cycle memory (`top_throughput`, run by `make throughput`) the interpolator reaches 0.573, 1.764 and 0.801 pixels per clock over active lines against 3.2, because the refinement waits for its windows (REFINE_WAIT 45,083 to 62,591 cycles per frame) on 179 to 272 tile misses per frame, each at least one memory latency, and the late interpolator then adds rescue reads (2.17 GB/s). Most misses follow prefetches that the allocator dropped because the set was full: on this 128-line picture half of the blocks of a 64-line pan have no match, the vertical spread of A within a block row reaches 9 tile rows, more than the 8 that a cache half holds per set at 3840 wide, and the walk of the next frame's rows 0 and 1 is dropped in sets that the last rows fill. A prefetch keyed to the refinement's own row was tried and made it slower (0.488, 1.635 and 0.358), so it is not in the design. The memory traffic of this case (8.79 GB/s) is above the 7.3 GB/s budget for the same reason. `make test` runs `top_throughput_short` instead, which measures only the first of these frames at the 7 blanking lines and repeats the first figure of `top_throughput_blank`. It misses both targets (0.816 pixels per clock, 9.15 GB/s, measured alone) and is listed. In the CI run of this release, beside the full-size synthesis, it reached the 1,800 s time-out of `make test` before its measured frame. Its traffic is above that of the three-frame window because the k = 15 frames of the pan need the most rescue reads. The third case of `make throughput`, `top_throughput_long` at 3840x256, was not run on this release and is not listed. |
 | Refinement with slow tile answers | The window fill keeps at most 16 tile requests unanswered per port and issues one request per cycle, so tile answers about 105 cycles late limit the refinement to 0.92 pixels per clock (`tile_slow`), and a step that needs more than about 28 tiles on one port cannot be filled within a 40-cycle step. |
 | Tile port under window pressure | A tile port assembles one tile at a time. With the interpolator's windows on the same side in every cycle it delivers 0.585 tiles per cycle, below the 0.8 of the worst case in the block plan (`tile_pressure`). |
+| Tile port touches | `unit_cache_touch` runs the touch and take cases of the tile ports (hits, misses, a touch meeting a window miss, a prefetch or a waiting walk of the next frame, a set of unread or pinned lines, read errors, takes by way, stop, frame start, replay and core reset). The cache of this release answers a touch as a read, so the group fails and is listed. `unit_cache_rate` (`tile_rate`) holds the tile port to the 0.8 tiles per cycle of the block plan with windows in every cycle and fails at 0.576. |
 | Small rasters and the coarse estimator | On the 296-pixel rasters of the older top-level cases a field takes longer than an output frame, so every frame there is a copy under the estimator-late rule, and `top_conv_60_120` does not exercise interpolation. `top_vrr_240` interpolates only its first frame for the same reason. |
 | Quality targets missed | With `COARSE_PENALTY` at its reset value 0x00C01804, chosen on tuning clips of its own (`doc/quality.rst`), the model misses 97% true vectors on 1 of 11 clips (90.76% on `quality_cross_pan`, whose global vector is zero, so the zero penalty has no effect there) and 38 dB on 8 of 11 clips. The rendered truth is a plain shift of the input frames, but the bilinear sum along the true vectors reaches only 27.0 to 36.4 dB on the clips with half-sample ends, so the PSNR target cannot be met there with the specified interpolator (best worst frame 36.38 dB, `quality_pan_2_0`). `quality_short` fails on PSNR and is listed. |
 | Lock jitter | Missed after two gain schedules. With one input line of uniform jitter at 24 to 120 the worst output frame start is 1.422 (+100 ppm) and 1.098 (-100 ppm) lines from its ideal instant in `make lock`, and the loop model meets the target in only 11 to 13 of 200 seeds (`model_lock`, listed). By input frame 16 only about 14 measurements exist, and their least-squares phase error at 24 to 120 is about 0.7 lines RMS before the half-line quantization of frame starts. Uniform jitter at the other conversions also misses in 4% to 38% of the loop model's seeds, although every `make lock` run of them passes. |
