@@ -14,6 +14,7 @@ module frc_cache_tb;
   localparam int TileBeat = 20;
   localparam int ErrorBeat = 7;
   localparam int MaxPinsPerTile = 7;
+  localparam int MaxPinnedLines = 3;
 
   // ==========================================================================
   // Clock, reset and results
@@ -170,6 +171,7 @@ module frc_cache_tb;
   int     eligible         [ $];
   int     peak_bursts;
   bit     mem_stop;
+  bit     freed            [16];
 
   function automatic int outstanding_of(int buf_idx);
     int count;
@@ -195,6 +197,7 @@ module frc_cache_tb;
     check(req.len == 8'(TileBeat - 1), "read of one tile");
     check((req.addr & 40'hFFF) + 640 <= 4096, "read within a page");
     buf_idx          = buffer_of(layout, req.addr);
+    check(!freed[buf_idx], $sformatf("read of buffer %0d after its invalidation", buf_idx));
     tag_out[req.tag] = 1'b1;
     burst.tag        = req.tag;
     burst.addr       = req.addr;
@@ -374,6 +377,7 @@ module frc_cache_tb;
   frc_desc_t plan        [$];
   int        next_delay;
   bit        hold_next;
+  bit        withdraw_next;
   int        since_start;
 
   function automatic frc_desc_t make_desc(bit has_a, bit has_b, int k, int buf_a, int buf_b);
@@ -401,7 +405,9 @@ module frc_cache_tb;
       next_desc_valid <= 1'b0;
     end else if (since_start >= 0) begin
       since_start++;
-      if (since_start >= next_delay && !hold_next && !next_desc_valid) begin
+      if (withdraw_next) begin
+        next_desc_valid <= 1'b0;
+      end else if (since_start >= next_delay && !hold_next && !next_desc_valid) begin
         next_desc       <= plan.size() > 0 ? plan[0] : make_desc(1'b0, 1'b0, 0, 0, 0);
         next_desc_valid <= 1'b1;
       end
@@ -631,6 +637,8 @@ module frc_cache_tb;
   function automatic void check_touch(int port, tile_open_t entry);
     longint unsigned addr;
     int              way;
+    int              lines;
+    int              key;
     bit              found;
     addr = tile_addr(layout, entry.ask.buf_idx, entry.ask.tx, entry.ask.ty);
     way  = int'(tile_rsp[port].way);
@@ -644,6 +652,22 @@ module frc_cache_tb;
               entry.ask.tx, entry.ask.ty, pins[port][i].way, way));
       end
     end
+    lines = 0;
+    key   = set_key(entry.ask.buf_idx, entry.ask.tx, entry.ask.ty);
+    foreach (pins[port][i]) begin
+      if (pins[port][i].answered && set_key(pins[port][i].ask.buf_idx, pins[port][i].ask.tx,
+                                            pins[port][i].ask.ty) == key) begin
+        bit seen;
+        seen = same_tile(pins[port][i].ask, entry.ask);
+        for (int j = 0; j < i; j++) begin
+          seen |= pins[port][j].answered && same_tile(pins[port][j].ask, pins[port][i].ask);
+        end
+        if (!seen) lines++;
+      end
+    end
+    check(lines < MaxPinnedLines, $sformatf(
+          "tile port %0d touch of tile (%0d, %0d) pins at most three lines of its set", port,
+          entry.ask.tx, entry.ask.ty));
     found = 1'b0;
     foreach (pins[port][i]) begin
       if (pins[port][i].seq == entry.seq) begin
@@ -976,11 +1000,36 @@ module frc_cache_tb;
           "%0d tile answers for %0d requests not dropped", answers, accepts));
   endfunction
 
-  // Invalidation must wait for every read of its buffer.
+  // Invalidation must wait for every read of its buffer, and for every
+  // request of it that waits, so no read of the buffer follows until a new
+  // request or descriptor names it.
+  function automatic bit names_buffer(frc_desc_t value, int buf_idx);
+    return value.has_a && (int'(value.buf_a) == buf_idx
+                           || (value.has_b && int'(value.buf_b) == buf_idx));
+  endfunction
+
   always @(posedge clk) begin
-    if (rst_n && inval_valid && inval_ready) begin
-      check(outstanding_of(int'(inval_buf)) == 0, $sformatf(
-            "invalidation of buffer %0d done with reads outstanding", inval_buf));
+    if (!rst_n) begin
+      foreach (freed[i]) freed[i] = 1'b0;
+    end else begin
+      if (inval_valid && inval_ready) begin
+        check(outstanding_of(int'(inval_buf)) == 0, $sformatf(
+              "invalidation of buffer %0d done with reads outstanding", inval_buf));
+        freed[int'(inval_buf)] = 1'b1;
+      end
+      foreach (freed[i]) begin
+        if (names_buffer(desc, i) || (next_desc_valid && names_buffer(next_desc, i))) begin
+          freed[i] = 1'b0;
+        end
+      end
+      for (int port = 0; port < NumPorts; port++) begin
+        if (win_req_valid[port] && win_req_ready[port]) freed[int'(win_req[port].buf_idx)] = 1'b0;
+      end
+      for (int port = 0; port < NumTilePorts; port++) begin
+        if (tile_req_valid[port] && tile_req_ready[port]) begin
+          freed[int'(tile_req[port].tile.buf_idx)] = 1'b0;
+        end
+      end
     end
   end
 
@@ -2372,47 +2421,51 @@ module frc_cache_tb;
     check_counters(port_accepts[0] + port_accepts[1]);
   endtask
 
-  // Every way of a set pinned: a fifth touch waits for a pin to go and then
-  // takes that line, while other tiles of the port are still answered.
+  // Pins on three lines of a set: a touch that would pin a fourth waits for a
+  // take, while a read of another tile of the set takes the unpinned way and
+  // other tiles of the port are answered.
   task automatic test_touch_pinned();
-    int mate_tx  [$];
-    int mate_ty  [$];
-    int freed_way;
+    int mate_tx   [$];
+    int mate_ty   [$];
+    int held_ways [$];
+    int reads;
 
     touch_setup(512, 768, 250);
     auto_take = 1'b0;
     set_mates(0, 3, 1, 5, mate_tx, mate_ty);
     check(mate_tx.size() == 5, "five tiles share a set");
-    for (int m = 0; m < 4; m++) begin
+    for (int m = 0; m < MaxPinnedLines; m++) begin
       push_touch(0, 0, mate_tx[m], mate_ty[m], 1);
     end
-    while (touch_answers[0] < 4 && cycle < 20000) @(posedge clk);
-    check(touch_answers[0] == 4, "four pins held");
+    while (touch_answers[0] < MaxPinnedLines && cycle < 20000) @(posedge clk);
+    check(touch_answers[0] == MaxPinnedLines, "three lines pinned");
 
-    push_touch(0, 0, mate_tx[4], mate_ty[4], 1);
+    push_touch(0, 0, mate_tx[3], mate_ty[3], 1);
+    push_tile(0, 0, mate_tx[4], mate_ty[4]);
     push_tile(0, 0, 0, 0);
     push_tile(0, 0, 1, 0);
     wait_cycles(2000);
-    check(touch_answers[0] == 4, "touch waits while every way is pinned");
-    check(tile_answers[0] == 2, $sformatf("reads answered behind it (%0d)", tile_answers[0]));
-    check(fills_of(0, mate_tx[4], mate_ty[4]) == 0, "no fill while every way is pinned");
+    check(touch_answers[0] == MaxPinnedLines, "touch of a fourth line waits");
+    check(tile_answers[0] == 3, $sformatf("reads answered behind it (%0d)", tile_answers[0]));
+    check(fills_of(0, mate_tx[3], mate_ty[3]) == 0, "no fill for the waiting touch");
+    check(fills_of(0, mate_tx[4], mate_ty[4]) == 1, "read took the unpinned way");
 
-    // release the pin of the third touch
-    freed_way = pins[0][2].way;
-    take_only = pins[0][2].seq;
+    // release the pin of the second touch
+    take_only = pins[0][1].seq;
+    held_ways = '{pins[0][0].way, pins[0][2].way};
+    reads     = tile_answers[0];
     auto_take = 1'b1;
     while (take_accepts[0] == 0) @(posedge clk);
     auto_take = 1'b0;
     take_only = -1;
-    while (touch_answers[0] < 5 && cycle < 40000) @(posedge clk);
-    check(touch_answers[0] == 5, "touch answered once a pin was released");
-    check(last_touch_way[0] == freed_way, $sformatf(
-          "touch took the released way %0d (%0d)", freed_way, last_touch_way[0]));
-    check(fills_of(0, mate_tx[4], mate_ty[4]) == 1, "touched tile filled once");
+    while (touch_answers[0] < MaxPinnedLines + 1 && cycle < 40000) @(posedge clk);
+    check(touch_answers[0] == MaxPinnedLines + 1, "touch answered once a pin was released");
+    check(last_touch_way[0] != held_ways[0] && last_touch_way[0] != held_ways[1], $sformatf(
+          "touch took no pinned way (%0d)", last_touch_way[0]));
+    check(fills_of(0, mate_tx[3], mate_ty[3]) == 1, "touched tile filled once");
     auto_take = 1'b1;
     wait_tiles(20000);
-    check(take_answers[0] == 5, "every pin taken");
-    check(fills_of(0, mate_tx[2], mate_ty[2]) == 1, "released tile not read again");
+    check(take_answers[0] == MaxPinnedLines + 1, "every pin taken");
     wait_memory(50, 20000);
     check_tile_counters();
   endtask
@@ -2519,12 +2572,13 @@ module frc_cache_tb;
     plan_frame(1'b1, 1'b1, 8, 0, 1);
     set_mates(0, 5, 0, 5, mate_tx, mate_ty);
 
-    // pins on every way of one set
+    // pins on three lines of one set, and a touch waiting to pin a fourth
     auto_take = 1'b0;
-    for (int m = 0; m < 4; m++) begin
+    for (int m = 0; m < MaxPinnedLines; m++) begin
       push_touch(0, 0, mate_tx[m], mate_ty[m], 0);
     end
-    while (touch_answers[0] < 4 && cycle < 20000) @(posedge clk);
+    while (touch_answers[0] < MaxPinnedLines && cycle < 20000) @(posedge clk);
+    push_touch(0, 0, mate_tx[3], mate_ty[3], 0);
 
     // touches whose fills are still in flight
     for (int i = 0; i < 8; i++) begin
@@ -2543,15 +2597,18 @@ module frc_cache_tb;
       start_frame(1'b1, 1'b1, 8, 0, 1);
     end
     check(tile_open[0].size() > 0, "take outstanding at the frame start");
+    check(touch_dropped[0] == 1, "waiting touch dropped");
     check(touch_dropped[1] == 8, $sformatf("eight touches dropped (%0d)", touch_dropped[1]));
     wait_cycles(20);
     check(take_answers[0] == take_accepts[0], "take accepted before the frame start answered");
     check(pins[0].size() == 0, "no pin left");
 
-    // the set is free of pins, so a touch there is answered without a take
+    // the set is free of pins, so touches there are answered without a take
+    push_touch(0, 0, mate_tx[3], mate_ty[3], 0);
     push_touch(0, 0, mate_tx[4], mate_ty[4], 0);
     wait_cycles(2000);
-    check(touch_answers[0] == 5, "touch of a formerly pinned set answered");
+    check(touch_answers[0] == MaxPinnedLines + 2, "touches of a formerly pinned set answered");
+    check(fills_of(0, mate_tx[3], mate_ty[3]) == 1, "dropped waiting touch left no fill behind");
     wait_memory(100, 20000);
     check(bursts.size() == 0, "dropped touches left no read behind");
     for (int i = 0; i < 8; i++) begin
@@ -2582,14 +2639,17 @@ module frc_cache_tb;
     cvec_mode     = CvecZero;
     refine_busy   = 1'b0;
 
-    // tile (0, 0) of buffer 2 shares its set with four pinned tiles of
-    // buffer 0, which sits on the same side
+    // tile (0, 0) of buffer 2 shares its set with three pinned tiles of
+    // buffer 0, which sits on the same side, and one read for the current row
     check(set_key(2, 0, 0) == set_key(0, 0, 16), "buffers 0 and 2 share the set");
     set_mates(0, 0, 16, 4, mate_tx, mate_ty);
-    for (int m = 0; m < 4; m++) begin
+    for (int m = 0; m < MaxPinnedLines; m++) begin
       push_touch(0, 0, mate_tx[m], mate_ty[m], 0);
     end
-    while (touch_answers[0] < 4 && cycle < 20000) @(posedge clk);
+    push_tile(0, 0, mate_tx[3], mate_ty[3]);
+    while ((touch_answers[0] < MaxPinnedLines || tile_answers[0] < 1) && cycle < 20000) begin
+      @(posedge clk);
+    end
 
     // reads of buffer 4 hold all but four fill tags
     mem_stop = 1'b1;
@@ -2633,15 +2693,89 @@ module frc_cache_tb;
     for (int m = 0; m < 3; m++) begin
       push_touch(0, 2, 0, 0, 0);
     end
-    while (touch_answers[0] < 8 && cycle < 200000) @(posedge clk);
-    check(touch_answers[0] == 8, "three more touches of the tile answered");
+    while (touch_answers[0] < 7 && cycle < 200000) @(posedge clk);
+    check(touch_answers[0] == 7, "three more touches of the tile answered");
     auto_take = 1'b1;
     wait_tiles(20000);
     check(fills_of(2, 0, 0) == 1, "tile still held in one line");
     check_tile_counters();
   endtask
 
-  // A core reset with touches waiting on pinned ways and fills in flight.
+  // A buffer is invalidated only once no request for it waits or is in
+  // flight. Touches dropped at a frame start, a walk dropped with its
+  // withdrawn schedule and fills held by a stopped memory are each met by an
+  // invalidation, and no read of the buffer follows its acknowledgement.
+  task automatic test_touch_inval();
+    int     mate_tx [$];
+    int     mate_ty [$];
+    longint taken;
+    longint start;
+
+    touch_setup(512, 768, 300);
+    auto_take = 1'b0;
+    plan_frame(1'b0, 1'b0, 0, 0, 0);
+    set_mates(0, 2, 0, 4, mate_tx, mate_ty);
+    for (int m = 0; m < MaxPinnedLines; m++) begin
+      push_touch(0, 0, mate_tx[m], mate_ty[m], 0);
+    end
+    while (touch_answers[0] < MaxPinnedLines && cycle < 20000) @(posedge clk);
+    push_touch(0, 0, mate_tx[3], mate_ty[3], 0);
+
+    // fills of buffer 1 held at the memory
+    mem_stop = 1'b1;
+    for (int i = 0; i < 6; i++) begin
+      push_touch(1, 1, i, 5, 5);
+    end
+    wait_cycles(200);
+    check(tile_open[0].size() == 1 && tile_open[1].size() == 6, "touches waiting");
+
+    // the next frame names neither buffer and has no A, so its walk is idle
+    hold_next = 1'b1;
+    start_frame(1'b0, 1'b0, 0, 0, 0);
+    invalidate(0, 2000, taken);
+    $display("touch_inval: buffer 0 invalidated %0d cycles after the request", taken);
+    check(taken < 200, $sformatf("buffer 0 with its touches dropped freed at once (%0d)", taken));
+
+    start = cycle;
+    fork
+      invalidate(1, 20000, taken);
+      begin
+        wait_cycles(500);
+        check(!inval_ready && cycle - start >= 500, "buffer 1 waits for its fills");
+        mem_stop = 1'b0;
+      end
+    join
+    check(taken > 500, $sformatf("buffer 1 freed after its fills landed (%0d)", taken));
+    gen[0]++;
+    gen[1]++;
+
+    // a walk of buffers 4 and 5 waits for fill tags held by reads of
+    // buffer 6, and is dropped when the schedule is withdrawn
+    mem_stop = 1'b1;
+    for (int i = 0; i < 28; i++) begin
+      push_tile(0, 6, i % 16, 8 + i / 16);
+    end
+    wait_cycles(200);
+    plan.delete();
+    plan_frame(1'b1, 1'b1, 8, 4, 5);
+    cvec_hold_row = -1;
+    hold_next     = 1'b0;
+    wait_cycles(300);
+    check(fills_of(4, 0, 0) == 0, "walk request waits");
+    hold_next     = 1'b1;
+    withdraw_next = 1'b1;
+    wait_cycles(2);
+    withdraw_next = 1'b0;
+    invalidate(4, 2000, taken);
+    invalidate(5, 2000, taken);
+    mem_stop = 1'b0;
+    wait_tiles(20000);
+    wait_memory(300, 50000);
+    check(fills_of(4, 0, 0) == 0 && fills_of(5, 0, 0) == 0, "dropped walk read nothing");
+    check_tile_counters();
+  endtask
+
+  // A core reset with a touch waiting on pinned lines and fills in flight.
   // No old touch is answered, and a touch presented in the first cycle after
   // the reset waits for ready and is then served.
   task automatic test_touch_reset();
@@ -2651,17 +2785,17 @@ module frc_cache_tb;
     touch_setup(512, 768, 300);
     auto_take = 1'b0;
     set_mates(0, 1, 1, 5, mate_tx, mate_ty);
-    for (int m = 0; m < 4; m++) begin
+    for (int m = 0; m < MaxPinnedLines; m++) begin
       push_touch(0, 0, mate_tx[m], mate_ty[m], 1);
     end
-    while (touch_answers[0] < 4 && cycle < 20000) @(posedge clk);
-    push_touch(0, 0, mate_tx[4], mate_ty[4], 1);
+    while (touch_answers[0] < MaxPinnedLines && cycle < 20000) @(posedge clk);
+    push_touch(0, 0, mate_tx[3], mate_ty[3], 1);
     for (int i = 0; i < 12; i++) begin
       push_touch(1, 1, i, 4, 4);
     end
     wait_cycles(150);
     check(bursts.size() > 0 && tile_open[1].size() > 0, "touches in flight at reset");
-    check(tile_open[0].size() == 1, "a touch waits on pinned ways at reset");
+    check(tile_open[0].size() == 1, "a touch waits on pinned lines at reset");
 
     @(posedge clk);
     rst_n <= 1'b0;
@@ -2721,6 +2855,7 @@ module frc_cache_tb;
     next_desc        = '0;
     next_delay       = 20;
     hold_next        = 1'b0;
+    withdraw_next    = 1'b0;
     buf_bank         = MaxBuffers'(16'hAAAA);
     win_req_valid    = '0;
     win_req          = '0;
@@ -2792,6 +2927,7 @@ module frc_cache_tb;
       "touch_frame":  test_touch_frame(1'b0);
       "touch_replay": test_touch_frame(1'b1);
       "touch_walk":   test_touch_walk();
+      "touch_inval":  test_touch_inval();
       "touch_reset":  test_touch_reset();
       default:        check(1'b0, $sformatf("unknown test %s", test));
     endcase

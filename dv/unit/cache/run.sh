@@ -24,7 +24,7 @@ if [ ${#tests[@]} -eq 0 ]; then
         tile_hits tile_miss tile_pressure tile_pressure_80 tile_rresp tile_frame tile_reset tile_random tile_reach tile_reach_k15) ;;
     touch)
       tests=(touch_hit touch_miss touch_window touch_prefetch touch_unread touch_pinned touch_take touch_rresp
-        touch_stop touch_frame touch_replay touch_reset touch_walk) ;;
+        touch_stop touch_frame touch_replay touch_reset touch_walk touch_inval) ;;
     rate)
       tests=(tile_rate) ;;
     *)
