@@ -93,6 +93,8 @@ module frc_cache_tb;
       .next_desc_i      (next_desc),
       .next_desc_valid_i(next_desc_valid),
       .buf_bank_i       (buf_bank),
+      .motion_start_i   (motion_start),
+      .refine_busy_i    (refine_busy),
       .win_req_valid_i  (win_req_valid),
       .win_req_ready_o  (win_req_ready),
       .win_req_i        (win_req),
@@ -1151,8 +1153,14 @@ module frc_cache_tb;
       @(posedge clk);
     end
     check(inval_ready, $sformatf("invalidation of buffer %0d acknowledged", buf_idx));
-    inval_valid <= 1'b0;
     taken = cycle - start;
+
+    // An unanswered request stays held, as the handshake requires.
+    if (inval_ready) begin
+      inval_valid <= 1'b0;
+    end else begin
+      taken = -1;
+    end
   endtask
 
   // The windows the interpolator asks for a four-pixel group at phase 1/2
@@ -2596,6 +2604,7 @@ module frc_cache_tb;
     end else begin
       start_frame(1'b1, 1'b1, 8, 0, 1);
     end
+    @(posedge clk);
     check(tile_open[0].size() > 0, "take outstanding at the frame start");
     check(touch_dropped[0] == 1, "waiting touch dropped");
     check(touch_dropped[1] == 8, $sformatf("eight touches dropped (%0d)", touch_dropped[1]));
@@ -2734,7 +2743,9 @@ module frc_cache_tb;
     start_frame(1'b0, 1'b0, 0, 0, 0);
     invalidate(0, 2000, taken);
     $display("touch_inval: buffer 0 invalidated %0d cycles after the request", taken);
-    check(taken < 200, $sformatf("buffer 0 with its touches dropped freed at once (%0d)", taken));
+    check(taken >= 0 && taken < 200, $sformatf(
+          "buffer 0 with its touches dropped freed at once (%0d)", taken));
+    if (taken < 0) return;
 
     start = cycle;
     fork
@@ -2746,6 +2757,7 @@ module frc_cache_tb;
       end
     join
     check(taken > 500, $sformatf("buffer 1 freed after its fills landed (%0d)", taken));
+    if (taken < 0) return;
     gen[0]++;
     gen[1]++;
 
@@ -2767,7 +2779,9 @@ module frc_cache_tb;
     wait_cycles(2);
     withdraw_next = 1'b0;
     invalidate(4, 2000, taken);
+    if (taken < 0) return;
     invalidate(5, 2000, taken);
+    if (taken < 0) return;
     mem_stop = 1'b0;
     wait_tiles(20000);
     wait_memory(300, 50000);
