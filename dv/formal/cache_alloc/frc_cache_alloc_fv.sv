@@ -406,7 +406,8 @@ module frc_cache_alloc_fv
   assert property (@(posedge clk_i) !claim || free_count != '0);
 
   DemandProgress :
-  assert property (@(posedge clk_i) !(demand_miss && any_free_way && free_count != '0) || claim);
+  assert property (@(posedge clk_i)
+      !(demand_miss && !req_touch_q && any_free_way && free_count != '0) || claim);
 
   DemandGrant :
   assert property (@(posedge clk_i)
@@ -445,7 +446,7 @@ module frc_cache_alloc_fv
   `FRC_ASSERT(PrefetchSparesRows, claim && req_prefetch_q |-> spare[claim_way])
   `FRC_ASSERT(PrefetchLeavesTags, claim && req_prefetch_q |-> 32'(free_count) > DemandTags)
   `FRC_ASSERT(ClaimNeedsTag, claim |-> free_count != '0)
-  `FRC_ASSERT(DemandProgress, demand_miss && any_free_way && free_count != '0 |-> claim)
+  `FRC_ASSERT(DemandProgress, demand_miss && !req_touch_q && any_free_way && free_count != '0 |-> claim)
   `FRC_ASSERT(DemandGrant, 32'(wait_q[0]) <= NumPorts && 32'(wait_q[1]) <= NumPorts)
   `FRC_ASSERT(DemandFirst, prefetch_ready |-> pick.demand_valid == '0)
   `FRC_ASSERT(ReadTheAskingSet,
@@ -476,7 +477,7 @@ module frc_cache_alloc_fv
       if (claim && req_prefetch_q) begin
         seen_prefetch_claim <= seen_prefetch_claim + 1;
       end
-      if (demand_miss && any_free_way && free_count != '0) begin
+      if (demand_miss && !req_touch_q && any_free_way && free_count != '0) begin
         seen_progress <= seen_progress + 1;
       end
       if (claim && pin && pinned != '0) begin

@@ -280,6 +280,7 @@ module frc_cache_set_fv
       .tile_line_tag_o    (probe_tag),
       .tile_line_valid_o  (probe_valid),
       .tile_line_pending_o(probe_pending),
+      .tile_line_pinned_o (),
       .tile_line_bad_o    (),
       .take_loc_i         ('0),
       .take_bad_o         (),

@@ -685,6 +685,10 @@ module frc_cache_tb;
     last_touch_at[port]  = cycle;
     last_touch_way[port] = way;
     touch_answers[port]++;
+    if (tile_verbose) begin
+      $display("tile port %0d seq %0d touch of tile (%0d, %0d) answered with way %0d after %0d cycles at %0d",
+               port, entry.seq, entry.ask.tx, entry.ask.ty, way, cycle - entry.cycle, cycle);
+    end
   endfunction
 
   function automatic void check_tile(int port);
