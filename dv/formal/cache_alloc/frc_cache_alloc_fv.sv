@@ -16,7 +16,8 @@ module frc_cache_alloc_fv
 
   localparam int unsigned NumPorts = 2;
   localparam int unsigned DemandTags = 4;
-  localparam int unsigned WaitBits = 2;
+  localparam int unsigned WaitBits = 3;
+  localparam int unsigned MaxWait = 2 * NumPorts - 1;
   localparam int unsigned MaxPinnedLines = 3;
 
   typedef logic [WaitBits-1:0] wait_t;
@@ -336,9 +337,9 @@ module frc_cache_alloc_fv
                         && (present & raise) != '0;
   assign pin_room     = $countones(pinned) < MaxPinnedLines;
 
-  // Unblocked cycles a demand waits for its grant. The other port can go
-  // first, and an allocation in the same set as the one before is decided a
-  // cycle later.
+  // Unblocked cycles a demand waits for its grant. The request being decided
+  // and the other port's miss can go first, and an allocation in the same set
+  // as the one before is decided a cycle later, so three cycles at most.
   wait_t [NumPorts-1:0] wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -411,7 +412,7 @@ module frc_cache_alloc_fv
 
   DemandGrant :
   assert property (@(posedge clk_i)
-      !rst_ni || (32'(wait_q[0]) <= NumPorts && 32'(wait_q[1]) <= NumPorts));
+      !rst_ni || (32'(wait_q[0]) <= MaxWait && 32'(wait_q[1]) <= MaxWait));
 
   DemandFirst :
   assert property (@(posedge clk_i) !prefetch_ready || pick.demand_valid == '0);
@@ -447,7 +448,7 @@ module frc_cache_alloc_fv
   `FRC_ASSERT(PrefetchLeavesTags, claim && req_prefetch_q |-> 32'(free_count) > DemandTags)
   `FRC_ASSERT(ClaimNeedsTag, claim |-> free_count != '0)
   `FRC_ASSERT(DemandProgress, demand_miss && !req_touch_q && any_free_way && free_count != '0 |-> claim)
-  `FRC_ASSERT(DemandGrant, 32'(wait_q[0]) <= NumPorts && 32'(wait_q[1]) <= NumPorts)
+  `FRC_ASSERT(DemandGrant, 32'(wait_q[0]) <= MaxWait && 32'(wait_q[1]) <= MaxWait)
   `FRC_ASSERT(DemandFirst, prefetch_ready |-> pick.demand_valid == '0)
   `FRC_ASSERT(ReadTheAskingSet,
               read |-> read_bank == chosen_bank && read_set == chosen.set && !pick.block && $onehot0
