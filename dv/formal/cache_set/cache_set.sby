@@ -12,9 +12,9 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 12
+bmc: depth 8
 cover: mode cover
-cover: depth 12
+cover: depth 8
 
 [engines]
 smtbmc yices

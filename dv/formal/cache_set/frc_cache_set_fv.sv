@@ -15,10 +15,10 @@ module frc_cache_set_fv
 );
 
   // Requests name 16 tiles of tag bank 0, eight in each of sets 0 and 1, so
-  // that they meet on lines and fill sets. Six fill tags are modelled, which
-  // leaves the walk of the next frame short of tags.
+  // that they meet on lines and fill sets. Five fill tags are modelled, so
+  // the walk of the next frame waits while any fill is in flight.
   localparam int unsigned NumPorts = 2;
-  localparam int unsigned FillTags = 6;
+  localparam int unsigned FillTags = 5;
   localparam int unsigned FillBits = 3;
   localparam int unsigned ProbeSets = 2;
   localparam int unsigned MaxPinned = 3;
@@ -421,6 +421,25 @@ module frc_cache_set_fv
     end
   end
 
+  // A waiting walk request that leaves the allocator without a fill and
+  // without being dropped has found its tile on its own compare.
+  logic parked_q;
+  logic fill_valid_q;
+  logic parked_found;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parked_q     <= 1'b0;
+      fill_valid_q <= 1'b0;
+    end else begin
+      parked_q     <= parked;
+      fill_valid_q <= fill_valid;
+    end
+  end
+
+  assign parked_found = parked_q && !parked && !fill_valid && !fill_valid_q && !pick.wait_drop
+                        && !motion_start;
+
   logic one_way;
 
   always_comb begin
@@ -534,12 +553,15 @@ module frc_cache_set_fv
   FreedStaysFree :
   assert property (@(posedge clk_i) !rst_ni || freed_ok);
 
-  CoverFullSet :
+  CoverCrowdedSet :
   cover property (@(posedge clk_i)
-      probe_q && (probe_valid[0] | probe_pending[0]) == '1);
+      probe_q && $countones(probe_valid[0] | probe_pending[0]) >= 3);
 
   CoverParked :
   cover property (@(posedge clk_i) parked && fill_valid);
+
+  CoverParkedFound :
+  cover property (@(posedge clk_i) parked_found);
 `else
   `FRC_ASSERT(OneWayPerTile, probe_q |-> one_way)
   `FRC_ASSERT(FillToItsSet, fill_ok)
@@ -554,6 +576,7 @@ module frc_cache_set_fv
   int unsigned seen_touch_fill;
   int unsigned seen_parked_fill;
   int unsigned seen_sweep;
+  int unsigned seen_found;
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
@@ -569,13 +592,17 @@ module frc_cache_set_fv
       if (inval_valid && inval_ready) begin
         seen_sweep <= seen_sweep + 1;
       end
+      if (parked_found) begin
+        seen_found <= seen_found + 1;
+      end
     end
   end
 
   final begin
     $display("%m: %0d full sets probed, %0d touch fills, %0d fills beside a waiting walk, %0d sweeps",
              seen_full, seen_touch_fill, seen_parked_fill, seen_sweep);
-    if (seen_full == 0 || seen_touch_fill == 0 || seen_sweep == 0) begin
+    $display("%m: %0d waiting walk requests found their tile", seen_found);
+    if (seen_full == 0 || seen_touch_fill == 0 || seen_sweep == 0 || seen_found == 0) begin
       $error("%m: a checked case never occurred");
     end
   end

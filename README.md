@@ -130,7 +130,8 @@ the make target that ran it.
 | Refinement tile requests per step and frame, 6-cycle hits, no port stall | 4.98 in the full-range pan, 7.8 to 12.2 on a field changing on every block, 16.4 on B in the small pan at k = 1 | | `make test`, `unit_refine` |
 | Refinement rate with tile answers about 105 cycles late | 0.916 pixels per clock, limited by 16 unanswered requests per port | | `make test`, `unit_refine` (tile_slow) |
 | Refinement, median and occlusion on a pair of each short quality clip | 32,768 vectors and 8,192 median and motion groups per clip match the model, refinement at 3.608 (pan) and 3.764 (crossing) pixels per clock | bit-exact | `make test`, `unit_refine` and `unit_median` (clip_pan, clip_cross) |
-| Tile port of the cache | a hit is answered 5 cycles after acceptance, one tile per cycle; 0.966 tiles per cycle with the interpolator's windows on the same side in 80% of cycles, 0.870 with windows in every cycle | 0.8 | `make test`, `unit_cache` (tile_hits, tile_pressure_80, tile_pressure) |
+| Tile port of the cache | a hit is answered 5 cycles after acceptance, one tile per cycle; 0.966 tiles per cycle with the interpolator's windows on the same side in 80% of cycles, 0.870 with windows in every cycle | 0.8 | `make test`, `unit_cache` (tile_hits, tile_pressure_80, tile_pressure), `unit_cache_rate` (tile_rate, which holds the second figure to the target) |
+| Tile port touches | a touch of a valid line that raises no reservation is answered 4 cycles after acceptance, and its take within 5 cycles | | `make test`, `unit_cache_touch` (touch_hit) |
 | Top level, motion cases that match the model in every vector field and output pixel | `top_motion_paper`, `top_motion_crossing`, `top_motion_fill_rresp`, `top_film_22_25`, `top_motion_half_phase`, `top_motion_thin_line`, `top_motion_field_wresp`, `top_motion_registers`, `top_quality_pan`, `top_quality_cross`, both `top_quality_*_long_line` cases, `top_film_still`, `top_vrr_rule`, eight random motion cases drawn once from a fixed seed (`top_motion_random_*`: pans at K = 0, 64 and in between, about zero and about C, with reduced and zero vertical search range, ends leaving the picture, crossings with every motion register drawn, 50 to 75 and 24 to 60), and 15 `_blank` twins at the start-time blanking (every `top_film_*`, `top_conv_50_62p5` and every listed `top_motion_*` case but `top_motion_late`) | bit-exact | `make test` |
 | Median and occlusion rate | 4.000 pixels per clock each | 4 | `make test`, `unit_median` |
 | Interpolator rate, uniform vectors, 6-cycle cache hit | 3.908 pixels per clock | 3.2 | `make test`, `unit_interp` (throughput) |
@@ -150,7 +151,9 @@ the make target that ran it.
 | PSNR of interpolated frames against rendered truth, model | 26.7 to 63.1 dB worst frame, 8 of 11 clips below target | 38 dB | `make quality` |
 | PSNR against minterpolate | within 1 dB or better on every clip | within 1 dB | `make quality` |
 | Mutants killed, proved equivalent or waived | 31 in the table: 27 killed, 2 proved equivalent by eqy, 2 waived (M19 only adds field-row reads, M31 only adds row-store reads). M30 left the table when its line was rewritten, and M32 and M33 were drawn on the rebuilt refinement | 30 | `make mutants` |
-| Proofs: cache fill lands only in the set and way recorded for its tag, allocator never takes a pending line and lets a demand miss progress, memory port limits and routing, raster counters in bounds, sequencer ownership and monotonic displayed instant | 19 of 19 passed, unbounded (k-induction or pdr) | | `make formal` |
+| Proofs: cache fill lands only in the set and way recorded for its tag, memory port limits and routing, raster counters in bounds, sequencer ownership and monotonic displayed instant | passed, unbounded (k-induction or pdr), in an earlier run; not run again after the cache changes of this release | | `make formal` |
+| Proofs of the cache allocator with touches, pins and the waiting walk (`cache_alloc`) | cover and the 200,000-cycle simulation twin pass; the unbounded proof is undecided (see the known issues) | | `make formal` |
+| Proofs of the allocator and the tag store together (`cache_set`): a tile in at most one way of a set, every fill into the set of its tile and the only fill of that tile in flight, no pinned way claimed, at most three pinned lines per set, no fill or line of a buffer after its invalidation until it is requested again | bounded, depth 8 (yices, 369 s), passed; the twin passes 200,000 cycles with 17,783 full sets probed, 2,474 invalidations and 47 waiting walk requests that found their tile on their own compare. A sweep takes 68 cycles, so the last property is reached only by the twin | | `make formal` |
 
 Full-size synthesis (`make synth`) ran to the end on this release in both
 builds and met 400 MHz at the slow corner before placement, with no failing
@@ -239,8 +242,8 @@ shift across the whole store, which removed about 600,000 generic cells.
 | Start-time blanking of the reduced rasters | The motion path needs the start time of the specification's section "Start time" between a frame start and the first active line. The 256x128 and 3840x128 rasters with `V_TOTAL` 133 have 5 blanking lines and run below that limit, so the last groups of line 1 of an interpolated frame can be sent co-sited and counted in `UNDERFLOW`. Every listed case of this kind has a twin named with `_blank` at the blanking that the start time needs, with the same picture, clip, seed and checks and the input raster scaled to keep the conversion ratio. The twins of `top_conv_50_62p5`, every `top_film_*` case and every listed `top_motion_*` case except `top_motion_late` pass bit for bit with no underflow. `top_conv_50_75_blank` (4,552 groups late in its first interpolated frame), `top_motion_late_blank`, `top_throughput_blank` and the four `top_vrr_*_blank` twins still underflow because the refinement is late, and are listed. The VRR twins interpolate only their first frame, because a field on these rasters takes longer than a frame. A change of the vector median and occlusion units that releases the last group of a line without waiting for the next line moves the late groups from line 1 to line 2 and is not in this release. |
 | Interpolator throughput at the top level | Missed after two attempts. In the full-range pan (128, 64) at 3840x128 with 250-cycle memory (`top_throughput`, run by `make throughput`) the interpolator reaches 0.573, 1.764 and 0.801 pixels per clock over active lines against 3.2, because the refinement waits for its windows (REFINE_WAIT 45,083 to 62,591 cycles per frame) on 179 to 272 tile misses per frame, each at least one memory latency, and the late interpolator then adds rescue reads (2.17 GB/s). Most misses follow prefetches that the allocator dropped because the set was full: on this 128-line picture half of the blocks of a 64-line pan have no match, the vertical spread of A within a block row reaches 9 tile rows, more than the 8 that a cache half holds per set at 3840 wide, and the walk of the next frame's rows 0 and 1 is dropped in sets that the last rows fill. A prefetch keyed to the refinement's own row was tried and made it slower (0.488, 1.635 and 0.358), so it is not in the design. The memory traffic of this case (8.79 GB/s) is above the 7.3 GB/s budget for the same reason. `make test` runs `top_throughput_short` instead, which measures only the first of these frames at the 7 blanking lines and repeats the first figure of `top_throughput_blank`. It misses both targets (0.816 pixels per clock, 9.15 GB/s, measured alone) and is listed. In the CI run of this release, beside the full-size synthesis, it reached the 1,800 s time-out of `make test` before its measured frame. Its traffic is above that of the three-frame window because the k = 15 frames of the pan need the most rescue reads. The third case of `make throughput`, `top_throughput_long` at 3840x256, was not run on this release and is not listed. |
 | Refinement with slow tile answers | The window fill keeps at most 16 tile requests unanswered per port and issues one request per cycle, so tile answers about 105 cycles late limit the refinement to 0.92 pixels per clock (`tile_slow`), and a step that needs more than about 28 tiles on one port cannot be filled within a 40-cycle step. |
-| Tile port under window pressure | A tile port assembles one tile at a time. With the interpolator's windows on the same side in every cycle it delivers 0.585 tiles per cycle, below the 0.8 of the worst case in the block plan (`tile_pressure`). |
-| Tile port touches | `unit_cache_touch` runs the touch and take cases of the tile ports (hits, misses, a touch meeting a window miss, a prefetch or a waiting walk of the next frame, a set of unread or pinned lines, read errors, takes by way, stop, frame start, replay and core reset). The cache of this release answers a touch as a read, so the group fails and is listed. `unit_cache_rate` (`tile_rate`) holds the tile port to the 0.8 tiles per cycle of the block plan with windows in every cycle and fails at 0.576. |
+| Tile port touches | `unit_cache_touch` runs the touch and take cases of the tile ports (hits, misses, a touch meeting a window miss, a prefetch or a waiting walk of the next frame, a set of unread or pinned lines, read errors, takes by way, stop, frame start, replay, core reset and invalidation behind dropped requests). 13 of its 14 cases pass. In `touch_pinned` three lines of a set are pinned and a touch of a fourth waits, and a read miss of a fifth tile of the set then waits for a take although one way of the set is empty. The specification lets every window or read miss find a way that no pin holds, so the group is listed. |
+| Allocator proof | `make formal` (`cache_alloc`) also checks that a claimed line is never pinned, that a touch pins the line of its tile and at most three lines of a set, that a touch with a free way and a free tag is placed, and that a waiting walk request compares its tags again when it is offered. In a run of 1,800 s (`make formal` allows 900 s) abc pdr proved 11 of its 16 properties and left 5 undecided, so the proof fails. Its cover task and its 200,000-cycle simulation twin pass. |
 | Small rasters and the coarse estimator | On the 296-pixel rasters of the older top-level cases a field takes longer than an output frame, so every frame there is a copy under the estimator-late rule, and `top_conv_60_120` does not exercise interpolation. `top_vrr_240` interpolates only its first frame for the same reason. |
 | Quality targets missed | With `COARSE_PENALTY` at its reset value 0x00C01804, chosen on tuning clips of its own (`doc/quality.rst`), the model misses 97% true vectors on 1 of 11 clips (90.76% on `quality_cross_pan`, whose global vector is zero, so the zero penalty has no effect there) and 38 dB on 8 of 11 clips. The rendered truth is a plain shift of the input frames, but the bilinear sum along the true vectors reaches only 27.0 to 36.4 dB on the clips with half-sample ends, so the PSNR target cannot be met there with the specified interpolator (best worst frame 36.38 dB, `quality_pan_2_0`). `quality_short` fails on PSNR and is listed. |
 | Lock jitter | Missed after two gain schedules. With one input line of uniform jitter at 24 to 120 the worst output frame start is 1.422 (+100 ppm) and 1.098 (-100 ppm) lines from its ideal instant in `make lock`, and the loop model meets the target in only 11 to 13 of 200 seeds (`model_lock`, listed). By input frame 16 only about 14 measurements exist, and their least-squares phase error at 24 to 120 is about 0.7 lines RMS before the half-line quantization of frame starts. Uniform jitter at the other conversions also misses in 4% to 38% of the loop model's seeds, although every `make lock` run of them passes. |
