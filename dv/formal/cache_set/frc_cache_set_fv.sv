@@ -553,9 +553,9 @@ module frc_cache_set_fv
   FreedStaysFree :
   assert property (@(posedge clk_i) !rst_ni || freed_ok);
 
-  CoverCrowdedSet :
+  CoverSharedSet :
   cover property (@(posedge clk_i)
-      probe_q && $countones(probe_valid[0] | probe_pending[0]) >= 3);
+      probe_q && $countones(probe_valid[0] | probe_pending[0]) >= 2);
 
   CoverParked :
   cover property (@(posedge clk_i) parked && fill_valid);

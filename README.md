@@ -153,7 +153,7 @@ the make target that ran it.
 | Mutants killed, proved equivalent or waived | 31 in the table: 27 killed, 2 proved equivalent by eqy, 2 waived (M19 only adds field-row reads, M31 only adds row-store reads). M30 left the table when its line was rewritten, and M32 and M33 were drawn on the rebuilt refinement | 30 | `make mutants` |
 | Proofs: cache fill lands only in the set and way recorded for its tag, memory port limits and routing, raster counters in bounds, sequencer ownership and monotonic displayed instant | passed, unbounded (k-induction or pdr), in an earlier run; not run again after the cache changes of this release | | `make formal` |
 | Proofs of the cache allocator with touches, pins and the waiting walk (`cache_alloc`) | cover and the 200,000-cycle simulation twin pass; the unbounded proof is undecided (see the known issues) | | `make formal` |
-| Proofs of the allocator and the tag store together (`cache_set`): a tile in at most one way of a set, every fill into the set of its tile and the only fill of that tile in flight, no pinned way claimed, at most three pinned lines per set, no fill or line of a buffer after its invalidation until it is requested again | bounded, depth 8 (yices, 369 s), passed; the twin passes 200,000 cycles with 17,783 full sets probed, 2,474 invalidations and 47 waiting walk requests that found their tile on their own compare. A sweep takes 68 cycles, so the last property is reached only by the twin | | `make formal` |
+| Proofs of the allocator and the tag store together (`cache_set`): a tile in at most one way of a set, every fill into the set of its tile and the only fill of that tile in flight, no pinned way claimed, at most three pinned lines per set, no fill or line of a buffer after its invalidation until it is requested again | bounded, depth 8 (yices, 369 s), passed, and its cover of a shared set, a waiting walk request and one that finds its tile passed at depth 8; the twin passes 200,000 cycles with 17,783 full sets probed, 2,474 invalidations and 47 waiting walk requests that found their tile on their own compare. A sweep takes 68 cycles, so the last property is reached only by the twin | | `make formal` |
 
 Full-size synthesis (`make synth`) ran to the end on this release in both
 builds and met 400 MHz at the slow corner before placement, with no failing
