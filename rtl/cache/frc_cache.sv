@@ -175,6 +175,8 @@ module frc_cache
   // ==========================================================================
   // Tile ports
   // ==========================================================================
+  frc_cache_tbank_t                                   tag_write_bank;
+  frc_cache_set_t                                     tag_write_set;
   logic             [   TilePorts-1:0]                   tile_lookup_valid;
   frc_cache_tbank_t [   TilePorts-1:0]                   tile_lookup_bank;
   frc_cache_set_t   [   TilePorts-1:0]                   tile_lookup_set;
@@ -376,8 +378,6 @@ module frc_cache
   logic                               pf_wait;
   logic                               wait_drop;
   logic                               tag_write;
-  frc_cache_tbank_t                   tag_write_bank;
-  frc_cache_set_t                     tag_write_set;
   frc_cache_tag_t    [      Ways-1:0] tag_write_tag;
   logic                               alloc_block;
   logic                               alloc_idle;
