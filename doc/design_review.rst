@@ -259,3 +259,83 @@ and the findings below were fixed in the plan before the RTL followed it.
        block, with their tile requests per step and window waits), and the
        tile hit rate and window waits of ``top_throughput``
        (``make throughput``).
+
+Review of the throughput change
+===============================
+
+At the top level the full-range pan reached about one pixel per clock,
+because the refinement's window fills met tile misses after the block-row
+prefetches had been dropped in full sets. The plan added tile touches ahead of
+the window fill, a walk of the next frame's first rows that survives the frame
+start, and several tiles in assembly per tile port. A reviewer with only the
+requirements and the changed plan worked the change, and the findings below
+were fixed in the plan before the RTL followed it.
+
+.. list-table:: Findings on the throughput change
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R4-1
+     - 3840x128 pan at k = 8 in the uncovered band. A set of A holds four
+       lines that the interpolator has yet to read, a touch waits for a way,
+       the window fill stops, the interpolator waits for refined lines, and
+       the set is never freed.
+     - High
+     - A touch never waits on the interpolator. With no free, other-buffer,
+       consumed-row or later-row line it takes a line of the current row that
+       no touch pins. At most three lines of a set are pinned, so a window
+       miss always finds an unpinned way, and touches of one port keep their
+       order per set.
+     - ``unit_cache_touch`` (touch_unread, touch_pinned) and the
+       ``cache_alloc`` and ``cache_set`` proofs. touch_pinned fails, see the
+       README. The top-level pan ``top_throughput`` completes.
+   * - R4-2
+     - 24 to 120 film. A touch of frame n is parked at S(n+1), A goes FREE
+       and is written by capture, and the touch then fills a line with torn
+       data.
+     - High
+     - Touches and walks of the frame that ends, or that an output reset
+       abandons, are dropped. Invalidation waits for every queued or parked
+       request of its buffer.
+     - ``cache_set`` (no line or fill of a buffer after its invalidation),
+       ``unit_cache_touch`` (touch_frame, touch_replay, touch_inval), and
+       ``top_late_reset_out``, which fails on co-sited groups around
+       estimator-late frames, see the README.
+   * - R4-3
+     - A touch plus a fill read per tile is 1.6 lookups per cycle on a port
+       budgeted at one.
+     - Medium
+     - A touch returns its way and pins the line, and the window fill reads
+       it by that way with no lookup.
+     - ``unit_refine`` (lookups per step and frame on the field that changes
+       on every block at k = 1 and 15) and ``unit_cache_touch``
+       (touch_take).
+   * - R4-4
+     - Touches of row r issued during the last steps of row r - 1 take rank
+       r - 1 and are refetched at every row boundary.
+     - Medium
+     - A touch carries the block row that its step serves, and a touch hit
+       raises the line to that rank.
+     - ``unit_refine`` (rank checked by the tile-port model) and the
+       refetch count of ``top_throughput``.
+   * - R4-5
+     - A waiting next-frame walk request and a touch of the new frame
+       allocate the same tile in two ways.
+     - Medium
+     - Every waiting request compares its tag again in the cycle it takes a
+       way.
+     - ``cache_set`` proof (a tile is never valid in two ways of one set,
+       bounded at depth 8) and ``unit_cache_touch`` (touch_walk).
+   * - R4-6
+     - The next-frame walk waits for the refinement to leave the last block
+       row, which never happens in a copy frame.
+     - Medium
+     - The walk starts once the next field is complete and the refinement is
+       not busy with the current frame, copy frames included.
+     - ``top_walk_after_copy``, which reports the misses of the first block
+       rows after each copy frame.
