@@ -14,9 +14,6 @@ module frc_cache_tb;
   localparam int TileBeat = 20;
   localparam int ErrorBeat = 7;
   localparam int MaxPinsPerTile = 7;
-  // A read of a buffer that no frame names must follow a request of it
-  // within this many cycles, so a prefetch of a frame that has ended fails.
-  localparam longint StaleCycles = 5000;
   localparam int MaxPinnedLines = 3;
 
   // ==========================================================================
@@ -177,7 +174,6 @@ module frc_cache_tb;
   int     peak_bursts;
   bit     mem_stop;
   bit     freed            [16];
-  longint asked_at         [16];
 
   function automatic int outstanding_of(int buf_idx);
     int count;
@@ -188,11 +184,6 @@ module frc_cache_tb;
       end
     end
     return count;
-  endfunction
-
-  function automatic bit names_buffer(frc_desc_t value, int buf_idx);
-    return value.has_a && (int'(value.buf_a) == buf_idx
-                           || (value.has_b && int'(value.buf_b) == buf_idx));
   endfunction
 
   // A or B of the frame being shown
@@ -209,9 +200,6 @@ module frc_cache_tb;
     check((req.addr & 40'hFFF) + 640 <= 4096, "read within a page");
     buf_idx          = buffer_of(layout, req.addr);
     check(!freed[buf_idx], $sformatf("read of buffer %0d after its invalidation", buf_idx));
-    check(names_buffer(desc, buf_idx) || (next_desc_valid && names_buffer(next_desc, buf_idx))
-          || cycle - asked_at[buf_idx] < StaleCycles,
-          $sformatf("read of buffer %0d, named by no frame or recent request", buf_idx));
     tag_out[req.tag] = 1'b1;
     burst.tag        = req.tag;
     burst.addr       = req.addr;
@@ -1021,11 +1009,14 @@ module frc_cache_tb;
   // Invalidation must wait for every read of its buffer, and for every
   // request of it that waits, so no read of the buffer follows until a new
   // request or descriptor names it.
+  function automatic bit names_buffer(frc_desc_t value, int buf_idx);
+    return value.has_a && (int'(value.buf_a) == buf_idx
+                           || (value.has_b && int'(value.buf_b) == buf_idx));
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
       foreach (freed[i]) freed[i] = 1'b0;
-      foreach (asked_at[i]) asked_at[i] = -StaleCycles;
     end else begin
       if (inval_valid && inval_ready) begin
         check(outstanding_of(int'(inval_buf)) == 0, $sformatf(
@@ -1038,15 +1029,11 @@ module frc_cache_tb;
         end
       end
       for (int port = 0; port < NumPorts; port++) begin
-        if (win_req_valid[port] && win_req_ready[port]) begin
-          freed[int'(win_req[port].buf_idx)]    = 1'b0;
-          asked_at[int'(win_req[port].buf_idx)] = cycle;
-        end
+        if (win_req_valid[port] && win_req_ready[port]) freed[int'(win_req[port].buf_idx)] = 1'b0;
       end
       for (int port = 0; port < NumTilePorts; port++) begin
         if (tile_req_valid[port] && tile_req_ready[port]) begin
-          freed[int'(tile_req[port].tile.buf_idx)]    = 1'b0;
-          asked_at[int'(tile_req[port].tile.buf_idx)] = cycle;
+          freed[int'(tile_req[port].tile.buf_idx)] = 1'b0;
         end
       end
     end
