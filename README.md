@@ -36,16 +36,14 @@ the cache fills a tile at a time. It touches the tiles of up to eight steps
 ahead, so that the cache fills a miss before the window fill reads the tile by
 its way, and it reaches 3.40 to 3.90 pixels per clock in its unit test with
 every touch a hit, and 3.69 to 3.86 in the full-range pan behind a cache
-model with 300-cycle misses. Both builds synthesize at full size on ASAP7 and meet 400
-MHz before placement. At the top level most motion cases that run at the
-specified start-time blanking match the model in every vector field and output
-pixel. The reduced rasters of many older cases have less vertical blanking
-than the motion path needs at a frame start, and their last groups of line 1
-can fall back to co-sited pixels. The interpolator's throughput target is
-missed in the full-range pan at the top level, a few film-rate and
-variable-refresh cases still underflow, the frame lock misses its target at 24
-to 120 with uniform jitter, and the quality targets are missed on some clips
-(see the known issues).
+model with 300-cycle misses. At the top level every motion case at the
+specified start-time blanking matches the model in every vector field and
+output pixel, except the cases around estimator-late frames and the first
+interpolated frame of 50 to 75. The interpolator's throughput target is
+missed in the full-range pan at the top level (about 1.9 pixels per clock
+against 3.2), the frame lock misses its target at 24 to 120 with uniform
+jitter, the quality targets are missed on some clips, and only one unit has
+been through layout (see the known issues).
 
 ## Features
 
@@ -92,8 +90,8 @@ test build compiles with `VERILATOR_JOBS` threads (2 by default), and
 | `make mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of `rtl/` |
 | `make formal` | SymbiYosys proofs at small sizes in `dv/formal/`, each with its Verilator twin |
 | `make lock` | The 2,000-frame lock runs of the timing units (about 30 minutes, outside CI) |
-| `make quality` | Picture quality of the motion model on generated clips against ffmpeg's minterpolate (about 4 minutes, outside CI) |
-| `make throughput` | The long top-level throughput runs of `dv/throughput.list` (`top_throughput` and `top_throughput_blank` at 3840x128, `top_throughput_long` at 3840x256), summarized as in `make test` (outside CI) |
+| `make quality` | Picture quality of the motion model on 22 generated clips, point-rendered and camera-like, against ffmpeg's minterpolate, two clips at a time (about 4 minutes, outside CI) |
+| `make throughput` | The long top-level throughput runs of `dv/throughput.list` (`top_throughput` at 3840x128 and `top_throughput_long` at 3840x256, both at the start-time blanking), summarized as in `make test` (outside CI) |
 | `make synth` | Bottom-up synthesis of both builds on ASAP7, one run per module listed in `syn/modules.txt`, and timing of the stitched netlist before placement (hours, outside CI) |
 | `make pnr` | The stock OpenROAD flow on single core-domain units, `PNR_UNITS` naming them (outside CI) |
 
