@@ -57,8 +57,7 @@ Features
 Every feature of the requirements and of the interface specification is
 listed below with the tests that check it and the cover points that show it
 was exercised. Cover points are named as module and label, and section 7
-gives each one's condition. Tests marked *planned* are not yet in the
-suite. The features that the requirements leave to later work
+gives each one's condition. The features that the requirements leave to later work
 (forward-backward estimation, static-overlay protection, frame-buffer
 compression, the 8K mode and the chroma-consistency check) are not built and
 have no tests.
@@ -176,14 +175,14 @@ The following table covers the units of the picture path in build order.
        in any order, allocation rule, prefetch along coarse vectors,
        invalidation
      - Reference Cache
-     - ``unit_cache``, ``cache_fill`` and ``cache_alloc`` proofs, every
+     - ``unit_cache``, ``cache_fill``, ``cache_alloc`` and ``cache_set`` proofs, every
        top-level motion case
      - every ``frc_cache*`` point of section 7, ``frc_tb_cover.CacheRefetch``
    * - Touch walker ahead of the window fill, next-frame walk across the frame
        start, several tiles in assembly per tile port
      - Reference Cache, Prefetch
-     - ``unit_cache`` touch cases (*planned*, see section 6),
-       ``top_throughput_blank``, ``top_throughput_long``
+     - ``unit_cache_touch``, ``unit_cache_rate``, ``unit_refine`` (miss_*),
+       ``top_walk_after_copy``, ``top_throughput``, ``top_throughput_long``
      - ``frc_cache_tport.RowsOverCycles``, ``frc_cache_tport.HitBehindMiss``
    * - Bilinear 1/8-pixel fetch from A and B, phase and mode weighting,
        chroma on the luma vector
@@ -354,7 +353,7 @@ target.
        250-cycle DRAM latency
      - ``top_throughput_short``, ``unit_interp`` (throughput),
        ``unit_refine`` (perf cases)
-     - ``make throughput`` (``top_throughput``, ``top_throughput_blank``,
+     - ``make throughput`` (``top_throughput``,
        ``top_throughput_long``)
    * - 97% true vectors after the median, 38 dB PSNR, within 1 dB of
        minterpolate
@@ -380,7 +379,7 @@ following table.
      - Vectors bit for bit against the model, the three-way tie broken toward
        zero and the lock onto (-2, 0)
    * - 50 to 75 with half-step quantization
-     - ``unit_seq_phase``, ``top_conv_50_75``, ``top_conv_50_75_blank``,
+     - ``unit_seq_phase``, ``top_conv_50_75``,
        ``top_motion_random_50_75``
      - The phase pattern copy, copy, midpoint in ``check_phase``
    * - A break in 3:2 cadence
@@ -454,9 +453,15 @@ gives each proof with its task.
      - ``seq_monotonic``
      - The schedule, with the displayed instant and the index of A never
        decreasing
-   * - A tile never valid in two ways of a set, demand miss progress
+   * - Demand miss progress, no pinned or pending way claimed, at most
+       three pinned lines per set, a waiting walk request compares again
      - ``cache_alloc``
-     - The allocator with reserved and pending ways
+     - The allocator with reserved, pending and pinned ways, bounded at
+       depth 24
+   * - A tile never valid in two ways of a set, every fill into the set of
+       its tile, no fill of a buffer after its invalidation
+     - ``cache_set``
+     - The allocator and the tag store together, bounded at depth 8
    * - At most 32 reads in flight and every client within its limit
      - ``memport_rd``
      - The read side of the memory port
@@ -464,10 +469,8 @@ gives each proof with its task.
 Design Review
 =============
 
-Every row of the design review is covered by the tests below. Rows R4-1 to
-R4-6 come from the review of the throughput change, and their unit cases are
-being written, so they are marked *planned* until they join
-``dv/tests.list``.
+Every row of the design review is covered by the tests below.
+
 
 .. list-table:: Design review rows
    :header-rows: 1
@@ -555,31 +558,33 @@ being written, so they are marked *planned* until they join
        (perf_vary_k1, perf_vary_k15), ``make throughput``
      - ``tile_pressure`` below 0.8 tiles per cycle
    * - R4-1
-     - ``unit_cache`` touch_unread and touch_pinned (*planned*),
-       ``top_throughput_blank`` at 3840x128 completing with its figures
-     - Planned, top-level case fails today
+     - ``unit_cache_touch`` (touch_unread, touch_pinned), ``cache_alloc``
+       and ``cache_set`` proofs (at most three pinned lines per set),
+       ``top_throughput`` at 3840x128 completing with its figures
+     - Unit cases and proofs pass, the top-level rate target is missed
    * - R4-2
-     - ``unit_cache`` touch_frame and touch_reset (*planned*), the
-       ``seq_ownership`` proof extended to waiting requests (*planned*),
-       ``top_motion_late_blank`` and ``top_reset_out`` for the estimator-late
-       frame and the output reset at the top level
-     - Planned
+     - ``unit_cache_touch`` (touch_frame, touch_replay, touch_reset,
+       touch_inval), ``cache_set`` proof (no fill or line of a buffer after
+       its invalidation), ``top_late_reset_out`` for the estimator-late frame
+       and the output reset at the top level
+     - ``top_late_reset_out`` fails on co-sited groups
    * - R4-3
-     - ``unit_cache`` touch_hit and touch_take (*planned*), ``unit_refine``
+     - ``unit_cache_touch`` (touch_hit, touch_take), ``unit_refine``
        (perf_vary_k1, perf_vary_k15) reporting lookups per step
-     - Planned
+     - Passing
    * - R4-4
-     - Refetch count (``frc_tb_cover.CacheRefetch``) in
-       ``top_throughput_blank`` and ``top_throughput_long``
-     - Top-level cases fail today
+     - ``unit_refine`` (rank checked by its tile-port model), refetch count
+       (``frc_tb_cover.CacheRefetch``) in ``top_throughput`` and
+       ``top_throughput_long``
+     - Unit case passes, top-level rate target missed
    * - R4-5
-     - ``unit_cache`` touch_window and touch_prefetch (*planned*),
-       ``cache_alloc`` proof (a tile never valid in two ways)
-     - Planned
+     - ``unit_cache_touch`` (touch_window, touch_prefetch, touch_walk),
+       ``cache_set`` proof (a tile never valid in two ways of a set)
+     - Passing
    * - R4-6
-     - ``top_throughput_blank`` and ``top_throughput_long``, reporting misses
-       of the first block rows after a copy frame
-     - Top-level cases fail today
+     - ``top_walk_after_copy``, reporting the misses of the first block rows
+       after each copy frame
+     - Passing
 
 Cover Points
 ============
