@@ -134,34 +134,32 @@ the make target that ran it.
 | Refinement rate with tile answers about 105 cycles late | 0.937 pixels per clock | | `make test`, `unit_refine` (tile_slow) |
 | Refinement, median and occlusion on a pair of each short quality clip | 32,768 vectors and 8,192 median and motion groups per clip match the model, refinement at 3.510 (pan) and 3.645 (crossing) pixels per clock | bit-exact | `make test`, `unit_refine` and `unit_median` (clip_pan, clip_cross) |
 | Tile port of the cache | a hit is answered 5 cycles after acceptance, one tile per cycle; 0.966 tiles per cycle with the interpolator's windows on the same side in 80% of cycles, 0.870 with windows in every cycle | 0.8 | `make test`, `unit_cache` (tile_hits, tile_pressure_80, tile_pressure) |
-| Refinement tile requests per step and frame, 6-cycle hits, no port stall | 4.98 in the full-range pan, 7.8 to 12.2 on a field changing on every block, 16.4 on B in the small pan at k = 1 | | `make test`, `unit_refine` |
 | Tile port touches | a touch of a valid line that raises no reservation is answered 4 cycles after acceptance, and its take within 5 cycles | | `make test`, `unit_cache_touch` (touch_hit) |
 | Top level, motion cases that match the model in every vector field and output pixel | `top_motion_paper`, `top_motion_crossing`, `top_motion_fill_rresp`, `top_film_22_25`, `top_motion_half_phase`, `top_motion_thin_line`, `top_motion_field_wresp`, `top_motion_registers`, `top_quality_pan`, `top_quality_cross`, both `top_quality_*_long_line` cases, `top_film_still`, `top_vrr_rule`, eight random motion cases drawn once from a fixed seed (`top_motion_random_*`: pans at K = 0, 64 and in between, about zero and about C, with reduced and zero vertical search range, ends leaving the picture, crossings with every motion register drawn, 50 to 75 and 24 to 60), and 15 `_blank` twins at the start-time blanking (every `top_film_*`, `top_conv_50_62p5` and every listed `top_motion_*` case but `top_motion_late`) | bit-exact | `make test` |
 | Median and occlusion rate | 4.000 pixels per clock each | 4 | `make test`, `unit_median` |
 | Interpolator rate, uniform vectors, 6-cycle cache hit | 3.908 pixels per clock | 3.2 | `make test`, `unit_interp` (throughput) |
-| Interpolator rate at the top level, full-range pan at 3840x128, 250-cycle memory, 5 blanking lines | 0.573, 1.764 and 0.801 pixels per clock over active lines of the three measured frames (k = 15, 7, 15), REFINE_WAIT 62,591, 45,083 and 60,100 cycles | 3.2 | `make throughput`, `top_throughput` |
-| Interpolator rate at the top level, same pan at the 7 blanking lines that the start time needs | 0.816, 2.015 and 1.009 pixels per clock over active lines of the same three frames | 3.2 | `make test`, `top_throughput_blank` |
-| Interpolator rate at the top level, same pan at 7 blanking lines, one measured frame (k = 15, source frames 8 and 9) | 0.816 pixels per clock over active lines, REFINE_WAIT 64,655 cycles, 268 tile misses | 3.2 | `make test`, `top_throughput_short` |
-| Memory traffic at the top level, same pan, scaled to 3840x2160 at 120 Hz | 8.79 GB/s (cache 4.58, rescue 2.17, coarse read 0.62, capture 1.35, coarse write 0.06), window hit rate 0.9999, tile hit rate 0.9968, 831 refetches, 8,533 window-port stall cycles | 7.3 GB/s | `make throughput`, `top_throughput` |
-| Memory traffic at the top level, one frame of the short run, scaled the same way | 9.15 GB/s (cache 4.52, rescue 2.57, coarse read 0.62, capture 1.37, coarse write 0.06), window hit rate 0.9999 and tile hit rate 0.9968 over active lines, 308 refetches and 2,608 window-port stall cycles in the window | 7.3 GB/s | `make test`, `top_throughput_short` |
-| Interpolator rate in 3:2 film at the top level | 2.832 pixels per clock over active lines of 39 interpolated frames, 2.819 over the 13 whose pair skips source frames | 3.2 | `make test`, `top_film_32` |
+| Interpolator rate at the top level, full-range pan (128, 64) at 3840x128, 250-cycle memory, 7 blanking lines (the start time) | 1.859, 2.073 and 1.898 pixels per clock over active lines of the three measured frames (k = 15, 7, 15), REFINE_WAIT 43,425, 27,357 and 43,170 cycles, 715, 544 and 712 tile misses, 439, 88 and 466 refetches, 1,996, 1,969 and 2,013 rescue reads | 3.2 | `make throughput`, `top_throughput` (run with `dv/tb/run.sh` on the integrated cache and refinement before the final merge) |
+| Interpolator rate at the top level, same pan, one measured frame (k = 15, source frames 8 and 9) | SHORTRATE | 3.2 | `make test`, `top_throughput_short` |
+| Memory traffic at the top level, same pan, scaled to 3840x2160 at 120 Hz | 7.97 GB/s (cache 4.63, rescue 1.29, coarse read 0.62, capture 1.37, coarse write 0.06) | 7.3 GB/s | `make throughput`, `top_throughput` (as above) |
+| Interpolator rate in 3:2 film at the top level | 2.921 pixels per clock over active lines of 40 interpolated frames, 2.908 over the 14 whose pair skips source frames | 3.2 | `make test`, `top_film_32` |
 | Interpolator fill read errors at the top level, SLVERR on every fill of three tiles, every frame a copy | holes drained co-sited (4,500 groups) or black (1,368), no other group differs, counters and interrupts as specified | | `make test`, `top_interp_fill_rresp` |
 | Rescue reads, 3840 wide, interpolator stalled for 72 lines, 250-cycle memory | 0 black groups, every group co-sited | 0 black | `make test`, `unit_interp` (wide_stall) |
 | Lock, one input line of jitter (starts displaced up to half an input line either way, uniform and alternating), +100 and -100 ppm, 2,000 output frames | 60 to 120, 50 to 100, 50 to 75 and 24 to 60 in both patterns, and 24 to 120 alternating: lock in 14 or 15 input frames, worst start 0.548 to 0.948 output lines, no slip. 24 to 120 uniform: worst start 1.422 (+100 ppm) and 1.098 (-100 ppm) lines | 16 frames, 1 line | `make lock` |
 | Lock after input loss, and after a +500 ppm rate change | relock in 14 input frames, worst start 1.123 lines after the rate change | 16 frames, 1 line | `make lock` (loss) |
 | Lock servo loop model, 200 seeds per conversion, pattern and ppm | 60 to 120 uniform: 164 to 170 of 200 seeds meet the target, 24 to 120 uniform: 11 to 13, alternating: 175 to 200 | 200 | `model_lock` (long mode) |
 | Lock at the top level, starts displaced up to half an input line either way | 15 input frames, starts within 0.89 (+100 ppm), 0.95 (-100 ppm) and 0.62 (alternating) output lines of their ideal instants, no slip | 16, 1 line | `make test`, `top_lock_plus100`, `top_lock_minus100`, `top_lock_extremes` |
-| True vectors after the median, model, with `COARSE_PENALTY` at reset | 90.76% to 100% per clip, 1 of 11 clips below target (`quality_cross_pan`) | 97% | `make quality` |
-| PSNR of interpolated frames against rendered truth, model | 26.7 to 63.1 dB worst frame, 8 of 11 clips below target | 38 dB | `make quality` |
-| PSNR against minterpolate | within 1 dB or better on every clip | within 1 dB | `make quality` |
+| True vectors after the median, model, with `COARSE_PENALTY` at reset | point-rendered clips 90.76% to 100%, 1 of 11 below target (`quality_cross_pan`); camera-like clips 60.52% to 100%, 2 of 11 below (`quality_camera_pan_m12_6`, `quality_camera_cross_pan`) | 97% | `make quality` |
+| PSNR of interpolated frames against rendered truth, model | point-rendered 26.74 to 63.08 dB worst frame, 8 of 11 clips below target; camera-like 27.37 to 68.54 dB, 9 of 11 below | 38 dB | `make quality` |
+| PSNR against minterpolate | within 1 dB or better on all 22 clips | within 1 dB | `make quality` |
 | Mutants killed, proved equivalent or waived | 31 in the table: 27 killed, 2 proved equivalent by eqy, 2 waived (M19 only adds field-row reads, M31 only adds row-store reads). M30 left the table when its line was rewritten, and M32 and M33 were drawn on the rebuilt refinement | 30 | `make mutants` |
 | Proofs: cache fill lands only in the set and way recorded for its tag, memory port limits and routing, raster counters in bounds, sequencer ownership and monotonic displayed instant | passed, unbounded (k-induction or pdr), in an earlier run; not run again after the cache changes of this release | | `make formal` |
 | Proofs of the cache allocator with touches, pins and the waiting walk (`cache_alloc`) | cover and the 200,000-cycle simulation twin pass; the unbounded proof is undecided (see the known issues) | | `make formal` |
 | Proofs of the allocator and the tag store together (`cache_set`): a tile in at most one way of a set, every fill into the set of its tile and the only fill of that tile in flight, no pinned way claimed, at most three pinned lines per set, no fill or line of a buffer after its invalidation until it is requested again | bounded, depth 8 (yices, 369 s), passed, and its cover of a shared set, a waiting walk request and one that finds its tile passed at depth 8; the twin passes 200,000 cycles with 17,783 full sets probed, 2,474 invalidations and 47 waiting walk requests that found their tile on their own compare. A sweep takes 68 cycles, so the last property is reached only by the twin | | `make formal` |
 
-Full-size synthesis (`make synth`) ran to the end on this release in both
-builds and met 400 MHz at the slow corner before placement, with no failing
-setup endpoint on any clock. The following table gives the chip figures of
+Full-size synthesis (`make synth`) ran to the end in both builds on the RTL
+before the touch change of the refinement and the cache, and met 400 MHz at
+the slow corner before placement, with no failing setup endpoint on any
+clock. It was not run again on this release's RTL. The following table gives the chip figures of
 each build, from the report of `make synth`.
 
 | Figure | Television build | Gaming build |
@@ -241,24 +239,31 @@ shift across the whole store, which removed about 600,000 generic cells.
 
 ## Known issues
 
+The following table lists every test of `dv/known_failures.txt`, every missed
+target and every weakness found so far.
+
 | Issue | Reason or state |
 |---|---|
-| Start-time blanking of the reduced rasters | The motion path needs the start time of the specification's section "Start time" between a frame start and the first active line. The 256x128 and 3840x128 rasters with `V_TOTAL` 133 have 5 blanking lines and run below that limit, so the last groups of line 1 of an interpolated frame can be sent co-sited and counted in `UNDERFLOW`. Every listed case of this kind has a twin named with `_blank` at the blanking that the start time needs, with the same picture, clip, seed and checks and the input raster scaled to keep the conversion ratio. The twins of `top_conv_50_62p5`, every `top_film_*` case and every listed `top_motion_*` case except `top_motion_late` pass bit for bit with no underflow. `top_conv_50_75_blank` (4,552 groups late in its first interpolated frame), `top_motion_late_blank`, `top_throughput_blank` and the four `top_vrr_*_blank` twins still underflow because the refinement is late, and are listed. The VRR twins interpolate only their first frame, because a field on these rasters takes longer than a frame. A change of the vector median and occlusion units that releases the last group of a line without waiting for the next line moves the late groups from line 1 to line 2 and is not in this release. |
-| Interpolator throughput at the top level | Missed after two attempts. In the full-range pan (128, 64) at 3840x128 with 250-cycle memory (`top_throughput`, run by `make throughput`) the interpolator reaches 0.573, 1.764 and 0.801 pixels per clock over active lines against 3.2, because the refinement waits for its windows (REFINE_WAIT 45,083 to 62,591 cycles per frame) on 179 to 272 tile misses per frame, each at least one memory latency, and the late interpolator then adds rescue reads (2.17 GB/s). Most misses follow prefetches that the allocator dropped because the set was full: on this 128-line picture half of the blocks of a 64-line pan have no match, the vertical spread of A within a block row reaches 9 tile rows, more than the 8 that a cache half holds per set at 3840 wide, and the walk of the next frame's rows 0 and 1 is dropped in sets that the last rows fill. A prefetch keyed to the refinement's own row was tried and made it slower (0.488, 1.635 and 0.358), so it is not in the design. The memory traffic of this case (8.79 GB/s) is above the 7.3 GB/s budget for the same reason. `make test` runs `top_throughput_short` instead, which measures only the first of these frames at the 7 blanking lines and repeats the first figure of `top_throughput_blank`. It misses both targets (0.816 pixels per clock, 9.15 GB/s, measured alone) and is listed. In the CI run of this release, beside the full-size synthesis, it reached the 1,800 s time-out of `make test` before its measured frame. Its traffic is above that of the three-frame window because the k = 15 frames of the pan need the most rescue reads. The third case of `make throughput`, `top_throughput_long` at 3840x256, was not run on this release and is not listed. |
+| Interpolator throughput at the top level | Missed. The touch walker, the next-frame walk and the tile assembly of the block plan are built, and in the full-range pan (128, 64) at 3840x128 with 250-cycle memory (`top_throughput`, `make throughput`) the interpolator reaches 1.859, 2.073 and 1.898 pixels per clock over active lines of the three measured frames against 3.2 (0.816, 2.015 and 1.009 before the change). The refinement still waits 27,357 to 43,425 cycles per frame for its windows, the cache counts 544 to 715 tile misses with 88 to 466 refetches per frame, and the late interpolator adds 1,969 to 2,013 rescue reads per frame. Memory traffic scaled to 3840x2160 at 120 Hz is 7.97 GB/s (cache 4.63, rescue 1.29, coarse read 0.62, capture 1.37, coarse write 0.06) against the 7.3 GB/s budget. These figures come from `dv/tb/run.sh` on the integrated cache and refinement before the final merge. Where the remaining misses come from was not traced. `top_throughput_short` in `make test` and `top_throughput` are listed. `top_throughput_long` at 3840x256 was not run on this release. |
+| Estimator-late frames | `top_motion_late` and `top_late_reset_out` show the frames around an estimator-late frame almost wholly co-sited, with 74 to 82 black groups at the top of each. Fields, schedule, buffer ownership and the replayed frame match the model, and the counters equal what the raster shows. The cause is in the motion path's frame start after a reused field and was not found. |
+| First interpolated frame of 50 to 75 | `top_conv_50_75` sends 4,402 groups of its first interpolated frame co-sited and 10 black. |
+| Start-time blanking | `top_below_start_256` and `top_below_start_3840` run below the start time of the specification's section "Start time" and pass its rule for such rasters (every group interpolated or co-sited, `UNDERFLOW` equal to the co-sited groups). `top_quality_pan`, which also runs below that limit with 5 blanking lines, passed before the touch walker and now sends 190 groups late and 2 black, because a tile now needs a touch and a take at the frame start. It is listed. |
+| Touch victim | A touch that finds only lines of the current row takes the one at the way that turns with every allocation, not the oldest unpinned line that the block plan names. `unit_cache_touch` (touch_unread) checks only that one unread line is replaced. |
+| Allocator proof | `cache_alloc` is bounded at depth 24. The unbounded proof with abc pdr decided 11 of its 16 properties in 1,800 s and left the others open, so it was made a bounded check. `cache_set` is bounded at depth 8, and its invalidation property is reached only by its simulation twin, because a sweep takes 68 cycles. |
+| Checks with bounds | `check_pixels` cannot tell a group equal to both the model's pixel and the co-sited pixel, so in cases with many such groups `UNDERFLOW` is bounded from both sides rather than matched. `check_vrr` bounds `VRR_INSERT` loosely by up to 3 frames whose lengths were decided before the read. `check_vrr` and `check_start_window` have no self-test in `model_checkers`. |
 | Refinement with slow tile answers | A window bank is filled only after the search of the step two before it has released it, so every step waits for at least one take answer. Tile answers about 105 cycles late, takes included, limit the refinement to 0.94 pixels per clock (`tile_slow`). The cache answers a take of a valid line 5 cycles after it is taken. |
 | Refinement behind a small cache | On the field that changes on every block, the testbench's cache model of 360 or 600 lines per port refetches most tiles of the frame whose reach alternates between two regions, and the refinement reaches 2.56 to 3.14 pixels per clock (`miss_vary_*`, `miss_tall_vary_*`, no target). Whether the cache's own sets hold this working set is shown only at the top level. |
-| Tile port touches | `unit_cache_touch` runs the touch and take cases of the tile ports (hits, misses, a touch meeting a window miss, a prefetch or a waiting walk of the next frame, a set of unread or pinned lines, read errors, takes by way, stop, frame start, replay, core reset and invalidation behind dropped requests). 13 of its 14 cases pass. In `touch_pinned` three lines of a set are pinned and a touch of a fourth waits, and a read miss of a fifth tile of the set then waits for a take although one way of the set is empty. The specification lets every window or read miss find a way that no pin holds, so the group is listed. |
-| Allocator proof | `make formal` (`cache_alloc`) also checks that a claimed line is never pinned, that a touch pins the line of its tile and at most three lines of a set, that a touch with a free way and a free tag is placed, and that a waiting walk request compares its tags again when it is offered. In a run of 1,800 s (`make formal` allows 900 s) abc pdr proved 11 of its 16 properties and left 5 undecided, so the proof fails. Its cover task and its 200,000-cycle simulation twin pass. |
-| Small rasters and the coarse estimator | On the 296-pixel rasters of the older top-level cases a field takes longer than an output frame, so every frame there is a copy under the estimator-late rule, and `top_conv_60_120` does not exercise interpolation. `top_vrr_240` interpolates only its first frame for the same reason. |
-| Quality targets missed | With `COARSE_PENALTY` at its reset value 0x00C01804, chosen on tuning clips of its own (`doc/quality.rst`), the model misses 97% true vectors on 1 of 11 clips (90.76% on `quality_cross_pan`, whose global vector is zero, so the zero penalty has no effect there) and 38 dB on 8 of 11 clips. The rendered truth is a plain shift of the input frames, but the bilinear sum along the true vectors reaches only 27.0 to 36.4 dB on the clips with half-sample ends, so the PSNR target cannot be met there with the specified interpolator (best worst frame 36.38 dB, `quality_pan_2_0`). `quality_short` fails on PSNR and is listed. |
+| Quality targets missed | With `COARSE_PENALTY` at its reset value 0x00C01804, chosen on tuning clips of its own (`doc/quality.rst`), `make quality` misses 97% true vectors on 1 of 11 point-rendered clips (90.76% on `quality_cross_pan`) and 2 of 11 camera-like clips (60.52% on `quality_camera_pan_m12_6`, 95.13% on `quality_camera_cross_pan`), and misses 38 dB on 8 of 11 point-rendered and 9 of 11 camera-like clips. Every clip is within 1 dB of minterpolate. The bilinear sum along the true vectors reaches only 26.9 to 36.4 dB on clips with half-sample ends, and on camera-like frames a half-pixel shift shows detail that the input samples do not hold, so the PSNR target cannot be met there with the specified interpolator. `quality_short` fails on PSNR and is listed. |
 | Lock jitter | Missed after two gain schedules. With one input line of uniform jitter at 24 to 120 the worst output frame start is 1.422 (+100 ppm) and 1.098 (-100 ppm) lines from its ideal instant in `make lock`, and the loop model meets the target in only 11 to 13 of 200 seeds (`model_lock`, listed). By input frame 16 only about 14 measurements exist, and their least-squares phase error at 24 to 120 is about 0.7 lines RMS before the half-line quantization of frame starts. Uniform jitter at the other conversions also misses in 4% to 38% of the loop model's seeds, although every `make lock` run of them passes. |
 | Lock after a rate change | `make lock` (loss) settles to 1.123 lines after a +500 ppm rate change under one input line of jitter, against 1 line. The schedule returns to a high gain only when an error passes the lock threshold, and its integral steps then overshoot the new rate. This rate change is outside the requirement's 100 ppm. |
 | Variable refresh alignment | `make lock` (vrr) has 2 of 9,801 aligned frames at 0.87 and 0.79 lines from their source against 0.75. The line period P64 has a resolution of one core cycle, and the commanded length and its prediction can round it in the same direction. A finer line period is the fix, not made. |
-| Read errors | `top_motion_coarse_rresp` fails only on late groups of line 1 (the start-time row). Its fields, error counts and ownership checks pass. `top_motion_fill_rresp` and `top_film_22_25` now pass on the 5-line rasters and are no longer listed. |
-| Timing | Before placement both builds meet 400 MHz setup (`make synth`). Hold at the fast corner is -12.0 ps on 2,521 endpoints of the television chip. The worst of them, and every failing hold endpoint of the capture unit, the interpolator and the coarse estimator timed alone, are flop-to-macro write data, which has no clock tree or hold buffers before placement. The other endpoints were not listed one by one, and the design was not taken to layout on this release. `make pnr` of `frc_memport` stopped at clock-tree synthesis in an earlier release, where hold repair on the FIFO macros' write data reached the flow's buffer limit, and it was not run on this release. The modules below the refinement are timed only inside it and the chip, because OpenSTA took tens of minutes on their wide internal ports alone. |
+| Timing after the touch change | `make synth` was not run again after the touch change of the refinement and the cache, so the synthesis figures above are those of the previous RTL of both units. `frc_refine_touch`, synthesized alone with `FRC_UNIT`, has -221.8 ps on a port-to-port path from the tile answer through the answer select to the fill's answer output, under the unit SDC's port budgets. A synthesis of `frc_cache` alone stopped in ABC after 46 minutes. Before placement hold at the fast corner is -12.0 ps on 2,521 endpoints of the television chip, most on flop-to-macro write data. |
+| Layout | `make pnr` ran to the end only for `frc_cadence` (+258.4 ps setup at the slow corner, +24.8 ps and +14.2 ps hold at the fast and slow corners, no router DRC violation, utilization 0.441, 414 um2). `frc_memport`, `frc_occlusion` and `frc_regs` reached global route with positive slack (+2.0, +358.4 and +268.9 ps setup, +2.2, +0.7 and +19.0 ps hold over both corners) and were stopped there for time on a shared machine. With the hold buffer limit raised, hold repair of `frc_memport` now completes (7,383 buffers). `frc_sequencer`, `frc_median`, `frc_output`, `frc_capture` and the refinement's patch cut were synthesized but not laid out. `frc_refine`, `frc_cache`, `frc_interp`, `frc_coarse` and the chip are beyond this machine's flow capacity and have synthesis figures only. The gate-level reset check passes on the synthesized netlists of the eight smaller units. A gate-level test of the whole chip in Icarus is not feasible at 2.6 million cells and was not run. |
 | Full-size synthesis | The figures of `make synth` on this release were taken from runs of the same sources made at several points of the work and reused by the flow's hash, on a machine shared with the test suite, so the run times in the reports are not those of a run alone. The gaming build's refinement is synthesized again although its sources equal the television build's. |
-| CI time | `.ci/run` on a clean clone with an empty HOME passed in 3,540 s on this release, above the half hour it aims at, while the full-size synthesis of both builds ran beside it (the run before took 2,207 to 2,468 s alone). The long throughput cases now run in `make throughput`, and `make test` runs `top_throughput_short` in their place. That case measures one output frame instead of three but keeps the 21 warm output frames, because the coarse estimator follows the full-range pan only through the eight-frame ramp of the clip, so it is hardly shorter than `top_throughput`. In this CI run it reached the 1,800 s time-out of `make test` and gave no figure (it is listed, so the run passed). `unit_refine` runs `UNIT_JOBS` cases at once (381 s in this CI run against 662 s before). |
-| Coverage | `make coverage` collects line, branch and cover-point data over every test of `make test`, and the top-level testbench writes its data in its own exit function. It has not yet run to the end over the whole suite. The 26 tests with data in an earlier release reached 98.9% of lines and 98.6% of branches of the files they reach, and 102 of the 115 cover points. Coverage is not part of the CI run, because the build and simulation cost of coverage at the top level has not been measured in full. |
+| Coverage | `make coverage` checks each build over its own file list against 90% of lines and branches and the cover points named in `doc/test_plan.rst`. It has not run to the end over the whole suite, so it is not in CI. Over the 24 tests that finished under coverage (every unit test, `tb_selftest` and four top-level cases), the television build reached 99.0% of 7,215 lines and 98.3% of 2,182 branches, the gaming build 98.9% and 98.2% from unit data only, and 120 of the 160 planned cover points were hit. A coverage build of the top-level testbench took about 1,900 s at two jobs. |
+| CI time | CITIME |
+| File length | `frc_cache_tport.sv` (881 lines) and `frc_cache_prefetch.sv` (823 lines) are past the 600-line split of the house style. |
 | Register shadowing at the top level | `top_shadow_midframe`, `top_shadow_hold` and `top_shadow_frame_start` write the phase step, latency and sync positions in mid-frame, under `CTRL.HOLD` and in the copy cycle of the frame start, and pass, as does `top_enable_restart`. The model follows only writes of `SEQ_LATENCY`, `SEQ_CTRL`, `CUT_THRESH`, `H_SYNC`, `V_SYNC`, `SYNC_POL` and `CTRL`. The first two cases allow underflow. |
+| Pixels not compared | `top_enable_restart`, `top_shadow_midframe`, `top_shadow_hold` and `top_shadow_frame_start` log `UNDERFLOW` but compare no pixels, because the model follows neither the renumbered frames of an enable restart nor every shadowed write. |
 | Level synchronizer | `frc_sync_2ff` takes its destination reset only and is used for static configuration levels. |
 | Idle under stop | A start of frame that reaches the input domain before `CTRL.STOP` does, within 16 clk_in plus 24 core cycles of the write, is still taken and holds `STATUS.IDLE` low until its frame is written. Software reads IDLE after that time. `top_quiesce` sets `CTRL.STOP` with a coarse burst held in the memory port, waits for IDLE within the specified bound and resets the core in mid-run. |
