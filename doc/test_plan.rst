@@ -457,7 +457,7 @@ gives each proof with its task.
        three pinned lines per set, a waiting walk request compares again
      - ``cache_alloc``
      - The allocator with reserved, pending and pinned ways, bounded at
-       depth 24
+       depth 4
    * - A tile never valid in two ways of a set, every fill into the set of
        its tile, no fill of a buffer after its invalidation
      - ``cache_set``

@@ -3,16 +3,17 @@
 # ============================================================================
 
 [tasks]
-prove
+bmc
 cover
 
 [options]
-prove: mode prove
+bmc: mode bmc
+bmc: depth 4
 cover: mode cover
 cover: depth 6
 
 [engines]
-prove: abc pdr
+bmc: abc bmc3
 cover: smtbmc yices
 
 [script]

@@ -153,7 +153,7 @@ the make target that ran it.
 | PSNR against minterpolate | within 1 dB or better on all 22 clips | within 1 dB | `make quality` |
 | Mutants killed, proved equivalent or waived | 31 in the table: 27 killed, 2 proved equivalent by eqy, 2 waived (M19 only adds field-row reads, M31 only adds row-store reads). M30 left the table when its line was rewritten, and M32 and M33 were drawn on the rebuilt refinement | 30 | `make mutants` |
 | Proofs: cache fill lands only in the set and way recorded for its tag, memory port limits and routing, raster counters in bounds, sequencer ownership and monotonic displayed instant | passed, unbounded (k-induction or pdr), in an earlier run; not run again after the cache changes of this release | | `make formal` |
-| Proofs of the cache allocator with touches, pins and the waiting walk (`cache_alloc`) | cover and the 200,000-cycle simulation twin pass; the unbounded proof is undecided (see the known issues) | | `make formal` |
+| Proofs of the cache allocator with touches, pins and the waiting walk (`cache_alloc`) | bounded, depth 4 (abc bmc3), with its cover at depth 6 and the 200,000-cycle simulation twin (see the known issues) | | `make formal` |
 | Proofs of the allocator and the tag store together (`cache_set`): a tile in at most one way of a set, every fill into the set of its tile and the only fill of that tile in flight, no pinned way claimed, at most three pinned lines per set, no fill or line of a buffer after its invalidation until it is requested again | bounded, depth 8 (yices, 369 s), passed, and its cover of a shared set, a waiting walk request and one that finds its tile passed at depth 8; the twin passes 200,000 cycles with 17,783 full sets probed, 2,474 invalidations and 47 waiting walk requests that found their tile on their own compare. A sweep takes 68 cycles, so the last property is reached only by the twin | | `make formal` |
 
 Full-size synthesis (`make synth`) ran to the end in both builds on the RTL
@@ -249,7 +249,7 @@ target and every weakness found so far.
 | First interpolated frame of 50 to 75 | `top_conv_50_75` sends 4,402 groups of its first interpolated frame co-sited and 10 black. |
 | Start-time blanking | `top_below_start_256` and `top_below_start_3840` run below the start time of the specification's section "Start time" and pass its rule for such rasters (every group interpolated or co-sited, `UNDERFLOW` equal to the co-sited groups). `top_quality_pan`, which also runs below that limit with 5 blanking lines, passed before the touch walker and now sends 190 groups late and 2 black, because a tile now needs a touch and a take at the frame start. It is listed. |
 | Touch victim | A touch that finds only lines of the current row takes the one at the way that turns with every allocation, not the oldest unpinned line that the block plan names. `unit_cache_touch` (touch_unread) checks only that one unread line is replaced. |
-| Allocator proof | `cache_alloc` is bounded at depth 24. The unbounded proof with abc pdr decided 11 of its 16 properties in 1,800 s and left the others open, so it was made a bounded check. `cache_set` is bounded at depth 8, and its invalidation property is reached only by its simulation twin, because a sweep takes 68 cycles. |
+| Allocator proof | `cache_alloc` is a bounded check at depth 4 only. With the touches, pins and waiting walk requests the unbounded proof with abc pdr decided 11 of its 16 properties in 1,800 s and left the others open, and bounded checks with yices and with abc took minutes per step from the fourth step on. Its cover and its 200,000-cycle simulation twin pass. `cache_set` is bounded at depth 8, and its invalidation property is reached only by its simulation twin, because a sweep takes 68 cycles. |
 | Checks with bounds | `check_pixels` cannot tell a group equal to both the model's pixel and the co-sited pixel, so in cases with many such groups `UNDERFLOW` is bounded from both sides rather than matched. `check_vrr` bounds `VRR_INSERT` loosely by up to 3 frames whose lengths were decided before the read. `check_vrr` and `check_start_window` have no self-test in `model_checkers`. |
 | Refinement with slow tile answers | A window bank is filled only after the search of the step two before it has released it, so every step waits for at least one take answer. Tile answers about 105 cycles late, takes included, limit the refinement to 0.94 pixels per clock (`tile_slow`). The cache answers a take of a valid line 5 cycles after it is taken. |
 | Refinement behind a small cache | On the field that changes on every block, the testbench's cache model of 360 or 600 lines per port refetches most tiles of the frame whose reach alternates between two regions, and the refinement reaches 2.56 to 3.14 pixels per clock (`miss_vary_*`, `miss_tall_vary_*`, no target). Whether the cache's own sets hold this working set is shown only at the top level. |
