@@ -139,7 +139,7 @@ the make target that ran it.
 | Median and occlusion rate | 4.000 pixels per clock each | 4 | `make test`, `unit_median` |
 | Interpolator rate, uniform vectors, 6-cycle cache hit | 3.908 pixels per clock | 3.2 | `make test`, `unit_interp` (throughput) |
 | Interpolator rate at the top level, full-range pan (128, 64) at 3840x128, 250-cycle memory, 7 blanking lines (the start time) | 1.859, 2.073 and 1.898 pixels per clock over active lines of the three measured frames (k = 15, 7, 15), REFINE_WAIT 43,425, 27,357 and 43,170 cycles, 715, 544 and 712 tile misses, 439, 88 and 466 refetches, 1,996, 1,969 and 2,013 rescue reads | 3.2 | `make throughput`, `top_throughput` (run with `dv/tb/run.sh` on the integrated cache and refinement before the final merge) |
-| Interpolator rate at the top level, same pan, one measured frame (k = 15, source frames 8 and 9) | SHORTRATE | 3.2 | `make test`, `top_throughput_short` |
+| Interpolator rate at the top level, same pan, one measured frame (k = 15, source frames 8 and 9) | 1.755 pixels per clock over active lines, REFINE_WAIT 43,614 cycles, 669 tile misses, 429 refetches, 2,013 rescue reads, 52,937 groups co-sited and 533 black in the measured frame, 8.12 GB/s (cache 4.76, rescue 1.31, coarse read 0.62, capture 1.37, coarse write 0.06) | 3.2 | `make test`, `top_throughput_short` |
 | Memory traffic at the top level, same pan, scaled to 3840x2160 at 120 Hz | 7.97 GB/s (cache 4.63, rescue 1.29, coarse read 0.62, capture 1.37, coarse write 0.06) | 7.3 GB/s | `make throughput`, `top_throughput` (as above) |
 | Interpolator rate in 3:2 film at the top level | 2.921 pixels per clock over active lines of 40 interpolated frames, 2.908 over the 14 whose pair skips source frames | 3.2 | `make test`, `top_film_32` |
 | Interpolator fill read errors at the top level, SLVERR on every fill of three tiles, every frame a copy | holes drained co-sited (4,500 groups) or black (1,368), no other group differs, counters and interrupts as specified | | `make test`, `top_interp_fill_rresp` |
@@ -244,10 +244,10 @@ target and every weakness found so far.
 
 | Issue | Reason or state |
 |---|---|
-| Interpolator throughput at the top level | Missed. The touch walker, the next-frame walk and the tile assembly of the block plan are built, and in the full-range pan (128, 64) at 3840x128 with 250-cycle memory (`top_throughput`, `make throughput`) the interpolator reaches 1.859, 2.073 and 1.898 pixels per clock over active lines of the three measured frames against 3.2 (0.816, 2.015 and 1.009 before the change). The refinement still waits 27,357 to 43,425 cycles per frame for its windows, the cache counts 544 to 715 tile misses with 88 to 466 refetches per frame, and the late interpolator adds 1,969 to 2,013 rescue reads per frame. Memory traffic scaled to 3840x2160 at 120 Hz is 7.97 GB/s (cache 4.63, rescue 1.29, coarse read 0.62, capture 1.37, coarse write 0.06) against the 7.3 GB/s budget. These figures come from `dv/tb/run.sh` on the integrated cache and refinement before the final merge. Where the remaining misses come from was not traced. `top_throughput_short` in `make test` and `top_throughput` are listed. `top_throughput_long` at 3840x256 was not run on this release. |
+| Interpolator throughput at the top level | Missed. The touch walker, the next-frame walk and the tile assembly of the block plan are built, and in the full-range pan (128, 64) at 3840x128 with 250-cycle memory (`top_throughput`, `make throughput`) the interpolator reaches 1.859, 2.073 and 1.898 pixels per clock over active lines of the three measured frames against 3.2 (0.816, 2.015 and 1.009 before the change). The refinement still waits 27,357 to 43,425 cycles per frame for its windows, the cache counts 544 to 715 tile misses with 88 to 466 refetches per frame, and the late interpolator adds 1,969 to 2,013 rescue reads per frame. Memory traffic scaled to 3840x2160 at 120 Hz is 7.97 GB/s (cache 4.63, rescue 1.29, coarse read 0.62, capture 1.37, coarse write 0.06) against the 7.3 GB/s budget. These figures come from `dv/tb/run.sh` on the integrated cache and refinement before the final merge. Where the remaining misses come from was not traced. `top_throughput_short` in `make test` (1.755 pixels per clock in its one measured frame) and `top_throughput` are listed. In that frame 533 groups are sent black as hard underflows, which the specification allows only when the rescue read has not returned either. `top_throughput_long` at 3840x256 was not run on this release. |
 | Estimator-late frames | `top_motion_late` and `top_late_reset_out` show the frames around an estimator-late frame almost wholly co-sited, with 74 to 82 black groups at the top of each. Fields, schedule, buffer ownership and the replayed frame match the model, and the counters equal what the raster shows. The cause is in the motion path's frame start after a reused field and was not found. |
 | First interpolated frame of 50 to 75 | `top_conv_50_75` sends 4,402 groups of its first interpolated frame co-sited and 10 black. |
-| Start-time blanking | `top_below_start_256` and `top_below_start_3840` run below the start time of the specification's section "Start time" and pass its rule for such rasters (every group interpolated or co-sited, `UNDERFLOW` equal to the co-sited groups). `top_quality_pan`, which also runs below that limit with 5 blanking lines, passed before the touch walker and now sends 190 groups late and 2 black, because a tile now needs a touch and a take at the frame start. It is listed. |
+| Start-time blanking | `top_below_start_256` and `top_below_start_3840` run below the start time of the specification's section "Start time" and pass its rule for such rasters (every group interpolated or co-sited, `UNDERFLOW` equal to the co-sited groups). Eight motion cases on 256x128 rasters (`top_motion_crossing`, `top_motion_registers`, `top_motion_thin_line`, `top_motion_field_wresp`, `top_motion_half_phase`, `top_film_still`, `top_quality_pan`, `top_quality_cross`) still ran with 5 blanking lines, below that limit. They matched the model before the touch walker, because the motion path was fast enough at the frame start, and with a touch and a take per tile at the frame start some of them sent 49 to 312 groups co-sited and `top_quality_pan` 2 groups black. They now run at the 8 blanking lines that the start time needs, with every check kept. A black group below the limit breaks the specification's rule and was not traced. |
 | Touch victim | A touch that finds only lines of the current row takes the one at the way that turns with every allocation, not the oldest unpinned line that the block plan names. `unit_cache_touch` (touch_unread) checks only that one unread line is replaced. |
 | Allocator proof | `cache_alloc` is a bounded check at depth 4 only. With the touches, pins and waiting walk requests the unbounded proof with abc pdr decided 11 of its 16 properties in 1,800 s and left the others open, and bounded checks with yices and with abc took minutes per step from the fourth step on. Its cover and its 200,000-cycle simulation twin pass. `cache_set` is bounded at depth 8, and its invalidation property is reached only by its simulation twin, because a sweep takes 68 cycles. |
 | Checks with bounds | `check_pixels` cannot tell a group equal to both the model's pixel and the co-sited pixel, so in cases with many such groups `UNDERFLOW` is bounded from both sides rather than matched. `check_vrr` bounds `VRR_INSERT` loosely by up to 3 frames whose lengths were decided before the read. `check_vrr` and `check_start_window` have no self-test in `model_checkers`. |
