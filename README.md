@@ -52,8 +52,8 @@ been through layout (see the known issues).
 | AXI4-Stream capture into 32x8 tiles, quarter-resolution copy, tile signatures and frame difference, stream format errors | capture | `unit_capture`, `top_format_errors`, every `top_*` run through `check_capture` |
 | 3:2 and 2:2 lock from frame differences, film times, repeats freed at once, release within one frame | cadence detector | `unit_cadence`, `top_film_*` |
 | Source list, exact rational phase by sequential divider, step 1/2 to 1/16, special cases, estimator-late rule, buffer ownership with reference counts and bank bits | sequencer | `unit_seq_*`, `check_phase`, `check_ownership` |
-| Programmable raster, frame-start stamps, per-frame release of the vertical total, PI lock servo measured at every input frame with a gain schedule and fractional line accumulator, variable refresh between panel limits | output timing | `unit_output`, `unit_lock`, `model_lock`, `top_lock_*`, `top_vrr_*` |
-| 2,048-tile cache with two window ports and two tile ports, out-of-order fills by tag, allocation rule of DR-02, touches that pin a line until its take (at most three pinned lines per set), six tiles in assembly per tile port, invalidation, prefetch along coarse vectors and the refinement's reach, a next-frame walk that survives the frame start | reference cache | `unit_cache` |
+| Programmable raster, frame-start stamps, per-frame release of the vertical total, PI lock servo measured at every input frame with a gain schedule and fractional line accumulator, variable refresh between panel limits | output timing | `unit_output`, `unit_lock`, `model_lock`, `top_lock_*`, `top_vrr_*`, `check_vrr` in every `top_vrr_*` run |
+| 2,048-tile cache with two window ports and two tile ports, out-of-order fills by tag, allocation rule of DR-02, touches that pin a line until its take (at most three pinned lines per set), six tiles in assembly per tile port, invalidation, prefetch along coarse vectors and the refinement's reach, a next-frame walk that survives the frame start | reference cache | `unit_cache`, `unit_cache_touch`, `unit_cache_rate`, `cache_alloc` and `cache_set` proofs, `top_walk_after_copy` (`check_start_window`) |
 | Two-pass 3D recursive search on 4x4 quarter-resolution blocks, eight candidates with a programmed penalty per kind, symmetric about the phase, fields in memory, global median | coarse estimator | `unit_coarse`, `check_fields` in every `top_motion_*` run |
 | Per-pixel search of the reference paper, four lanes of four segments, 32x32 register windows filled a tile at a time with reuse, touches eight steps ahead of the fill with pins and takes by way, patch reads around the clamped left result, C, H and V scored from bands, flat all-pairs compare | refinement | `unit_refine`, `unit_refine_fill` |
 | 3x3 componentwise vector median, divergence and residual occlusion decision, fade | median, occlusion | `unit_median` |
@@ -135,7 +135,7 @@ the make target that ran it.
 | Refinement, median and occlusion on a pair of each short quality clip | 32,768 vectors and 8,192 median and motion groups per clip match the model, refinement at 3.510 (pan) and 3.645 (crossing) pixels per clock | bit-exact | `make test`, `unit_refine` and `unit_median` (clip_pan, clip_cross) |
 | Tile port of the cache | a hit is answered 5 cycles after acceptance, one tile per cycle; 0.966 tiles per cycle with the interpolator's windows on the same side in 80% of cycles, 0.870 with windows in every cycle | 0.8 | `make test`, `unit_cache` (tile_hits, tile_pressure_80, tile_pressure) |
 | Tile port touches | a touch of a valid line that raises no reservation is answered 4 cycles after acceptance, and its take within 5 cycles | | `make test`, `unit_cache_touch` (touch_hit) |
-| Top level, motion cases that match the model in every vector field and output pixel | `top_motion_paper`, `top_motion_crossing`, `top_motion_fill_rresp`, `top_film_22_25`, `top_motion_half_phase`, `top_motion_thin_line`, `top_motion_field_wresp`, `top_motion_registers`, `top_quality_pan`, `top_quality_cross`, both `top_quality_*_long_line` cases, `top_film_still`, `top_vrr_rule`, eight random motion cases drawn once from a fixed seed (`top_motion_random_*`: pans at K = 0, 64 and in between, about zero and about C, with reduced and zero vertical search range, ends leaving the picture, crossings with every motion register drawn, 50 to 75 and 24 to 60), and 15 `_blank` twins at the start-time blanking (every `top_film_*`, `top_conv_50_62p5` and every listed `top_motion_*` case but `top_motion_late`) | bit-exact | `make test` |
+| Top level, cases that match the model in every vector field and output pixel | every top-level case of `make test` except the six listed in `dv/known_failures.txt` (`top_conv_50_75`, `top_motion_late`, `top_late_reset_out`, `top_below_start_256`, `top_throughput_short`, and `top_throughput` of `make throughput`), among them the two-object example of the reference paper, 50 to 75 at half step, the 3:2 break, the thin line, ends leaving the picture, every `top_film_*` case, the variable-refresh cases with interpolated inserted frames and eight random motion cases. In the run of `.ci/run` before the last changes, eight 256x128 motion cases failed on co-sited groups below the start-time blanking; they were moved to the start-time blanking and each passed when run alone with `dv/tb/run.sh` | bit-exact | `make test` |
 | Median and occlusion rate | 4.000 pixels per clock each | 4 | `make test`, `unit_median` |
 | Interpolator rate, uniform vectors, 6-cycle cache hit | 3.908 pixels per clock | 3.2 | `make test`, `unit_interp` (throughput) |
 | Interpolator rate at the top level, full-range pan (128, 64) at 3840x128, 250-cycle memory, 7 blanking lines (the start time) | 1.859, 2.073 and 1.898 pixels per clock over active lines of the three measured frames (k = 15, 7, 15), REFINE_WAIT 43,425, 27,357 and 43,170 cycles, 715, 544 and 712 tile misses, 439, 88 and 466 refetches, 1,996, 1,969 and 2,013 rescue reads | 3.2 | `make throughput`, `top_throughput` (run with `dv/tb/run.sh` on the integrated cache and refinement before the final merge) |
@@ -152,7 +152,7 @@ the make target that ran it.
 | PSNR of interpolated frames against rendered truth, model | point-rendered 26.74 to 63.08 dB worst frame, 8 of 11 clips below target; camera-like 27.37 to 68.54 dB, 9 of 11 below | 38 dB | `make quality` |
 | PSNR against minterpolate | within 1 dB or better on all 22 clips | within 1 dB | `make quality` |
 | Mutants killed, proved equivalent or waived | 31 in the table: 27 killed, 2 proved equivalent by eqy, 2 waived (M19 only adds field-row reads, M31 only adds row-store reads). M30 left the table when its line was rewritten, and M32 and M33 were drawn on the rebuilt refinement | 30 | `make mutants` |
-| Proofs: cache fill lands only in the set and way recorded for its tag, memory port limits and routing, raster counters in bounds, sequencer ownership and monotonic displayed instant | passed, unbounded (k-induction or pdr), in an earlier run; not run again after the cache changes of this release | | `make formal` |
+| Proofs: cache fill lands only in the set and way recorded for its tag, memory port limits and routing, raster counters in bounds, sequencer ownership and monotonic displayed instant | passed, unbounded (k-induction), in the run of `.ci/run` on this release | | `make formal` |
 | Proofs of the cache allocator with touches, pins and the waiting walk (`cache_alloc`) | bounded, depth 4 (abc bmc3), with its cover at depth 6 and the 200,000-cycle simulation twin (see the known issues) | | `make formal` |
 | Proofs of the allocator and the tag store together (`cache_set`): a tile in at most one way of a set, every fill into the set of its tile and the only fill of that tile in flight, no pinned way claimed, at most three pinned lines per set, no fill or line of a buffer after its invalidation until it is requested again | bounded, depth 8 (yices, 369 s), passed, and its cover of a shared set, a waiting walk request and one that finds its tile passed at depth 8; the twin passes 200,000 cycles with 17,783 full sets probed, 2,474 invalidations and 47 waiting walk requests that found their tile on their own compare. A sweep takes 68 cycles, so the last property is reached only by the twin | | `make formal` |
 
@@ -247,7 +247,7 @@ target and every weakness found so far.
 | Interpolator throughput at the top level | Missed. The touch walker, the next-frame walk and the tile assembly of the block plan are built, and in the full-range pan (128, 64) at 3840x128 with 250-cycle memory (`top_throughput`, `make throughput`) the interpolator reaches 1.859, 2.073 and 1.898 pixels per clock over active lines of the three measured frames against 3.2 (0.816, 2.015 and 1.009 before the change). The refinement still waits 27,357 to 43,425 cycles per frame for its windows, the cache counts 544 to 715 tile misses with 88 to 466 refetches per frame, and the late interpolator adds 1,969 to 2,013 rescue reads per frame. Memory traffic scaled to 3840x2160 at 120 Hz is 7.97 GB/s (cache 4.63, rescue 1.29, coarse read 0.62, capture 1.37, coarse write 0.06) against the 7.3 GB/s budget. These figures come from `dv/tb/run.sh` on the integrated cache and refinement before the final merge. Where the remaining misses come from was not traced. `top_throughput_short` in `make test` (1.755 pixels per clock in its one measured frame) and `top_throughput` are listed. In that frame 533 groups are sent black as hard underflows, which the specification allows only when the rescue read has not returned either. `top_throughput_long` at 3840x256 was not run on this release. |
 | Estimator-late frames | `top_motion_late` and `top_late_reset_out` show the frames around an estimator-late frame almost wholly co-sited, with 74 to 82 black groups at the top of each. Fields, schedule, buffer ownership and the replayed frame match the model, and the counters equal what the raster shows. The cause is in the motion path's frame start after a reused field and was not found. |
 | First interpolated frame of 50 to 75 | `top_conv_50_75` sends 4,402 groups of its first interpolated frame co-sited and 10 black. |
-| Start-time blanking | `top_below_start_256` and `top_below_start_3840` run below the start time of the specification's section "Start time" and pass its rule for such rasters (every group interpolated or co-sited, `UNDERFLOW` equal to the co-sited groups). Eight motion cases on 256x128 rasters (`top_motion_crossing`, `top_motion_registers`, `top_motion_thin_line`, `top_motion_field_wresp`, `top_motion_half_phase`, `top_film_still`, `top_quality_pan`, `top_quality_cross`) still ran with 5 blanking lines, below that limit. They matched the model before the touch walker, because the motion path was fast enough at the frame start, and with a touch and a take per tile at the frame start some of them sent 49 to 312 groups co-sited and `top_quality_pan` 2 groups black. They now run at the 8 blanking lines that the start time needs, with every check kept. A black group below the limit breaks the specification's rule and was not traced. |
+| Start-time blanking | `top_below_start_256` and `top_below_start_3840` run below the start time of the specification's section "Start time" and check its rule for such rasters (every group interpolated or co-sited, never black, `UNDERFLOW` equal to the co-sited groups). `top_below_start_3840` passes. `top_below_start_256` passed before the touch walker and now sends 11 groups black, so it is listed. Eight motion cases on 256x128 rasters (`top_motion_crossing`, `top_motion_registers`, `top_motion_thin_line`, `top_motion_field_wresp`, `top_motion_half_phase`, `top_film_still`, `top_quality_pan`, `top_quality_cross`) still ran with 5 blanking lines, below that limit. They matched the model before the touch walker, because the motion path was fast enough at the frame start, and with a touch and a take per tile at the frame start some of them sent 49 to 312 groups co-sited and `top_quality_pan` 2 groups black. They now run at the 8 blanking lines that the start time needs, with every check kept. A black group below the limit breaks the specification's rule and was not traced. |
 | Touch victim | A touch that finds only lines of the current row takes the one at the way that turns with every allocation, not the oldest unpinned line that the block plan names. `unit_cache_touch` (touch_unread) checks only that one unread line is replaced. |
 | Allocator proof | `cache_alloc` is a bounded check at depth 4 only. With the touches, pins and waiting walk requests the unbounded proof with abc pdr decided 11 of its 16 properties in 1,800 s and left the others open, and bounded checks with yices and with abc took minutes per step from the fourth step on. Its cover and its 200,000-cycle simulation twin pass. `cache_set` is bounded at depth 8, and its invalidation property is reached only by its simulation twin, because a sweep takes 68 cycles. |
 | Checks with bounds | `check_pixels` cannot tell a group equal to both the model's pixel and the co-sited pixel, so in cases with many such groups `UNDERFLOW` is bounded from both sides rather than matched. `check_vrr` bounds `VRR_INSERT` loosely by up to 3 frames whose lengths were decided before the read. `check_vrr` and `check_start_window` have no self-test in `model_checkers`. |
