@@ -349,6 +349,9 @@ module frc_cache_tb;
     end else begin
       if (cvec_req_valid) begin
         cvec_job_t job;
+        // A frame without A walks nothing of its own
+        check(cvec_req_next || desc.has_a || frame_start,
+              "coarse vector asked for a frame without A");
         job.row = int'(cvec_req_row);
         job.col = int'(cvec_req_col);
         job.due = cycle + (cvec_max_latency > 0 ? $urandom_range(cvec_max_latency) : 0);
