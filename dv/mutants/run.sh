@@ -75,8 +75,9 @@ PY
   # A kill counts only when the same test passes on the unchanged design.
   while [[ ! -f $root/base_$test.rc ]]; do sleep 5; done
   if [[ $(cat "$root/base_$test.rc") -ne 0 ]]; then echo "$id BASEFAIL"; return; fi
-  # A test build stopped by a new warning is a build error too.
-  if grep -q 'Exiting due to' "$work/test.log"; then echo "$id NOBUILD"
+  # A test build stopped by a new warning, or a failed compile, is a build
+  # error too.
+  if grep -qE 'Exiting due to|%Error: Command Failed' "$work/test.log"; then echo "$id NOBUILD"
   elif [[ $rc -eq 124 || $rc -eq 137 ]]; then echo "$id TIMEOUT"
   elif [[ $rc -ne 0 ]]; then echo "$id KILLED"
   elif [[ -f $top/dv/mutants/$id.eqy ]] && equivalent "$id" "$work"; then echo "$id EQUIVALENT"
