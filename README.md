@@ -151,7 +151,7 @@ the make target that ran it.
 | True vectors after the median, model, with `COARSE_PENALTY` at reset | point-rendered clips 90.76% to 100%, 1 of 11 below target (`quality_cross_pan`); camera-like clips 60.52% to 100%, 2 of 11 below (`quality_camera_pan_m12_6`, `quality_camera_cross_pan`) | 97% | `make quality` |
 | PSNR of interpolated frames against rendered truth, model | point-rendered 26.74 to 63.08 dB worst frame, 8 of 11 clips below target; camera-like 27.37 to 68.54 dB, 9 of 11 below | 38 dB | `make quality` |
 | PSNR against minterpolate | within 1 dB or better on all 22 clips | within 1 dB | `make quality` |
-| Mutants killed, proved equivalent or waived | 31 in the table: 27 killed, 2 proved equivalent by eqy, 2 waived (M19 only adds field-row reads, M31 only adds row-store reads). M30 left the table when its line was rewritten, and M32 and M33 were drawn on the rebuilt refinement | 30 | `make mutants` |
+| Mutants killed, proved equivalent or waived | 32 in the table: 28 killed, 2 proved equivalent by eqy, 2 waived (M19 only adds field-row reads, M31 only adds row-store reads). M05 left the table when its allocator line was rewritten, and M34 and M35 were drawn on the refinement's touch walker and the prefetcher. M35 survived the cache's base and touch cases until the cache testbench checked that a frame without A asks for no coarse vector of its own, and it is killed by `unit_cache_touch` since (run alone with `dv/mutants/run.sh M35`); the other 31 rows were run in the `make mutants` of this release's CI run | 30 | `make mutants` |
 | Proofs: cache fill lands only in the set and way recorded for its tag, memory port limits and routing, raster counters in bounds, sequencer ownership and monotonic displayed instant | passed, unbounded (k-induction), in the run of `.ci/run` on this release | | `make formal` |
 | Proofs of the cache allocator with touches, pins and the waiting walk (`cache_alloc`) | bounded, depth 4 (abc bmc3), with its cover at depth 6 and the 200,000-cycle simulation twin (see the known issues) | | `make formal` |
 | Proofs of the allocator and the tag store together (`cache_set`): a tile in at most one way of a set, every fill into the set of its tile and the only fill of that tile in flight, no pinned way claimed, at most three pinned lines per set, no fill or line of a buffer after its invalidation until it is requested again | bounded, depth 8 (yices, 369 s), passed, and its cover of a shared set, a waiting walk request and one that finds its tile passed at depth 8; the twin passes 200,000 cycles with 17,783 full sets probed, 2,474 invalidations and 47 waiting walk requests that found their tile on their own compare. A sweep takes 68 cycles, so the last property is reached only by the twin | | `make formal` |
@@ -261,7 +261,7 @@ target and every weakness found so far.
 | Layout | `make pnr` ran to the end only for `frc_cadence` (+258.4 ps setup at the slow corner, +24.8 ps and +14.2 ps hold at the fast and slow corners, no router DRC violation, utilization 0.441, 414 um2). `frc_memport`, `frc_occlusion` and `frc_regs` reached global route with positive slack (+2.0, +358.4 and +268.9 ps setup, +2.2, +0.7 and +19.0 ps hold over both corners) and were stopped there for time on a shared machine. With the hold buffer limit raised, hold repair of `frc_memport` now completes (7,383 buffers). `frc_sequencer`, `frc_median`, `frc_output`, `frc_capture` and the refinement's patch cut were synthesized but not laid out. `frc_refine`, `frc_cache`, `frc_interp`, `frc_coarse` and the chip are beyond this machine's flow capacity and have synthesis figures only. The gate-level reset check passes on the synthesized netlists of the eight smaller units. A gate-level test of the whole chip in Icarus is not feasible at 2.6 million cells and was not run. |
 | Full-size synthesis | The figures of `make synth` on this release were taken from runs of the same sources made at several points of the work and reused by the flow's hash, on a machine shared with the test suite, so the run times in the reports are not those of a run alone. The gaming build's refinement is synthesized again although its sources equal the television build's. |
 | Coverage | `make coverage` checks each build over its own file list against 90% of lines and branches and the cover points named in `doc/test_plan.rst`. It has not run to the end over the whole suite, so it is not in CI. Over the 24 tests that finished under coverage (every unit test, `tb_selftest` and four top-level cases), the television build reached 99.0% of 7,215 lines and 98.3% of 2,182 branches, the gaming build 98.9% and 98.2% from unit data only, and 120 of the 160 planned cover points were hit. A coverage build of the top-level testbench took about 1,900 s at two jobs. |
-| CI time | CITIME |
+| CI time | `.ci/run` on a clean clone with an empty HOME, with a few single cases running beside it, took 2,163 s to the end of `make test` and failed there on the eight 256x128 motion cases and on the unbounded allocator proof, all since changed as described above. Its targets took: lint 89 and 96 s, elab 311 and 330 s, formal 901 s (the bounded allocator proof now takes 36 s), make test 2,163 s, and `make mutants`, run after it on the same clone, 426 s, so a whole run takes about 2,600 s, above the half hour it aims at. The long poles are `top_throughput_short` (1,754 s with the testbench build), `top_film_32_break` and `top_film_32_repeat` (1,211 s each). The whole `.ci/run` was not repeated after those changes. |
 | File length | `frc_cache_tport.sv` (881 lines) and `frc_cache_prefetch.sv` (823 lines) are past the 600-line split of the house style. |
 | Register shadowing at the top level | `top_shadow_midframe`, `top_shadow_hold` and `top_shadow_frame_start` write the phase step, latency and sync positions in mid-frame, under `CTRL.HOLD` and in the copy cycle of the frame start, and pass, as does `top_enable_restart`. The model follows only writes of `SEQ_LATENCY`, `SEQ_CTRL`, `CUT_THRESH`, `H_SYNC`, `V_SYNC`, `SYNC_POL` and `CTRL`. The first two cases allow underflow. |
 | Pixels not compared | `top_enable_restart`, `top_shadow_midframe`, `top_shadow_hold` and `top_shadow_frame_start` log `UNDERFLOW` but compare no pixels, because the model follows neither the renumbered frames of an enable restart nor every shadowed write. |
