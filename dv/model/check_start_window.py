@@ -2,8 +2,7 @@
 # check_start_window.py : first block rows of a frame after a copy
 # ============================================================================
 
-import os
-
+from check_throughput import read_snapshots
 from checklib import run_checker
 from estimation import interpolated
 from runlog import RunError
@@ -14,30 +13,13 @@ REPORTED = ("TILE_MISS", "TILE_HIT", "CACHE_MISS", "CACHE_FILL", "CACHE_PREFETCH
             "REFINE_WAIT", "UNDERFLOW")
 
 
-def read_snapshots(run):
+def read_counters(run):
     """Counters at the first and after the last active beat of each raster
     frame, as {seq: {"begin": (cycle, {name: value}), "end": ...}}."""
-    path = run.path("active_stats.log")
-    if not os.path.exists(path):
-        raise RunError("active_stats.log is missing; run the case with +ACTIVE_STATS=1")
-    names = None
-    snapshots = {}
-    with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            words = line.split()
-            if not words:
-                continue
-            if words[0] == "#":
-                names = [word.removeprefix("FRC_EV_") for word in words[5:]]
-                continue
-            if names is None or len(words) != 4 + len(names) or words[1] not in ("begin",
-                                                                                   "end"):
-                raise RunError(f"active_stats.log line {number} cannot be parsed")
-            values = dict(zip(names, (int(word) for word in words[4:])))
-            snapshots.setdefault(int(words[0]), {})[words[1]] = (int(words[2]), values)
-    if names is None:
-        raise RunError("active_stats.log has no header")
-    return snapshots
+    names, snapshots = read_snapshots(run)
+    return {seq: {phase: (cycle, dict(zip(names, values)))
+                  for phase, (cycle, _, values) in phases.items()}
+            for seq, phases in snapshots.items()}
 
 
 def tile_fills(run):
@@ -59,7 +41,7 @@ def check(run, options, tally):
     records = run.epochs().get(0, {})
     if not records:
         raise RunError("no descriptor was logged")
-    snapshots = read_snapshots(run)
+    snapshots = read_counters(run)
     fills = tile_fills(run)
     measured = 0
 

@@ -61,7 +61,10 @@ class ActiveFrame:
         return 4 * self["INTERP_GROUPS"] / cycles if cycles else 0.0
 
 
-def read_active(run):
+def read_snapshots(run):
+    """Counter names and the snapshots at the first and after the last active
+    beat of each raster frame, as {seq: {"begin" or "end": (cycle, word,
+    values)}}."""
     path = run.path("active_stats.log")
     if not os.path.exists(path):
         raise RunError("active_stats.log is missing; run the case with +ACTIVE_STATS=1")
@@ -83,6 +86,11 @@ def read_active(run):
                                                      [int(word) for word in words[4:]])
     if names is None:
         raise RunError("active_stats.log has no header")
+    return names, snapshots
+
+
+def read_active(run):
+    names, snapshots = read_snapshots(run)
     frames = []
     for seq, phases in sorted(snapshots.items()):
         if "begin" in phases and "end" in phases and phases["begin"][1] < phases["end"][0]:
