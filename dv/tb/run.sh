@@ -114,7 +114,19 @@ build_locked() {
     "$root/dv/tb/frc_tb_scenarios.svh" "$root/dv/tb/frc_tb_shadow.svh"
     "$root/dv/tb/selftest/frc_tb_selftest.svh"
     "$root/rtl/common/frc_assert.svh" "$0")
-  if [ -x "$binary" ]; then
+
+  # Case statements are left as compare chains. As a decision tree over
+  # every address, the register read decode becomes one C++ function of
+  # 93,000 lines with coverage, three times the size of any other.
+  local options=(--binary --timing --assert -Wno-fatal --x-initial unique -fno-case
+    --timescale 1ps/1fs --no-sched-zero-delay --top-module frc_tb)
+
+  # A build is reused while its sources are older and it was made by the
+  # same verilator with the same options, so a build with coverage is never
+  # mistaken for one without.
+  local stamp
+  stamp="$(command -v verilator) ${options[*]}"
+  if [ -x "$binary" ] && [ "$(cat "$dir/build.options" 2>/dev/null)" = "$stamp" ]; then
     local stale=0 source
     for source in "${sources[@]}"; do
       if [ -e "$source" ] && [ "$source" -nt "$binary" ]; then
@@ -126,8 +138,8 @@ build_locked() {
   fi
 
   echo "run.sh: building $kind testbench in $dir"
-  if ! verilator --binary --timing --assert -Wno-fatal --x-initial unique \
-    --timescale 1ps/1fs --no-sched-zero-delay --top-module frc_tb -Mdir "$dir/obj" -o "$binary" \
+  rm -f "$dir/build.options"
+  if ! verilator "${options[@]}" -Mdir "$dir/obj" -o "$binary" \
     -j "${TB_VERILATOR_JOBS:-${VERILATOR_JOBS:-2}}" -CFLAGS "-O2 -I$header_dir" \
     +incdir+"$root/rtl/common" +incdir+"$root/dv/tb" +incdir+"$root/dv/tb/selftest" \
     "${defines[@]}" "${files[@]}" "$root/dv/tb/frc_tb_dpi.c" >"$dir/build.log" 2>&1; then
@@ -135,6 +147,7 @@ build_locked() {
     fail "testbench build failed, see $dir/build.log"
     return 1
   fi
+  echo "$stamp" >"$dir/build.options"
 }
 
 # ============================================================================
@@ -264,9 +277,40 @@ run_case() {
 if [ $# -lt 1 ]; then
   echo "usage: dv/tb/run.sh NAME [+PLUSARG...]" >&2
   echo "  NAME: a case in dv/tests/cases, a scenario, selftest or selftest_<scenario>" >&2
+  echo "       dv/tb/run.sh --build [top|gaming|selftest...]" >&2
   echo "  BUILD_ROOT places the build (default build), TB_BUILD=gaming selects that build" >&2
   exit 2
 fi
+
+# Builds alone, side by side
+if [ "$1" = --build ]; then
+  shift
+  kinds=("$@")
+  [ ${#kinds[@]} -gt 0 ] || kinds=(top gaming selftest)
+  pids=()
+  for kind in "${kinds[@]}"; do
+    case "$kind" in
+      top | gaming | selftest) ;;
+      *)
+        fail "unknown build $kind"
+        summary
+        ;;
+    esac
+  done
+  for kind in "${kinds[@]}"; do
+    build "$kind" &
+    pids+=($!)
+  done
+  for index in "${!pids[@]}"; do
+    if wait "${pids[index]}"; then
+      total_passed=$((total_passed + 1))
+    else
+      fail "${kinds[index]} testbench build failed"
+    fi
+  done
+  summary
+fi
+
 name=$1
 shift
 extra=("$@")
