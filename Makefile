@@ -14,6 +14,11 @@ JOBS       ?= $(shell nproc)
 ifneq ($(filter coverage,$(MAKECMDGOALS)),)
 override BUILD_ROOT := $(BUILD_ROOT)/coverage
 COVERAGE_DIR        := $(BUILD_ROOT)/data
+
+# An instrumented top-level case ran about four times as long as a plain one,
+# so each test is allowed four times the usual half hour.
+TEST_TIMEOUT ?= 7200
+export TEST_TIMEOUT
 endif
 export BUILD_ROOT JOBS
 
@@ -24,7 +29,7 @@ CCACHE_DIR ?= $(BUILD_ROOT)/ccache
 export OBJCACHE CCACHE_DIR
 endif
 
-.PHONY: all lint elab test mutants formal coverage lock quality throughput synth pnr clean
+.PHONY: all lint elab test test-logs mutants formal coverage lock quality throughput synth pnr clean
 
 # Runs a command and prints the wall time of its target.
 timed = @start=$$(date +%s); $(1); status=$$?; \
@@ -55,8 +60,21 @@ elab-%:
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
-test:
-	$(call timed,$(if $(COVERAGE_DIR),COVERAGE_DIR=$(COVERAGE_DIR)) dv/run_tests.sh dv/tests.list)
+# The testbench builds are made first, side by side, so that no test's
+# time-out runs while it waits for one and no build starts late in the list.
+TEST_ENV := $(if $(COVERAGE_DIR),COVERAGE_DIR=$(COVERAGE_DIR) PATH=$(CURDIR)/dv/coverage/bin:$$PATH)
+
+test: test-logs
+	$(if $(COVERAGE_DIR),rm -rf $(COVERAGE_DIR))
+	$(call timed,$(TEST_ENV) dv/tb/run.sh --build \
+	  && $(TEST_ENV) dv/run_tests.sh dv/tests.list; \
+	  status=$$?; touch $(BUILD_ROOT)/logs/test.done; (exit $$status))
+
+# Results of an earlier run are cleared before make test and the mutants
+# start, so that the mutants wait for this run's.
+test-logs:
+	mkdir -p $(BUILD_ROOT)/logs
+	rm -f $(BUILD_ROOT)/logs/*.status $(BUILD_ROOT)/logs/test.done
 
 # ----------------------------------------------------------------------------
 # Line, branch and cover-point coverage of the RTL over make test
@@ -69,10 +87,17 @@ coverage: test
 # ----------------------------------------------------------------------------
 # Deliberate one-line faults, each run on a copy of rtl/
 # ----------------------------------------------------------------------------
-# With make test or make coverage in the same command, the mutants start
-# after the tests and take their unchanged-design results from them.
-mutants: | $(if $(filter test coverage,$(MAKECMDGOALS)),test)
-	$(call timed,dv/mutants/run.sh)
+# With make test or make coverage in the same parallel command, the mutants
+# run beside the tests and take their unchanged-design results from them as
+# each unit test ends. Their wall-clock limit is doubled there, because they
+# share the machine with the tests. A serial make runs them after the tests,
+# because a mutant waiting for a test that has not started would never end.
+PARALLEL   := $(filter-out -j1,$(filter -j%,$(MAKEFLAGS)))
+MUTANT_ENV := $(if $(PARALLEL),$(if $(filter test coverage,$(MAKECMDGOALS)),\
+  MUTANT_BASE_WAIT=1 MUTANT_TIMEOUT=$${MUTANT_TIMEOUT:-1800}))
+
+mutants: | $(if $(filter test coverage,$(MAKECMDGOALS)),$(if $(PARALLEL),test-logs,test))
+	$(call timed,$(MUTANT_ENV) dv/mutants/run.sh)
 
 # ----------------------------------------------------------------------------
 # SymbiYosys proofs at small sizes

@@ -24,10 +24,35 @@ if [[ -n "${COVERAGE_DIR:-}" ]]; then
   export PATH=$top/dv/coverage/bin:$PATH
 fi
 
+# Sets status, secs and summary of a finished test.
+verdict() {
+  local name=$1 rc=1
+  secs=0
+  if [[ -f $logs/$name.log.rc ]]; then
+    read -r rc secs <"$logs/$name.log.rc"
+  fi
+  summary=$(grep -E '^([A-Za-z_]+: )?[0-9]+ passed, [0-9]+ failed' "$logs/$name.log" 2>/dev/null | tail -n 1)
+  status=PASS
+  if [[ $rc -ne 0 ]]; then
+    status=FAIL
+  elif [[ -z "$summary" ]]; then
+    status=FAIL; summary="no summary line"
+  elif [[ ! "$summary" =~ [[:space:]]0\ failed ]]; then
+    status=FAIL
+  fi
+  if [[ $status == FAIL ]] && grep -qx "$name" <<<"$known"; then
+    status=KNOWN
+  elif [[ $status == PASS ]] && grep -qx "$name" <<<"$known"; then
+    status="PASS (listed as known failure)"
+  fi
+}
+
+# The status is written as soon as the test ends, because the mutants take
+# their unchanged-design results from it while the other tests still run.
 run_one() {
   local name=$1; shift
   local log=$logs/$name.log
-  local start=$SECONDS
+  local start=$SECONDS status secs summary
   if [[ -n "${COVERAGE_DIR:-}" ]]; then
     rm -f "$COVERAGE_DIR/$name".*.dat
     export COVERAGE_NAME=$name
@@ -35,6 +60,9 @@ run_one() {
   ( cd "$top" && timeout "${TEST_TIMEOUT:-1800}" bash -c "$*" ) >"$log" 2>&1
   echo "$? $((SECONDS - start))" >"$log.rc.new"
   mv "$log.rc.new" "$log.rc"
+  verdict "$name"
+  echo "$status" >"$log.status.new"
+  mv "$log.status.new" "$logs/$name.status"
 }
 
 # ----------------------------------------------------------------------------
@@ -69,7 +97,7 @@ order=$(
   done | sort -k1,1nr -k2,2n | awk '{print $3}'
 )
 for name in "${names[@]}"; do
-  rm -f "$logs/$name.log.rc"
+  rm -f "$logs/$name.log.rc" "$logs/$name.status"
 done
 
 # ----------------------------------------------------------------------------
@@ -86,27 +114,12 @@ wait
 # ----------------------------------------------------------------------------
 passed=0; failed=0; known_failed=0
 for name in "${names[@]}"; do
-  rc=1; secs=0
-  if [[ -f $logs/$name.log.rc ]]; then
-    read -r rc secs <"$logs/$name.log.rc"
-  fi
-  summary=$(grep -E '^([A-Za-z_]+: )?[0-9]+ passed, [0-9]+ failed' "$logs/$name.log" 2>/dev/null | tail -n 1)
-  status=PASS
-  if [[ $rc -ne 0 ]]; then
-    status=FAIL
-  elif [[ -z "$summary" ]]; then
-    status=FAIL; summary="no summary line"
-  elif [[ ! "$summary" =~ [[:space:]]0\ failed ]]; then
-    status=FAIL
-  fi
-  if [[ $status == FAIL ]] && grep -qx "$name" <<<"$known"; then
-    status=KNOWN; known_failed=$((known_failed + 1))
-  elif [[ $status == FAIL ]]; then
-    failed=$((failed + 1))
-  else
-    passed=$((passed + 1))
-    grep -qx "$name" <<<"$known" && status="PASS (listed as known failure)"
-  fi
+  verdict "$name"
+  case $status in
+    KNOWN) known_failed=$((known_failed + 1)) ;;
+    FAIL) failed=$((failed + 1)) ;;
+    *) passed=$((passed + 1)) ;;
+  esac
   echo "$status" >"$logs/$name.status"
   printf '%-28s %-6s %5ss  %s\n' "$name" "$status" "$secs" "$summary"
   if [[ $status == FAIL ]]; then

@@ -92,17 +92,30 @@ base_one() {
 }
 
 # A make test result counts as the base when every part of the test passed
-# there and no source has changed since.
+# there and no source has changed since. Python caches written by later
+# checkers are not sources.
 base_from_tests() {
   local test=$1 part logs=${BUILD_ROOT:-$top/build}/logs
   for part in ${test//+/ }; do
     [[ -f $logs/$part.status && -f $logs/$part.log.rc ]] || return 1
     [[ $(cat "$logs/$part.status") == PASS* ]] || return 1
     [[ -z $(find "$top/rtl" "$top/dv" "$top/sw" "$top/Makefile" -newer "$logs/$part.log.rc" \
-      -type f -print -quit) ]] || return 1
+      -type f -not -path '*/__pycache__/*' -print -quit) ]] || return 1
   done
   echo "passed in make test: ${test//+/ }" >"$root/base_$test.log"
   echo 0 >"$root/base_$test.rc"
+}
+
+# With MUTANT_BASE_WAIT set, a make test runs beside the mutants. Each base
+# waits in the background for its tests' results there, so that no mutant
+# waits for the top-level tests, and runs on its own only when make test
+# ended without a passing result for it.
+base_after_tests() {
+  local test=$1 part logs=${BUILD_ROOT:-$top/build}/logs
+  for part in ${test//+/ }; do
+    until [[ -f $logs/$part.status || -f $logs/test.done ]]; do sleep 10; done
+  done
+  base_from_tests "$test" || base_one "$test"
 }
 
 ids=("$@")
@@ -116,6 +129,11 @@ rows=$(awk -F'\t' '$1 ~ /^M/' "$table" | while IFS=$'\t' read -r id rest; do
 done)
 rm -f "$root"/base_*.rc
 for test in $(cut -f8 <<<"$rows" | sort -u); do
+  if [[ -n ${MUTANT_BASE_WAIT:-} ]]; then
+    base_after_tests "$test" &
+    disown
+    continue
+  fi
   base_from_tests "$test" && continue
   while (( $(jobs -rp | wc -l) >= jobs )); do wait -n; done
   base_one "$test" &
