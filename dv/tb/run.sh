@@ -118,7 +118,11 @@ build_locked() {
   # Case statements are left as compare chains. As a decision tree over
   # every address, the register read decode becomes one C++ function of
   # 93,000 lines with coverage, three times the size of any other.
+  # Functions are split and every C++ file is compiled on its own. With one
+  # group of 150,000 to 185,000 lines per job, the slowest group took 56
+  # minutes of a 59-minute build with coverage at four jobs.
   local options=(--binary --timing --assert -Wno-fatal --x-initial unique -fno-case
+    --output-split-cfuncs 3000 --output-groups 0
     --timescale 1ps/1fs --no-sched-zero-delay --top-module frc_tb)
 
   # A build is reused while its sources are older and it was made by the
