@@ -6,7 +6,8 @@ import numpy as np
 
 from capture import capture_bursts, TILE_ROW_BYTES, TILE_WIDTH, TILE_HEIGHT
 from checklib import run_checker
-from runlog import SCHEDULE_REGISTERS, SYNC_REGISTERS, Timeline, build_sessions
+from runlog import Timeline, build_sessions
+from shadow import FOLLOWED_REGISTERS
 
 
 def describe_mismatch(layout, kind, expected, observed):
@@ -27,7 +28,7 @@ def describe_mismatch(layout, kind, expected, observed):
 
 
 def check(run, options, tally):
-    run.require_fixed_registers(SCHEDULE_REGISTERS + SYNC_REGISTERS)
+    run.require_fixed_registers(FOLLOWED_REGISTERS)
     layout = run.layout
     sessions, stray = build_sessions(run)
     if not run.writes:

@@ -9,6 +9,7 @@ from estimation import (Estimation, FieldLayout, coarse_writes_by_period, interp
                         period_bounds, with_reset_value)
 from motion import field_from_words, field_words
 from runlog import Timeline, build_sessions
+from shadow import FOLLOWED_REGISTERS
 
 MISMATCH_REPORT = 4
 READY_MARGIN = 64
@@ -41,7 +42,7 @@ def compare_pass(tally, label, writes, slot, expected, geometry):
 
 
 def check(run, options, tally):
-    run.require_fixed_registers()
+    run.require_fixed_registers(FOLLOWED_REGISTERS)
     sessions, _ = build_sessions(run)
     timeline = Timeline(run, sessions)
     for problem in timeline.problems:

@@ -4,8 +4,8 @@
 
 from checklib import run_checker
 from estimation import COARSE_READ_CLIENT, FieldLayout
-from runlog import (SCHEDULE_REGISTERS, SYNC_REGISTERS, Timeline, build_sessions,
-                    last_capture)
+from runlog import Timeline, build_sessions, last_capture
+from shadow import FOLLOWED_REGISTERS
 
 # A frame is certainly in flight from its scheduling deadline after S(n-1)
 # to a little before S(n+1), when its last group can already be drained.
@@ -25,7 +25,7 @@ def read_bursts(run):
 
 
 def check(run, options, tally):
-    run.require_fixed_registers(SCHEDULE_REGISTERS + SYNC_REGISTERS)
+    run.require_fixed_registers(FOLLOWED_REGISTERS)
     layout = run.layout
     sessions, _ = build_sessions(run)
     timeline = Timeline(run, sessions)

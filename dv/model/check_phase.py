@@ -8,11 +8,10 @@ from dataclasses import replace
 
 from cadence import detect, film_time, source_differences
 from checklib import run_checker
-from runlog import (SCHEDULE_REGISTERS, SYNC_REGISTERS, RunError, Timeline, build_sessions,
-                    STAMP_SYNC_MAX)
+from runlog import RunError, Timeline, build_sessions, STAMP_SYNC_MAX
 from schedule import (Source, at_or_before, descriptor_differences, expected_length,
                       schedule_frame, signed_time, source_instant, step_divisor, wrap_time)
-from shadow import ShadowError, ShadowHistory
+from shadow import FOLLOWED_REGISTERS, SCHEDULE_REGISTERS, ShadowError, ShadowHistory
 
 # Listing and scheduling delays cannot be seen at the ports. A frame counts as
 # listed when its last write response came LIST_SLACK cycles before the
@@ -174,7 +173,7 @@ def describe(expected, observed, names):
 # Checks
 # ============================================================================
 def check(run, options, tally):
-    run.require_fixed_registers(SCHEDULE_REGISTERS + SYNC_REGISTERS)
+    run.require_fixed_registers(FOLLOWED_REGISTERS)
     registers = run.registers
     try:
         history = ShadowHistory.from_run(run)
@@ -229,7 +228,7 @@ def check(run, options, tally):
             # registers made active at S(n - 1)
             values = fixed
             if history is not None:
-                active = history.schedule_registers(seq)
+                active = history.schedule_registers(seq, epoch)
                 if active is None:
                     tally.fail(f"{label}: S({seq - 1}) is not known, so its registers are not")
                     continue
@@ -315,7 +314,7 @@ def check(run, options, tally):
             # descriptor, or a copy made at the wrong frame start goes unseen.
             if history is not None:
                 for kind, frame in (("late", seq - 1), ("early", seq + 1)):
-                    other = history.schedule_registers(frame) if frame >= 1 else None
+                    other = history.schedule_registers(frame, epoch) if frame >= 1 else None
                     if other is None or schedule_values(other) == values:
                         continue
                     slips[kind][0] += 1
@@ -337,7 +336,9 @@ def check(run, options, tally):
 
     tally.note(f"{kinds['black']} black, {kinds['copy']} copy and "
                f"{kinds['interpolated']} interpolated frames")
-    if history is not None:
+    schedule_written = history is not None and any(
+        write.name in SCHEDULE_REGISTERS for write in history.writes)
+    if schedule_written:
         for kind, (frames, seen) in slips.items():
             tally.note(f"{seen} of {frames} frames next to a register change would show a "
                        f"copy made one frame {kind}")
@@ -345,6 +346,7 @@ def check(run, options, tally):
                         f"{seen} frames tell a copy made one frame {kind} from the right one, "
                         f"at least {slip_minimum} needed")
 
+    if history is not None:
         # Writes in the copy cycle and in the cycle after it
         boundaries = ((0, "in the copy cycle"), (1, "one cycle after the copy"))
         for offset, when in boundaries if boundary_minimum else ():

@@ -9,6 +9,7 @@ from estimation import Estimation, interpolated, period_bounds, with_reset_value
 from interp import expected_output
 from runlog import Timeline, build_sessions, last_capture
 from schedule import signed_time
+from shadow import FOLLOWED_REGISTERS
 from video import BLACK_CHROMA, BLACK_LUMA, black_frame
 
 MISMATCH_REPORT = 5
@@ -70,7 +71,7 @@ def find_frame(run, timeline, cycle):
 
 
 def check(run, options, tally):
-    run.require_fixed_registers()
+    run.require_fixed_registers(FOLLOWED_REGISTERS)
     sessions, _ = build_sessions(run)
     timeline = Timeline(run, sessions)
     for problem in timeline.problems:

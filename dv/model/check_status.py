@@ -8,6 +8,7 @@ from cadence import run_handovers, status_word
 from checklib import run_checker
 from estimation import Estimation, interpolated
 from runlog import RunError, Timeline, build_sessions
+from shadow import FOLLOWED_REGISTERS
 
 STATUS_NAMES = ("GLOBAL_VEC", "CAD_STATUS", "LOCK_STATUS", "LOCK_ERROR", "FRAME_UNREL",
                 "FRAME_PREV", "FRAME_NEXT", "FRAME_FADE")
@@ -228,7 +229,7 @@ def check_cadence(run, tally, lines, cadence):
 
 
 def check(run, options, tally):
-    run.require_fixed_registers()
+    run.require_fixed_registers(FOLLOWED_REGISTERS)
     lines = read_status(run)
     if not options.no_motion:
         check_motion(run, tally, lines)

@@ -10,6 +10,7 @@ from capture import QUARTER_LINE_BYTES
 from interp import Motion
 from motion import COARSE_PENALTY_RESET, MotionConfig, coarse_estimate, global_vector, motion
 from runlog import RunError, last_capture
+from shadow import ShadowError, ShadowHistory
 
 FIELD_SLOT_PAGES = 68
 FIELD_ROW_BYTES = 1024
@@ -186,6 +187,23 @@ class Estimation:
         self.frames = {}
         self._quarters = {}
 
+        # Registers written during the run apply frame by frame, unless the
+        # caller fixes them.
+        self.history = None
+        if registers is None:
+            try:
+                self.history = ShadowHistory.from_run(run)
+            except ShadowError as error:
+                raise RunError(str(error)) from error
+
+    def config_of(self, epoch, frame):
+        """Motion settings made active at S(frame), or None when that frame
+        start is not known."""
+        if self.history is None:
+            return self.config
+        active = self.history.active_after(frame, epoch)
+        return None if active is None else MotionConfig.from_registers(active)
+
     def quarter_of(self, epoch, buffer, frame, cycle):
         key = (epoch, buffer, frame)
         if key in self._quarters:
@@ -212,9 +230,8 @@ class Estimation:
         clip = self.run.clip
         return clip[self.run.sources[source].clip_frame % len(clip)].luma
 
-    def estimate(self, epoch, record, bad):
+    def estimate(self, epoch, record, bad, cfg):
         d = record.descriptor
-        cfg = self.config
         qa = self.quarter_of(epoch, d.buffer_a, d.frame_a, record.cycle)
         qb = self.quarter_of(epoch, d.buffer_b, d.frame_b, record.cycle)
         return coarse_estimate(qa, qb, d.k, cfg.search_x, cfg.search_y, cfg.thresh,
@@ -243,7 +260,12 @@ class Estimation:
                 if interpolated(d) and not d.estimator_late:
                     bad = coarse_read_errors(self.run, self.timeline, epoch, seq - 1,
                                              (d.buffer_a, d.buffer_b))
-                    frame.estimated = self.estimate(epoch, record, bad)
+                    cfg = self.config_of(epoch, seq - 1)
+                    if cfg is None:
+                        self.problems.append(f"epoch {epoch} seq {seq}: S({seq - 1}) is not "
+                                             f"known, so the field's registers are not")
+                        break
+                    frame.estimated = self.estimate(epoch, record, bad, cfg)
                     frame.slot = 1 if self.prev_slot in (None, 2) else 2
                     frame.ready = True
                     self.prev_final = frame.estimated["final"]
@@ -261,9 +283,14 @@ class Estimation:
 
     def add_motion(self, epoch, frame, d):
         width, height = self.run.width, self.run.height
+        cfg = self.config_of(epoch, frame.seq)
+        if cfg is None:
+            self.problems.append(f"epoch {epoch} seq {frame.seq}: S({frame.seq}) is not known, "
+                                 f"so the registers of its motion are not")
+            return
         luma_a = self.luma_of(epoch, d.frame_a)
         luma_b = self.luma_of(epoch, d.frame_b)
-        vectors, fetch, fade = motion(luma_a, luma_b, d.k, frame.field_used, self.config)
+        vectors, fetch, fade = motion(luma_a, luma_b, d.k, frame.field_used, cfg)
         frame.motion = Motion(width, height, vectors[..., 0], vectors[..., 1], fetch, fade)
         frame.counts = {"prev": int((fetch == 1).sum()), "next": int((fetch == 2).sum()),
                         "fade": int((fade > 0).sum())}

@@ -15,8 +15,8 @@ from estimation import FieldLayout, interpolated
 from interp import Motion, expected_output
 from motion import MotionConfig, coarse_estimate, field_words, motion
 from schedule import (Descriptor, OwnershipTrace, Source, expected_length,
-                      schedule_frame, source_instant, step_divisor, with_times,
-                      frame_is_older)
+                      schedule_frame, signed_time, source_instant, step_divisor, with_times,
+                      frame_is_older, wrap_time)
 from shadow import CTRL_ENABLE, CTRL_HOLD
 from video import Frame, write_clip
 
@@ -29,6 +29,9 @@ POLL_DELAY = (30, 5, 60)
 RETIRE_DELAY = (40, -60, 60)
 FREE_DELAY = (20, 1, 100)
 RESPONSE_JITTER = (0, 0, 64)
+VRR_QUEUE_DEPTH = 16
+VRR_LIST_LEAD = 64
+INPUT_LOSS_STARTS = 8
 
 
 # ============================================================================
@@ -74,6 +77,13 @@ class PipelineConfig:
     def out_frame_cycles(self):
         return self.registers["V_TOTAL"] * self.out_line_cycles()
 
+    def vrr_limits(self):
+        """(V_MIN, V_MAX) under variable refresh, otherwise None."""
+        if not self.registers.get("SERVO_CTRL", 0) & 0x2:
+            return None
+        limits = self.registers.get("VRR_LIMITS", 0)
+        return limits & 0xFFF, limits >> 16 & 0xFFF
+
 
 @dataclass
 class PipelineResult:
@@ -88,6 +98,8 @@ class PipelineResult:
     trace_errors: list = field(default_factory=list)
     captured: dict = field(default_factory=dict)
     resets: list = field(default_factory=list)
+    totals: dict = field(default_factory=dict)
+    inserted: list = field(default_factory=list)
 
 
 # ============================================================================
@@ -132,6 +144,9 @@ class Pipeline:
             self.detector = Detector(registers.get("CAD_THRESH", 0),
                                      registers.get("CAD_CTRL", 4) & 0xF)
         self.previous_stamp = None
+        self.targets = []
+        self.starts = {}
+        self.unlisted_starts = 0
 
     def delay(self, setting):
         fixed, lowest, highest = setting
@@ -149,7 +164,13 @@ class Pipeline:
         self.order += 1
 
     def start_cycle(self, seq):
+        if seq in self.starts:
+            return self.starts[seq]
         return self.enable_cycle + 8 + int(seq * self.config.out_frame_cycles())
+
+    def line_period_64(self, cycle):
+        window_done = self.start_cycle(0) + 64 * self.config.out_line_cycles()
+        return int(64 * self.config.out_line_cycles()) if cycle >= window_done else 0
 
     def timebase(self, cycle):
         return cycle - self.reset_release - SYNC_CYCLES
@@ -181,8 +202,7 @@ class Pipeline:
         if config.core_reset is not None:
             self.post_in(None, config.core_reset[0], "core_reset", *config.core_reset[1:])
 
-        for seq in range(config.output_frames):
-            self.post(self.start_cycle(seq), "frame_start", seq)
+        self.post_frames(config.output_frames)
 
         while self.events:
             cycle, _, generation, kind, arguments = heapq.heappop(self.events)
@@ -199,8 +219,51 @@ class Pipeline:
         self.result.outputs = [o for o in self.result.outputs if o[0] + period < cycle]
         self.reset_release = release
         self.enable_cycle = enable
-        for seq in range(output_frames):
+        self.post_frames(output_frames)
+
+    def post_frames(self, count):
+        """Every frame start at once at a fixed total, or under variable
+        refresh only the first, each frame start posting the next."""
+        self.output_limit = count
+        if self.config.vrr_limits() is not None:
+            self.post(self.start_cycle(0), "frame_start", 0)
+            return
+        for seq in range(count):
             self.post(self.start_cycle(seq), "frame_start", seq)
+
+    def commanded_total(self, seq, cycle):
+        """V(seq) by the rules of variable refresh, decided when S(seq)
+        arrives, from the prediction S(seq - 1) + E(seq - 1)."""
+        v_min, v_max = self.config.vrr_limits()
+        p64 = self.line_period_64(cycle)
+        self.unlisted_starts += 1
+        descriptor = self.scheduled.get(seq)
+        if seq == 0 or p64 == 0 or descriptor is None or descriptor.length == 0:
+            return v_max
+        predicted = wrap_time(descriptor.start + descriptor.length)
+        queue = [target for listed, target in self.targets if listed + VRR_LIST_LEAD <= cycle]
+        if not queue:
+            self.insert(cycle, seq)
+            return v_max
+        e_min = (v_min * p64) >> 6
+        e_max = (v_max * p64) >> 6
+        distance = signed_time(queue[0] - predicted)
+        if distance <= e_min:
+            gone = {target for target in queue if signed_time(target - predicted) <= e_min}
+            self.targets = [entry for entry in self.targets if entry[1] not in gone]
+            return v_min
+        if distance <= e_max:
+            self.targets.remove(next(entry for entry in self.targets if entry[1] == queue[0]))
+            lines = (128 * distance + p64) // (2 * p64)
+            return min(max(lines, v_min), v_max)
+        self.insert(cycle, seq)
+        return v_max
+
+    def insert(self, cycle, seq):
+        """VRR_INSERT counts a frame at V_MAX, except from the eighth frame
+        start without a listed source frame on."""
+        if self.unlisted_starts < INPUT_LOSS_STARTS:
+            self.result.inserted.append((cycle, seq))
 
     # capture
     def on_sof(self, cycle, source, sof_ps):
@@ -282,6 +345,10 @@ class Pipeline:
         self.buffer_state[source.buffer] = "LISTED"
         self.listed.append(source)
         self.result.captured[source.frame] = source_index
+        if self.config.vrr_limits() is not None and len(self.targets) < VRR_QUEUE_DEPTH:
+            latency = self.config.registers["SEQ_LATENCY"]
+            self.targets.append((cycle, wrap_time(stamp + latency)))
+        self.unlisted_starts = 0
 
     def on_discard_repeat(self, cycle, buffer):
         self.check(self.trace.discard(buffer), cycle)
@@ -291,7 +358,16 @@ class Pipeline:
     def on_frame_start(self, cycle, seq):
         config = self.config
         start = self.timebase(cycle)
+        field_registers = dict(self.active)
         self.shadow_copy(start)
+        self.starts[seq] = cycle
+        total = self.active["V_TOTAL"]
+        if config.vrr_limits() is not None:
+            total = self.commanded_total(seq, cycle)
+            if seq + 1 < self.output_limit:
+                self.starts[seq + 1] = cycle + int(total * config.out_line_cycles())
+                self.post(self.starts[seq + 1], "frame_start", seq + 1)
+        self.result.totals[seq] = total
         if seq == 0:
             descriptor = Descriptor(seq=0)
         else:
@@ -299,18 +375,16 @@ class Pipeline:
         self.result.descriptors.append(descriptor)
         read_cycle = cycle + self.delay(POLL_DELAY)
         self.result.desc_reads.append((read_cycle * config.clk_core_ps, read_cycle, descriptor))
-        self.post(self.start_cycle(seq + 1) + self.delay(RETIRE_DELAY), "retire", seq)
+        self.post(cycle + int(total * config.out_line_cycles()) + self.delay(RETIRE_DELAY),
+                  "retire", seq)
         self.post(cycle + self.delay(SCHEDULE_DELAY), "schedule", seq + 1, start,
                   dict(self.active))
-        self.add_output(cycle, descriptor)
+        self.add_output(cycle, descriptor, field_registers, total)
 
     def on_schedule(self, cycle, seq, start, registers):
-        config = self.config
-        line_period_64 = int(64 * config.out_line_cycles())
-        window_done = self.start_cycle(0) + 64 * config.out_line_cycles()
-        if cycle < window_done:
-            line_period_64 = 0
-        length = expected_length(registers["V_TOTAL"], line_period_64)
+        line_period_64 = self.line_period_64(cycle)
+        length = expected_length(self.result.totals.get(seq - 1, registers["V_TOTAL"]),
+                                 line_period_64)
         instant = source_instant(start, length, registers["SEQ_LATENCY"])
         previous = self.scheduled.get(seq - 1)
         descriptor = schedule_frame(instant, self.listed, previous,
@@ -358,7 +432,7 @@ class Pipeline:
         self.check(self.trace.free(buffer), cycle)
         self.buffer_state[buffer] = "FREE"
 
-    def add_output(self, cycle, descriptor):
+    def add_output(self, cycle, descriptor, field_registers, total):
         config = self.config
         frame_a = frame_b = None
         if descriptor.has_a:
@@ -367,10 +441,10 @@ class Pipeline:
             frame_b = config.clip[self.result.captured[descriptor.frame_b] % len(config.clip)]
         frame_motion = None
         if interpolated(descriptor):
-            frame_motion = self.estimate(cycle, descriptor, frame_a, frame_b)
+            frame_motion = self.estimate(cycle, descriptor, frame_a, frame_b, field_registers)
         picture = expected_output(descriptor, frame_a, frame_b, config.width, config.height,
                                   frame_motion)
-        blank_lines = config.registers["V_TOTAL"] - config.height
+        blank_lines = total - config.height
         first_de_ps = cycle * config.clk_core_ps + blank_lines * (
             config.registers["H_TOTAL"] // 4) * config.clk_out_ps
         self.result.outputs.append((cycle, first_de_ps, picture))
@@ -390,11 +464,12 @@ class Pipeline:
 
 
     # motion
-    def estimate(self, cycle, descriptor, frame_a, frame_b):
+    def estimate(self, cycle, descriptor, frame_a, frame_b, field_registers):
         """Field of an interpolated frame, written in the period before its
-        frame start, and the motion that the frame is shown with."""
+        frame start with the registers active then, and the motion that the
+        frame is shown with, which takes the registers of its own start."""
         config = self.config
-        settings = MotionConfig.from_registers(config.registers)
+        settings = MotionConfig.from_registers(field_registers)
         result = coarse_estimate(quarter_copy(frame_a), quarter_copy(frame_b), descriptor.k,
                                  settings.search_x, settings.search_y, settings.thresh,
                                  settings.penalty, settings.seed, self.prev_final,
@@ -412,7 +487,7 @@ class Pipeline:
         self.prev_final = result["final"]
         self.prev_slot = slot
         vectors, fetch, fade = motion(frame_a.luma, frame_b.luma, descriptor.k,
-                                      result["final"], settings)
+                                      result["final"], MotionConfig.from_registers(self.active))
         return Motion(config.width, config.height, vectors[..., 0], vectors[..., 1],
                       fetch, fade)
 
@@ -462,6 +537,15 @@ def write_run(directory, result, test="model"):
                          // config.clk_core_ps)
         for name in ("UNDERFLOW", "HARD_UNDERFLOW", "LATE_WRITE"):
             handle.write(f"count_{name} {read_cycle} 0\n")
+        if config.vrr_limits() is not None:
+            # VRR_INSERT at the end and in the middle of the fourth frame
+            # from the end, with the frame then shown
+            handle.write(f"count_VRR_INSERT {read_cycle} {len(result.inserted)}\n")
+            shown = len(result.outputs) - 4
+            middle = result.outputs[shown][0] + int(
+                result.totals[shown] * config.out_line_cycles() / 2)
+            count = sum(1 for _, seq in result.inserted if seq <= shown)
+            handle.write(f"vrr_insert {middle} {shown} {count}\n")
         for cycle, name, value in config.register_writes:
             handle.write(f"reg_write {cycle} {name} {value:08x}\n")
 
@@ -503,9 +587,12 @@ def write_run(directory, result, test="model"):
 
     with open(join(directory, "out_frames.log"), "w") as handle:
         handle.write("# index first_de_cycle first_de_ps vtotal complete timing_errors\n")
+        # A panel frame runs from its first DE to the next, over the blanking
+        # of the raster frame after it.
         for index, (_, first_de_ps, _) in enumerate(result.outputs):
+            total = result.totals.get(index + 1, config.registers["V_TOTAL"])
             handle.write(f"{index} {int(first_de_ps // config.clk_out_ps)} {int(first_de_ps)} "
-                         f"{config.registers['V_TOTAL']} 1 0\n")
+                         f"{total} 1 0\n")
     write_clip(join(directory, "out_frames.yuv"), [picture for _, _, picture in result.outputs])
 
 

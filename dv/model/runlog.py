@@ -8,10 +8,9 @@ from dataclasses import dataclass, field
 from cadence import run_handovers
 from capture import Layout
 from schedule import Descriptor, wrap_time
+from shadow import inert_registers
 from video import read_clip
 
-SCHEDULE_REGISTERS = ("SEQ_LATENCY", "SEQ_CTRL", "CUT_THRESH")
-SYNC_REGISTERS = ("H_SYNC", "V_SYNC", "SYNC_POL")
 SHADOWED_REGISTERS = ("PIC_SIZE", "NUM_BUF", "FB_BASE", "FB_STRIDE", "QTR_BASE",
                       "QTR_STRIDE", "SEQ_LATENCY", "SEQ_CTRL", "CUT_THRESH",
                       "H_TOTAL", "V_TOTAL")
@@ -128,6 +127,7 @@ class Run:
         self.info = {}
         self.registers = {}
         self.register_writes = []
+        self.enable_restarts = []
         self._read_info()
         self.width = int(self.info["width"])
         self.height = int(self.info["height"])
@@ -154,6 +154,8 @@ class Run:
         for _, words in _lines(self.path("run_info.txt")):
             if words[0] == "reg_write":
                 self.register_writes.append(tuple(words[1:]))
+            elif words[0] == "enable_set" and len(words) == 2:
+                self.enable_restarts.append(int(words[1]))
             elif words[0].startswith("reg_") and len(words) == 2:
                 self.registers[words[0][4:]] = int(words[1], 16)
             elif len(words) >= 2:
@@ -169,6 +171,9 @@ class Run:
     def require_fixed_registers(self, followed=()):
         """Stops a checker that would judge a run with a register it does
         not follow written after the enable."""
+        writes = [(int(w[0]), w[1], int(w[2], 16)) for w in self.register_writes
+                  if len(w) == 3]
+        followed = tuple(followed) + inert_registers(self.registers, writes)
         changed = [w for w in self.register_writes
                    if len(w) >= 2 and w[1] != "CTRL" and w[1] not in followed]
         if changed:
@@ -289,7 +294,10 @@ class Run:
         return self._resets
 
     def epoch_of(self, cycle):
-        return sum(1 for reset in self.resets if reset <= cycle)
+        """Core resets and enable restarts before a cycle. Output frame
+        numbers start again at both."""
+        return (sum(1 for reset in self.resets if reset <= cycle)
+                + sum(1 for restart in self.enable_restarts if restart <= cycle))
 
     # descriptors
     @property

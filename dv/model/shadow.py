@@ -8,6 +8,19 @@ from schedule import signed_time
 
 CTRL_ENABLE = 0x1
 CTRL_HOLD = 0x4
+CTRL_FILM = 0x8
+
+# Registers whose active values the checkers apply frame by frame
+SCHEDULE_REGISTERS = ("SEQ_LATENCY", "SEQ_CTRL", "CUT_THRESH")
+SYNC_REGISTERS = ("H_SYNC", "V_SYNC", "SYNC_POL")
+MOTION_REGISTERS = ("SEARCH", "COARSE_CTRL", "COARSE_SEED", "COARSE_PENALTY", "REFINE_CTRL",
+                    "OCC_CTRL", "FADE_CTRL")
+TIMING_REGISTERS = ("RESCUE",)
+FOLLOWED_REGISTERS = SCHEDULE_REGISTERS + SYNC_REGISTERS + MOTION_REGISTERS + TIMING_REGISTERS
+
+# Registers of a unit that is off for the whole run, which then have no effect
+CADENCE_REGISTERS = ("CAD_CTRL", "CAD_THRESH")
+SERVO_REGISTERS = ("SERVO_GAIN", "SERVO_OFFSET", "LOCK_THRESH", "VRR_LIMITS")
 
 
 class ShadowError(Exception):
@@ -28,82 +41,137 @@ class Copy:
     stamp: int
     made: bool
     active: dict
+    epoch: int = 0
+
+
+def inert_registers(initial, writes):
+    """Registers that cannot change the run because their unit stays off.
+    The cadence detector needs CTRL.FILM and the servo or variable refresh
+    needs SERVO_CTRL, in the values before the enable and in every write."""
+    values = {name: [initial.get(name, 0)] for name in ("CTRL", "SERVO_CTRL")}
+    for _, name, value in writes:
+        if name in values:
+            values[name].append(value)
+    inert = ()
+    if not any(value & CTRL_FILM for value in values["CTRL"]):
+        inert += CADENCE_REGISTERS
+    if not any(value & 0x3 for value in values["SERVO_CTRL"]):
+        inert += SERVO_REGISTERS
+    return inert
 
 
 # ============================================================================
 # Register history
 # ============================================================================
 class ShadowHistory:
-    """Active values after every output frame start whose stamp a later
-    descriptor reports. Writes are placed in the core timebase by the
-    cycle that the core reset releases, so a write in the copy cycle itself
-    can be told from one in the cycle after."""
+    """Active values after every output frame start whose stamp is known.
+    Writes are placed in the core timebase by the cycle that the core reset
+    releases, so a write in the copy cycle itself can be told from one in
+    the cycle after. stamps maps (epoch, frame) to S(frame) of each enable
+    epoch, and restarts holds the timebase cycles at which CTRL.ENABLE was
+    set again. While the active CTRL.ENABLE is low the active copy follows
+    every write."""
 
-    def __init__(self, enable_values, timebase_zero, writes, stamps):
+    def __init__(self, enable_values, timebase_zero, writes, stamps, restarts=(),
+                 estimated=()):
         self.timebase_zero = timebase_zero
         self.writes = sorted((Write(cycle - 1 - timebase_zero, name, value)
                               for cycle, name, value in writes), key=lambda w: w.cycle)
+        stamps = {(key if isinstance(key, tuple) else (0, key)): stamp
+                  for key, stamp in stamps.items()}
         self.copies = {}
-        shadow = dict(enable_values)
-        active = dict(enable_values)
-        pending = list(self.writes)
-        last_stamp = None
-        for frame in sorted(stamps):
-            stamp = stamps[frame]
-            if last_stamp is not None and signed_time(stamp - last_stamp) <= 0:
-                raise ShadowError(f"S({frame}) {stamp:#x} does not follow {last_stamp:#x}")
-            last_stamp = stamp
+        self.estimated = set(estimated)
+        self.shadow = dict(enable_values)
+        self.active = dict(enable_values)
+        self.pending = list(self.writes)
+        restarts = sorted(restarts)
+        last = None
+        for key in sorted(stamps):
+            epoch, frame = key
+            stamp = stamps[key]
+            if last is not None and signed_time(stamp - last[1]) <= 0:
+                raise ShadowError(f"S({frame}) of epoch {epoch} {stamp:#x} does not follow "
+                                  f"{last[1]:#x}")
+
+            # Enable set again before the first copy of a later epoch
+            if last is not None and epoch != last[0]:
+                while restarts and signed_time(restarts[0] - stamp) < 0:
+                    self.apply_until(restarts.pop(0))
+                    self.active = dict(self.shadow)
+            last = (epoch, stamp)
 
             # Writes up to and including the copy cycle
-            while pending and pending[0].cycle <= stamp:
-                write = pending.pop(0)
-                if not active.get("CTRL", 0) & CTRL_ENABLE and write.name != "CTRL":
-                    raise ShadowError(f"{write.name} written at {write.cycle} while the "
-                                      "active CTRL.ENABLE is low")
-                shadow[write.name] = write.value
-
-            made = not shadow.get("CTRL", 0) & CTRL_HOLD
+            self.apply_until(stamp)
+            made = not self.shadow.get("CTRL", 0) & CTRL_HOLD
             if made:
-                active = dict(shadow)
-            self.copies[frame] = Copy(frame, stamp, made, dict(active))
+                self.active = dict(self.shadow)
+            self.copies[key] = Copy(frame, stamp, made, dict(self.active), epoch)
+
+    def apply_until(self, cycle):
+        while self.pending and signed_time(self.pending[0].cycle - cycle) <= 0:
+            write = self.pending.pop(0)
+            self.shadow[write.name] = write.value
+            if not self.active.get("CTRL", 0) & CTRL_ENABLE:
+                self.active = dict(self.shadow)
 
     @classmethod
-    def from_run(cls, run):
-        """History of a run with one core-reset epoch, or None when no
-        shadowed register was written after the enable and CTRL.HOLD was
-        never set."""
+    def from_run(cls, run, followed=None):
+        """History of a run without core resets, or None when no register
+        was written after the enable and CTRL.HOLD was never set. The last
+        logged frame starts where its own descriptor predicts."""
         writes = [(int(cycle), name, int(value, 16)) for cycle, name, value in
                   run.register_writes]
         if not any(name != "CTRL" or value & CTRL_HOLD for _, name, value in writes):
-            return None
+            if not run.enable_restarts:
+                return None
         if run.resets:
             raise ShadowError("register writes across a core reset are not followed")
         if "timebase_zero" not in run.info:
             raise ShadowError("run_info.txt has no timebase_zero")
+        zero = int(run.info["timebase_zero"].split()[-1])
         stamps = {}
-        for record in run.descriptors:
-            if record.descriptor.seq >= 1:
-                stamps[record.descriptor.seq - 1] = record.descriptor.start
+        estimated = []
+        for epoch, records in run.epochs().items():
+            for seq, record in records.items():
+                if seq >= 1:
+                    stamps[(epoch, seq - 1)] = record.descriptor.start
+            last = max(records)
+            if last >= 1 and (epoch, last) not in stamps:
+                d = records[last].descriptor
+                stamps[(epoch, last)] = (d.start + d.length) & ((1 << 48) - 1)
+                estimated.append((epoch, last))
         if not stamps:
             raise ShadowError("no descriptor reports a frame start")
-        return cls(run.registers, int(run.info["timebase_zero"].split()[-1]), writes, stamps)
+        restarts = [cycle - 1 - zero for cycle in run.enable_restarts]
+        return cls(run.registers, zero, writes, stamps, restarts, estimated)
 
-    def active_after(self, frame):
+    def active_after(self, frame, epoch=0):
         """Active values from the copy at S(frame), or None when S(frame)
         is not known."""
-        copy = self.copies.get(frame)
+        copy = self.copies.get((epoch, frame))
         return None if copy is None else copy.active
 
-    def schedule_registers(self, seq):
+    def schedule_registers(self, seq, epoch=0):
         """Values that the schedule of frame seq used, those made active at
         S(seq - 1)."""
-        return self.active_after(seq - 1)
+        return self.active_after(seq - 1, epoch)
+
+    def field_registers(self, seq, epoch=0):
+        """Values of the coarse estimate of frame seq, which runs in the
+        period of frame seq - 1."""
+        return self.active_after(seq - 1, epoch)
+
+    def motion_registers(self, seq, epoch=0):
+        """Values that the refinement and the occlusion unit take at S(seq)."""
+        return self.active_after(seq, epoch)
 
     def boundary_writes(self, offset):
         """Writes that completed offset cycles after a copy cycle, as
-        (frame, write) pairs."""
+        (frame, write) pairs. Copies at an estimated stamp are left out."""
         found = []
-        for frame, copy in sorted(self.copies.items()):
-            found += [(frame, write) for write in self.writes
+        for key, copy in sorted(self.copies.items()):
+            if key in self.estimated:
+                continue
+            found += [(copy.frame, write) for write in self.writes
                       if write.cycle == copy.stamp + offset]
         return found
