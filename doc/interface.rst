@@ -1160,6 +1160,11 @@ The oldest target has ``D <= Emax``        ``floor((128 * D + P64) / (2 * P64))`
 Otherwise                                  ``V_MAX``, and ``VRR_INSERT`` is counted
 =========================================  ==================================================
 
+``VRR_INSERT`` is counted in the cycle in which the release of the inserted
+frame is sent. A read that comes more than 8 core cycles after a frame start
+arrives and before the next one therefore counts every frame up to the one
+that ``DESC_SEQ`` reports.
+
 A target listed at least 64 core cycles before S(n) arrives in the core is
 considered for frame n. One listed later is considered for frame n or waits
 for frame n+1. With the rounding of the rule, a frame start that follows a

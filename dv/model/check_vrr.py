@@ -12,8 +12,7 @@ from runlog import RunError, Timeline, build_sessions
 from schedule import signed_time
 
 QUEUE_DEPTH = 16
-# A frame start close to the read of VRR_INSERT may be counted or not.
-READ_SLACK = 64
+INPUT_LOSS_STARTS = 8
 
 
 class Target:
@@ -91,14 +90,15 @@ def check(run, options, tally):
     p64_nominal = round(64 * line_cycles)
     queue = []
     waiting = list(targets)
-    inserts_low = inserts_high = 0
     inserted_interpolated = 0
     checked = 0
-    evaluated = []
-    entry = run.info.get("count_VRR_INSERT")
-    if not tally.check(entry is not None, "VRR_INSERT was not logged"):
+    inserts = {}
+    entry = run.info.get("vrr_insert")
+    if not tally.check(entry is not None and len(entry.split()) == 3,
+                       "VRR_INSERT was not read between two frame starts with DESC_SEQ"):
         return
-    read_cycle, counted = (int(word) for word in entry.split())
+    read_cycle, shown, counted = (int(word) for word in entry.split())
+    unlisted = 0
 
     for seq in sorted(starts):
         if seq + 1 not in starts:
@@ -112,8 +112,17 @@ def check(run, options, tally):
         # near it may be considered or wait for the next frame.
         while waiting and signed_time(waiting[0].listed - (start - LIST_SLACK)) < 0:
             queue.append(waiting.pop(0))
+            unlisted = 0
         queue = queue[:QUEUE_DEPTH]
         maybe = [t for t in waiting if signed_time(t.listed - (start + LIST_SLACK)) <= 0]
+
+        # Frame starts without a listed source frame. The eighth counts
+        # INPUT_LOSS, and the specification leaves open whether its own
+        # frame still counts VRR_INSERT.
+        unlisted = 0 if maybe else unlisted + (seq > 0)
+        lost = {unlisted > INPUT_LOSS_STARTS}
+        if unlisted == INPUT_LOSS_STARTS:
+            lost = {False, True}
 
         if seq == 0 or seq - 1 not in lengths or lengths[seq - 1] == 0:
             outcomes = {(v_max, False, frozenset())}
@@ -131,13 +140,8 @@ def check(run, options, tally):
                                           f"{sorted({o[0] for o in outcomes})}"):
             continue
         checked += 1
-        evaluated.append(seq)
-        insert_options = {outcome[1] for outcome in matches}
-        decided = start + offset
-        if decided + READ_SLACK < read_cycle:
-            inserts_low += min(insert_options)
-        if decided - READ_SLACK < read_cycle:
-            inserts_high += max(insert_options)
+        insert_options = {outcome[1] and not gone for outcome in matches for gone in lost}
+        inserts[seq] = insert_options
         # The frame that starts after an inserted one lies between two
         # sources and takes the interpolated phase of its own T.
         if True in insert_options and seq + 1 in records \
@@ -150,27 +154,28 @@ def check(run, options, tally):
         queue = [t for t in queue + maybe[:extra] if t.source not in chosen[2]]
         waiting = [t for t in waiting if t not in maybe[:extra]]
 
-    # Frames decided before the read whose length or prediction is not
-    # logged can each have been counted.
-    height_cycles = run.height * line_cycles
-    starts_before = 0
-    for record, _ in run.outputs():
-        first = record.first_de_ps / run.clk_core_ps
-        starts_before += first < read_cycle
-        last_end = first + height_cycles
-    if starts_before and last_end < read_cycle:
-        starts_before += 1
-    unknown = max(starts_before - (max(evaluated) + 1 if evaluated else 0), 0)
-    inserts_high += unknown
-
+    # The read lies between S(shown) and S(shown + 1), more than the
+    # release's 8 cycles after the first, so it counts the frames up to
+    # and including the one shown.
     tally.check(checked > 0, "no frame length could be checked")
-    tally.check(inserts_low <= counted <= inserts_high,
-                f"VRR_INSERT {counted} at core cycle {read_cycle}, the rules give "
-                f"{inserts_low} to {inserts_high}")
-    tally.note(f"{checked} frame lengths follow the rules, VRR_INSERT {counted} "
-               f"(rules {inserts_low} to {inserts_high}, {unknown} frames decided before the "
-               f"read without a logged length), {inserted_interpolated} frames after an "
-               f"inserted one interpolated")
+    missing = [seq for seq in range(1, shown + 1) if seq not in inserts]
+    if not tally.check(not missing, f"VRR_INSERT read while frame {shown} was shown, and the "
+                                    f"length of frames {missing[:4]} is not known"):
+        return
+    start_shown = starts.get(shown)
+    start_next = starts.get(shown + 1)
+    tally.check(start_shown is not None and start_next is not None
+                and start_shown + offset + 8 < read_cycle < start_next + offset,
+                f"VRR_INSERT read at core cycle {read_cycle}, not between S({shown}) and "
+                f"S({shown + 1})")
+    low = sum(min(inserts[seq]) for seq in range(1, shown + 1))
+    high = sum(max(inserts[seq]) for seq in range(1, shown + 1))
+    tally.check(low <= counted <= high,
+                f"VRR_INSERT {counted} while frame {shown} was shown, the rules give "
+                + (f"{low}" if low == high else f"{low} to {high}"))
+    tally.note(f"{checked} frame lengths follow the rules, VRR_INSERT {counted} while frame "
+               f"{shown} was shown (rules {low}" + (f" to {high}" if high != low else "")
+               + f"), {inserted_interpolated} frames after an inserted one interpolated")
     if options.require_inserted:
         tally.check(inserted_interpolated > 0,
                     "no frame after one inserted at V_MAX was interpolated")

@@ -482,10 +482,9 @@ def test_shadow(work):
     result = run_pipeline(config)
     tally.check(not result.trace_errors, f"shadow run: {result.trace_errors[:1]}")
     write_run(directory, result)
-    for name in ("check_capture", "check_phase", "check_ownership"):
+    for name in CHECKERS:
         expect(directory, name, True, "a run with shadowed writes", *(
             ("--boundary", "1", "--slips", "2") if name == "check_phase" else ()))
-    expect(directory, "check_pixels", False, "a run with shadowed writes it does not follow")
 
     def moved(label, index, cycle):
         run_dir = fresh(directory, os.path.join(work, "shadow_" + label))
@@ -507,13 +506,268 @@ def test_shadow(work):
     moved("release_late", 7, exact(15) + 1)
 
 
+# ============================================================================
+# Motion registers written during the run
+# ============================================================================
+def write_log_line(directory, line):
+    edit_lines(os.path.join(directory, "run_info.txt"), lambda lines: lines + [line + "\n"])
+
+
+def test_shadow_motion(work):
+    """Motion registers written in mid-frame, in the copy cycle and under
+    CTRL.HOLD. The field of frame n takes the values made active at S(n-1)
+    and its motion those made active at S(n). Each fault moves or drops one
+    logged write."""
+    directory = os.path.join(work, "shadow_motion")
+    settings = dict(SEQ_LATENCY=12000, SEQ_CTRL=2, H_TOTAL=160, V_TOTAL=40, NUM_BUF=6)
+    config = PipelineConfig(clip=pan_clip(128, 32, 6, 4, 2, seed=41),
+                            registers=array_registers(128, 32, **settings),
+                            source_frames=16, output_frames=26, in_htotal=40, in_vtotal=42)
+    probe = Pipeline(config)
+    half = int(config.out_frame_cycles() / 2)
+
+    def mid(seq):
+        return probe.start_cycle(seq) - half
+
+    def exact(seq):
+        return probe.start_cycle(seq) + 1
+
+    enable, hold = 0x1, 0x5
+    config.register_writes = (
+        (mid(9), "OCC_CTRL", 0x00010001),
+        (mid(11), "OCC_CTRL", 0x1FFF),
+        (exact(15), "COARSE_CTRL", 0x10),
+        (mid(16), "FADE_CTRL", 0),
+        (mid(18), "CTRL", hold),
+        (mid(18), "SEARCH", 0x10),
+        (exact(20), "CTRL", enable),
+        (exact(22) + 1, "REFINE_CTRL", 0x140),
+        (mid(23), "COARSE_SEED", 0x1234567),
+        (mid(23), "COARSE_PENALTY", 0x40202010),
+        (mid(24), "CAD_THRESH", 0x40),
+    )
+    result = run_pipeline(config)
+    tally.check(not result.trace_errors, f"motion shadow run: {result.trace_errors[:1]}")
+    write_run(directory, result)
+    for name in CHECKERS:
+        expect(directory, name, True, "a run with motion registers written")
+
+    def moved(label, index, cycle, checker):
+        run_dir = fresh(directory, os.path.join(work, "shadow_motion_" + label))
+        def change(lines):
+            rows = [i for i, line in enumerate(lines) if line.startswith("reg_write")]
+            words = lines[rows[index]].split()
+            if cycle is None:
+                del lines[rows[index]]
+            else:
+                lines[rows[index]] = " ".join([words[0], str(cycle)] + words[2:]) + "\n"
+            return lines
+        edit_lines(os.path.join(run_dir, "run_info.txt"), change)
+        expect(run_dir, checker, False, f"a motion register write {label}")
+
+    moved("occlusion_frame_late", 0, mid(10), "check_pixels")
+    moved("coarse_after_copy", 2, exact(15) + 1, "check_fields")
+    moved("fade_frame_early", 3, mid(15), "check_pixels")
+    moved("hold_lost", 4, None, "check_fields")
+    moved("release_late", 6, exact(20) + 1, "check_fields")
+
+    # A register that no checker follows stops every model checker, and one
+    # of an inactive unit stops them once the unit can run.
+    run_dir = fresh(directory, os.path.join(work, "shadow_motion_layout"))
+    write_log_line(run_dir, f"reg_write {mid(20)} NUM_BUF 00000005")
+    for name in ("check_fields", "check_pixels", "check_phase"):
+        expect(run_dir, name, False, "a write of NUM_BUF, which the model does not follow")
+    run_dir = fresh(directory, os.path.join(work, "shadow_motion_film"))
+    write_log_line(run_dir, f"reg_write {mid(21)} CTRL 00000009")
+    expect(run_dir, "check_pixels", False, "CAD_THRESH written with CTRL.FILM set later")
+
+
+# ============================================================================
+# Variable refresh
+# ============================================================================
+def vrr_run(directory, v_max, seed):
+    settings = dict(SEQ_LATENCY=20000, SEQ_CTRL=2, H_TOTAL=160, V_TOTAL=40, NUM_BUF=8,
+                    SERVO_CTRL=2, VRR_LIMITS=36 | v_max << 16)
+    config = PipelineConfig(clip=pan_clip(128, 32, 6, 4, 0, seed=seed),
+                            registers=array_registers(128, 32, **settings),
+                            source_frames=14, output_frames=30, in_htotal=40, in_vtotal=42)
+    result = run_pipeline(config)
+    tally.check(not result.trace_errors, f"variable refresh run: {result.trace_errors[:1]}")
+    write_run(directory, result)
+    return result
+
+
+def info_value(directory, key):
+    with open(os.path.join(directory, "run_info.txt")) as handle:
+        for line in handle:
+            if line.startswith(key + " "):
+                return line.split()[1:]
+    raise AssertionError(f"run_info.txt has no {key}")
+
+
+def replace_info(directory, key, words):
+    edit_lines(os.path.join(directory, "run_info.txt"),
+               lambda lines: [(" ".join([key] + [str(w) for w in words]) + "\n")
+                              if line.startswith(key + " ") else line for line in lines])
+
+
+def test_vrr(work):
+    """Frame lengths between V_MIN and V_MAX by the rules, and VRR_INSERT
+    read between two frame starts."""
+    clean = os.path.join(work, "vrr")
+    result = vrr_run(clean, 70, 37)
+    tally.check(len(result.inserted) >= 4 and 36 in result.totals.values(),
+                f"the variable refresh run inserts {len(result.inserted)} frames")
+    expect(clean, "check_vrr", True, "a variable refresh run", "--require-inserted")
+    for name in CHECKERS:
+        expect(clean, name, True, "a variable refresh run",
+               *(("--vary-vtotal", "34") if name == "check_phase" else ()))
+    aligned = os.path.join(work, "vrr_aligned")
+    vrr_run(aligned, 120, 37)
+    expect(aligned, "check_vrr", True, "a variable refresh run aligned to its sources")
+    expect(aligned, "check_vrr", False, "a run whose inserted frames are all copies",
+           "--require-inserted")
+
+    # frame starts moved, within and beyond the limits
+    run = Run(clean)
+    rows = descriptor_lines(open(os.path.join(clean, "desc.log")).readlines())
+    target = next(i for i, record in enumerate(run.descriptors)
+                  if record.descriptor.seq == 12)
+    line_cycles = 40 * 3367.0 / 2500
+
+    def shift(label, lines):
+        run_dir = fresh(clean, os.path.join(work, "vrr_" + label))
+        def change(text):
+            row = rows[target]
+            words = text[row].split()
+            text[row] = set_field(text[row], 4, f"{int(words[4], 16) + round(lines * line_cycles):x}")
+            return text
+        edit_lines(os.path.join(run_dir, "desc.log"), change)
+        return run_dir
+
+    expect(shift("length", 3), "check_vrr", False, "a frame three lines longer than the rules")
+    expect(shift("beyond", 40), "check_vrr", False, "a frame longer than V_MAX")
+
+    # the count
+    cycle, shown, counted = (int(word) for word in info_value(clean, "vrr_insert"))
+    for label, words in (("count_high", (cycle, shown, counted + 1)),
+                         ("count_low", (cycle, shown, counted - 1)),
+                         ("read_late", (cycle + int(40 * line_cycles), shown, counted)),
+                         ("read_at_start", (run.descriptors[target].cycle - 200, 11, counted)),
+                         ("read_unknown", (cycle, 29, counted))):
+        run_dir = fresh(clean, os.path.join(work, "vrr_" + label))
+        replace_info(run_dir, "vrr_insert", words)
+        expect(run_dir, "check_vrr", False, f"VRR_INSERT {label.replace('_', ' ')}")
+    run_dir = fresh(clean, os.path.join(work, "vrr_count_lost"))
+    edit_lines(os.path.join(run_dir, "run_info.txt"),
+               lambda lines: [line for line in lines if not line.startswith("vrr_insert ")])
+    expect(run_dir, "check_vrr", False, "VRR_INSERT not logged")
+
+    # a run without variable refresh or without descriptors
+    run_dir = fresh(clean, os.path.join(work, "vrr_off"))
+    replace_info(run_dir, "reg_SERVO_CTRL", ["0"])
+    expect(run_dir, "check_vrr", False, "a run with SERVO_CTRL.VRR clear")
+    run_dir = fresh(clean, os.path.join(work, "vrr_no_desc"))
+    os.remove(os.path.join(run_dir, "desc.log"))
+    expect(run_dir, "check_vrr", False, "a variable refresh run without desc.log")
+
+
+# ============================================================================
+# First rows after a copy
+# ============================================================================
+def write_active_stats(directory, names=("TILE_MISS", "TILE_HIT", "CACHE_MISS", "CACHE_FILL",
+                                         "CACHE_PREFETCH", "REFINE_WAIT", "UNDERFLOW")):
+    """Counters at the first and after the last active beat of every raster
+    frame, as the testbench logs them with +ACTIVE_STATS=1."""
+    run = Run(directory)
+    groups = run.width // 4
+    line_groups = run.registers["H_TOTAL"] // 4
+    lines = ["# desc_seq phase first_cycle last_cycle "
+             + " ".join("FRC_EV_" + name for name in names) + "\n"]
+    for record, _ in run.outputs():
+        begin = int(record.first_de_ps // run.clk_core_ps)
+        end = begin + int(((run.height - 1) * line_groups + groups) * run.clk_out_ps
+                          / run.clk_core_ps) + 1
+        zeros = " ".join("0" for _ in names)
+        lines.append(f"{record.index} begin {begin} {begin + 30} {zeros}\n")
+        lines.append(f"{record.index} end {end} {end + 30} {zeros}\n")
+    with open(os.path.join(directory, "active_stats.log"), "w") as handle:
+        handle.writelines(lines)
+
+
+def test_start_window(work):
+    """Tiles of B filled during a copy are not filled again between the next
+    frame start and the first active beat of the interpolated frame."""
+    clean = os.path.join(work, "start_window")
+    baseline(clean, pan_clip(128, 32, 6, 4, 0, seed=43))
+    write_active_stats(clean)
+    expect(clean, "check_start_window", True, "a run whose walks are not repeated")
+
+    run = Run(clean)
+    records = run.epochs()[0]
+    seq = next(seq for seq in sorted(records) if seq >= 2
+               and records[seq].descriptor.has_b and not records[seq].descriptor.copy
+               and records[seq - 1].descriptor.copy)
+    d = records[seq].descriptor
+    latency = int(run.info["dram_latency"])
+    snapshots = {}
+    with open(os.path.join(clean, "active_stats.log")) as handle:
+        for line in handle:
+            words = line.split()
+            if words[0] != "#":
+                snapshots[(int(words[0]), words[1])] = int(words[2])
+    during = (snapshots[(seq - 1, "begin")] + snapshots[(seq - 1, "end")]) // 2
+    after = (snapshots[(seq - 1, "end")] + snapshots[(seq, "begin")]) // 2
+
+    def add_reads(label, entries):
+        run_dir = fresh(clean, os.path.join(work, "start_window_" + label))
+        extra = [f"R {cycle + latency} 03 {address:010x} 0 1 {'00' * 32}\n"
+                 for cycle, address in entries]
+        edit_lines(os.path.join(run_dir, "axi_rd.log"),
+                   lambda lines: sorted(lines + extra, key=lambda line: int(line.split()[1])))
+        return run_dir
+
+    tile = run.layout.tile_address(d.buffer_b, 2, 1)
+    run_dir = add_reads("again", [(during, tile), (after, tile)])
+    expect(run_dir, "check_start_window", False, "a tile of B walked in the copy and filled "
+                                                 "again after the frame start")
+    other = run.layout.tile_address(d.buffer_a, 2, 1)
+    run_dir = add_reads("other_buffer", [(during, other), (after, other)])
+    expect(run_dir, "check_start_window", True, "a tile of A filled in the copy and again "
+                                                "after the frame start")
+
+    # every interpolated frame after a copy must be measured
+    run_dir = fresh(clean, os.path.join(work, "start_window_unmeasured"))
+    edit_lines(os.path.join(run_dir, "active_stats.log"),
+               lambda lines: [line for line in lines if " begin " not in line])
+    expect(run_dir, "check_start_window", False, "a run without begin snapshots")
+    run_dir = fresh(clean, os.path.join(work, "start_window_missing"))
+    os.remove(os.path.join(run_dir, "active_stats.log"))
+    expect(run_dir, "check_start_window", False, "a run without active_stats.log")
+    run_dir = fresh(clean, os.path.join(work, "start_window_copies"))
+    def all_copies(lines):
+        for row in descriptor_lines(lines):
+            words = lines[row].split()
+            flags = int(words[3], 16) & ~0xF00 | 0x4
+            lines[row] = set_field(lines[row], 3, f"{flags:x}")
+        return lines
+    edit_lines(os.path.join(run_dir, "desc.log"), all_copies)
+    expect(run_dir, "check_start_window", False, "a run with no interpolated frame")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--work", default=os.path.join("build", "model", "test_checkers"))
+    parser.add_argument("--only", nargs="+", metavar="TEST",
+                        help="run only these tests, named without the test_ prefix")
     options = parser.parse_args()
     os.makedirs(options.work, exist_ok=True)
-    for test in (test_faults, test_fields, test_film, test_scene_cuts, test_rough_timing,
-                 test_core_reset, test_shadow):
+    tests = (test_faults, test_fields, test_film, test_scene_cuts, test_rough_timing,
+             test_core_reset, test_shadow, test_shadow_motion, test_vrr, test_start_window)
+    if options.only:
+        tests = [test for test in tests if test.__name__[5:] in options.only]
+        tally.check(len(tests) == len(options.only), f"unknown test in {options.only}")
+    for test in tests:
         try:
             test(options.work)
         except Exception as error:

@@ -720,9 +720,33 @@ class frc_tb_scenario_lib;
   // ==========================================================================
   // Conversion
   // ==========================================================================
+  // VRR_INSERT is counted with the release of a frame, within 8 core
+  // cycles of its frame start, so a read in the active lines between two
+  // equal reads of DESC_SEQ counts every frame up to the one shown.
+  task automatic log_vrr_insert();
+    logic [31:0] seq_before;
+    logic [31:0] seq_after;
+    int unsigned value;
+    longint unsigned cycle;
+    do begin
+      wait_mid_frame();
+      u_apb.read_reg("DESC_SEQ", seq_before);
+      cycle = core_cycles;
+      read_stat(FRC_EV_VRR_INSERT, value);
+      u_apb.read_reg("DESC_SEQ", seq_after);
+    end while (seq_before != seq_after);
+    info("vrr_insert", $sformatf("%0d %0d %0d", cycle, seq_after, value));
+  endtask
+
+  function automatic bit vrr_case();
+    foreach (CaseRegs[i]) if (CaseRegs[i] == "SERVO_CTRL" && case_given[i]) return case_values[i][1];
+    return 1'b0;
+  endfunction
+
   task automatic test_conversion();
     start_run();
     wait_out_frames(cfg_out_frames);
+    if (vrr_case()) log_vrr_insert();
     end_run();
     check_input_counts(0, 0, 1'b0);
     check_output_counts(frc_tb_arg_int("+ALLOW_UNDERFLOW", 0));
