@@ -59,6 +59,10 @@ class PipelineConfig:
     # (cycle, name, value) with cycle as the testbench logs it, the count of
     # core edges up to the one that completed the write
     register_writes: tuple = ()
+    # (frame, cycles, frames): CTRL.ENABLE cleared in the middle of the frame
+    # before that frame, set again that many cycles after the raster stops,
+    # and that many output frames after the restart
+    enable_restart: tuple = None
 
     @property
     def width(self):
@@ -100,6 +104,8 @@ class PipelineResult:
     resets: list = field(default_factory=list)
     totals: dict = field(default_factory=dict)
     inserted: list = field(default_factory=list)
+    restarts: list = field(default_factory=list)
+    register_writes: list = field(default_factory=list)
 
 
 # ============================================================================
@@ -123,7 +129,19 @@ class Pipeline:
             raise ValueError("register writes across a core reset are not modelled")
         self.shadow = {"CTRL": CTRL_ENABLE, **config.registers}
         self.active = dict(self.shadow)
-        self.pending_writes = sorted(config.register_writes)
+        self.disabled = False
+        self.restart_cycle = None
+        self.starts = {}
+        writes = list(config.register_writes)
+        if config.enable_restart is not None:
+            frame, off_cycles, _ = config.enable_restart
+            period = config.out_frame_cycles()
+            self.restart_cycle = self.start_cycle(frame + 1) + off_cycles
+            writes += [(self.start_cycle(frame) - int(period / 2), "CTRL", 0),
+                       (self.restart_cycle + 1, "CTRL", CTRL_ENABLE)]
+        self.register_writes = sorted(writes)
+        self.result.register_writes = self.register_writes
+        self.pending_writes = list(self.register_writes)
         self.clear()
 
     def clear(self):
@@ -184,6 +202,8 @@ class Pipeline:
         while self.pending_writes and self.pending_writes[0][0] - 1 - zero <= stamp:
             _, name, value = self.pending_writes.pop(0)
             self.shadow[name] = value
+            if not self.active["CTRL"] & CTRL_ENABLE:
+                self.active = dict(self.shadow)
         if not self.shadow["CTRL"] & CTRL_HOLD:
             self.active = dict(self.shadow)
 
@@ -202,7 +222,12 @@ class Pipeline:
         if config.core_reset is not None:
             self.post_in(None, config.core_reset[0], "core_reset", *config.core_reset[1:])
 
-        self.post_frames(config.output_frames)
+        if config.enable_restart is not None:
+            frame, _, frames_after = config.enable_restart
+            self.post_frames(frame + 1)
+            self.post_in(None, self.restart_cycle, "enable_set", frames_after)
+        else:
+            self.post_frames(config.output_frames)
 
         while self.events:
             cycle, _, generation, kind, arguments = heapq.heappop(self.events)
@@ -273,7 +298,7 @@ class Pipeline:
         self.result.sources.append((source, int(not discarded),
                                     "early_sof" if discarded else "none",
                                     int(sof_ps // config.clk_in_ps), int(sof_ps), 0, clip_frame))
-        if cycle < self.enable_cycle:
+        if cycle < self.enable_cycle or self.disabled:
             return
         frame_number = self.frame_count
         self.frame_count += 1
@@ -342,6 +367,12 @@ class Pipeline:
                 stamp = film_time(source.stamp, previous_stamp)
         source = Source(source.frame, source.buffer, stamp, difference)
         self.check(self.trace.list(source.buffer), cycle)
+        if self.disabled:
+            # listed while disabled, and unlisted at once
+            self.check(self.trace.unlist(source.buffer), cycle)
+            self.buffer_state[source.buffer] = "UNLISTED"
+            self.release_buffers(cycle)
+            return
         self.buffer_state[source.buffer] = "LISTED"
         self.listed.append(source)
         self.result.captured[source.frame] = source_index
@@ -368,6 +399,10 @@ class Pipeline:
                 self.starts[seq + 1] = cycle + int(total * config.out_line_cycles())
                 self.post(self.starts[seq + 1], "frame_start", seq + 1)
         self.result.totals[seq] = total
+        if not self.active["CTRL"] & CTRL_ENABLE:
+            self.disable(cycle, seq, descriptor=self.scheduled.get(seq, Descriptor(seq=seq)),
+                         field_registers=field_registers, total=total)
+            return
         if seq == 0:
             descriptor = Descriptor(seq=0)
         else:
@@ -380,6 +415,37 @@ class Pipeline:
         self.post(cycle + self.delay(SCHEDULE_DELAY), "schedule", seq + 1, start,
                   dict(self.active))
         self.add_output(cycle, descriptor, field_registers, total)
+
+    # enable restart
+    def disable(self, cycle, seq, descriptor, field_registers, total):
+        """Frame seq starts and runs to its end, and then the raster stops.
+        The schedule, the list and the frame numbers are cleared."""
+        config = self.config
+        self.result.descriptors.append(descriptor)
+        read_cycle = cycle + self.delay(POLL_DELAY)
+        self.result.desc_reads.append((read_cycle * config.clk_core_ps, read_cycle, descriptor))
+        self.post(cycle + int(total * config.out_line_cycles()) + self.delay(RETIRE_DELAY),
+                  "retire", seq)
+        self.add_output(cycle, descriptor, field_registers, total)
+        self.disabled = True
+        for gone in self.listed:
+            self.check(self.trace.unlist(gone.buffer), cycle)
+            self.buffer_state[gone.buffer] = "UNLISTED"
+        self.listed = []
+        self.release_buffers(cycle)
+
+    def on_enable_set(self, cycle, frames_after):
+        """Frame 0 of the new numbering starts one raster frame after the
+        raster starts again, and the estimator has forgotten its fields."""
+        self.disabled = False
+        self.enable_cycle = cycle + int(self.config.out_frame_cycles())
+        self.result.restarts.append(cycle + 1)
+        self.scheduled = {}
+        self.starts = {}
+        self.prev_final = None
+        self.prev_slot = None
+        self.previous_completed = None
+        self.post_frames(frames_after)
 
     def on_schedule(self, cycle, seq, start, registers):
         line_period_64 = self.line_period_64(cycle)
@@ -525,7 +591,8 @@ def write_run(directory, result, test="model"):
         for name, value in {**REGISTER_DEFAULTS, "CTRL": CTRL_ENABLE,
                             **config.registers}.items():
             handle.write(f"reg_{name} {value:x}\n")
-        if config.register_writes:
+        writes = result.register_writes
+        if writes:
             handle.write(f"timebase_zero {config.reset_release + SYNC_CYCLES}\n")
 
         # The model drains no group co-sited or black, and the counters are
@@ -546,8 +613,10 @@ def write_run(directory, result, test="model"):
                 result.totals[shown] * config.out_line_cycles() / 2)
             count = sum(1 for _, seq in result.inserted if seq <= shown)
             handle.write(f"vrr_insert {middle} {shown} {count}\n")
-        for cycle, name, value in config.register_writes:
+        for cycle, name, value in writes:
             handle.write(f"reg_write {cycle} {name} {value:08x}\n")
+        for cycle in result.restarts:
+            handle.write(f"enable_set {cycle}\n")
 
     with open(join(directory, "src_frames.log"), "w") as handle:
         handle.write("# index intact error first_beat_cycle first_beat_ps lost_beats clip_frame\n")

@@ -583,6 +583,44 @@ def test_shadow_motion(work):
 
 
 # ============================================================================
+# Enable restart
+# ============================================================================
+def test_enable_restart(work):
+    """CTRL.ENABLE cleared in mid-frame and set again after the raster has
+    stopped. The frames after the restart are numbered from 0, the list is
+    empty and the estimator has forgotten its fields."""
+    directory = os.path.join(work, "enable_restart")
+    settings = dict(SEQ_LATENCY=12000, SEQ_CTRL=2, H_TOTAL=160, V_TOTAL=40, NUM_BUF=6)
+    config = PipelineConfig(clip=pan_clip(128, 32, 6, 4, 2, seed=47),
+                            registers=array_registers(128, 32, **settings),
+                            source_frames=24, output_frames=0, in_htotal=40, in_vtotal=42,
+                            enable_restart=(12, 5000, 14))
+    result = run_pipeline(config)
+    tally.check(not result.trace_errors, f"enable restart run: {result.trace_errors[:1]}")
+    write_run(directory, result)
+    epochs = Run(directory).epochs()
+    tally.check(len(epochs) == 2 and all(
+        any(r.descriptor.has_a and not r.descriptor.copy for r in records.values())
+        for records in epochs.values()), "the enable restart run does not interpolate on both "
+                                         "sides of the restart")
+    for name in CHECKERS:
+        expect(directory, name, True, "a run with an enable restart")
+
+    # the restart not logged, or logged a frame late
+    run_dir = fresh(directory, os.path.join(work, "enable_restart_lost"))
+    edit_lines(os.path.join(run_dir, "run_info.txt"),
+               lambda lines: [line for line in lines if not line.startswith("enable_set ")])
+    for name in ("check_phase", "check_pixels"):
+        expect(run_dir, name, False, "an enable restart that was not logged")
+    restart = result.restarts[0]
+    run_dir = fresh(directory, os.path.join(work, "enable_restart_late"))
+    edit_lines(os.path.join(run_dir, "run_info.txt"),
+               lambda lines: [f"enable_set {restart + 2 * int(config.out_frame_cycles())}\n"
+                              if line.startswith("enable_set ") else line for line in lines])
+    expect(run_dir, "check_phase", False, "an enable restart logged two frames late")
+
+
+# ============================================================================
 # Variable refresh
 # ============================================================================
 def vrr_run(directory, v_max, seed):
@@ -763,7 +801,8 @@ def main():
     options = parser.parse_args()
     os.makedirs(options.work, exist_ok=True)
     tests = (test_faults, test_fields, test_film, test_scene_cuts, test_rough_timing,
-             test_core_reset, test_shadow, test_shadow_motion, test_vrr, test_start_window)
+             test_core_reset, test_shadow, test_shadow_motion, test_enable_restart, test_vrr,
+             test_start_window)
     if options.only:
         tests = [test for test in tests if test.__name__[5:] in options.only]
         tally.check(len(tests) == len(options.only), f"unknown test in {options.only}")
