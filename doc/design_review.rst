@@ -10,8 +10,10 @@ Findings
 The block plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second reading of the plan added the cases
 marked R2. Each row gives the failing case, its severity, the change made and
-the test or run that covers it. Where the covering test fails today, the entry
-says so, and the README lists it among the known issues.
+the test or run that covers it. The result given for a test is that of the
+last run of ``.ci/run`` on this release, the run that the README gives under
+CI time, unless the row names another run. A test that failed there is listed
+in ``dv/known_failures.txt`` and among the README's known issues.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -30,10 +32,13 @@ says so, and the README lists it among the known issues.
      - High
      - Cache of 4 ways x 512 sets (2,048 tiles). The working-set formula is in
        the specification.
-     - ``unit_cache`` (pan4k: hit rate and refetches at unit level) and
-       ``top_throughput`` of ``make throughput`` and its short version
-       ``top_throughput_short`` in ``make test`` (fills, refetches and hit
-       rate of a full-range pan at 3840x128). Both fail, see the README.
+     - ``unit_cache`` (pan4k: hit rate and refetches at unit level), which
+       passed, and ``top_throughput`` of ``make throughput`` and its short
+       version ``top_throughput_short`` in ``make test`` (fills, refetches
+       and hit rate of a full-range pan at 3840x128). Both throughput cases
+       are listed. ``top_throughput_short`` missed its rate target, and
+       ``top_throughput`` missed it when last run with ``dv/tb/run.sh``
+       before the final merge.
    * - DR-02
      - Prefetch reservations for row r+1 fill every way of a set while row r
        still misses. The demand miss waits for row r to finish, which it
@@ -48,8 +53,9 @@ says so, and the README lists it among the known issues.
        the interpolator falls to about 2 pixels per clock.
      - High
      - Bank from row index, tile-column parity and the buffer's bank bit.
-     - ``unit_cache`` (perf4k, pan4k), ``unit_refine`` (perf_pan4k) and
-       ``top_throughput`` (``make throughput``), which fails today.
+     - ``unit_cache`` (perf4k, pan4k) and ``unit_refine`` (perf_pan4k),
+       which passed, and ``top_throughput`` (``make throughput``), which
+       missed its rate target when last run before the final merge.
    * - DR-04
      - The DRAM budget averaged copy frames in, and fetching co-sited pixels for
        every frame needed 13.3 GB/s against a 12.8 GB/s port.
@@ -124,8 +130,11 @@ says so, and the README lists it among the known issues.
      - Medium
      - Reuse the pair's newest complete field, or copy A before any k > 0 frame
        of the pair and B after. The displayed instant never decreases.
-     - ``unit_seq_phase``, ``top_motion_late`` (slow memory, all three
-       outcomes checked by ``check_phase``)
+     - ``unit_seq_phase``, which passed, and ``top_motion_late`` (slow
+       memory, all three outcomes checked by ``check_phase``). The schedule
+       and the fields of ``top_motion_late`` match the model, and the case
+       failed on the co-sited and black groups around its estimator-late
+       frames, so it is listed.
    * - DR-13
      - A 2560x1440 240 Hz input carries 885 Mpx/s, more than 594 Mpx/s at
        148.5 MHz and four pixels a clock.
@@ -184,8 +193,7 @@ says so, and the README lists it among the known issues.
        buffers cover.
      - ``top_vrr_below_min`` and ``top_vrr_rule`` follow both rules.
        ``top_vrr_drop`` runs its 30 frames per second stretch with a latency
-       below the minimum. All three fail on interpolated pixels today, see
-       the README.
+       below the minimum. All three passed, interpolated pixels included.
 
 Review of the refinement change
 ===============================
@@ -213,10 +221,10 @@ and the findings below were fixed in the plan before the RTL followed it.
      - A bank bit per buffer, set at first scheduling opposite to its partner
        and held until the buffer is freed, as in R2-3.
      - The tests of R2-3, and ``top_film_32``, which reports the
-       interpolator's rate in 3:2 film: 2.832 pixels per clock over active
-       lines of 39 interpolated frames and 2.819 over the 13 whose pair
-       skips source frames. The case still fails on late groups at the frame
-       start, see the README.
+       interpolator's rate in 3:2 film: 2.921 pixels per clock over active
+       lines of 40 interpolated frames and 2.908 over the 14 whose pair
+       skips source frames. The case passed, every output pixel matching
+       the model.
    * - R3-2
      - A servo that measures once per conversion cycle sees the same half-line
        displacement every time under jitter that alternates frame by frame at
@@ -291,9 +299,11 @@ were fixed in the plan before the RTL followed it.
        no touch pins. At most three lines of a set are pinned, so a window
        miss always finds an unpinned way, and touches of one port keep their
        order per set.
-     - ``unit_cache_touch`` (touch_unread, touch_pinned) and the
-       ``cache_alloc`` and ``cache_set`` proofs. touch_pinned fails, see the
-       README. The top-level pan ``top_throughput`` completes.
+     - ``unit_cache_touch`` (touch_unread, touch_pinned), which passed and
+       is no longer listed, and the ``cache_alloc`` and ``cache_set`` proofs,
+       which are bounded (depth 4 and 8). The top-level pan
+       ``top_throughput`` ran to its end when last run before the final
+       merge.
    * - R4-2
      - 24 to 120 film. A touch of frame n is parked at S(n+1), A goes FREE
        and is written by capture, and the touch then fills a line with torn
@@ -304,8 +314,8 @@ were fixed in the plan before the RTL followed it.
        request of its buffer.
      - ``cache_set`` (no line or fill of a buffer after its invalidation),
        ``unit_cache_touch`` (touch_frame, touch_replay, touch_inval), and
-       ``top_late_reset_out``, which fails on co-sited groups around
-       estimator-late frames, see the README.
+       ``top_late_reset_out``, which failed on co-sited groups around
+       estimator-late frames and is listed.
    * - R4-3
      - A touch plus a fill read per tile is 1.6 lookups per cycle on a port
        budgeted at one.
