@@ -230,6 +230,13 @@ class Estimation:
         clip = self.run.clip
         return clip[self.run.sources[source].clip_frame % len(clip)].luma
 
+    def disabled_at(self, epoch, frame):
+        """True when the copy at S(frame) cleared the active CTRL.ENABLE."""
+        if self.history is None:
+            return False
+        active = self.history.active_after(frame, epoch)
+        return active is not None and not active.get("CTRL", 1) & 1
+
     def estimate(self, epoch, record, bad, cfg):
         d = record.descriptor
         qa = self.quarter_of(epoch, d.buffer_a, d.frame_a, record.cycle)
@@ -271,6 +278,11 @@ class Estimation:
                     self.prev_final = frame.estimated["final"]
                     self.prev_slot = frame.slot
                     current = frame.estimated["final"]
+                if interpolated(d) and self.disabled_at(epoch, seq):
+                    # The estimator forgets the current field once the
+                    # active CTRL.ENABLE is low, so this frame is refined
+                    # around the zero vector.
+                    current = None
                 if interpolated(d):
                     if current is None:
                         current = np.zeros((self.run.height // BLOCK,

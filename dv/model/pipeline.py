@@ -552,8 +552,13 @@ class Pipeline:
                 write_cycle += 2
         self.prev_final = result["final"]
         self.prev_slot = slot
+        used = result["final"]
+        if not self.active["CTRL"] & CTRL_ENABLE:
+            # the current field is forgotten, and the zero vector answers
+            used = np.zeros_like(used)
+            used[..., 2] = 1
         vectors, fetch, fade = motion(frame_a.luma, frame_b.luma, descriptor.k,
-                                      result["final"], MotionConfig.from_registers(self.active))
+                                      used, MotionConfig.from_registers(self.active))
         return Motion(config.width, config.height, vectors[..., 0], vectors[..., 1],
                       fetch, fade)
 
