@@ -1372,6 +1372,7 @@ class frc_tb_scenario_lib;
       "shadow_hold":        test_shadow_hold();
       "shadow_frame_start": test_shadow_frame_start();
       "enable_restart":     test_enable_restart();
+      "shadow_random":      test_shadow_random();
       default:              known = 1'b0;
     endcase
     log_drain_counts();

@@ -460,3 +460,172 @@ task automatic test_enable_restart();
   end
   check(desc_gaps == 0, $sformatf("%0d descriptors missed by the poller", desc_gaps));
 endtask
+
+// ==========================================================================
+// Random values at random instants
+// ==========================================================================
+// Every frame gets writes at random active lines, a write aimed at the
+// predicted copy cycle or a cycle next to it, and writes at random lines
+// of the blanking after the frame start. The aimed writes take turns
+// between a register and CTRL.HOLD, and between the copy cycle, the cycle
+// after and the cycle before. Sync positions change only in the active lines of a frame that
+// holds no other write and whose copy is not held, because the panel must
+// be told at which frame start the raster takes them.
+localparam int NumRandomRegs = 17;
+
+function automatic string random_reg_name(int unsigned index);
+  case (index)
+    0:       return "SEQ_LATENCY";
+    1:       return "SEQ_CTRL";
+    2:       return "CUT_THRESH";
+    3:       return "RESCUE";
+    4:       return "SEARCH";
+    5:       return "COARSE_CTRL";
+    6:       return "COARSE_SEED";
+    7:       return "COARSE_PENALTY";
+    8:       return "REFINE_CTRL";
+    9:       return "OCC_CTRL";
+    10:      return "FADE_CTRL";
+    11:      return "CAD_CTRL";
+    12:      return "CAD_THRESH";
+    13:      return "SERVO_GAIN";
+    14:      return "SERVO_OFFSET";
+    15:      return "LOCK_THRESH";
+    default: return "VRR_LIMITS";
+  endcase
+endfunction
+
+// Legal values only. The servo and the cadence detector stay off, so their
+// fields are written without effect on the run.
+function automatic logic [31:0] random_reg_value(string name);
+  case (name)
+    "SEQ_LATENCY":    return 32'(cfg_latency - 4000 + rng.range(0, 12000));
+    "SEQ_CTRL":       return 32'(rng.range(0, 3));
+    "CUT_THRESH":     return rng.chance(500) ? 32'hFFFF_FFFF : 32'(rng.range(0, 32'hF_FFFF));
+    "RESCUE":         return 32'(rng.range(1, 4));
+    "SEARCH":         return {9'b0, 7'(rng.range(0, 72)), 8'b0, 8'(rng.range(0, 144))};
+    "COARSE_CTRL":    return {8'b0, 8'(rng.next()), 4'b0, 12'(rng.next())};
+    "REFINE_CTRL":    return {23'b0, 1'(rng.next()), 1'b0, 7'(rng.range(0, 80))};
+    "OCC_CTRL":       return {5'b0, 11'(rng.next()), 3'b0, 13'(rng.next())};
+    "FADE_CTRL":      return {3'b0, 5'(rng.range(0, 20)), 4'b0, 4'(rng.next()), 3'b0, 13'(rng.next())};
+    "CAD_CTRL":       return 32'(rng.range(1, 15));
+    "VRR_LIMITS":
+    return {4'b0, 12'(rng.range(cfg_v_total, 400)), 4'b0, 12'(rng.range(cfg_height + 4, cfg_v_total))};
+    default:          return rng.next();
+  endcase
+endfunction
+
+task automatic write_random_reg();
+  string name;
+  name = random_reg_name(rng.range(0, NumRandomRegs - 1));
+  write_shadow(name, random_reg_value(name));
+endtask
+
+// The panel takes new sync positions at line HEIGHT of the frame after the
+// one in which they were written.
+task automatic follow_sync(int unsigned frame, int unsigned v_start, int unsigned v_end,
+                           int unsigned h_start, int unsigned h_end, int unsigned polarity);
+  while (u_panel.frames == frame) @(u_panel.frame_captured);
+  wait_panel_position(cfg_height);
+  cfg_v_sync_start = v_start;
+  cfg_v_sync_end   = v_end;
+  cfg_h_sync_start = h_start;
+  cfg_h_sync_end   = h_end;
+  cfg_sync_pol     = polarity;
+  configure_panel();
+endtask
+
+task automatic test_shadow_random();
+  longint unsigned        predicted;
+  int unsigned            frames;
+  int unsigned            positions[$];
+  int unsigned            count;
+  int unsigned            v_start;
+  int unsigned            v_end;
+  int unsigned            h_start;
+  int unsigned            h_end;
+  int unsigned            polarity;
+  int unsigned            blanking;
+  int unsigned            aimed;
+  logic            [31:0] ctrl;
+  bit                     sync_done;
+  frames = frc_tb_arg_int("+SHADOW_FRAMES", 12);
+  start_run();
+  blanking = cfg_v_total - cfg_height;
+  wait_out_frames(3);
+
+  // Copy leads for the first predictions
+  while (copy_leads.size() < 4) trigger_frame_start(predicted);
+
+  ctrl  = cfg_ctrl;
+  aimed = 0;
+  for (int unsigned frame = 0; frame < frames; frame++) begin
+    update_copy_leads();
+
+    // Sync positions alone in the active lines of every third frame
+    if (frame % 3 == 1 && ctrl == cfg_ctrl) begin
+      v_start = rng.range(1, blanking - 3);
+      h_start = rng.range(cfg_width / GroupPixels + 1, cfg_h_total / GroupPixels - 4) * GroupPixels;
+      v_end = v_start + rng.range(1, blanking - 1 - v_start);
+      h_end = h_start + GroupPixels * rng.range(1, (cfg_h_total - h_start) / GroupPixels);
+      polarity = rng.range(0, 3);
+      wait_mid_frame();
+      write_shadow("V_SYNC", {4'b0, 12'(v_end), 4'b0, 12'(v_start)});
+      write_shadow("H_SYNC", {3'b0, 13'(h_end), 3'b0, 13'(h_start)});
+      write_shadow("SYNC_POL", 32'(polarity));
+      fork
+        follow_sync(u_panel.frames, v_start, v_end, h_start, h_end, polarity);
+      join_none
+      sync_done = 1'b1;
+    end else begin
+      sync_done = 1'b0;
+      count = rng.range(1, 4);
+      positions.delete();
+      for (int unsigned i = 0; i < count; i++)
+        positions.push_back(rng.range(0, (cfg_height - 3) * cfg_h_total / GroupPixels - 1));
+      positions.sort();
+      foreach (positions[i]) begin
+        wait_panel_position(positions[i] / (cfg_h_total / GroupPixels),
+                            positions[i] % (cfg_h_total / GroupPixels));
+        write_random_reg();
+      end
+    end
+
+    // At the copy cycle or next to it, a register or CTRL.HOLD
+    trigger_frame_start(predicted);
+    if (!sync_done && predicted != 0) begin
+      pause_poller();
+      predicted = predicted + (aimed / 2 % 3 == 1) - (aimed / 2 % 3 == 2);
+      if (aimed % 2 == 1) begin
+        ctrl ^= CtrlHold;
+        write_at("CTRL", ctrl, predicted);
+      end else begin
+        string name;
+        name = random_reg_name(rng.range(0, NumRandomRegs - 1));
+        write_at(name, random_reg_value(name), predicted);
+      end
+      u_apb.poll_enable = 1'b1;
+      aimed++;
+    end
+
+    // In the blanking after the frame start
+    if (!sync_done) begin
+      wait_panel_position(cfg_height + rng.range(1, blanking - 1),
+                          rng.range(0, cfg_h_total / GroupPixels - 1));
+      write_random_reg();
+      if (rng.chance(300)) begin
+        ctrl ^= CtrlHold;
+        write_shadow("CTRL", ctrl);
+      end
+    end
+  end
+
+  if (ctrl != cfg_ctrl) begin
+    wait_mid_frame();
+    write_shadow("CTRL", cfg_ctrl);
+  end
+  wait_out_frames(4);
+  end_run();
+  check_input_counts(0, 0, 1'b0);
+  check_output_counts(frc_tb_arg_int("+ALLOW_UNDERFLOW", 0));
+endtask
