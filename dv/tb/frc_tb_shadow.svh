@@ -522,11 +522,12 @@ task automatic write_random_reg();
 endtask
 
 // The panel takes new sync positions at line HEIGHT of the frame after the
-// one in which they were written.
+// one in which they were written. They are given to it on the falling edge
+// before that cycle, because a new polarity shows in the cycle itself.
 task automatic follow_sync(int unsigned frame, int unsigned v_start, int unsigned v_end,
                            int unsigned h_start, int unsigned h_end, int unsigned polarity);
   while (u_panel.frames == frame) @(u_panel.frame_captured);
-  wait_panel_position(cfg_height);
+  wait_panel_position(cfg_height - 1, cfg_h_total / GroupPixels - 1);
   cfg_v_sync_start = v_start;
   cfg_v_sync_end   = v_end;
   cfg_h_sync_start = h_start;
