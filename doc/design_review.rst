@@ -287,11 +287,12 @@ were fixed in the plan before the RTL followed it.
        the set is never freed.
      - High
      - A touch never waits on the interpolator. With no free, other-buffer,
-       consumed-row or later-row line it takes a line of the current row that
-       no touch pins. At most three lines of a set are pinned, so a window
-       miss always finds an unpinned way, and touches of one port keep their
-       order per set.
-     - ``unit_cache_touch`` (touch_unread, touch_pinned) and the
+       consumed-row or later-row line it takes the unpinned line reserved for
+       the lowest row among those the interpolator has yet to read. At most
+       three lines of a set are pinned, so a window miss always finds an
+       unpinned way, and touches of one port keep their order per set.
+     - ``unit_cache_touch`` (touch_unread, touch_later, touch_oldest,
+       touch_ahead, touch_pinned) and the
        ``cache_alloc`` and ``cache_set`` proofs. touch_pinned fails, see the
        README. The top-level pan ``top_throughput`` completes.
    * - R4-2

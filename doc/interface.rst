@@ -2998,24 +2998,43 @@ Every request compares its tag again in the cycle in which the allocator
 decides on it, after any earlier decision on the same set, so a tile that
 another request allocated or filled while this one waited is found there and
 is never allocated twice. A pinned line and a line that is being filled are
-never chosen. The other lines of a set are ranked in the following order, and
-the victim is taken from the first class that is not empty and that the
-request may take.
+never chosen. The other lines of a set fall into the classes of the
+following table, where the rank is that of the touch being decided. A request
+takes its victim from the class with the lowest number in its column that
+holds a line, and never from a class marked never. A miss and a prefetch have
+no rank, so for them Past rank and Later form one class, the lines reserved
+for a row after the current row.
 
-===========  ===================================================  ======  ======  ========
-Class        Line                                                 Miss    Touch   Prefetch
-===========  ===================================================  ======  ======  ========
-Empty        Not valid                                            taken   taken   taken
-Consumed     Reserved for a row below the current row, or in      taken   taken   taken
-             another frame
-Later        Reserved for a row after the current row             taken   taken   never
-Current      Reserved for the current row                         taken   taken   never
-===========  ===================================================  ======  ======  ========
+===========  ====================================================  ====  =====  ========
+Class        Line                                                  Miss  Touch  Prefetch
+===========  ====================================================  ====  =====  ========
+Empty        Not valid                                             1     1      1
+Consumed     Reserved for a row below the current row, or in a     2     2      2
+             frame other than the one shown and the one whose
+             walk is open
+Past rank    Reserved for a row after the current row and after    3     3      never
+             the rank, or for the frame whose walk is open
+Later        Reserved for a row after the current row, up to the   3     4      never
+             rank
+Current      Reserved for the current row                          4     4      never
+===========  ====================================================  ====  =====  ========
 
 Within a class the search starts at a way that advances with every
-allocation. A touch therefore takes a line that the interpolator has yet to
-read when no other line is free, and the interpolator then misses on it. A
-miss whose set has every way pinned or being filled takes no way and is
+allocation. Class 4 of a touch is the exception, and from it a touch takes
+the oldest line, which is the line reserved for the lowest row, because the
+reservation of a line is only ever raised while it holds its tile. Lines
+reserved for the same row are searched from the advancing way. A touch therefore takes a line that the interpolator
+has yet to read only when no unpinned line of another class is left, and the
+interpolator then misses on it.
+
+A line of the walk of the next frame is reserved for a row of a frame that
+is shown after every row of the current one, so a touch takes it before the
+lines that the interpolator reads in the current frame. The walk opens only
+after the refinement has left the last block row, so only touches issued
+before that meet such a line, and a tile lost this way is fetched again by a
+miss or touch of the next frame.
+
+A miss whose set has every way pinned or being filled takes no way and is
 handed over again by its port. A touch takes no way, and pins no unpinned
 line that holds its tile, while three lines of its set are pinned. It is then
 handed over again. A touch whose tag compare falls in the cycle in which the
@@ -3093,9 +3112,9 @@ tiles of A.
 
 The tiles of the next frame are reserved for its rows 0 and 1 under the frame
 number that follows the current one. From the start of this walk until the
-next frame start, the allocator ranks such lines as Later, so prefetches
-never take them and a miss or a touch takes them only when no empty or
-consumed way is left. Its own prefetches wait for ways (section "Allocation
+next frame start, the allocator ranks such lines in the Past rank class, so
+prefetches never take them and a miss or a touch takes them only when no
+empty or consumed way is left. Its own prefetches wait for ways (section "Allocation
 and replacement") and take them as the lines of the last rows are consumed
 and, at the latest, at the frame start, when every line of the frame before
 becomes Consumed.
@@ -3178,9 +3197,14 @@ A touch and a window or read miss of the same tile       One fill. The touch pin
                                                          answered when it lands
 A touch and a prefetch of the same tile                  One fill. The touch pins the line and
                                                          raises its reservation to its rank
-A touch in a set full of lines the interpolator has yet  The touch takes the Later or Current line
-to read                                                  at the turning way, and the interpolator
+A touch in a set full of lines the interpolator has yet  The touch takes the unpinned line reserved
+to read                                                  for the lowest row, and the interpolator
                                                          refetches the tile when it reads it
+A touch in a set that holds lines of rows after its      The touch takes a line of a row after its
+rank and lines the interpolator has yet to read          rank
+A touch in a set that holds a line of the walk of the    The touch takes the line of the walk before
+next frame                                               any line of the current row or of a row up
+                                                         to its rank
 A touch that would pin a fourth line of its set          The touch waits and is handed over again
                                                          until a take releases a line of the set
 A touch behind an older unpinned touch of the same set   The later touch waits until the older one
@@ -3248,8 +3272,9 @@ needs no further wait:
    The interpolator therefore never waits on the refinement through the
    cache, whatever holds the refinement's output.
 4. A touch waits only for fills, for pins of its set and for older touches of
-   its set. It never waits for a line of the interpolator, because it takes a
-   line of the Later or Current class when no other is free. Because touches
+   its set. It never waits for a line of the interpolator, because it takes
+   the oldest unpinned line of the Later or Current class when no other is
+   free. Because touches
    of a set pin in order, the pins that the oldest waiting touch of a set
    waits for belong to touches of its own step or of earlier steps, which the
    window fill takes without waiting for that touch (the requester rules

@@ -558,8 +558,9 @@ Every row of the design review is covered by the tests below.
        (perf_vary_k1, perf_vary_k15), ``make throughput``
      - ``tile_pressure`` below 0.8 tiles per cycle
    * - R4-1
-     - ``unit_cache_touch`` (touch_unread, touch_pinned), ``cache_alloc``
-       and ``cache_set`` proofs (at most three pinned lines per set),
+     - ``unit_cache_touch`` (touch_unread, touch_later, touch_oldest,
+       touch_ahead, touch_pinned), ``cache_alloc`` and ``cache_set`` proofs
+       (at most three pinned lines per set),
        ``top_throughput`` at 3840x128 completing with its figures
      - Unit cases and proofs pass, the top-level rate target is missed
    * - R4-2

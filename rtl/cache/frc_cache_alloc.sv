@@ -208,6 +208,10 @@ module frc_cache_alloc
   // rows are kept from prefetches, and a demand miss takes them last. Once
   // the frame scheduled next is being prefetched, its lines count as later
   // rows, and they become its rows 0 and 1 when it starts.
+  //
+  // A touch splits the later rows at its rank. Lines after the rank, and
+  // those of the next frame, go before the lines the interpolator reads up to
+  // the rank, and of those the line reserved for the lowest row goes first.
   frc_cache_frame_t            next_frame;
   frc_cache_frame_t            a1_frame;
   logic             [Ways-1:0] match;
@@ -215,6 +219,9 @@ module frc_cache_alloc
   logic             [Ways-1:0] consumed;
   logic             [Ways-1:0] later;
   logic             [Ways-1:0] current;
+  logic             [Ways-1:0] past_rank;
+  logic             [Ways-1:0] unread;
+  logic             [Ways-1:0] oldest;
   logic             [Ways-1:0] ahead;
   logic             [Ways-1:0] of_next;
   logic             [Ways-1:0] stale;
@@ -256,7 +263,23 @@ module frc_cache_alloc
       later[w]    = valid_i[w] && free[w]
                     && (ahead[w] || (same_frame && tag_i[w].use_row > cur_row_i));
       current[w] = valid_i[w] && free[w] && same_frame && tag_i[w].use_row == cur_row_i;
+      past_rank[w] = later[w] && (ahead[w] || tag_i[w].use_row > a1_row_q);
+      unread[w] = (current[w] || later[w]) && !past_rank[w];
       stale[w] = tag_i[w].frame != a1_frame || tag_i[w].use_row < a1_row_q;
+    end
+  end
+
+  // The order is needed only when a touch has nothing but unread lines left,
+  // and then every valid unpinned line is unread. Comparing all of them, not
+  // just the unread ones, keeps the class masks off this path.
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      oldest[w] = valid_i[w] && free[w];
+      for (int v = 0; v < Ways; v++) begin
+        if (v != w && valid_i[v] && free[v] && tag_i[v].use_row < tag_i[w].use_row) begin
+          oldest[w] = 1'b0;
+        end
+      end
     end
   end
 
@@ -264,7 +287,8 @@ module frc_cache_alloc
   // Victim
   // ==========================================================================
   // Within a class the search starts at a way that turns with each
-  // allocation, so a set does not always lose the same way.
+  // allocation, so a set does not always lose the same way. Lines of one
+  // row tie for the oldest and are split the same way.
   frc_cache_way_t            turn_q;
   logic           [Ways-1:0] choice;
   logic                      have_victim;
@@ -284,21 +308,39 @@ module frc_cache_alloc
     return pick;
   endfunction
 
-  always_comb begin
-    if (empty != '0) begin
-      choice = first_from(empty, turn_q);
-    end else if (consumed != '0) begin
-      choice = first_from(consumed, turn_q);
-    end else if (a1_prefetch_q) begin
-      choice = '0;
-    end else if (later != '0) begin
-      choice = first_from(later, turn_q);
-    end else begin
-      choice = first_from(current, turn_q);
-    end
+  // The classes are searched side by side and the first one that is not
+  // empty is selected at the end, so the last class is not held behind a
+  // chain of selects on the way to the tag write.
+  logic [Ways-1:0] third;
+  logic [Ways-1:0] fourth;
+  logic [Ways-1:0] from_empty;
+  logic [Ways-1:0] from_consumed;
+  logic [Ways-1:0] from_third;
+  logic [Ways-1:0] from_fourth;
+  logic            use_empty;
+  logic            use_consumed;
+  logic            use_third;
+  logic            use_fourth;
 
-    have_victim = choice != '0;
-    victim      = '0;
+  assign third  = a1_touch_q ? past_rank : later;
+  assign fourth = a1_touch_q ? oldest : current;
+
+  assign from_empty    = first_from(empty, turn_q);
+  assign from_consumed = first_from(consumed, turn_q);
+  assign from_third    = first_from(third, turn_q);
+  assign from_fourth   = first_from(fourth, turn_q);
+
+  assign use_empty    = empty != '0;
+  assign use_consumed = !use_empty && consumed != '0;
+  assign use_third    = !use_empty && consumed == '0 && !a1_prefetch_q && third != '0;
+  assign use_fourth   = !use_empty && consumed == '0 && !a1_prefetch_q && third == '0;
+
+  always_comb begin
+    choice = ({Ways{use_empty}} & from_empty) | ({Ways{use_consumed}} & from_consumed)
+             | ({Ways{use_third}} & from_third) | ({Ways{use_fourth}} & from_fourth);
+
+    have_victim = (empty | consumed) != '0 || (!a1_prefetch_q && (later | current) != '0);
+    victim = '0;
     for (int w = 0; w < Ways; w++) begin
       if (choice[w]) begin
         victim = frc_cache_way_t'(w);
@@ -418,6 +460,12 @@ module frc_cache_alloc
   `FRC_ASSERT(NoSameSetInTurn, accept |-> !same_set)
   `FRC_ASSERT(ParkOnlyEmpty, park |-> !parked_q || parked_take)
   `FRC_COVER(TouchTakesCurrent, allocate && a1_touch_q && current[victim])
+  `FRC_COVER(TouchTakesPastRank, allocate && a1_touch_q && past_rank[victim] && unread != '0)
+  `FRC_COVER(TouchTakesAhead, allocate && a1_touch_q && ahead[victim])
+  `FRC_ASSERT(VictimWhenChosen, a1_valid_q |-> have_victim == (choice != '0))
+  `FRC_ASSERT(TouchUnreadLast, allocate && a1_touch_q && unread[victim] |-> past_rank == '0)
+  `FRC_ASSERT(TouchOldest,
+              allocate && a1_touch_q && unread[victim] |-> (valid_i & free & ~unread) == '0)
   `FRC_COVER(TouchFindsLine, pin_o && present)
   `FRC_COVER(WalkParked, park)
   `FRC_COVER(ThreePinned, a1_valid_q && a1_touch_q && !present && !pin_room)

@@ -2387,53 +2387,221 @@ module frc_cache_tb;
     check_tile_counters();
   endtask
 
-  // A set holds four lines of the current row that the interpolator has yet
-  // to read. A touch of a fifth tile takes one of them at once, with no
-  // window read and no change of the current row.
-  task automatic test_touch_unread();
-    int     mate_tx [$];
-    int     mate_ty [$];
+  // ==========================================================================
+  // Touch victims
+  // ==========================================================================
+  typedef enum {
+    LineShown,
+    LineNext,
+    LineOther
+  } line_frame_e;
+
+  typedef struct {
+    int          buf_idx;
+    int          tx;
+    int          ty;
+    line_frame_e frame;
+    int          row;
+    bit          pinned;
+  } set_line_t;
+
+  // The line that a touch of the given rank replaces in a full set: a
+  // consumed line, then a line of a row after the rank or of the next frame's
+  // walk, then the unread line reserved for the lowest row. A class with two
+  // candidates, or two unread lines of the lowest row, leaves the choice to
+  // the turning way, and -1 is returned.
+  function automatic int touch_victim(set_line_t lines[$], int current_row, int rank);
+    int order [$];
+    int best;
+    int count;
+    int low;
+
+    foreach (lines[m]) begin
+      if (lines[m].pinned) begin
+        order.push_back(3);
+      end else if (lines[m].frame == LineOther
+                   || (lines[m].frame == LineShown && lines[m].row < current_row)) begin
+        order.push_back(0);
+      end else if (lines[m].frame == LineNext
+                   || (lines[m].row > current_row && lines[m].row > rank)) begin
+        order.push_back(1);
+      end else begin
+        order.push_back(2);
+      end
+    end
+
+    best = 3;
+    foreach (order[m]) begin
+      if (order[m] < best) best = order[m];
+    end
+    if (best == 3) return -1;
+
+    low   = -1;
+    count = 0;
+    foreach (lines[m]) begin
+      if (order[m] != best) continue;
+      if (low < 0 || (best == 2 && lines[m].row < lines[low].row)) begin
+        low   = m;
+        count = 1;
+      end else if (best < 2 || lines[m].row == lines[low].row) begin
+        count++;
+      end
+    end
+    return count == 1 ? low : -1;
+  endfunction
+
+  // Lines are placed one at a time in list order, pinned ones last. An
+  // unpinned line reserved for window_row is read by a window, the others
+  // are touched at their row.
+  task automatic place_lines(set_line_t lines[$], int window_row);
+    longint want;
+
+    auto_take = 1'b1;
+    foreach (lines[m]) begin
+      if (lines[m].pinned) continue;
+      if (lines[m].row == window_row) begin
+        push_window(0, lines[m].buf_idx, lines[m].tx * 32 + 4, lines[m].ty * 8 + 2);
+        wait_ports(20000);
+      end else begin
+        push_touch(0, lines[m].buf_idx, lines[m].tx, lines[m].ty, lines[m].row);
+        wait_tiles(20000);
+      end
+    end
+    wait_memory(50, 20000);
+
+    auto_take = 1'b0;
+    want = touch_answers[0];
+    foreach (lines[m]) begin
+      if (lines[m].pinned) begin
+        push_touch(0, lines[m].buf_idx, lines[m].tx, lines[m].ty, lines[m].row);
+        want++;
+      end
+    end
+    while (touch_answers[0] < want && cycle < 100000) @(posedge clk);
+    check(touch_answers[0] == want, "every line placed");
+  endtask
+
+  // A touch of a further tile of the full set is answered without a read of
+  // the set. Reads then find every line except the one the reference names.
+  task automatic touch_replaces(string name, set_line_t lines[$], int current_row, int buf_idx,
+                                int tx, int ty, int rank);
+    int     victim;
+    longint answers;
     longint issued;
-    longint misses;
-    int     first_miss;
+    longint fills;
+
+    victim = touch_victim(lines, current_row, rank);
+    check(lines.size() == 4 && victim >= 0, $sformatf("%s: the rule names one line of a full set",
+                                                      name));
+
+    answers = touch_answers[0];
+    issued  = cycle;
+    push_touch(0, buf_idx, tx, ty, rank);
+    while (touch_answers[0] == answers && cycle < issued + 3 * 250 + 200) @(posedge clk);
+    check(touch_answers[0] == answers + 1, $sformatf(
+          "%s: touch answered within %0d cycles", name, 3 * 250 + 200));
+    check(fills_of(buf_idx, tx, ty) == 1, $sformatf("%s: touched tile filled once", name));
+    $display("%s: touch answered %0d cycles after it was queued", name, last_touch_at[0] - issued);
+    auto_take = 1'b1;
+    wait_tiles(20000);
+
+    foreach (lines[m]) begin
+      if (m == victim) continue;
+      fills = fills_of(lines[m].buf_idx, lines[m].tx, lines[m].ty);
+      push_tile(0, lines[m].buf_idx, lines[m].tx, lines[m].ty);
+      wait_tiles(20000);
+      check(fills_of(lines[m].buf_idx, lines[m].tx, lines[m].ty) == fills, $sformatf(
+            "%s: line of buffer %0d tile (%0d, %0d) reserved for row %0d kept", name,
+            lines[m].buf_idx, lines[m].tx, lines[m].ty, lines[m].row));
+    end
+    if (victim >= 0) begin
+      fills = fills_of(lines[victim].buf_idx, lines[victim].tx, lines[victim].ty);
+      push_tile(0, lines[victim].buf_idx, lines[victim].tx, lines[victim].ty);
+      wait_tiles(20000);
+      check(fills_of(lines[victim].buf_idx, lines[victim].tx, lines[victim].ty) == fills + 1,
+            $sformatf("%s: line of buffer %0d tile (%0d, %0d) reserved for row %0d replaced", name,
+                      lines[victim].buf_idx, lines[victim].tx, lines[victim].ty,
+                      lines[victim].row));
+      $display("%s: the touch replaced the line of buffer %0d tile (%0d, %0d), row %0d", name,
+               lines[victim].buf_idx, lines[victim].tx, lines[victim].ty, lines[victim].row);
+    end
+    wait_memory(50, 20000);
+    check_tile_counters();
+  endtask
+
+  // Four unpinned lines of buffer 0 in one set, reserved for the given rows,
+  // and a touch of a fifth tile of the set
+  task automatic touch_case(string name, int current_row, int rank, int rows[4], bit held[4]);
+    int        mate_tx[$];
+    int        mate_ty[$];
+    set_line_t lines  [$];
 
     touch_setup(512, 768, 250);
     set_mates(0, 2, 2, 5, mate_tx, mate_ty);
     check(mate_tx.size() == 5, "five tiles share a set");
     @(posedge clk);
-    consume_row <= TileRowBits'(mate_ty[0]);
+    consume_row <= TileRowBits'(current_row);
+    @(posedge clk);
     for (int m = 0; m < 4; m++) begin
-      push_window(0, 0, mate_tx[m] * 32 + 4, mate_ty[m] * 8 + 2);
-      wait_ports(20000);
+      lines.push_back('{0, mate_tx[m], mate_ty[m], LineShown, rows[m], held[m]});
     end
-    wait_memory(50, 20000);
-
-    issued = cycle;
-    push_touch(0, 0, mate_tx[4], mate_ty[4], mate_ty[0]);
-    wait_tiles(3 * 250 + 200);
-    check(touch_answers[0] == 1 && take_answers[0] == 1, $sformatf(
-          "touch in a set of unread lines answered within %0d cycles (%0d answers)",
-          3 * 250 + 200, touch_answers[0]));
-    check(fills_of(0, mate_tx[4], mate_ty[4]) == 1, "touched tile filled once");
-    $display("touch_unread: touch answered %0d cycles after it was queued", last_touch_at[0] - issued);
-
-    // Reads of the four tiles one at a time. Until the first miss nothing
-    // else is allocated, so that miss names the line the touch replaced.
-    first_miss = -1;
-    for (int m = 0; m < 4 && first_miss < 0; m++) begin
-      misses = ev[FRC_EV_TILE_MISS];
-      push_tile(0, 0, mate_tx[m], mate_ty[m]);
-      wait_tiles(20000);
-      if (ev[FRC_EV_TILE_MISS] != misses) begin
-        first_miss = m;
-      end
-    end
-    check(first_miss >= 0, "an unread line replaced by the touch");
-    $display("touch_unread: the touch replaced the line of tile (%0d, %0d)",
-             first_miss < 0 ? -1 : mate_tx[first_miss], first_miss < 0 ? -1 : mate_ty[first_miss]);
-    wait_memory(50, 20000);
-    check_tile_counters();
+    place_lines(lines, current_row);
+    touch_replaces(name, lines, current_row, 0, mate_tx[4], mate_ty[4], rank);
     check_counters(port_accepts[0] + port_accepts[1]);
+  endtask
+
+  // Every line is one the interpolator has yet to read, and the one of the
+  // current row, read by a window, goes first.
+  task automatic test_touch_unread();
+    touch_case("touch_unread", 4, 7, '{6, 4, 7, 5}, '{0, 0, 0, 0});
+  endtask
+
+  // The one line of a row after the rank goes before the unread lines.
+  task automatic test_touch_later();
+    touch_case("touch_later", 4, 5, '{5, 7, 4, 5}, '{0, 0, 0, 0});
+  endtask
+
+  // A pinned line of a later row and a pinned line of the current row stay,
+  // and of the two unpinned unread lines the lower row goes.
+  task automatic test_touch_oldest();
+    touch_case("touch_oldest", 4, 7, '{9, 6, 5, 4}, '{1, 0, 0, 1});
+  endtask
+
+  // A line of the next frame's walk goes before unread lines of the frame
+  // being shown.
+  task automatic test_touch_ahead();
+    int        mate_tx [$];
+    int        mate_ty [$];
+    set_line_t lines   [$];
+    longint    deadline;
+
+    touch_setup(512, 768, 250);
+    hold_next = 1'b1;
+    plan.delete();
+    plan_frame(1'b0, 1'b0, 0, 0, 0);
+    start_frame(1'b0, 1'b0, 0, 0, 0);
+    plan_frame(1'b1, 1'b1, 8, 2, 3);
+    cvec_hold_row = -1;
+    cvec_mode     = CvecZero;
+    check(set_key(2, 0, 0) == set_key(0, 0, 16), "buffers 0 and 2 share the set");
+
+    hold_next = 1'b0;
+    deadline  = cycle + 20000;
+    while (!tile_done.exists(tile_addr(layout, 2, 0, 0)) && cycle < deadline) @(posedge clk);
+    wait_memory(100, 20000);
+    check(fills_of(2, 0, 0) == 1, "walk of the next frame holds tile (0, 0) of buffer 2");
+
+    @(posedge clk);
+    consume_row <= 4;
+    @(posedge clk);
+    set_mates(0, 0, 16, 4, mate_tx, mate_ty);
+    check(mate_tx.size() == 4, "four tiles of buffer 0 share the set");
+    lines.push_back('{2, 0, 0, LineNext, 0, 1'b0});
+    for (int m = 0; m < 3; m++) begin
+      lines.push_back('{0, mate_tx[m], mate_ty[m], LineShown, 4 + m, 1'b0});
+    end
+    place_lines(lines.find(line) with (line.buf_idx == 0), -1);
+    touch_replaces("touch_ahead", lines, 4, 0, mate_tx[3], mate_ty[3], 6);
   endtask
 
   // Pins on three lines of a set: a touch that would pin a fourth waits for a
@@ -2941,6 +3109,9 @@ module frc_cache_tb;
       "touch_window": test_touch_window();
       "touch_prefetch": test_touch_prefetch();
       "touch_unread": test_touch_unread();
+      "touch_later":  test_touch_later();
+      "touch_oldest": test_touch_oldest();
+      "touch_ahead":  test_touch_ahead();
       "touch_pinned": test_touch_pinned();
       "touch_take":   test_touch_take();
       "touch_rresp":  test_touch_rresp();
