@@ -183,7 +183,7 @@ The following table covers the units of the picture path in build order.
      - Reference Cache, Prefetch
      - ``unit_cache_touch``, ``unit_cache_rate``, ``unit_refine`` (miss_*),
        ``top_walk_after_copy``, ``top_throughput``, ``top_throughput_long``
-     - ``frc_cache_tport.RowsOverCycles``, ``frc_cache_tport.HitBehindMiss``
+     - ``frc_cache_assembly.RowsOverCycles``, ``frc_cache_tport.HitBehindMiss``
    * - Bilinear 1/8-pixel fetch from A and B, phase and mode weighting,
        chroma on the luma vector
      - Pixel arithmetic
@@ -763,7 +763,7 @@ own, and its behaviour is shown by the top-level points of section 7.5.
      - A window crosses tiles in both directions
    * - ``frc_cache_tport.HitBehindMiss``
      - A tile hit is answered while a miss waits
-   * - ``frc_cache_tport.RowsOverCycles``
+   * - ``frc_cache_assembly.RowsOverCycles``
      - A tile is assembled over several cycles
    * - ``frc_cache_tport.ReadClaimed``
      - A tile read is claimed by another client
@@ -791,13 +791,13 @@ own, and its behaviour is shown by the top-level points of section 7.5.
      - A demand fill overtakes a waiting prefetch
    * - ``frc_cache_fill.InterleavedBeats``
      - Beats of two fills interleave
-   * - ``frc_cache_prefetch.UnreliableBlock``
+   * - ``frc_cache_footprint.UnreliableBlock``
      - A prefetch covers an unreliable block
    * - ``frc_cache_prefetch.StaleAnswer``
      - A coarse-vector answer of an earlier request is dropped
-   * - ``frc_cache_prefetch.AheadTile``
+   * - ``frc_cache_footprint.AheadTile``
      - A tile of the next frame's walk is requested
-   * - ``frc_cache_prefetch.AheadStale``
+   * - ``frc_cache_footprint.AheadStale``
      - A request of the next frame's walk is stale
    * - ``frc_coarse.FieldAbandoned``
      - A frame start meets a field in progress

@@ -21,8 +21,11 @@ common/frc_reset_sync.sv
 common/frc_sync_2ff.sv
 cache/frc_cache.sv
 cache/frc_cache_alloc.sv
+cache/frc_cache_assembly.sv
 cache/frc_cache_banks.sv
+cache/frc_cache_compare.sv
 cache/frc_cache_fill.sv
+cache/frc_cache_footprint.sv
 cache/frc_cache_port.sv
 cache/frc_cache_prefetch.sv
 cache/frc_cache_refetch.sv

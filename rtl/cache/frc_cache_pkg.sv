@@ -36,6 +36,7 @@ package frc_cache_pkg;
   localparam int unsigned PinBits = 3;
   localparam int unsigned MaxPinnedLines = 3;
   localparam int unsigned AsmSlots = 6;
+  localparam int unsigned EpochBits = 2;
 
   typedef logic [SetBits-1:0] frc_cache_set_t;
   typedef logic [WayBits-1:0] frc_cache_way_t;
@@ -46,6 +47,7 @@ package frc_cache_pkg;
   typedef logic [RowDataBits-1:0] frc_cache_row_t;
   typedef logic [FrameIdBits-1:0] frc_cache_frame_t;
   typedef logic [BeatBits-1:0] frc_cache_beat_t;
+  typedef logic [EpochBits-1:0] frc_cache_epoch_t;
 
   // ==========================================================================
   // Requests and tags
@@ -106,6 +108,23 @@ package frc_cache_pkg;
   // Tile pairs per tile row of the programmed picture
   function automatic frc_cache_set_t frc_cache_pairs(frc_coord_t width);
     return frc_cache_set_t'(width >> 6);
+  endfunction
+
+  // Lowest set bit of a tile port's tag mask at or after start, wrapping
+  // around
+  function automatic frc_tile_tag_t frc_cache_pick_tag(logic [TileTags-1:0] mask,
+                                                       frc_tile_tag_t start);
+    logic          [TileTags-1:0] turned;
+    frc_tile_tag_t                offset;
+
+    turned = TileTags'({mask, mask} >> start);
+    offset = '0;
+    for (int index = TileTags - 1; index >= 0; index--) begin
+      if (turned[index]) begin
+        offset = frc_tile_tag_t'(index);
+      end
+    end
+    return start + offset;
   endfunction
 
 endpackage

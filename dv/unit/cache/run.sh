@@ -48,11 +48,14 @@ verilator --binary --timing --assert -O2 -j "${VERILATOR_JOBS:-2}" \
   "${RTL_ROOT:-$root/rtl}/common/frc_ram_1p.sv" \
   "${RTL_ROOT:-$root/rtl}/common/frc_ram_1r1w.sv" \
   "${RTL_ROOT:-$root/rtl}/cache/frc_cache_port.sv" \
+  "${RTL_ROOT:-$root/rtl}/cache/frc_cache_compare.sv" \
+  "${RTL_ROOT:-$root/rtl}/cache/frc_cache_assembly.sv" \
   "${RTL_ROOT:-$root/rtl}/cache/frc_cache_tport.sv" \
   "${RTL_ROOT:-$root/rtl}/cache/frc_cache_tags.sv" \
   "${RTL_ROOT:-$root/rtl}/cache/frc_cache_alloc.sv" \
   "${RTL_ROOT:-$root/rtl}/cache/frc_cache_fill.sv" \
   "${RTL_ROOT:-$root/rtl}/cache/frc_cache_banks.sv" \
+  "${RTL_ROOT:-$root/rtl}/cache/frc_cache_footprint.sv" \
   "${RTL_ROOT:-$root/rtl}/cache/frc_cache_prefetch.sv" \
   "${RTL_ROOT:-$root/rtl}/cache/frc_cache_refetch.sv" \
   "${RTL_ROOT:-$root/rtl}/cache/frc_cache.sv" \
