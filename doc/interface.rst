@@ -3019,13 +3019,16 @@ Later        Reserved for a row after the current row, up to the   3     4      
 Current      Reserved for the current row                          4     4      never
 ===========  ====================================================  ====  =====  ========
 
-Within a class the search starts at a way that advances with every
-allocation. Class 4 of a touch is the exception, and from it a touch takes
-the oldest line, which is the line reserved for the lowest row, because the
-reservation of a line is only ever raised while it holds its tile. Lines
-reserved for the same row are searched from the advancing way. A touch therefore takes a line that the interpolator
-has yet to read only when no unpinned line of another class is left, and the
-interpolator then misses on it.
+Within a class the search starts at a way that advances with every allocation.
+Class 4 of a touch is the exception, and from it a touch takes the oldest
+line, which is the line reserved for the lowest row, because the reservation
+of a line is only ever raised while it holds its tile. Rows are compared by
+their distance after the current row modulo 16, so the line taken is the
+oldest whenever the rank is less than 16 rows after the current row. Of lines
+reserved for the same row, the one in the lowest way is taken. A touch
+therefore takes a line that the interpolator has yet to read only when no
+unpinned line of another class is left, and the interpolator then misses on
+it.
 
 A line of the walk of the next frame is reserved for a row of a frame that
 is shown after every row of the current one, so a touch takes it before the

@@ -75,6 +75,7 @@ module frc_cache_alloc
   // Prefetches leave this many fill tags to demand misses.
   localparam int unsigned DemandTags = 4;
   localparam int unsigned PortBits = NumPorts > 1 ? $clog2(NumPorts) : 1;
+  localparam int unsigned LeadBits = 4;
 
   typedef logic [PortBits-1:0] port_t;
 
@@ -272,23 +273,60 @@ module frc_cache_alloc
   // The order is needed only when a touch has nothing but unread lines left,
   // and then every valid unpinned line is unread. Comparing all of them, not
   // just the unread ones, keeps the class masks off this path.
+  //
+  // The oldest line wins a knockout of ways 0 and 1 against ways 2 and 3, and
+  // the lower way wins a tie. All six pairs are compared at once and the
+  // first round selects the final, so the winner is a candidate whenever
+  // there is one. Rows are compared by their lead on the current row, modulo
+  // 16. Full rows, or a search for a way with no lower row, kept the bounded
+  // allocator proof from finishing within its time limit.
+  typedef logic [LeadBits-1:0] lead_t;
+
+  function automatic logic beats(logic first, logic second, lead_t first_lead, lead_t second_lead);
+    return first && (!second || first_lead <= second_lead);
+  endfunction
+
+  lead_t [Ways-1:0] lead;
+
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
-      oldest[w] = valid_i[w] && free[w];
-      for (int v = 0; v < Ways; v++) begin
-        if (v != w && valid_i[v] && free[v] && tag_i[v].use_row < tag_i[w].use_row) begin
-          oldest[w] = 1'b0;
-        end
-      end
+      lead[w] = lead_t'(tag_i[w].use_row) - lead_t'(cur_row_i);
     end
+  end
+
+  logic [Ways-1:0] candidate;
+  logic            low_pair;
+  logic            high_pair;
+  logic [     1:0] versus_two;
+  logic [     1:0] versus_three;
+  logic            low_wins;
+
+  assign candidate = valid_i & free;
+  assign low_pair  = beats(candidate[0], candidate[1], lead[0], lead[1]);
+  assign high_pair = beats(candidate[2], candidate[3], lead[2], lead[3]);
+
+  always_comb begin
+    for (int low = 0; low < 2; low++) begin
+      versus_two[low]   = beats(candidate[low], candidate[2], lead[low], lead[2]);
+      versus_three[low] = beats(candidate[low], candidate[3], lead[low], lead[3]);
+    end
+    unique case ({
+      low_pair, high_pair
+    })
+      2'b11:   low_wins = versus_two[0];
+      2'b10:   low_wins = versus_three[0];
+      2'b01:   low_wins = versus_two[1];
+      default: low_wins = versus_three[1];
+    endcase
+    oldest = candidate & {!low_wins && !high_pair, !low_wins && high_pair, low_wins && !low_pair,
+                          low_wins && low_pair};
   end
 
   // ==========================================================================
   // Victim
   // ==========================================================================
   // Within a class the search starts at a way that turns with each
-  // allocation, so a set does not always lose the same way. Lines of one
-  // row tie for the oldest and are split the same way.
+  // allocation, so a set does not always lose the same way.
   frc_cache_way_t            turn_q;
   logic           [Ways-1:0] choice;
   logic                      have_victim;
@@ -312,7 +350,6 @@ module frc_cache_alloc
   // empty is selected at the end, so the last class is not held behind a
   // chain of selects on the way to the tag write.
   logic [Ways-1:0] third;
-  logic [Ways-1:0] fourth;
   logic [Ways-1:0] from_empty;
   logic [Ways-1:0] from_consumed;
   logic [Ways-1:0] from_third;
@@ -323,12 +360,11 @@ module frc_cache_alloc
   logic            use_fourth;
 
   assign third  = a1_touch_q ? past_rank : later;
-  assign fourth = a1_touch_q ? oldest : current;
 
   assign from_empty    = first_from(empty, turn_q);
   assign from_consumed = first_from(consumed, turn_q);
   assign from_third    = first_from(third, turn_q);
-  assign from_fourth   = first_from(fourth, turn_q);
+  assign from_fourth   = a1_touch_q ? oldest : first_from(current, turn_q);
 
   assign use_empty    = empty != '0;
   assign use_consumed = !use_empty && consumed != '0;
@@ -462,6 +498,7 @@ module frc_cache_alloc
   `FRC_COVER(TouchTakesCurrent, allocate && a1_touch_q && current[victim])
   `FRC_COVER(TouchTakesPastRank, allocate && a1_touch_q && past_rank[victim] && unread != '0)
   `FRC_COVER(TouchTakesAhead, allocate && a1_touch_q && ahead[victim])
+  `FRC_ASSERT_INIT(FourWays, Ways == 4)
   `FRC_ASSERT(VictimWhenChosen, a1_valid_q |-> have_victim == (choice != '0))
   `FRC_ASSERT(TouchUnreadLast, allocate && a1_touch_q && unread[victim] |-> past_rank == '0)
   `FRC_ASSERT(TouchOldest,

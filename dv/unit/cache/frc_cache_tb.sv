@@ -2405,11 +2405,16 @@ module frc_cache_tb;
     bit          pinned;
   } set_line_t;
 
+  function automatic int lead_of(int row, int current_row);
+    return ((row - current_row) % 16 + 16) % 16;
+  endfunction
+
   // The line that a touch of the given rank replaces in a full set: a
   // consumed line, then a line of a row after the rank or of the next frame's
-  // walk, then the unread line reserved for the lowest row. A class with two
-  // candidates, or two unread lines of the lowest row, leaves the choice to
-  // the turning way, and -1 is returned.
+  // walk, then the unread line reserved for the lowest row, counted from the
+  // current row modulo 16. A class with two candidates, or two unread lines
+  // of the lowest row, leaves the choice to the way numbers, which the
+  // testbench does not follow, and -1 is returned.
   function automatic int touch_victim(set_line_t lines[$], int current_row, int rank);
     int order [$];
     int best;
@@ -2440,10 +2445,12 @@ module frc_cache_tb;
     count = 0;
     foreach (lines[m]) begin
       if (order[m] != best) continue;
-      if (low < 0 || (best == 2 && lines[m].row < lines[low].row)) begin
+      if (low < 0 || (best == 2 && lead_of(lines[m].row, current_row) <
+                                   lead_of(lines[low].row, current_row))) begin
         low   = m;
         count = 1;
-      end else if (best < 2 || lines[m].row == lines[low].row) begin
+      end else if (best < 2 || lead_of(lines[m].row, current_row) ==
+                                   lead_of(lines[low].row, current_row)) begin
         count++;
       end
     end
