@@ -295,15 +295,14 @@ were fixed in the plan before the RTL followed it.
        the set is never freed.
      - High
      - A touch never waits on the interpolator. With no free, other-buffer,
-       consumed-row or later-row line it takes a line of the current row that
-       no touch pins. At most three lines of a set are pinned, so a window
-       miss always finds an unpinned way, and touches of one port keep their
-       order per set.
-     - ``unit_cache_touch`` (touch_unread, touch_pinned), which passed and
-       is no longer listed, and the ``cache_alloc`` and ``cache_set`` proofs,
-       which are bounded (depth 4 and 8). The top-level pan
-       ``top_throughput`` ran to its end when last run before the final
-       merge.
+       consumed-row or later-row line it takes the unpinned line reserved for
+       the lowest row among those the interpolator has yet to read. At most
+       three lines of a set are pinned, so a window miss always finds an
+       unpinned way, and touches of one port keep their order per set.
+     - ``unit_cache_touch`` (touch_unread, touch_later, touch_oldest,
+       touch_ahead, touch_pinned), which passed, and the ``cache_alloc`` and
+       ``cache_set`` proofs, which are bounded (depth 4 and 8). The top-level
+       pan ``top_throughput`` ran to its end with the trace monitor.
    * - R4-2
      - 24 to 120 film. A touch of frame n is parked at S(n+1), A goes FREE
        and is written by capture, and the touch then fills a line with torn

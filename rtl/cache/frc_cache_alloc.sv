@@ -75,6 +75,7 @@ module frc_cache_alloc
   // Prefetches leave this many fill tags to demand misses.
   localparam int unsigned DemandTags = 4;
   localparam int unsigned PortBits = NumPorts > 1 ? $clog2(NumPorts) : 1;
+  localparam int unsigned LeadBits = 4;
 
   typedef logic [PortBits-1:0] port_t;
 
@@ -208,6 +209,10 @@ module frc_cache_alloc
   // rows are kept from prefetches, and a demand miss takes them last. Once
   // the frame scheduled next is being prefetched, its lines count as later
   // rows, and they become its rows 0 and 1 when it starts.
+  //
+  // A touch splits the later rows at its rank. Lines after the rank, and
+  // those of the next frame, go before the lines the interpolator reads up to
+  // the rank, and of those the line reserved for the lowest row goes first.
   frc_cache_frame_t            next_frame;
   frc_cache_frame_t            a1_frame;
   logic             [Ways-1:0] match;
@@ -215,6 +220,9 @@ module frc_cache_alloc
   logic             [Ways-1:0] consumed;
   logic             [Ways-1:0] later;
   logic             [Ways-1:0] current;
+  logic             [Ways-1:0] past_rank;
+  logic             [Ways-1:0] unread;
+  logic             [Ways-1:0] oldest;
   logic             [Ways-1:0] ahead;
   logic             [Ways-1:0] of_next;
   logic             [Ways-1:0] stale;
@@ -256,8 +264,62 @@ module frc_cache_alloc
       later[w]    = valid_i[w] && free[w]
                     && (ahead[w] || (same_frame && tag_i[w].use_row > cur_row_i));
       current[w] = valid_i[w] && free[w] && same_frame && tag_i[w].use_row == cur_row_i;
+      past_rank[w] = later[w] && (ahead[w] || tag_i[w].use_row > a1_row_q);
+      unread[w] = (current[w] || later[w]) && !past_rank[w];
       stale[w] = tag_i[w].frame != a1_frame || tag_i[w].use_row < a1_row_q;
     end
+  end
+
+  // The order is needed only when a touch has nothing but unread lines left,
+  // and then every valid unpinned line is unread. Comparing all of them, not
+  // just the unread ones, keeps the class masks off this path.
+  //
+  // The oldest line wins a knockout of ways 0 and 1 against ways 2 and 3, and
+  // the lower way wins a tie. All six pairs are compared at once and the
+  // first round selects the final, so the winner is a candidate whenever
+  // there is one. Rows are compared by their lead on the current row, modulo
+  // 16. Full rows, or a search for a way with no lower row, kept the bounded
+  // allocator proof from finishing within its time limit.
+  typedef logic [LeadBits-1:0] lead_t;
+
+  function automatic logic beats(logic first, logic second, lead_t first_lead, lead_t second_lead);
+    return first && (!second || first_lead <= second_lead);
+  endfunction
+
+  lead_t [Ways-1:0] lead;
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      lead[w] = lead_t'(tag_i[w].use_row) - lead_t'(cur_row_i);
+    end
+  end
+
+  logic [Ways-1:0] candidate;
+  logic            low_pair;
+  logic            high_pair;
+  logic [     1:0] versus_two;
+  logic [     1:0] versus_three;
+  logic            low_wins;
+
+  assign candidate = valid_i & free;
+  assign low_pair  = beats(candidate[0], candidate[1], lead[0], lead[1]);
+  assign high_pair = beats(candidate[2], candidate[3], lead[2], lead[3]);
+
+  always_comb begin
+    for (int low = 0; low < 2; low++) begin
+      versus_two[low]   = beats(candidate[low], candidate[2], lead[low], lead[2]);
+      versus_three[low] = beats(candidate[low], candidate[3], lead[low], lead[3]);
+    end
+    unique case ({
+      low_pair, high_pair
+    })
+      2'b11:   low_wins = versus_two[0];
+      2'b10:   low_wins = versus_three[0];
+      2'b01:   low_wins = versus_two[1];
+      default: low_wins = versus_three[1];
+    endcase
+    oldest = candidate & {!low_wins && !high_pair, !low_wins && high_pair, low_wins && !low_pair,
+                          low_wins && low_pair};
   end
 
   // ==========================================================================
@@ -284,21 +346,37 @@ module frc_cache_alloc
     return pick;
   endfunction
 
-  always_comb begin
-    if (empty != '0) begin
-      choice = first_from(empty, turn_q);
-    end else if (consumed != '0) begin
-      choice = first_from(consumed, turn_q);
-    end else if (a1_prefetch_q) begin
-      choice = '0;
-    end else if (later != '0) begin
-      choice = first_from(later, turn_q);
-    end else begin
-      choice = first_from(current, turn_q);
-    end
+  // The classes are searched side by side and the first one that is not
+  // empty is selected at the end, so the last class is not held behind a
+  // chain of selects on the way to the tag write.
+  logic [Ways-1:0] third;
+  logic [Ways-1:0] from_empty;
+  logic [Ways-1:0] from_consumed;
+  logic [Ways-1:0] from_third;
+  logic [Ways-1:0] from_fourth;
+  logic            use_empty;
+  logic            use_consumed;
+  logic            use_third;
+  logic            use_fourth;
 
-    have_victim = choice != '0;
-    victim      = '0;
+  assign third  = a1_touch_q ? past_rank : later;
+
+  assign from_empty    = first_from(empty, turn_q);
+  assign from_consumed = first_from(consumed, turn_q);
+  assign from_third    = first_from(third, turn_q);
+  assign from_fourth   = a1_touch_q ? oldest : first_from(current, turn_q);
+
+  assign use_empty    = empty != '0;
+  assign use_consumed = !use_empty && consumed != '0;
+  assign use_third    = !use_empty && consumed == '0 && !a1_prefetch_q && third != '0;
+  assign use_fourth   = !use_empty && consumed == '0 && !a1_prefetch_q && third == '0;
+
+  always_comb begin
+    choice = ({Ways{use_empty}} & from_empty) | ({Ways{use_consumed}} & from_consumed)
+             | ({Ways{use_third}} & from_third) | ({Ways{use_fourth}} & from_fourth);
+
+    have_victim = (empty | consumed) != '0 || (!a1_prefetch_q && (later | current) != '0);
+    victim = '0;
     for (int w = 0; w < Ways; w++) begin
       if (choice[w]) begin
         victim = frc_cache_way_t'(w);
@@ -418,6 +496,13 @@ module frc_cache_alloc
   `FRC_ASSERT(NoSameSetInTurn, accept |-> !same_set)
   `FRC_ASSERT(ParkOnlyEmpty, park |-> !parked_q || parked_take)
   `FRC_COVER(TouchTakesCurrent, allocate && a1_touch_q && current[victim])
+  `FRC_COVER(TouchTakesPastRank, allocate && a1_touch_q && past_rank[victim] && unread != '0)
+  `FRC_COVER(TouchTakesAhead, allocate && a1_touch_q && ahead[victim])
+  `FRC_ASSERT_INIT(FourWays, Ways == 4)
+  `FRC_ASSERT(VictimWhenChosen, a1_valid_q |-> have_victim == (choice != '0))
+  `FRC_ASSERT(TouchUnreadLast, allocate && a1_touch_q && unread[victim] |-> past_rank == '0)
+  `FRC_ASSERT(TouchOldest,
+              allocate && a1_touch_q && unread[victim] |-> (valid_i & free & ~unread) == '0)
   `FRC_COVER(TouchFindsLine, pin_o && present)
   `FRC_COVER(WalkParked, park)
   `FRC_COVER(ThreePinned, a1_valid_q && a1_touch_q && !present && !pin_room)

@@ -23,8 +23,9 @@ if [ ${#tests[@]} -eq 0 ]; then
       tests=(ooo rresp frames ahead inval dr02_valid dr02_pending dr02_current reset random perf perf4k pan pan4k
         tile_hits tile_miss tile_pressure tile_pressure_80 tile_rresp tile_frame tile_reset tile_random tile_reach tile_reach_k15) ;;
     touch)
-      tests=(touch_hit touch_miss touch_window touch_prefetch touch_unread touch_pinned touch_take touch_rresp
-        touch_stop touch_frame touch_replay touch_reset touch_walk touch_inval) ;;
+      tests=(touch_hit touch_miss touch_window touch_prefetch touch_unread touch_later touch_oldest
+        touch_ahead touch_pinned touch_take touch_rresp touch_stop touch_frame touch_replay touch_reset
+        touch_walk touch_inval) ;;
     rate)
       tests=(tile_rate) ;;
     *)
@@ -47,11 +48,14 @@ verilator --binary --timing --assert -O2 -j "${VERILATOR_JOBS:-2}" \
   "${RTL_ROOT:-$root/rtl}/common/frc_ram_1p.sv" \
   "${RTL_ROOT:-$root/rtl}/common/frc_ram_1r1w.sv" \
   "${RTL_ROOT:-$root/rtl}/cache/frc_cache_port.sv" \
+  "${RTL_ROOT:-$root/rtl}/cache/frc_cache_compare.sv" \
+  "${RTL_ROOT:-$root/rtl}/cache/frc_cache_assembly.sv" \
   "${RTL_ROOT:-$root/rtl}/cache/frc_cache_tport.sv" \
   "${RTL_ROOT:-$root/rtl}/cache/frc_cache_tags.sv" \
   "${RTL_ROOT:-$root/rtl}/cache/frc_cache_alloc.sv" \
   "${RTL_ROOT:-$root/rtl}/cache/frc_cache_fill.sv" \
   "${RTL_ROOT:-$root/rtl}/cache/frc_cache_banks.sv" \
+  "${RTL_ROOT:-$root/rtl}/cache/frc_cache_footprint.sv" \
   "${RTL_ROOT:-$root/rtl}/cache/frc_cache_prefetch.sv" \
   "${RTL_ROOT:-$root/rtl}/cache/frc_cache_refetch.sv" \
   "${RTL_ROOT:-$root/rtl}/cache/frc_cache.sv" \
