@@ -53,13 +53,13 @@ been through layout (see the known issues).
 | 3:2 and 2:2 lock from frame differences, film times, repeats freed at once, release within one frame | cadence detector | `unit_cadence`, `top_film_*` |
 | Source list, exact rational phase by sequential divider, step 1/2 to 1/16, special cases, estimator-late rule, buffer ownership with reference counts and bank bits | sequencer | `unit_seq_*`, `check_phase`, `check_ownership` |
 | Programmable raster, frame-start stamps, per-frame release of the vertical total, PI lock servo measured at every input frame with a gain schedule and fractional line accumulator, variable refresh between panel limits | output timing | `unit_output`, `unit_lock`, `model_lock`, `top_lock_*`, `top_vrr_*`, `check_vrr` in every `top_vrr_*` run |
-| 2,048-tile cache with two window ports and two tile ports, out-of-order fills by tag, allocation rule of DR-02, touches that pin a line until its take (at most three pinned lines per set), six tiles in assembly per tile port, invalidation, prefetch along coarse vectors and the refinement's reach, a next-frame walk that survives the frame start | reference cache | `unit_cache`, `unit_cache_touch`, `unit_cache_rate`, `cache_alloc` and `cache_set` proofs, `top_walk_after_copy` (`check_start_window`) |
+| 2,048-tile cache with two window ports and two tile ports, out-of-order fills by tag, allocation rule of DR-02, a touch victim order that takes lines of rows after the touch's rank before unread lines and the oldest unread line last, touches that pin a line until its take (at most three pinned lines per set), six tiles in assembly per tile port, invalidation, prefetch along coarse vectors and the refinement's reach, a next-frame walk that survives the frame start | reference cache | `unit_cache`, `unit_cache_touch`, `unit_cache_rate`, `cache_alloc` and `cache_set` proofs, `top_walk_after_copy` (`check_start_window`) |
 | Two-pass 3D recursive search on 4x4 quarter-resolution blocks, eight candidates with a programmed penalty per kind, symmetric about the phase, fields in memory, global median | coarse estimator | `unit_coarse`, `check_fields` in every `top_motion_*` run |
 | Per-pixel search of the reference paper, four lanes of four segments, 32x32 register windows filled a tile at a time with reuse, touches eight steps ahead of the fill with pins and takes by way, patch reads around the clamped left result, C, H and V scored from bands, flat all-pairs compare | refinement | `unit_refine`, `unit_refine_fill` |
 | 3x3 componentwise vector median, divergence and residual occlusion decision, fade | median, occlusion | `unit_median` |
 | Bilinear 1/8-pixel interpolation with chroma on the chroma grid, six-slot output line buffer, drain, rescue reader, replay after an output reset | interpolator | `unit_interp`, `check_pixels` |
 | AXI4 master with QoS, per-client limits, 32 reads, read-after-write ordering, stop with drain of accepted work and idle, beat counters | memory port | `unit_memport`, `top_stop_idle`, `top_quiesce`, DRAM model in every `top_*` run |
-| APB4 registers with shadow and active copies, 47 counters, per-frame statistics, 13 interrupts, C header | registers | `unit_regs*`, `top_registers`, `top_shadow_*` |
+| APB4 registers with shadow and active copies, 47 counters, per-frame statistics, 13 interrupts, C header | registers | `unit_regs*`, `top_registers`, `top_shadow_*` (among them `top_shadow_random`), `top_enable_restart` |
 | Crossings that flush both halves on a one-sided reset | wrappers | `unit_common`, `top_reset_*` |
 
 ## Running
@@ -74,7 +74,8 @@ make -j8 -O lint elab test mutants formal
 ```
 
 The targets run side by side and each prints its output when it ends. The
-mutants start after `make test` and take its results on the unchanged design.
+mutants run beside `make test`, and each takes its unchanged-design result from
+the status of its unit test as soon as that test ends.
 `make test` runs `JOBS` tests at once (`nproc` by default), longest first by
 the previous run's times, and prints results in list order. Verilator builds
 share a ccache folder under `BUILD_ROOT` when ccache is installed. A unit
@@ -85,7 +86,7 @@ test build compiles with `VERILATOR_JOBS` threads (2 by default), and
 |---|---|
 | `make lint` | Verilator -Wall and slang on the television and gaming builds |
 | `make elab` | Yosys elaboration of both builds, checked for latches, loops, undriven and multiply driven nets |
-| `make test` | Unit tests, model self-tests and top-level tests listed in `dv/tests.list`, ending in one summary line |
+| `make test` | Builds the three top-level testbenches side by side, then runs the unit tests, model self-tests and top-level tests listed in `dv/tests.list`, ending in one summary line |
 | `make coverage` | Line, branch and cover-point coverage of the RTL over the tests of `make test`, built under `BUILD_ROOT/coverage` and checked against 90% (outside CI, see the known issues) |
 | `make mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of `rtl/` |
 | `make formal` | SymbiYosys proofs at small sizes in `dv/formal/`, each with its Verilator twin |
@@ -101,6 +102,11 @@ model in `dv/model/` checks the captured frames, the descriptors, the vector
 fields, every output pixel, buffer ownership and the status registers after
 the run. `make test` runs short versions of the lock, quality and throughput
 measurements (`unit_lock`, `quality_short`, `top_throughput_short`).
+A top-level case run with `+TRACE=1` (`dv/tb/run.sh NAME +TRACE=1`) also
+writes `trace.log`, one line per output frame with the refinement's busy and
+wait cycles, the touch walker's lead against the fill latency, misses,
+fills, evictions and refetches per requester, the motion path's first events
+and the black groups of the frame start.
 
 ## Repository
 
@@ -138,9 +144,9 @@ the make target that ran it.
 | Top level, cases that match the model in every vector field and output pixel | every top-level case of `make test` except the six listed in `dv/known_failures.txt` (`top_conv_50_75`, `top_motion_late`, `top_late_reset_out`, `top_below_start_256`, `top_throughput_short`, and `top_throughput` of `make throughput`), among them the two-object example of the reference paper, 50 to 75 at half step, the 3:2 break, the thin line, ends leaving the picture, every `top_film_*` case, the variable-refresh cases with interpolated inserted frames and eight random motion cases. In the run of `.ci/run` before the last changes, eight 256x128 motion cases failed on co-sited groups below the start-time blanking; they were moved to the start-time blanking and each passed when run alone with `dv/tb/run.sh` | bit-exact | `make test` |
 | Median and occlusion rate | 4.000 pixels per clock each | 4 | `make test`, `unit_median` |
 | Interpolator rate, uniform vectors, 6-cycle cache hit | 3.908 pixels per clock | 3.2 | `make test`, `unit_interp` (throughput) |
-| Interpolator rate at the top level, full-range pan (128, 64) at 3840x128, 250-cycle memory, 7 blanking lines (the start time) | 1.859, 2.073 and 1.898 pixels per clock over active lines of the three measured frames (k = 15, 7, 15), REFINE_WAIT 43,425, 27,357 and 43,170 cycles, 715, 544 and 712 tile misses, 439, 88 and 466 refetches, 1,996, 1,969 and 2,013 rescue reads | 3.2 | `make throughput`, `top_throughput` (run with `dv/tb/run.sh` on the integrated cache and refinement before the final merge) |
+| Interpolator rate at the top level, full-range pan (128, 64) at 3840x128, 250-cycle memory, 7 blanking lines (the start time) | 1.755, 2.152 and 1.792 pixels per clock over active lines of the three measured frames (k = 15, 7, 15), REFINE_WAIT 43,614, 26,574 and 44,757 cycles, 669, 549 and 634 tile misses, 429, 98 and 476 refetches, 2,013, 1,891 and 2,160 rescue reads, 533, 486 and 480 black groups | 3.2 | `make throughput`, `top_throughput` (run alone with `dv/tb/run.sh top_throughput +TRACE=1`) |
 | Interpolator rate at the top level, same pan, one measured frame (k = 15, source frames 8 and 9) | 1.755 pixels per clock over active lines, REFINE_WAIT 43,614 cycles, 669 tile misses, 429 refetches, 2,013 rescue reads, 52,937 groups co-sited and 533 black in the measured frame, 8.12 GB/s (cache 4.76, rescue 1.31, coarse read 0.62, capture 1.37, coarse write 0.06) | 3.2 | `make test`, `top_throughput_short` |
-| Memory traffic at the top level, same pan, scaled to 3840x2160 at 120 Hz | 7.97 GB/s (cache 4.63, rescue 1.29, coarse read 0.62, capture 1.37, coarse write 0.06) | 7.3 GB/s | `make throughput`, `top_throughput` (as above) |
+| Memory traffic at the top level, same pan, scaled to 3840x2160 at 120 Hz | 8.02 GB/s (cache 4.66, rescue 1.30, coarse read 0.62, capture 1.37, coarse write 0.06) | 7.3 GB/s | `make throughput`, `top_throughput` (as above) |
 | Interpolator rate in 3:2 film at the top level | 2.921 pixels per clock over active lines of 40 interpolated frames, 2.908 over the 14 whose pair skips source frames | 3.2 | `make test`, `top_film_32` |
 | Interpolator fill read errors at the top level, SLVERR on every fill of three tiles, every frame a copy | holes drained co-sited (4,500 groups) or black (1,368), no other group differs, counters and interrupts as specified | | `make test`, `top_interp_fill_rresp` |
 | Rescue reads, 3840 wide, interpolator stalled for 72 lines, 250-cycle memory | 0 black groups, every group co-sited | 0 black | `make test`, `unit_interp` (wide_stall) |
@@ -244,13 +250,12 @@ target and every weakness found so far.
 
 | Issue | Reason or state |
 |---|---|
-| Interpolator throughput at the top level | Missed. The touch walker, the next-frame walk and the tile assembly of the block plan are built, and in the full-range pan (128, 64) at 3840x128 with 250-cycle memory (`top_throughput`, `make throughput`) the interpolator reaches 1.859, 2.073 and 1.898 pixels per clock over active lines of the three measured frames against 3.2 (0.816, 2.015 and 1.009 before the change). The refinement still waits 27,357 to 43,425 cycles per frame for its windows, the cache counts 544 to 715 tile misses with 88 to 466 refetches per frame, and the late interpolator adds 1,969 to 2,013 rescue reads per frame. Memory traffic scaled to 3840x2160 at 120 Hz is 7.97 GB/s (cache 4.63, rescue 1.29, coarse read 0.62, capture 1.37, coarse write 0.06) against the 7.3 GB/s budget. These figures come from `dv/tb/run.sh` on the integrated cache and refinement before the final merge. Where the remaining misses come from was not traced. `top_throughput_short` in `make test` (1.755 pixels per clock in its one measured frame) and `top_throughput` are listed. In that frame 533 groups are sent black as hard underflows, which the specification allows only when the rescue read has not returned either. `top_throughput_long` at 3840x256 was not run on this release. |
+| Interpolator throughput at the top level | Missed. In the full-range pan (128, 64) at 3840x128 with 250-cycle memory at the start-time blanking (`top_throughput`, run with `dv/tb/run.sh top_throughput +TRACE=1`) the interpolator reaches 1.755, 2.152 and 1.792 pixels per clock over active lines of the three measured frames (1.901 over the three) against 3.2, with 8.02 GB/s of memory traffic scaled to 3840x2160 at 120 Hz against 7.3 and 1,553 hard underflows. The trace monitor (`dv/tb/frc_tb_trace.sv`, `+TRACE=1`) gives per frame where the time goes. (1) Every full-range frame starts late. The next-frame walk gets only 84 to 471 of its tiles in before the frame start (5,900 to 9,400 park decisions), the read data channel is fully busy for the first 8,000 cycles, 826 to 940 touches miss, the refinement issues its first pixel at 1,900 to 2,200 cycles against about 400 with a warm cache, and the first motion group comes at 14,600 to 16,800 cycles against the start time of 10,300. (2) Fills take 535 to 552 cycles at the median (650 at the 90th percentile) under the pan's load, while the touch walker leads the window fill by 311 to 352 cycles at the median, so the refinement waits 17,500 to 30,300 cycles per frame on touched tiles. (3) It waits another 16,000 to 22,000 cycles per frame on take answers with the line present (30,000 to 37,000 in warm frames with almost no misses), because a window bank is filled only after the search two steps back has released it. (4) The median-to-interpolator lead falls to zero lines in every frame, so the interpolator is held by the motion path, not by its own cache misses (9 to 31 window misses per frame). The allocator's touch order was not a cause in this run (no touch took an unread line while a line after its rank was free). The fixes that follow from the trace (an earlier next-frame walk with touch fills ahead of prefetches at the fill engine, a touch distance of about 16 steps with 128 pin credits, and a third window bank per side) were not made. `top_throughput_short` in `make test` gave 1.755 pixels per clock in the last CI run and is listed with `top_throughput`. `top_throughput_long` at 3840x256 was not run. |
 | Estimator-late frames | `top_motion_late` and `top_late_reset_out` show the frames around an estimator-late frame almost wholly co-sited, with 74 to 82 black groups at the top of each. Fields, schedule, buffer ownership and the replayed frame match the model, and the counters equal what the raster shows. The cause is in the motion path's frame start after a reused field and was not found. |
 | First interpolated frame of 50 to 75 | `top_conv_50_75` sends 4,402 groups of its first interpolated frame co-sited and 10 black. |
 | Start-time blanking | `top_below_start_256` and `top_below_start_3840` run below the start time of the specification's section "Start time" and check its rule for such rasters (every group interpolated or co-sited, never black, `UNDERFLOW` equal to the co-sited groups). `top_below_start_3840` passes. `top_below_start_256` passed before the touch walker and now sends 11 groups black, so it is listed. Eight motion cases on 256x128 rasters (`top_motion_crossing`, `top_motion_registers`, `top_motion_thin_line`, `top_motion_field_wresp`, `top_motion_half_phase`, `top_film_still`, `top_quality_pan`, `top_quality_cross`) still ran with 5 blanking lines, below that limit. They matched the model before the touch walker, because the motion path was fast enough at the frame start, and with a touch and a take per tile at the frame start some of them sent 49 to 312 groups co-sited and `top_quality_pan` 2 groups black. They now run at the 8 blanking lines that the start time needs, with every check kept. A black group below the limit breaks the specification's rule and was not traced. |
-| Touch victim | A touch that finds only lines of the current row takes the one at the way that turns with every allocation, not the oldest unpinned line that the block plan names. `unit_cache_touch` (touch_unread) checks only that one unread line is replaced. |
 | Allocator proof | `cache_alloc` is a bounded check at depth 4 only. With the touches, pins and waiting walk requests the unbounded proof with abc pdr decided 11 of its 16 properties in 1,800 s and left the others open, and bounded checks with yices and with abc took minutes per step from the fourth step on. Its cover and its 200,000-cycle simulation twin pass. `cache_set` is bounded at depth 8, and its invalidation property is reached only by its simulation twin, because a sweep takes 68 cycles. |
-| Checks with bounds | `check_pixels` cannot tell a group equal to both the model's pixel and the co-sited pixel, so in cases with many such groups `UNDERFLOW` is bounded from both sides rather than matched. `check_vrr` bounds `VRR_INSERT` loosely by up to 3 frames whose lengths were decided before the read. `check_vrr` and `check_start_window` have no self-test in `model_checkers`. |
+| Checks with bounds | `check_pixels` cannot tell a group equal to both the model's pixel and the co-sited pixel, so in cases with many such groups `UNDERFLOW` is bounded from both sides rather than matched. `CAD_STATUS` is judged with timing slack rather than at a defined instant. |
 | Refinement with slow tile answers | A window bank is filled only after the search of the step two before it has released it, so every step waits for at least one take answer. Tile answers about 105 cycles late, takes included, limit the refinement to 0.94 pixels per clock (`tile_slow`). The cache answers a take of a valid line 5 cycles after it is taken. |
 | Refinement behind a small cache | On the field that changes on every block, the testbench's cache model of 360 or 600 lines per port refetches most tiles of the frame whose reach alternates between two regions, and the refinement reaches 2.56 to 3.14 pixels per clock (`miss_vary_*`, `miss_tall_vary_*`, no target). Whether the cache's own sets hold this working set is shown only at the top level. |
 | Quality targets missed | With `COARSE_PENALTY` at its reset value 0x00C01804, chosen on tuning clips of its own (`doc/quality.rst`), `make quality` misses 97% true vectors on 1 of 11 point-rendered clips (90.76% on `quality_cross_pan`) and 2 of 11 camera-like clips (60.52% on `quality_camera_pan_m12_6`, 95.13% on `quality_camera_cross_pan`), and misses 38 dB on 8 of 11 point-rendered and 9 of 11 camera-like clips. Every clip is within 1 dB of minterpolate. The bilinear sum along the true vectors reaches only 26.9 to 36.4 dB on clips with half-sample ends, and on camera-like frames a half-pixel shift shows detail that the input samples do not hold, so the PSNR target cannot be met there with the specified interpolator. `quality_short` fails on PSNR and is listed. |
@@ -258,12 +263,10 @@ target and every weakness found so far.
 | Lock after a rate change | `make lock` (loss) settles to 1.123 lines after a +500 ppm rate change under one input line of jitter, against 1 line. The schedule returns to a high gain only when an error passes the lock threshold, and its integral steps then overshoot the new rate. This rate change is outside the requirement's 100 ppm. |
 | Variable refresh alignment | `make lock` (vrr) has 2 of 9,801 aligned frames at 0.87 and 0.79 lines from their source against 0.75. The line period P64 has a resolution of one core cycle, and the commanded length and its prediction can round it in the same direction. A finer line period is the fix, not made. |
 | Timing after the touch change | `make synth` was not run again after the touch change of the refinement and the cache, so the synthesis figures above are those of the previous RTL of both units. `frc_refine_touch`, synthesized alone with `FRC_UNIT`, has -221.8 ps on a port-to-port path from the tile answer through the answer select to the fill's answer output, under the unit SDC's port budgets. A synthesis of `frc_cache` alone stopped in ABC after 46 minutes. Before placement hold at the fast corner is -12.0 ps on 2,521 endpoints of the television chip, most on flop-to-macro write data. |
-| Layout | `make pnr` ran to the end only for `frc_cadence` (+258.4 ps setup at the slow corner, +24.8 ps and +14.2 ps hold at the fast and slow corners, no router DRC violation, utilization 0.441, 414 um2). `frc_memport`, `frc_occlusion` and `frc_regs` reached global route with positive slack (+2.0, +358.4 and +268.9 ps setup, +2.2, +0.7 and +19.0 ps hold over both corners) and were stopped there for time on a shared machine. With the hold buffer limit raised, hold repair of `frc_memport` now completes (7,383 buffers). `frc_sequencer`, `frc_median`, `frc_output`, `frc_capture` and the refinement's patch cut were synthesized but not laid out. `frc_refine`, `frc_cache`, `frc_interp`, `frc_coarse` and the chip are beyond this machine's flow capacity and have synthesis figures only. The gate-level reset check passes on the synthesized netlists of the eight smaller units. A gate-level test of the whole chip in Icarus is not feasible at 2.6 million cells and was not run. |
+| Layout | `make pnr` ran to the end only for `frc_cadence` (+258.4 ps setup at the slow corner, +24.8 ps and +14.2 ps hold at the fast and slow corners, no router DRC violation, utilization 0.441, 414 um2). `frc_memport` and `frc_occlusion` pass clock-tree synthesis and hold repair (7,383 and 2,021 hold buffers) and reach global route with +2.0 and +358.4 ps setup at the slow corner and +2.2 and +0.7 ps hold at the fast corner. `frc_memport`'s worst path runs straight from `wr_req_i` to `wr_req_ready_o`. Detailed routing of both did not finish on a shared machine: the router of `frc_occlusion` ran out of memory at 8.3 GB halfway through its first iteration, and that of `frc_memport` was stopped at 6.1 GB. `frc_regs` reached global route in an earlier run with +268.9 ps setup and +19.0 ps hold. `frc_sequencer`, `frc_median`, `frc_output`, `frc_capture` and the refinement's patch cut were synthesized but not laid out. `frc_refine`, `frc_cache`, `frc_interp`, `frc_coarse` and the chip are beyond this machine's flow capacity and have synthesis figures only. The gate-level reset check passes on the synthesized netlists of the eight smaller units. A gate-level test of the whole chip in Icarus is not feasible at 2.6 million cells and was not run. |
 | Full-size synthesis | The figures of `make synth` on this release were taken from runs of the same sources made at several points of the work and reused by the flow's hash, on a machine shared with the test suite, so the run times in the reports are not those of a run alone. The gaming build's refinement is synthesized again although its sources equal the television build's. |
-| Coverage | `make coverage` checks each build over its own file list against 90% of lines and branches and the cover points named in `doc/test_plan.rst`. It has not run to the end over the whole suite, so it is not in CI. Over the 24 tests that finished under coverage (every unit test, `tb_selftest` and four top-level cases), the television build reached 99.0% of 7,215 lines and 98.3% of 2,182 branches, the gaming build 98.9% and 98.2% from unit data only, and 120 of the 160 planned cover points were hit. A coverage build of the top-level testbench took about 1,900 s at two jobs. |
+| Coverage | `make coverage` checks each build over its own file list against 90% of lines and branches and the cover points named in `doc/test_plan.rst`, and allows each test 7,200 s. It is outside CI because an instrumented top-level case runs about four times as long as a plain one (`top_conv_24_120` 394 s against 96 s, `top_below_start_3840` 1,521 s against 367 s, with identical outputs), which puts an instrumented `make test` past the 120-minute limit of a CI run. Over 13 unit tests and those two cases the television build reached 97.8% of 7,738 lines and 96.9% of 2,328 branches, the gaming build 98.9% and 98.5% over the files that the unit tests reached, and 91 of the 160 planned cover points were hit. A whole instrumented run has not been made. |
 | CI time | `.ci/run` on a clean clone with an empty HOME, with a few single cases running beside it, took 2,163 s to the end of `make test` and failed there on the eight 256x128 motion cases and on the unbounded allocator proof, all since changed as described above. Its targets took: lint 89 and 96 s, elab 311 and 330 s, formal 901 s (the bounded allocator proof now takes 36 s), make test 2,163 s, and `make mutants`, run after it on the same clone, 426 s, so a whole run takes about 2,600 s, above the half hour it aims at. The long poles are `top_throughput_short` (1,754 s with the testbench build), `top_film_32_break` and `top_film_32_repeat` (1,211 s each). The whole `.ci/run` was not repeated after those changes. |
-| File length | `frc_cache_tport.sv` (881 lines) and `frc_cache_prefetch.sv` (823 lines) are past the 600-line split of the house style. |
-| Register shadowing at the top level | `top_shadow_midframe`, `top_shadow_hold` and `top_shadow_frame_start` write the phase step, latency and sync positions in mid-frame, under `CTRL.HOLD` and in the copy cycle of the frame start, and pass, as does `top_enable_restart`. The model follows only writes of `SEQ_LATENCY`, `SEQ_CTRL`, `CUT_THRESH`, `H_SYNC`, `V_SYNC`, `SYNC_POL` and `CTRL`. The first two cases allow underflow. |
-| Pixels not compared | `top_enable_restart`, `top_shadow_midframe`, `top_shadow_hold` and `top_shadow_frame_start` log `UNDERFLOW` but compare no pixels, because the model follows neither the renumbered frames of an enable restart nor every shadowed write. |
+| Register shadowing at the top level | The four `top_shadow_*` cases and `top_enable_restart` run at the start-time blanking with no underflow allowed and compare every field and pixel with the registers active in each frame. The model does not follow writes of `PIC_SIZE`, `NUM_BUF`, the buffer bases and strides, `FIELD_BASE`, `H_TOTAL`, `V_TOTAL` or `SERVO_CTRL`, and the checkers refuse a run that writes them in mid-run. The specification does not say when the coarse estimator samples its registers (the model takes those made active at S(n) for the field of frame n+1) or whether a frame start that the core ignores makes the shadow copy. |
 | Level synchronizer | `frc_sync_2ff` takes its destination reset only and is used for static configuration levels. |
 | Idle under stop | A start of frame that reaches the input domain before `CTRL.STOP` does, within 16 clk_in plus 24 core cycles of the write, is still taken and holds `STATUS.IDLE` low until its frame is written. Software reads IDLE after that time. `top_quiesce` sets `CTRL.STOP` with a coarse burst held in the memory port, waits for IDLE within the specified bound and resets the core in mid-run. |
