@@ -1939,8 +1939,8 @@ A window is filled from the tile port of its frame, one tile at a time. The
 reach, clamped into the picture, touches at most 2 tile columns and 4 tile
 rows, so at most 8 tiles per segment and 32 per step and port are read. The
 fill asks for one tile per cycle, and every tile it asks for has been
-touched before (section "Touches"). An answer is written in the cycle after
-it arrives. Tile
+touched before (section "Touches"). An answer is written in the second
+cycle after it arrives. Tile
 line r and column c go to window line ``(8 ty + r) mod 32`` and column c,
 and for a tile row or column of the reach outside the picture the first or
 last line or column of the edge tile is written instead. All tile rows above
@@ -2021,8 +2021,12 @@ the fill asks for it. Every answered touch of the step
 being filled is therefore taken without waiting for the other touches of
 that step, and no pin is released later than in step order. A take and a
 touch ready in the same cycle leave in that order, because the take frees a
-pin. The fill asks for the tiles of step n + 1 once the search of step n - 1
-has released their window bank, whether or not step n is complete.
+pin. A take or shared read whose touch was answered before the fill asked
+for it is sent in the cycle of the request when no other take is waiting
+and the port is free. A touch kept off the port by a take or a stalled port
+waits in a register of one entry, and the next touch waits for it. The
+fill asks for the tiles of step n + 1 once the search of step n - 1 has
+released their window bank, whether or not step n is complete.
 
 A frame start drops every touch that the cache has not answered and every
 pin on both ports, and the refinement forgets its touches and pins in the
@@ -2157,10 +2161,10 @@ miss_pan4k           3840 x 32     8   Uniform pan (128, 64)             3.86   
 miss_pan4k_k15       3840 x 32     15  Uniform pan (128, 64)             3.74           117, 480
 miss_tall_pan4k      3840 x 64     8   Uniform pan (128, 64)             3.71           595, 595
 miss_tall_pan4k_k15  3840 x 64     15  Uniform pan (128, 64)             3.69           234, 960
-miss_vary_k1         3840 x 32     1   As perf_vary_k1                   2.92           480, 3479
+miss_vary_k1         3840 x 32     1   As perf_vary_k1                   2.93           480, 3478
 miss_vary_k15        3840 x 32     15  As perf_vary_k15                  3.14           3478, 480
-miss_tall_vary_k1    3840 x 64     1   As perf_vary_k1                   2.56           960, 6894
-miss_tall_vary_k15   3840 x 64     15  As perf_vary_k15                  2.65           7255, 960
+miss_tall_vary_k1    3840 x 64     1   As perf_vary_k1                   2.56           960, 6892
+miss_tall_vary_k15   3840 x 64     15  As perf_vary_k15                  2.65           7247, 960
 ===================  ============  ==  ================================  =============  ===========
 
 On the field that changes on every block, the port of the frame that the

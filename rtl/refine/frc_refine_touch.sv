@@ -159,15 +159,22 @@ module frc_refine_touch
   // ==========================================================================
   // One queue takes entries answered before they were asked for, the other
   // entries asked for before their answer. Each holds at most one entry per
-  // take tag.
-  logic [1:0] push;
-  pin_t [1:0] push_pin;
-  logic [1:0] queue_ready;
-  logic [1:0] queue_valid;
-  logic [1:0] pop;
-  pin_t [1:0] head_pin;
+  // take tag. An entry already answered when the fill asks for it skips
+  // the queues if they are empty, which makes up for the cycle that the
+  // fill's answers spend in the answer register.
+  logic [            1:0] push;
+  pin_t [            1:0] push_pin;
+  logic [            1:0] queue_ready;
+  logic [            1:0] queue_valid;
+  logic [            1:0] pop;
+  pin_t [            1:0] head_pin;
+  logic                   take_head;
+  logic                   take_now;
+  logic [TakeTagBits-1:0] take_tag;
+  logic [TakeTagBits-1:0] ask_tag;
 
-  assign push[0]     = ask && (done_q[next_q] || touch_rsp && rsp_pin == next_q);
+  assign ask_tag     = fill_req_i.tag[TakeTagBits-1:0];
+  assign push[0]     = ask && (done_q[next_q] || touch_rsp && rsp_pin == next_q) && !take_now;
   assign push_pin[0] = next_q;
   assign push[1]     = touch_rsp && asked_q[rsp_pin];
   assign push_pin[1] = rsp_pin;
@@ -193,10 +200,21 @@ module frc_refine_touch
     );
   end
 
-  assign take     = !flush_i && out_free && queue_valid != '0;
-  assign pop[0]   = take && queue_valid[0];
-  assign pop[1]   = take && !queue_valid[0];
-  assign take_pin = queue_valid[0] ? head_pin[0] : head_pin[1];
+  assign take_head = !flush_i && out_free && queue_valid != '0;
+  assign take_now  = ask && done_q[next_q] && queue_valid == '0 && out_free;
+  assign take      = take_head || take_now;
+  assign pop[0]    = take_head && queue_valid[0];
+  assign pop[1]    = take_head && !queue_valid[0];
+
+  always_comb begin
+    if (take_now) begin
+      take_pin = next_q;
+      take_tag = ask_tag;
+    end else begin
+      take_pin = queue_valid[0] ? head_pin[0] : head_pin[1];
+      take_tag = ring_tag_q[take_pin];
+    end
+  end
 
   // ==========================================================================
   // Touch issue
@@ -212,6 +230,7 @@ module frc_refine_touch
   bucket_t                                     take_bucket;
   pin_t                                        last;
   logic                                        take_pinned;
+  logic                                        held_valid_q;
 
   always_comb begin
     touch_tag     = '0;
@@ -234,9 +253,12 @@ module frc_refine_touch
                  && busy_q[last] && !asked_q[last] && !shared_q[last]
                  && ring_row_q[last] == slot.row && ring_col_q[last] == slot.col;
 
-  // A take has the port first, because it frees a pin.
-  assign touch = !flush_i && out_free && slot_valid && !share && !take && touch_tag_any
-                 && !busy_q[wr_q] && pins_q < (PinBits + 1)'(Pins)
+  // A take has the port first, because it frees a pin. A touch is chosen
+  // without the port's ready and the fill's request, which keeps both off
+  // the path through the plan to step_ready_o, and waits in the held
+  // register while a take or a stalled port keeps it off the port.
+  assign touch = !flush_i && slot_valid && !share && queue_valid == '0 && !held_valid_q
+                 && touch_tag_any && !busy_q[wr_q] && pins_q < (PinBits + 1)'(Pins)
                  && bucket_q[touch_bucket] < TilePinBits'(TilePins);
   assign take_pinned = take && !shared_q[take_pin];
 
@@ -247,14 +269,42 @@ module frc_refine_touch
   // there turns into a read, because the frame start has dropped the pins.
   logic          req_valid_q;
   frc_tile_req_t req_q;
+  frc_tile_req_t held_q;
+  frc_tile_req_t take_req;
+  frc_tile_req_t touch_req;
+  logic          send_held;
+  logic          send_touch;
 
   assign tile_req_valid_o = req_valid_q;
   assign tile_req_o       = req_q;
 
+  assign send_held        = !flush_i && held_valid_q && out_free && !take;
+  assign send_touch       = touch && out_free && !take;
+
+  always_comb begin
+    take_req               = '0;
+    take_req.tag           = {1'b1, take_tag};
+    take_req.op            = shared_q[take_pin] ? TileRead : TileTake;
+    take_req.way           = ring_way_q[take_pin];
+    take_req.tile.buf_idx  = buf_i;
+    take_req.tile.row      = ring_row_q[take_pin];
+    take_req.tile.col      = ring_col_q[take_pin];
+
+    touch_req              = '0;
+    touch_req.tag          = frc_tile_tag_t'(touch_tag);
+    touch_req.op           = TileTouch;
+    touch_req.rank         = slot_rank;
+    touch_req.tile.buf_idx = buf_i;
+    touch_req.tile.row     = slot.row;
+    touch_req.tile.col     = slot.col;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_valid_q <= 1'b0;
-      req_q       <= '0;
+      req_valid_q  <= 1'b0;
+      req_q        <= '0;
+      held_valid_q <= 1'b0;
+      held_q       <= '0;
     end else begin
       if (tile_req_valid_o && tile_req_ready_i) begin
         req_valid_q <= 1'b0;
@@ -264,24 +314,25 @@ module frc_refine_touch
         req_q.op <= TileRead;
       end
       if (take) begin
-        req_valid_q        <= 1'b1;
-        req_q.tag          <= {1'b1, ring_tag_q[take_pin]};
-        req_q.op           <= shared_q[take_pin] ? TileRead : TileTake;
-        req_q.rank         <= '0;
-        req_q.way          <= ring_way_q[take_pin];
-        req_q.tile.buf_idx <= buf_i;
-        req_q.tile.row     <= ring_row_q[take_pin];
-        req_q.tile.col     <= ring_col_q[take_pin];
+        req_valid_q <= 1'b1;
+        req_q       <= take_req;
       end
-      if (touch) begin
-        req_valid_q        <= 1'b1;
-        req_q.tag          <= frc_tile_tag_t'(touch_tag);
-        req_q.op           <= TileTouch;
-        req_q.rank         <= slot_rank;
-        req_q.way          <= '0;
-        req_q.tile.buf_idx <= buf_i;
-        req_q.tile.row     <= slot.row;
-        req_q.tile.col     <= slot.col;
+      if (send_held) begin
+        req_valid_q <= 1'b1;
+        req_q       <= held_q;
+      end
+      if (send_touch) begin
+        req_valid_q <= 1'b1;
+        req_q       <= touch_req;
+      end
+
+      // Held touch
+      if (flush_i || send_held) begin
+        held_valid_q <= 1'b0;
+      end
+      if (touch && !send_touch) begin
+        held_valid_q <= 1'b1;
+        held_q       <= touch_req;
       end
     end
   end
@@ -296,7 +347,6 @@ module frc_refine_touch
   logic [    TakeTags-1:0] pending_q;
   logic [    TakeTags-1:0] orphan_q;
   logic [    TakeTags-1:0] take_err_q;
-  logic [ TakeTagBits-1:0] ask_tag;
   logic [ TakeTagBits-1:0] orphan_tag;
   logic                    inject;
   logic [TouchTagBits-1:0] rsp_tag;
@@ -304,7 +354,6 @@ module frc_refine_touch
   assign touch_rsp = tile_rsp_valid_i && tile_rsp_i.op == TileTouch && !flush_i;
   assign rsp_tag   = tile_rsp_i.tag[TouchTagBits-1:0];
   assign rsp_pin   = touch_pin_q[rsp_tag];
-  assign ask_tag   = fill_req_i.tag[TakeTagBits-1:0];
 
   always_comb begin
     orphan_tag = '0;
@@ -386,9 +435,9 @@ module frc_refine_touch
 
       // Take
       if (take) begin
-        busy_q[take_pin]                 <= 1'b0;
-        pending_q[ring_tag_q[take_pin]]  <= 1'b0;
-        take_err_q[ring_tag_q[take_pin]] <= take_pinned && ring_err_q[take_pin];
+        busy_q[take_pin]     <= 1'b0;
+        pending_q[take_tag]  <= 1'b0;
+        take_err_q[take_tag] <= take_pinned && ring_err_q[take_pin];
       end
       pins_q <= pins_q + (PinBits + 1)'(touch) - (PinBits + 1)'(take_pinned);
 
@@ -422,26 +471,47 @@ module frc_refine_touch
   // ==========================================================================
   // An orphan is answered in a cycle without a real answer for the fill.
   // The fill drops it like every answer of an earlier frame.
-  logic                   fill_rsp;
-  logic [TakeTagBits-1:0] take_tag;
+  logic                            fill_rsp;
+  logic          [TakeTagBits-1:0] answer_tag;
+  frc_tile_rsp_t                   answer;
+  logic                            answer_valid_q;
+  frc_tile_rsp_t                   answer_q;
 
-  assign fill_rsp         = tile_rsp_valid_i && tile_rsp_i.op != TileTouch;
-  assign inject           = !fill_rsp && orphan_q != '0;
+  assign fill_rsp = tile_rsp_valid_i && tile_rsp_i.op != TileTouch;
+  assign inject = !fill_rsp && orphan_q != '0;
   // Take tags are the upper half, so their low bits are the fill's tag
   // without a subtraction on the answer path.
-  assign take_tag         = tile_rsp_i.tag[TakeTagBits-1:0];
-  assign fill_rsp_valid_o = fill_rsp || inject;
+  assign answer_tag = tile_rsp_i.tag[TakeTagBits-1:0];
 
   always_comb begin
-    fill_rsp_o = tile_rsp_i;
+    answer = tile_rsp_i;
     if (fill_rsp) begin
-      fill_rsp_o.tag = frc_tile_tag_t'(take_tag);
-      fill_rsp_o.err = tile_rsp_i.err || take_err_q[take_tag];
+      answer.tag = frc_tile_tag_t'(answer_tag);
+      answer.err = tile_rsp_i.err || take_err_q[answer_tag];
     end else begin
-      fill_rsp_o.tag = frc_tile_tag_t'(orphan_tag);
-      fill_rsp_o.err = 1'b0;
+      answer.tag = frc_tile_tag_t'(orphan_tag);
+      answer.err = 1'b0;
     end
   end
+
+  // The fill gets every answer one cycle late. Its tag lookup and edge
+  // select do not fit behind the port and this select in one cycle. The
+  // register is not cleared by a frame start, because the fill frees the
+  // tag of every answer, dropped or not.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answer_valid_q <= 1'b0;
+    end else begin
+      answer_valid_q <= fill_rsp || inject;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    answer_q <= answer;
+  end
+
+  assign fill_rsp_valid_o = answer_valid_q;
+  assign fill_rsp_o       = answer_q;
 
   // ==========================================================================
   // Assertions
@@ -460,7 +530,10 @@ module frc_refine_touch
   `FRC_ASSERT(FillAnswerTag, fill_rsp |-> tile_rsp_i.tag >= frc_tile_tag_t'(TouchTags))
   `FRC_ASSERT(TouchTagFree, touch |-> !touch_busy_q[touch_tag])
   `FRC_ASSERT(TilePinLimit, touch |-> bucket_q[touch_bucket] < TilePinBits'(TilePins))
-  `FRC_ASSERT(TakeReady, take |-> busy_q[take_pin] && done_q[take_pin] && asked_q[take_pin])
+  `FRC_ASSERT(TakeReady,
+              take |-> busy_q[take_pin] && done_q[take_pin] && (asked_q[take_pin] || take_now))
+  `FRC_ASSERT(TakeAlone, !(take_now && take_head))
+  `FRC_ASSERT(OneSend, $onehot0({take, send_held, send_touch}))
   `FRC_ASSERT(TakeQueues, (push & ~queue_ready) == '0)
   `FRC_ASSERT(PinsCounted, pins_q == (PinBits + 1)'($countones(busy_q & ~shared_q)))
   `FRC_ASSERT(ShareOrTouch, !(share && touch))
