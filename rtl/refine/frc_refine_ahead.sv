@@ -38,42 +38,14 @@ module frc_refine_ahead
 );
 
   localparam int unsigned Depth = TouchSteps * RefineSegs;
-  localparam int unsigned WideBits = 14;
   localparam int unsigned Sides = 2;
-
-  typedef logic signed [WideBits-1:0] wide_t;
-
-  localparam wide_t Reach = wide_t'(RefineReach);
-  localparam wide_t BlockEnd = wide_t'(BlockSize + 1);
-  localparam wide_t LineEnd = wide_t'(RefineLanes);
-  localparam wide_t QuinReachX = wide_t'(2);
-  localparam wide_t QuinReachY = wide_t'(1);
-
-  // f(u) = (k * u) >>> 4, as in the block tables
-  function automatic wide_t shift_a(frc_phase_t k, wide_t u);
-    wide_t product;
-    product = u * wide_t'({1'b0, k});
-    return product >>> PhaseBits;
-  endfunction
-
-  function automatic wide_t max_w(wide_t a, wide_t b);
-    return a > b ? a : b;
-  endfunction
-
-  function automatic wide_t min_w(wide_t a, wide_t b);
-    return a < b ? a : b;
-  endfunction
 
   // ==========================================================================
   // Box ends
   // ==========================================================================
-  // An empty box holds only its upper end, as in the block tables.
   typedef struct packed {
     frc_refine_blk_t blk;
-    wide_t           lo_x;
-    wide_t           hi_x;
-    wide_t           lo_y;
-    wide_t           hi_y;
+    frc_refine_box_t ends;
   } box_t;
 
   typedef struct packed {
@@ -81,43 +53,26 @@ module frc_refine_ahead
     frc_reach_t [1:0] reach;
   } rec_t;
 
-  logic  box_valid_q;
-  box_t  box_q;
-  logic  rec_valid_q;
-  rec_t  rec_q;
-  logic  rec_take;
-  logic  box_move;
-  wide_t limit_x;
-  wide_t limit_y;
-
-  assign limit_x = search_x_i > 8'(VecRangeX) ? wide_t'(VecRangeX) : wide_t'(search_x_i);
-  assign limit_y = search_y_i > 7'(VecRangeY) ? wide_t'(VecRangeY) : wide_t'(search_y_i);
+  logic box_valid_q;
+  box_t box_q;
+  logic rec_valid_q;
+  rec_t rec_q;
+  logic rec_take;
+  logic box_move;
+  box_t box;
 
   assign box_move    = !rec_valid_q || rec_take;
   assign blk_ready_o = !box_valid_q || box_move;
 
-  box_t box;
-
+  // An empty box holds only its upper end, as in the block tables.
   always_comb begin
-    wide_t cx;
-    wide_t cy;
-    wide_t lo_x;
-    wide_t hi_x;
-    wide_t lo_y;
-    wide_t hi_y;
+    frc_refine_box_t ends;
 
-    cx       = wide_t'(blk_i.nb.c.x) <<< 1;
-    cy       = wide_t'(blk_i.nb.c.y) <<< 1;
-    lo_x     = max_w(cx - Reach, -limit_x);
-    hi_x     = min_w(cx + Reach, limit_x);
-    lo_y     = max_w(cy - Reach, -limit_y);
-    hi_y     = min_w(cy + Reach, limit_y);
-
-    box.blk  = blk_i;
-    box.lo_x = min_w(lo_x, hi_x);
-    box.hi_x = hi_x;
-    box.lo_y = min_w(lo_y, hi_y);
-    box.hi_y = hi_y;
+    ends          = refine_box(blk_i.nb.c.x, blk_i.nb.c.y, search_x_i, search_y_i);
+    box.blk       = blk_i;
+    box.ends      = ends;
+    box.ends.lo_x = refine_min(ends.lo_x, ends.hi_x);
+    box.ends.lo_y = refine_min(ends.lo_y, ends.hi_y);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -140,29 +95,18 @@ module frc_refine_ahead
   rec_t rec;
 
   always_comb begin
-    wide_t x0;
-    wide_t y0;
-    wide_t f_lo_x;
-    wide_t f_hi_x;
-    wide_t f_lo_y;
-    wide_t f_hi_y;
+    frc_refine_wide_t x0;
+    frc_refine_wide_t y0;
+    frc_refine_ends_t ends_x;
+    frc_refine_ends_t ends_y;
 
-    x0                   = wide_t'({box_q.blk.bx, 3'b000});
-    y0                   = wide_t'({box_q.blk.group, 2'b00});
-    f_lo_x               = shift_a(k_i, box_q.lo_x);
-    f_hi_x               = shift_a(k_i, box_q.hi_x);
-    f_lo_y               = shift_a(k_i, box_q.lo_y);
-    f_hi_y               = shift_a(k_i, box_q.hi_y);
+    x0        = frc_refine_wide_t'({box_q.blk.bx, 3'b000});
+    y0        = frc_refine_wide_t'({box_q.blk.group, 2'b00});
+    ends_x    = refine_ends(k_i, box_q.ends.lo_x, box_q.ends.hi_x);
+    ends_y    = refine_ends(k_i, box_q.ends.lo_y, box_q.ends.hi_y);
 
-    rec.blk              = box_q.blk;
-    rec.reach[0].col_lo  = LineBits'(x0 - f_hi_x - QuinReachX);
-    rec.reach[0].col_hi  = LineBits'(x0 + BlockEnd - f_lo_x);
-    rec.reach[1].col_lo  = LineBits'(x0 + box_q.lo_x - f_lo_x - QuinReachX);
-    rec.reach[1].col_hi  = LineBits'(x0 + BlockEnd + box_q.hi_x - f_hi_x);
-    rec.reach[0].line_lo = LineBits'(y0 - f_hi_y - QuinReachY);
-    rec.reach[0].line_hi = LineBits'(y0 + LineEnd - f_lo_y);
-    rec.reach[1].line_lo = LineBits'(y0 + box_q.lo_y - f_lo_y - QuinReachY);
-    rec.reach[1].line_hi = LineBits'(y0 + LineEnd + box_q.hi_y - f_hi_y);
+    rec.blk   = box_q.blk;
+    rec.reach = refine_reach(x0, y0, ends_x, ends_y);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

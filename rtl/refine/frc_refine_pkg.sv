@@ -150,6 +150,104 @@ package frc_refine_pkg;
     frc_line_t line_hi;
   } frc_reach_t;
 
+  // ==========================================================================
+  // Search box and reach
+  // ==========================================================================
+  // The box stage and the reach stage of the search and of the touches use
+  // the functions below, so both agree on every window.
+  localparam int unsigned RefineWideBits = 14;
+
+  typedef logic signed [RefineWideBits-1:0] frc_refine_wide_t;
+
+  localparam frc_refine_wide_t BoxReach = frc_refine_wide_t'(RefineReach);
+  localparam frc_refine_wide_t BlockEnd = frc_refine_wide_t'(BlockSize + 1);
+  localparam frc_refine_wide_t LineEnd = frc_refine_wide_t'(RefineLanes);
+  localparam frc_refine_wide_t QuinReachX = frc_refine_wide_t'(2);
+  localparam frc_refine_wide_t QuinReachY = frc_refine_wide_t'(1);
+
+  // Box ends in half pixels. The lower end lies above the upper one when
+  // the box is empty.
+  typedef struct packed {
+    frc_refine_wide_t lo_x;
+    frc_refine_wide_t hi_x;
+    frc_refine_wide_t lo_y;
+    frc_refine_wide_t hi_y;
+  } frc_refine_box_t;
+
+  // f(u) and g(u) = u - f(u) at both ends of the box, for one component
+  typedef struct packed {
+    frc_refine_wide_t f_lo;
+    frc_refine_wide_t f_hi;
+    frc_refine_wide_t g_lo;
+    frc_refine_wide_t g_hi;
+  } frc_refine_ends_t;
+
+  typedef frc_reach_t [1:0] frc_refine_reach_t;
+
+  function automatic frc_refine_wide_t refine_max(frc_refine_wide_t a, frc_refine_wide_t b);
+    return a > b ? a : b;
+  endfunction
+
+  function automatic frc_refine_wide_t refine_min(frc_refine_wide_t a, frc_refine_wide_t b);
+    return a < b ? a : b;
+  endfunction
+
+  // f(u) = (k * u) >>> 4
+  function automatic frc_refine_wide_t refine_shift(frc_phase_t k, frc_refine_wide_t u);
+    frc_refine_wide_t product;
+    product = u * frc_refine_wide_t'({1'b0, k});
+    return product >>> PhaseBits;
+  endfunction
+
+  function automatic frc_refine_ends_t refine_ends(frc_phase_t k, frc_refine_wide_t lo,
+                                                   frc_refine_wide_t hi);
+    frc_refine_ends_t ends;
+
+    ends.f_lo = refine_shift(k, lo);
+    ends.f_hi = refine_shift(k, hi);
+    ends.g_lo = lo - ends.f_lo;
+    ends.g_hi = hi - ends.f_hi;
+    return ends;
+  endfunction
+
+  function automatic frc_refine_box_t refine_box(logic signed [CoarseXBits-1:0] coarse_x,
+                                                 logic signed [CoarseYBits-1:0] coarse_y,
+                                                 logic [7:0] search_x, logic [6:0] search_y);
+    frc_refine_wide_t limit_x;
+    frc_refine_wide_t limit_y;
+    frc_refine_wide_t cx;
+    frc_refine_wide_t cy;
+    frc_refine_box_t  box;
+
+    limit_x  = refine_min(frc_refine_wide_t'(search_x), frc_refine_wide_t'(VecRangeX));
+    limit_y  = refine_min(frc_refine_wide_t'(search_y), frc_refine_wide_t'(VecRangeY));
+    cx       = frc_refine_wide_t'(coarse_x) <<< 1;
+    cy       = frc_refine_wide_t'(coarse_y) <<< 1;
+    box.lo_x = refine_max(cx - BoxReach, -limit_x);
+    box.hi_x = refine_min(cx + BoxReach, limit_x);
+    box.lo_y = refine_max(cy - BoxReach, -limit_y);
+    box.hi_y = refine_min(cy + BoxReach, limit_y);
+    return box;
+  endfunction
+
+  // Picture area of the windows of A and B for a block at (x0, y0). The
+  // quincunx reaches two columns and one line beyond the block.
+  function automatic frc_refine_reach_t refine_reach(frc_refine_wide_t x0, frc_refine_wide_t y0,
+                                                     frc_refine_ends_t ends_x,
+                                                     frc_refine_ends_t ends_y);
+    frc_refine_reach_t reach;
+
+    reach[0].col_lo  = LineBits'(x0 - ends_x.f_hi - QuinReachX);
+    reach[0].col_hi  = LineBits'(x0 + BlockEnd - ends_x.f_lo);
+    reach[1].col_lo  = LineBits'(x0 + ends_x.g_lo - QuinReachX);
+    reach[1].col_hi  = LineBits'(x0 + BlockEnd + ends_x.g_hi);
+    reach[0].line_lo = LineBits'(y0 - ends_y.f_hi - QuinReachY);
+    reach[0].line_hi = LineBits'(y0 + LineEnd - ends_y.f_lo);
+    reach[1].line_lo = LineBits'(y0 + ends_y.g_lo - QuinReachY);
+    reach[1].line_hi = LineBits'(y0 + LineEnd + ends_y.g_hi);
+    return reach;
+  endfunction
+
   // Per-offset tables of one component, for u = base + o: f(u), the rise
   // f(u + 1) - f(u), K (u - p)^2 and u^2
   typedef struct packed {

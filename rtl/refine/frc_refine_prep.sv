@@ -26,38 +26,16 @@ module frc_refine_prep
     output frc_refine_desc_t desc_o
 );
 
-  localparam int unsigned WideBits = 14;
-
-  typedef logic signed [WideBits-1:0] wide_t;
-
-  localparam wide_t Reach = wide_t'(RefineReach);
-  localparam wide_t BlockEnd = wide_t'(BlockSize + 1);
-  localparam wide_t LineEnd = wide_t'(RefineLanes);
-  localparam wide_t QuinReachX = wide_t'(2);
-  localparam wide_t QuinReachY = wide_t'(1);
   localparam int unsigned WeightOne = 256;
+
+  typedef frc_refine_wide_t wide_t;
 
   // ==========================================================================
   // Arithmetic helpers
   // ==========================================================================
-  function automatic wide_t max_w(wide_t a, wide_t b);
-    return a > b ? a : b;
-  endfunction
-
-  function automatic wide_t min_w(wide_t a, wide_t b);
-    return a < b ? a : b;
-  endfunction
-
-  // f(u) = (k * u) >>> 4
-  function automatic wide_t shift_a(frc_phase_t k, wide_t u);
-    wide_t product;
-    product = u * wide_t'({1'b0, k});
-    return product >>> PhaseBits;
-  endfunction
-
   function automatic frc_square_t square(wide_t v);
-    logic [WideBits-1:0] magnitude;
-    magnitude = v < 0 ? WideBits'(-v) : WideBits'(v);
+    logic [RefineWideBits-1:0] magnitude;
+    magnitude = v < 0 ? RefineWideBits'(-v) : RefineWideBits'(v);
     return SquareBits'(magnitude * magnitude);
   endfunction
 
@@ -77,37 +55,22 @@ module frc_refine_prep
     logic              reliable;
   } box_t;
 
-  logic  box_valid_q;
-  box_t  box_q;
-  box_t  box;
-  logic  box_ready;
-  wide_t limit_x;
-  wide_t limit_y;
-
-  assign limit_x = search_x_i > 8'(VecRangeX) ? wide_t'(VecRangeX) : wide_t'(search_x_i);
-  assign limit_y = search_y_i > 7'(VecRangeY) ? wide_t'(VecRangeY) : wide_t'(search_y_i);
+  logic box_valid_q;
+  box_t box_q;
+  box_t box;
+  logic box_ready;
 
   always_comb begin
-    wide_t     cx;
-    wide_t     cy;
-    wide_t     lo_x;
-    wide_t     hi_x;
-    wide_t     lo_y;
-    wide_t     hi_y;
-    wide_t     base_x;
-    wide_t     base_y;
-    frc_cvec_t nb     [4];
+    frc_refine_box_t ends;
+    wide_t           base_x;
+    wide_t           base_y;
+    frc_cvec_t       nb     [4];
 
-    cx           = wide_t'(blk_i.nb.c.x) <<< 1;
-    cy           = wide_t'(blk_i.nb.c.y) <<< 1;
-    lo_x         = max_w(cx - Reach, -limit_x);
-    hi_x         = min_w(cx + Reach, limit_x);
-    lo_y         = max_w(cy - Reach, -limit_y);
-    hi_y         = min_w(cy + Reach, limit_y);
+    ends         = refine_box(blk_i.nb.c.x, blk_i.nb.c.y, search_x_i, search_y_i);
 
     // An empty box clamps every candidate to its upper end.
-    base_x       = min_w(lo_x, hi_x);
-    base_y       = min_w(lo_y, hi_y);
+    base_x       = refine_min(ends.lo_x, ends.hi_x);
+    base_y       = refine_min(ends.lo_y, ends.hi_y);
 
     nb[NbC]      = blk_i.nb.c;
     nb[NbLeft]   = blk_i.nb.left;
@@ -117,18 +80,18 @@ module frc_refine_prep
     box.group    = blk_i.group;
     box.bx       = blk_i.bx;
     box.first    = blk_i.first;
-    box.coarse.x = VecXBits'(cx);
-    box.coarse.y = VecYBits'(cy);
+    box.coarse.x = VecXBits'(wide_t'(blk_i.nb.c.x) <<< 1);
+    box.coarse.y = VecYBits'(wide_t'(blk_i.nb.c.y) <<< 1);
     box.base.x   = VecXBits'(base_x);
     box.base.y   = VecYBits'(base_y);
-    box.top_x    = OffsetBits'(hi_x - base_x);
-    box.top_y    = OffsetBits'(hi_y - base_y);
+    box.top_x    = OffsetBits'(ends.hi_x - base_x);
+    box.top_y    = OffsetBits'(ends.hi_y - base_y);
     box.reliable = blk_i.nb.c.reliable;
     for (int n = 0; n < 4; n++) begin
       wide_t vx;
       wide_t vy;
-      vx = min_w(max_w(wide_t'(nb[n].x) <<< 1, lo_x), hi_x);
-      vy = min_w(max_w(wide_t'(nb[n].y) <<< 1, lo_y), hi_y);
+      vx = refine_min(refine_max(wide_t'(nb[n].x) <<< 1, ends.lo_x), ends.hi_x);
+      vy = refine_min(refine_max(wide_t'(nb[n].y) <<< 1, ends.lo_y), ends.hi_y);
       box.cand_x[n] = OffsetBits'(vx - base_x);
       box.cand_y[n] = OffsetBits'(vy - base_y);
     end
@@ -166,22 +129,20 @@ module frc_refine_prep
   logic mid_ready;
 
   always_comb begin
-    wide_t       x0;
-    wide_t       y0;
-    wide_t       base_x;
-    wide_t       base_y;
-    wide_t       centre_x;
-    wide_t       centre_y;
-    wide_t       fx       [Offsets];
-    wide_t       fy       [Offsets];
-    wide_t       gx       [Offsets];
-    wide_t       gy       [Offsets];
-    wide_t       col_lo   [      2];
-    wide_t       col_hi   [      2];
-    wide_t       line_lo  [      2];
-    wide_t       line_hi  [      2];
-    frc_offset_t fix_x    [  Fixed];
-    frc_offset_t fix_y    [  Fixed];
+    wide_t            x0;
+    wide_t            y0;
+    wide_t            base_x;
+    wide_t            base_y;
+    wide_t            centre_x;
+    wide_t            centre_y;
+    wide_t            fx       [Offsets];
+    wide_t            fy       [Offsets];
+    wide_t            gx       [Offsets];
+    wide_t            gy       [Offsets];
+    frc_refine_ends_t ends_x;
+    frc_refine_ends_t ends_y;
+    frc_offset_t      fix_x    [  Fixed];
+    frc_offset_t      fix_y    [  Fixed];
 
     x0                = wide_t'({box_q.bx, 3'b000});
     y0                = wide_t'({box_q.group, 2'b00});
@@ -205,8 +166,8 @@ module frc_refine_prep
       wide_t uy;
       ux                      = base_x + wide_t'(o);
       uy                      = base_y + wide_t'(o);
-      fx[o]                   = shift_a(k_i, ux);
-      fy[o]                   = shift_a(k_i, uy);
+      fx[o]                   = refine_shift(k_i, ux);
+      fy[o]                   = refine_shift(k_i, uy);
       gx[o]                   = ux - fx[o];
       gy[o]                   = uy - fy[o];
       mid.desc.tab_x.shift[o] = ShiftBits'(fx[o]);
@@ -221,21 +182,16 @@ module frc_refine_prep
       mid.desc.tab_y.rise[o] = fy[o+1] != fy[o];
     end
 
-    // The quincunx reaches two columns and one line beyond the block.
-    col_lo[0]  = x0 - fx[box_q.top_x] - QuinReachX;
-    col_hi[0]  = x0 + BlockEnd - fx[0];
-    col_lo[1]  = x0 + gx[0] - QuinReachX;
-    col_hi[1]  = x0 + BlockEnd + gx[box_q.top_x];
-    line_lo[0] = y0 - fy[box_q.top_y] - QuinReachY;
-    line_hi[0] = y0 + LineEnd - fy[0];
-    line_lo[1] = y0 + gy[0] - QuinReachY;
-    line_hi[1] = y0 + LineEnd + gy[box_q.top_y];
-    for (int side = 0; side < 2; side++) begin
-      mid.desc.reach[side].col_lo  = LineBits'(col_lo[side]);
-      mid.desc.reach[side].col_hi  = LineBits'(col_hi[side]);
-      mid.desc.reach[side].line_lo = LineBits'(line_lo[side]);
-      mid.desc.reach[side].line_hi = LineBits'(line_hi[side]);
-    end
+    // Box ends from the tables
+    ends_x.f_lo     = fx[0];
+    ends_x.f_hi     = fx[box_q.top_x];
+    ends_x.g_lo     = gx[0];
+    ends_x.g_hi     = gx[box_q.top_x];
+    ends_y.f_lo     = fy[0];
+    ends_y.f_hi     = fy[box_q.top_y];
+    ends_y.g_lo     = gy[0];
+    ends_y.g_hi     = gy[box_q.top_y];
+    mid.desc.reach  = refine_reach(x0, y0, ends_x, ends_y);
 
     // C, H left, H right and V, clamped into the box
     fix_x[FixC]     = box_q.cand_x[NbC];
