@@ -444,7 +444,9 @@ module frc_refine_plan
     end
   end
 
-  assign slot_valid_o = slot_valid != '0 && !flush_i;
+  // Slot valid leaves out flush_i to keep the frame start off the take
+  // paths of both users. A take in a frame start cycle is ignored.
+  assign slot_valid_o = slot_valid != '0;
   assign slot_rank_o  = slot_rank_q;
   assign p2_go        = plan_q.valid && (slot_valid == '0 || slot_take_i && slot_left == '0);
   assign p1_go        = step_valid_q && (!plan_q.valid || p2_go);

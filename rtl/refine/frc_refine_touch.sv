@@ -78,6 +78,7 @@ module frc_refine_touch
   frc_refine_slot_t                                slot;
   /* verilator lint_on UNUSEDSIGNAL */
   frc_tile_row_t                                   slot_rank;
+  logic                                            slot_take;
   logic                                            touch;
   logic                                            share;
   // Nothing is written here, so no tile is ever marked bad.
@@ -101,7 +102,7 @@ module frc_refine_touch
       .slot_valid_o   (slot_valid),
       .slot_o         (slot),
       .slot_rank_o    (slot_rank),
-      .slot_take_i    (touch || share),
+      .slot_take_i    (slot_take),
       .done_o         (),
       .done_bank_o    (),
       .done_seg_o     (),
@@ -149,9 +150,11 @@ module frc_refine_touch
   logic                                         touch_rsp;
   pin_t                                         rsp_pin;
 
-  assign ask = !flush_i && !old_q && fill_req_valid_i && busy_q[next_q] && !asked_q[next_q];
-  assign ask_old = !flush_i && old_q && fill_req_valid_i;
-  assign fill_req_ready_o = ask || ask_old;
+  // Ready does not wait for the fill's valid. The ask strobes hang below
+  // it, so their high fanout stays off the path from flush_i to the port.
+  assign fill_req_ready_o = !flush_i && (old_q || busy_q[next_q] && !asked_q[next_q]);
+  assign ask = fill_req_valid_i && fill_req_ready_o && !old_q;
+  assign ask_old = fill_req_valid_i && fill_req_ready_o && old_q;
   assign out_free = !tile_req_valid_o || tile_req_ready_i;
 
   // ==========================================================================
@@ -229,6 +232,9 @@ module frc_refine_touch
   bucket_t                                     touch_bucket;
   bucket_t                                     take_bucket;
   pin_t                                        last;
+  logic                                        slot_open;
+  logic                                        share_hit;
+  logic                                        touch_room;
   logic                                        take_pinned;
   logic                                        held_valid_q;
 
@@ -249,18 +255,26 @@ module frc_refine_touch
   // The last touch of the tile's bucket is shared when it names the same
   // tile and the fill has not asked for it yet.
   assign last = bucket_last_q[touch_bucket];
-  assign share = !flush_i && slot_valid && !busy_q[wr_q] && bucket_live_q[touch_bucket]
-                 && busy_q[last] && !asked_q[last] && !shared_q[last]
-                 && ring_row_q[last] == slot.row && ring_col_q[last] == slot.col;
+  assign slot_open = slot_valid && !busy_q[wr_q];
+  assign share_hit = bucket_live_q[touch_bucket] && busy_q[last] && !asked_q[last]
+                     && !shared_q[last] && ring_row_q[last] == slot.row
+                     && ring_col_q[last] == slot.col;
 
   // A take has the port first, because it frees a pin. A touch is chosen
   // without the port's ready and the fill's request, which keeps both off
   // the path through the plan to step_ready_o, and waits in the held
   // register while a take or a stalled port keeps it off the port.
-  assign touch = !flush_i && slot_valid && !share && queue_valid == '0 && !held_valid_q
-                 && touch_tag_any && !busy_q[wr_q] && pins_q < (PinBits + 1)'(Pins)
-                 && bucket_q[touch_bucket] < TilePinBits'(TilePins);
+  assign touch_room = queue_valid == '0 && !held_valid_q && touch_tag_any
+                      && pins_q < (PinBits + 1)'(Pins)
+                      && bucket_q[touch_bucket] < TilePinBits'(TilePins);
+  assign share = !flush_i && slot_open && share_hit;
+  assign touch = !flush_i && slot_open && !share_hit && touch_room;
   assign take_pinned = take && !shared_q[take_pin];
+
+  // The plan's take leaves out flush_i, so a frame start reaches
+  // step_ready_o through one gate only. The plan ignores a take in a frame
+  // start cycle.
+  assign slot_take = slot_open && (share_hit || touch_room);
 
   // ==========================================================================
   // Port
@@ -537,6 +551,7 @@ module frc_refine_touch
   `FRC_ASSERT(TakeQueues, (push & ~queue_ready) == '0)
   `FRC_ASSERT(PinsCounted, pins_q == (PinBits + 1)'($countones(busy_q & ~shared_q)))
   `FRC_ASSERT(ShareOrTouch, !(share && touch))
+  `FRC_ASSERT(SlotTake, !flush_i |-> slot_take == (share || touch))
   `FRC_ASSERT_INIT(TagHalves, TouchTags == TakeTags && TakeTagBits + 1 == TileTagBits)
 
 endmodule
