@@ -132,12 +132,12 @@ the make target that ran it.
 | Refinement rate, full-range pan (128, 64), 3840x32, 6-cycle hits | 3.897 pixels per clock at k = 8, 3.816 at k = 15 | 3.2 | `make test`, `unit_refine` (perf_pan4k, perf_pan4k_k15) |
 | Refinement rate, same pan at k = 7 with 37% of the coarse vectors small and random, 6-cycle hits | 3.755 pixels per clock | 3.2 | `make test`, `unit_refine` (perf_pan4k_mixed) |
 | Refinement rate, coarse vector changing on every block, 3840x32, 6-cycle hits | 3.566 pixels per clock at k = 1, 3.578 at k = 15 | 3.2 | `make test`, `unit_refine` (perf_vary_k1, perf_vary_k15) |
-| Refinement rate, small pan (6, 2), k = 1, 3840x16 | 3.480 pixels per clock | 3.2 | `make test`, `unit_refine` (perf_small_k1) |
-| Refinement rate, odd pan with coarse vectors rounding either way per block, and random fields, 256 wide | 3.480 (perf_jitter), 3.399 (random_a), 3.465 (random_b) pixels per clock | 3.2 | `make test`, `unit_refine` |
+| Refinement rate, small pan (6, 2), k = 1, 3840x16 | 3.479 pixels per clock | 3.2 | `make test`, `unit_refine` (perf_small_k1) |
+| Refinement rate, odd pan with coarse vectors rounding either way per block, and random fields, 256 wide | 3.479 (perf_jitter), 3.399 (random_a), 3.465 (random_b) pixels per clock | 3.2 | `make test`, `unit_refine` |
 | Refinement lookups (touches and reads) per step and frame, 6-cycle hits, no port stall | 4.98 in the full-range pan, 7.8 to 12.2 on a field changing on every block at k = 1 and 15, 16.4 on B in the small pan at k = 1 | | `make test`, `unit_refine` |
-| Refinement rate, full-range pan behind the testbench's cache model (300-cycle misses, 360 lines per port at 3840x32, 600 at 3840x64) | 3.860 and 3.737 pixels per clock at k = 8 and 15 on 3840x32, 3.713 and 3.689 on 3840x64, with 119 to 960 misses per port | 3.2 | `make test`, `unit_refine` (miss_pan4k, miss_pan4k_k15, miss_tall_pan4k, miss_tall_pan4k_k15) |
-| Refinement rate, field changing on every block behind the same cache model | 2.920 and 3.138 pixels per clock at k = 1 and 15 on 3840x32, 2.558 and 2.652 on 3840x64, with up to 7,255 misses on one port | | `make test`, `unit_refine` (miss_vary_k1, miss_vary_k15, miss_tall_vary_*) |
-| Refinement rate with tile answers about 105 cycles late | 0.937 pixels per clock | | `make test`, `unit_refine` (tile_slow) |
+| Refinement rate, full-range pan behind the testbench's cache model (300-cycle misses, 360 lines per port at 3840x32, 600 at 3840x64) | 3.860 and 3.737 pixels per clock at k = 8 and 15 on 3840x32, 3.714 and 3.691 on 3840x64, with 119 to 960 misses per port | 3.2 | `make test`, `unit_refine` (miss_pan4k, miss_pan4k_k15, miss_tall_pan4k, miss_tall_pan4k_k15) |
+| Refinement rate, field changing on every block behind the same cache model | 2.928 and 3.137 pixels per clock at k = 1 and 15 on 3840x32, 2.564 and 2.653 on 3840x64, with up to 7,247 misses on one port | | `make test`, `unit_refine` (miss_vary_k1, miss_vary_k15, miss_tall_vary_*) |
+| Refinement rate with tile answers about 105 cycles late | 0.931 pixels per clock | | `make test`, `unit_refine` (tile_slow) |
 | Refinement, median and occlusion on a pair of each short quality clip | 32,768 vectors and 8,192 median and motion groups per clip match the model, refinement at 3.510 (pan) and 3.645 (crossing) pixels per clock | bit-exact | `make test`, `unit_refine` and `unit_median` (clip_pan, clip_cross) |
 | Tile port of the cache | a hit is answered 5 cycles after acceptance, one tile per cycle; 0.966 tiles per cycle with the interpolator's windows on the same side in 80% of cycles, 0.870 with windows in every cycle | 0.8 | `make test`, `unit_cache` (tile_hits, tile_pressure_80, tile_pressure) |
 | Tile port touches | a touch of a valid line that raises no reservation is answered 4 cycles after acceptance, and its take within 5 cycles | | `make test`, `unit_cache_touch` (touch_hit) |
@@ -262,7 +262,7 @@ target and every weakness found so far.
 | Lock jitter | Missed after two gain schedules. With one input line of uniform jitter at 24 to 120 the worst output frame start is 1.422 (+100 ppm) and 1.098 (-100 ppm) lines from its ideal instant in `make lock`, and the loop model meets the target in only 11 to 13 of 200 seeds (`model_lock`, listed). By input frame 16 only about 14 measurements exist, and their least-squares phase error at 24 to 120 is about 0.7 lines RMS before the half-line quantization of frame starts. Uniform jitter at the other conversions also misses in 4% to 38% of the loop model's seeds, although every `make lock` run of them passes. |
 | Lock after a rate change | `make lock` (loss) settles to 1.123 lines after a +500 ppm rate change under one input line of jitter, against 1 line. The schedule returns to a high gain only when an error passes the lock threshold, and its integral steps then overshoot the new rate. This rate change is outside the requirement's 100 ppm. |
 | Variable refresh alignment | `make lock` (vrr) has 2 of 9,801 aligned frames at 0.87 and 0.79 lines from their source against 0.75. The line period P64 has a resolution of one core cycle, and the commanded length and its prediction can round it in the same direction. A finer line period is the fix, not made. |
-| Timing after the touch change | `make synth` was not run again after the touch change of the refinement and the cache, so the synthesis figures above are those of the previous RTL of both units. `frc_refine_touch`, synthesized alone with `FRC_UNIT`, has -221.8 ps on a port-to-port path from the tile answer through the answer select to the fill's answer output, under the unit SDC's port budgets. A synthesis of `frc_cache` alone stopped in ABC after 46 minutes. Before placement hold at the fast corner is -12.0 ps on 2,521 endpoints of the television chip, most on flop-to-macro write data. |
+| Timing after the touch change | `make synth` was not run again after the touch change of the refinement and the cache, so the synthesis figures above are those of the previous RTL of both units. `frc_refine_touch` registers its answers to the fill and keeps the frame start off its ready outputs. Synthesized alone with `FRC_UNIT` under the unit SDC's port budgets, it meets setup at the slow corner before placement in both builds with +67.9 ps (a plan slot register to `step_ready_o`, no failing endpoint, -221.8 ps before), and its hold at the fast corner is +25.2 ps. `frc_refine_plan`, synthesized alone, has -505.6 ps from `height_i` to `done_count_o`, because the unit SDC gives the frame height a 40% input delay. The plan is timed only within the fill and the touch walker, and `frc_refine_fill` was not synthesized again. A synthesis of `frc_cache` alone stopped in ABC after 46 minutes. Before placement hold at the fast corner is -12.0 ps on 2,521 endpoints of the television chip, most on flop-to-macro write data. |
 | Layout | `make pnr` ran to the end only for `frc_cadence` (+258.4 ps setup at the slow corner, +24.8 ps and +14.2 ps hold at the fast and slow corners, no router DRC violation, utilization 0.441, 414 um2). `frc_memport` and `frc_occlusion` pass clock-tree synthesis and hold repair (7,383 and 2,021 hold buffers) and reach global route with +2.0 and +358.4 ps setup at the slow corner and +2.2 and +0.7 ps hold at the fast corner. `frc_memport`'s worst path runs straight from `wr_req_i` to `wr_req_ready_o`. Detailed routing of both did not finish on a shared machine: the router of `frc_occlusion` ran out of memory at 8.3 GB halfway through its first iteration, and that of `frc_memport` was stopped at 6.1 GB. `frc_regs` reached global route in an earlier run with +268.9 ps setup and +19.0 ps hold. `frc_sequencer`, `frc_median`, `frc_output`, `frc_capture` and the refinement's patch cut were synthesized but not laid out. `frc_refine`, `frc_cache`, `frc_interp`, `frc_coarse` and the chip are beyond this machine's flow capacity and have synthesis figures only. The gate-level reset check passes on the synthesized netlists of the eight smaller units. A gate-level test of the whole chip in Icarus is not feasible at 2.6 million cells and was not run. |
 | Full-size synthesis | The figures of `make synth` on this release were taken from runs of the same sources made at several points of the work and reused by the flow's hash, on a machine shared with the test suite, so the run times in the reports are not those of a run alone. The gaming build's refinement is synthesized again although its sources equal the television build's. |
 | Coverage | `make coverage` checks each build over its own file list against 90% of lines and branches and the cover points named in `doc/test_plan.rst`, and allows each test 7,200 s. It is outside CI because an instrumented top-level case runs about four times as long as a plain one (`top_conv_24_120` 394 s against 96 s, `top_below_start_3840` 1,521 s against 367 s, with identical outputs), which puts an instrumented `make test` past the 120-minute limit of a CI run. Over 13 unit tests and those two cases the television build reached 97.8% of 7,738 lines and 96.9% of 2,328 branches, the gaming build 98.9% and 98.5% over the files that the unit tests reached, and 91 of the 160 planned cover points were hit. A whole instrumented run has not been made. |
