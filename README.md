@@ -256,7 +256,7 @@ target and every weakness found so far.
 | Start-time blanking | `top_below_start_256` and `top_below_start_3840` run below the start time of the specification's section "Start time" and check its rule for such rasters (every group interpolated or co-sited, never black, `UNDERFLOW` equal to the co-sited groups). `top_below_start_3840` passes. `top_below_start_256` passed before the touch walker and now sends 11 groups black, so it is listed. Eight motion cases on 256x128 rasters (`top_motion_crossing`, `top_motion_registers`, `top_motion_thin_line`, `top_motion_field_wresp`, `top_motion_half_phase`, `top_film_still`, `top_quality_pan`, `top_quality_cross`) still ran with 5 blanking lines, below that limit. They matched the model before the touch walker, because the motion path was fast enough at the frame start, and with a touch and a take per tile at the frame start some of them sent 49 to 312 groups co-sited and `top_quality_pan` 2 groups black. They now run at the 8 blanking lines that the start time needs, with every check kept. A black group below the limit breaks the specification's rule and was not traced. |
 | Allocator proof | `cache_alloc` is a bounded check at depth 4 only. With the touches, pins and waiting walk requests the unbounded proof with abc pdr decided 11 of its 16 properties in 1,800 s and left the others open, and bounded checks with yices and with abc took minutes per step from the fourth step on. Its cover and its 200,000-cycle simulation twin pass. `cache_set` is bounded at depth 8, and its invalidation property is reached only by its simulation twin, because a sweep takes 68 cycles. |
 | Checks with bounds | `check_pixels` cannot tell a group equal to both the model's pixel and the co-sited pixel, so in cases with many such groups `UNDERFLOW` is bounded from both sides rather than matched. `CAD_STATUS` is judged with timing slack rather than at a defined instant. |
-| Refinement with slow tile answers | A window bank is filled only after the search of the step two before it has released it, so every step waits for at least one take answer. Tile answers about 105 cycles late, takes included, limit the refinement to 0.94 pixels per clock (`tile_slow`). The cache answers a take of a valid line 5 cycles after it is taken. |
+| Refinement with slow tile answers | A window bank is filled only after the search of the step two before it has released it, so every step waits for at least one take answer. Tile answers about 105 cycles late, takes included, limit the refinement to 0.93 pixels per clock (`tile_slow`). The cache answers a take of a valid line 5 cycles after it is taken. |
 | Refinement behind a small cache | On the field that changes on every block, the testbench's cache model of 360 or 600 lines per port refetches most tiles of the frame whose reach alternates between two regions, and the refinement reaches 2.56 to 3.14 pixels per clock (`miss_vary_*`, `miss_tall_vary_*`, no target). Whether the cache's own sets hold this working set is shown only at the top level. |
 | Quality targets missed | With `COARSE_PENALTY` at its reset value 0x00C01804, chosen on tuning clips of its own (`doc/quality.rst`), `make quality` misses 97% true vectors on 1 of 11 point-rendered clips (90.76% on `quality_cross_pan`) and 2 of 11 camera-like clips (60.52% on `quality_camera_pan_m12_6`, 95.13% on `quality_camera_cross_pan`), and misses 38 dB on 8 of 11 point-rendered and 9 of 11 camera-like clips. Every clip is within 1 dB of minterpolate. The bilinear sum along the true vectors reaches only 26.9 to 36.4 dB on clips with half-sample ends, and on camera-like frames a half-pixel shift shows detail that the input samples do not hold, so the PSNR target cannot be met there with the specified interpolator. `quality_short` fails on PSNR and is listed. |
 | Lock jitter | Missed after two gain schedules. With one input line of uniform jitter at 24 to 120 the worst output frame start is 1.422 (+100 ppm) and 1.098 (-100 ppm) lines from its ideal instant in `make lock`, and the loop model meets the target in only 11 to 13 of 200 seeds (`model_lock`, listed). By input frame 16 only about 14 measurements exist, and their least-squares phase error at 24 to 120 is about 0.7 lines RMS before the half-line quantization of frame starts. Uniform jitter at the other conversions also misses in 4% to 38% of the loop model's seeds, although every `make lock` run of them passes. |
