@@ -83,7 +83,7 @@ build_locked() {
       return 1
     fi
     defines+=(-F "$list")
-    files+=("$root/dv/tb/frc_tb_cover.sv")
+    files+=("$root/dv/tb/frc_tb_cover.sv" "$root/dv/tb/frc_tb_trace.sv")
     while read -r entry; do
       entry=$(trim "${entry%%#*}")
       case "$entry" in
