@@ -119,6 +119,7 @@ module frc_tb_trace
     $fdisplay(fd, "# alloc_<req>                fills allocated per requester");
     $fdisplay(fd, "# rescue_reads               rescue reads issued");
     $fdisplay(fd, "# pf_drop_full pf_drop_tags walk_parked  prefetch decisions without a fill");
+    $fdisplay(fd, "# parked_cycles              cycles with a walk request parked");
     $fdisplay(fd, "# ev_<req>_<class>           evictions of valid lines by requester and victim class");
     $fdisplay(fd, "# touch_between touch_after  touch victims at or before its rank, after its rank");
     $fdisplay(fd, "# order_viol not_oldest      touch victims at or before its rank while a line after");
@@ -133,6 +134,10 @@ module frc_tb_trace
     $fdisplay(fd, "# t_write t_drain_interp     first interpolator group, first interpolated group sent");
     $fdisplay(fd, "# rescue_first rescue_row0   first rescue read of line 0 and its row arrival");
     $fdisplay(fd, "# rescue_black               rescue reads of black lines issued before the last black");
+    $fdisplay(fd, "# rescue_wait                cycles a rescue read waited for the memory port");
+    $fdisplay(fd, "# t_line0 t_line1            motion of lines 0 and 1 complete at the occlusion output");
+    $fdisplay(fd, "# win_stall motion_starve    interpolator cycles with a window request refused, with");
+    $fdisplay(fd, "#                            its motion input empty");
     $fdisplay(fd, "# t_cvec t_issue t_refout t_median t_motion t_winreq  first event of each stage");
     $fdisplay(fd, "# holder                     stage without its first output at the first black group");
     $fflush(fd);
@@ -154,7 +159,8 @@ module frc_tb_trace
   longint alloc_count[NumReq];
   longint evict[NumReq][NumVic];
   longint touch_between, touch_after, order_viol, not_oldest;
-  longint pf_drop_full, pf_drop_tags, walk_parked;
+  longint pf_drop_full, pf_drop_tags, walk_parked, parked_cycles;
+  longint rescue_wait, t_line0, t_line1, win_stall, motion_starve, motion_groups;
   longint refetch[NumReq];
   longint refetch_by[NumReq][NumReq];
   int     filled[bit [$bits(frc_tile_t)-1:0]];
@@ -189,7 +195,9 @@ module frc_tb_trace
     miss_lat.delete();
     miss_win = 0; miss_tile_touch = 0; miss_tile_read = 0; rescue_reads = 0;
     touch_between = 0; touch_after = 0; order_viol = 0; not_oldest = 0;
-    pf_drop_full = 0; pf_drop_tags = 0; walk_parked = 0;
+    pf_drop_full = 0; pf_drop_tags = 0; walk_parked = 0; parked_cycles = 0;
+    rescue_wait = 0; t_line0 = -1; t_line1 = -1; win_stall = 0; motion_starve = 0;
+    motion_groups = 0;
     for (int r = 0; r < NumReq; r++) begin
       alloc_count[r] = 0;
       refetch[r] = 0;
@@ -271,6 +279,7 @@ module frc_tb_trace
     end
     line = {line, $sformatf(" rescue_reads=%0d pf_drop_full=%0d pf_drop_tags=%0d walk_parked=%0d",
                             rescue_reads, pf_drop_full, pf_drop_tags, walk_parked)};
+    line = {line, $sformatf(" parked_cycles=%0d", parked_cycles)};
     line = {line, evicts};
     line = {line, $sformatf(" touch_between=%0d touch_after=%0d order_viol=%0d not_oldest=%0d",
                             touch_between, touch_after, order_viol, not_oldest)};
@@ -288,8 +297,10 @@ module frc_tb_trace
     line = {line, $sformatf(" t_soon=%s t_first_black=%s t_last_black=%s t_write=%s t_drain_interp=%s",
                             at(t_soon), at(t_first_black), at(t_last_black), at(t_write),
                             at(t_drain_interp))};
-    line = {line, $sformatf(" rescue_first=%s rescue_row0=%s rescue_black=%0d", at(rescue_first),
-                            at(rescue_row0), rescue_black)};
+    line = {line, $sformatf(" rescue_first=%s rescue_row0=%s rescue_black=%0d rescue_wait=%0d",
+                            at(rescue_first), at(rescue_row0), rescue_black, rescue_wait)};
+    line = {line, $sformatf(" t_line0=%s t_line1=%s win_stall=%0d motion_starve=%0d", at(t_line0),
+                            at(t_line1), win_stall, motion_starve)};
     line = {line, $sformatf(" t_cvec=%s t_issue=%s t_refout=%s t_median=%s t_motion=%s t_winreq=%s holder=%s",
                             at(t_cvec), at(t_issue), at(t_refout), at(t_median), at(t_motion),
                             at(t_winreq), holder)};
@@ -364,7 +375,16 @@ module frc_tb_trace
       median_line = y;
       if (y < MaxLines && median_first[y] < 0) median_first[y] = rel;
     end
-    if (`TRACE_DUT.motion_valid && `TRACE_DUT.motion_ready && t_motion < 0) t_motion = rel;
+    if (`TRACE_DUT.motion_valid && `TRACE_DUT.motion_ready) begin
+      longint groups;
+      groups = longint'(`TRACE_DUT.cfg.width >> 2);
+      if (t_motion < 0) t_motion = rel;
+      motion_groups++;
+      if (motion_groups == groups) t_line0 = rel;
+      if (motion_groups == 2 * groups) t_line1 = rel;
+    end
+    if (`TRACE_INTERP.run && `TRACE_DUT.motion_ready && !`TRACE_DUT.motion_valid) motion_starve++;
+    if ((`TRACE_DUT.win_req_valid & ~`TRACE_DUT.win_req_ready) != '0) win_stall++;
     if (`TRACE_DUT.win_req_valid != '0 && t_winreq < 0) t_winreq = rel;
 
     if (`TRACE_DUT.refine_busy) begin
@@ -499,6 +519,7 @@ module frc_tb_trace
 
   task automatic sample_alloc();
     int req;
+    if (`TRACE_ALLOC.parked_q) parked_cycles++;
     if (!`TRACE_ALLOC.a1_valid_q) begin
       return;
     end
@@ -568,6 +589,9 @@ module frc_tb_trace
   task automatic sample_output();
     int line;
     int group;
+    if (`TRACE_DUT.rd_req_valid[FRC_RD_RESCUE] && !`TRACE_DUT.rd_req_ready[FRC_RD_RESCUE]) begin
+      rescue_wait++;
+    end
     if (`TRACE_DUT.rd_req_valid[FRC_RD_RESCUE] && `TRACE_DUT.rd_req_ready[FRC_RD_RESCUE]) begin
       rescue_reads++;
       line = int'(rescue_pending_line);
