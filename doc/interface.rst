@@ -199,14 +199,27 @@ of either domain until a frame start has been applied. A frame start that the
 core ignores does not restart the count, so the level is kept through that
 raster frame.
 
+The ``active_near`` level is high for the same frame and falls with
+``active_soon``. It rises 32 core cycles before the line start of the first
+active line is expected in the core, one line period after the line start
+that raised ``active_soon``. The line period is the number of core cycles
+between the two line starts before, so it is taken from the same raster
+frame. Without such a period (one blanking line, or the first frame after
+enable) or when the period is at most 34 core cycles, ``active_near`` rises in
+the same cycle as ``active_soon``.
+
 The interpolator sends the first word of a frame within four core cycles after
 ``active_soon`` rises, or gives the frame up (section "Drain"). The first word
 then reaches the FIFO ahead of the first active beat on every raster line of
 at least 20 core cycles, which holds for the shortest allowed line
-(``H_TOTAL = 64``) at a 297 MHz ``clk_out_i``. A frame that is given up shows
-black, leaves no word behind and counts every one of its groups in
-``HARD_UNDERFLOW``, so the next frame starts aligned and no black group goes
-uncounted.
+(``H_TOTAL = 64``, 21.5 core cycles at a 297 MHz ``clk_out_i``). From
+``active_near`` on the drain sends up to one word per core cycle while the
+raster takes at most 0.75 words per core cycle, so the later words stay ahead
+of the raster as long as the lead of 32 core cycles covers the line start
+crossing, the two registers to the drain and the word crossing. These take
+about 13 core cycles together. A frame that is given up shows black, leaves no
+word behind and counts every one of its groups in ``HARD_UNDERFLOW``, so the
+next frame starts aligned and no black group goes uncounted.
 
 Frame Memory Layout
 ===================
@@ -2344,6 +2357,10 @@ groups of line 1 can be late, and they are sent co-sited and counted in
 interpolated group or the co-sited pixels of A, never black, and
 ``UNDERFLOW`` counts exactly the groups sent co-sited. The vector fields and
 every other output follow the same rules as on a raster that meets the limit.
+The rule relies on the drain, which sends no word but the first urgently
+before ``active_near`` (section "Drain"). The interpolator and the rescue
+reader therefore have until 32 core cycles before the first active line start
+arrives in the core to deliver the first groups of line 0.
 
 Vector median and occlusion ports
 ---------------------------------
@@ -2520,14 +2537,17 @@ one of the following holds:
 * ``word_low`` is high and urgency is armed.
 
 Urgency is armed once ``word_low`` has been seen low in the frame, that is
-once the output FIFO has held 16 words, or while ``active_soon`` is high. The
-FIFO starts every frame empty while the raster is still in vertical blanking,
-and an unarmed drain waits for interpolated data instead of sending black.
-From the line before the first active line on, the drain sends whatever it
-has, so the first word and the words after it are in the FIFO before the
-raster needs them even when the interpolator has not reached them. An urgent
-group is sent in the state it has, co-sited or empty, and is counted as in the
-table.
+once the output FIFO has held 16 words, or while ``active_near`` is high. The
+first word alone is also urgent while ``active_soon`` is high, so it is sent
+within four core cycles of the rise and meets the alignment rule of section
+"Output words". The FIFO starts every frame empty while the raster is still in
+vertical blanking, and an unarmed drain waits for interpolated data instead of
+sending black. From ``active_near`` on the drain sends whatever it has, so the
+words after the first are in the FIFO before the raster needs them even when
+the interpolator has not reached them. Between the two levels line 0 can
+still be written by the interpolator or by the rescue reader, which starts at
+``active_soon``, and no word but the first is sent urgently. An urgent group is
+sent in the state it has, co-sited or empty, and is counted as in the table.
 
 A frame whose first word has not been sent four core cycles after
 ``active_soon`` rose is given up. This happens when the frame begins late,
@@ -2625,9 +2645,12 @@ A group drains black only if the FIFO runs low before both the interpolator
 and the rescue reader have delivered it. When the lead first falls below the
 mark, the drain needs the first group the interpolator has not written after
 at least ``RESCUE.MARK - 1`` line periods, and a rescue read that takes longer
-than that leaves groups black. While the interpolator stays stalled the reader
-keeps pace with the drain when every tile column of a band arrives before the
-drain reaches it:
+than that leaves groups black. At the frame start the reader starts at
+``active_soon`` and the drain needs the groups of line 0 after group 0 only
+from ``active_near`` on, so the first reads of the frame have one line period
+less 32 core cycles before line 0 is drained. While the interpolator stays
+stalled the reader keeps pace with the drain when every tile column of a band
+arrives before the drain reaches it:
 
 .. code-block:: text
 

@@ -27,6 +27,7 @@ module frc_drain
 
     // raster timing
     input logic soon_i,
+    input logic near_i,
     input logic late_i,
 
     // line buffer
@@ -367,8 +368,10 @@ module frc_drain
   // interpolator has passed, because nothing better can arrive for it. Any
   // other group waits until the output FIFO runs low. Urgency is ignored
   // while the raster is in vertical blanking, where the FIFO starts the frame
-  // empty, unless the FIFO has already filled once or the first active line
-  // is next.
+  // empty, unless the FIFO has already filled once. The first word goes from
+  // soon_i on so that it is aligned with the raster. The rest wait for near_i,
+  // shortly before the first active line, which gives the rescue reader most
+  // of a line period for the first rows.
   //
   // A first word that is not out when late_i rises could reach the FIFO after
   // the first active beat and would then be shown a frame late, taking the
@@ -398,7 +401,7 @@ module frc_drain
     end
   end
 
-  assign urgent  = (armed_q || soon_i) && low_q;
+  assign urgent  = (armed_q || near_i || (soon_i && !sent_any_q)) && low_q;
   assign give_up = run_i && !done_q && !sent_any_q && late_i;
   assign passed  = frc_pos_before(pos_o, write_pos_i);
   assign entry   = cur_q.entry[bank];
@@ -480,8 +483,11 @@ module frc_drain
   `FRC_ASSERT(GiveUpBeforeFirstWord, give_up |-> (line_q == '0) && (group_q == '0))
   `FRC_ASSERT(NoSendWhileCounting, counting |-> !send && !sent_any_q)
   `FRC_ASSERT(GiveUpCountsFrame, give_up |-> frame_groups_q != '0)
+  `FRC_ASSERT(UnsettledOnlyWhenNear,
+              send && sent_any_q && !black_i && !settled |-> armed_q || near_i)
   `FRC_COVER(GiveUp, give_up)
-  `FRC_COVER(UrgentFromSoon, send && soon_i && low_q && !armed_q && !settled)
+  `FRC_COVER(UrgentFromSoon, send && soon_i && !near_i && low_q && !armed_q && !settled)
+  `FRC_COVER(UrgentFromNear, send && sent_any_q && near_i && low_q && !armed_q && !settled)
   `FRC_COVER(Underflow, underflow_o)
   `FRC_COVER(HardUnderflow, hard_underflow_o != '0)
 

@@ -49,6 +49,7 @@ module frc_interp
     input  logic          out_live_i,
     output frc_out_word_t out_o,
     input  logic          active_soon_i,
+    input  logic          active_near_i,
 
     output logic        retire_o,
     output logic        replay_o,
@@ -251,6 +252,7 @@ module frc_interp
   // word sent later than FirstWordCycles after the rise could still be in
   // the crossing at the first active beat on a short raster line.
   logic                     soon_q;
+  logic                     near_q;
   logic [SoonCountBits-1:0] soon_cycles_q;
   logic                     late;
 
@@ -259,9 +261,11 @@ module frc_interp
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       soon_q        <= 1'b0;
+      near_q        <= 1'b0;
       soon_cycles_q <= '0;
     end else begin
       soon_q <= active_soon_i;
+      near_q <= active_near_i;
       if (frame_start_i || link_lost) begin
         soon_cycles_q <= '0;
       end else if (soon_q && !late) begin
@@ -437,6 +441,7 @@ module frc_interp
       .out_low_i       (out_low_i),
       .out_o           (out_o),
       .soon_i          (soon_q),
+      .near_i          (near_q),
       .late_i          (late),
       .write_pos_i     (write_pos),
       .rd_en_o         (rd_en),

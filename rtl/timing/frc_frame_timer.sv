@@ -45,6 +45,7 @@ module frc_frame_timer
     output frc_time_t   frame_stamp_o,
     output frc_time_t   frame_length_o,
     output logic        active_soon_o,
+    output logic        active_near_o,
     output frc_events_t events_o
 );
 
@@ -296,6 +297,71 @@ module frc_frame_timer
 
   assign active_soon_o = soon_q && enable_i;
 
+  // ==========================================================================
+  // Active near
+  // ==========================================================================
+  // The first active line start is expected one line period after the line
+  // start that raised active_soon, taking the period from the two line starts
+  // before. The count is loaded two cycles short, for the count and the level
+  // register, so active_near rises NearLead cycles before that arrival.
+  // Without a period from the same raster frame, or on a line shorter than
+  // the lead, active_near rises with active_soon.
+  localparam int unsigned LineCycleBits = PeriodBits - WindowBits;
+  localparam int unsigned NearLead = 32;
+
+  typedef logic [LineCycleBits-1:0] line_cycles_t;
+
+  localparam line_cycles_t NearLoadCut = line_cycles_t'(NearLead + 2);
+
+  line_cycles_t line_cycles_q;
+  line_cycles_t near_left_q;
+  logic         line_seen_q;
+  logic         period_known;
+  logic         near_q;
+  logic         near_reached;
+
+  assign period_known = line_seen_q && !frame_pulse_i && (line_cycles_q != '1);
+  assign near_reached = soon_reached && ((line_count_q != soon_line_q) || (near_left_q == '0));
+
+  always_ff @(posedge clk_i or negedge link_rst_ni) begin
+    if (!link_rst_ni) begin
+      line_cycles_q <= '1;
+      near_left_q   <= '0;
+      line_seen_q   <= 1'b0;
+      near_q        <= 1'b0;
+    end else begin
+      if (!enable_i) begin
+        line_seen_q <= 1'b0;
+      end else if (line_pulse_i) begin
+        line_seen_q <= 1'b1;
+      end
+
+      if (line_pulse_i) begin
+        line_cycles_q <= line_cycles_t'(1);
+        near_left_q   <= (period_known && (line_cycles_q > NearLoadCut)) ?
+            line_cycles_q - NearLoadCut : '0;
+      end else begin
+        if (line_cycles_q != '1) begin
+          line_cycles_q <= line_cycles_q + line_cycles_t'(1);
+        end
+        if (near_left_q != '0) begin
+          near_left_q <= near_left_q - line_cycles_t'(1);
+        end
+      end
+
+      // same update rule as active_soon
+      if (!enable_i) begin
+        near_q <= 1'b0;
+      end else if (frame_apply_o) begin
+        near_q <= near_reached;
+      end else if (!(arrive_q || multiply_q) || restart_q[1:0] != '0) begin
+        near_q <= near_q || near_reached;
+      end
+    end
+  end
+
+  assign active_near_o = near_q && enable_i;
+
   always_comb begin
     events_o                   = '0;
     events_o[FRC_EV_OUT_FRAME] = EventIncBits'(frame_apply_o);
@@ -314,8 +380,10 @@ module frc_frame_timer
   `FRC_ASSERT_CLK(ReleaseSentOnce, accept && total_valid_i |-> !release_q || release_ready_i,
                   clk_i, link_rst_ni)
   `FRC_ASSERT(SoonNeedsEnable, active_soon_o |-> enable_i)
+  `FRC_ASSERT(NearNeedsSoon, active_near_o |-> active_soon_o)
   `FRC_ASSERT(SoonLowAtStart, frame_start_o && !$past(soon_reached) |-> !active_soon_o)
   `FRC_COVER(SoonAtStart, frame_start_o && active_soon_o)
+  `FRC_COVER(NearAfterSoon, active_near_o && !$past(active_near_o) && $past(active_soon_o))
   `FRC_COVER(FrameDroppedInFlight, frame_pulse_i && enable_i && in_flight)
   `FRC_COVER(WindowDone, window_done)
   `FRC_COVER(WindowSaturated, window_open_q && (window_cycles_q == '1))

@@ -34,6 +34,7 @@ module frc_output
     output frc_time_t frame_stamp_o,
     output frc_time_t frame_length_o,
     output logic      active_soon_o,
+    output logic      active_near_o,
 
     // pixel words from the interpolator
     input  logic          word_valid_i,
@@ -230,6 +231,7 @@ module frc_output
       .frame_stamp_o  (frame_stamp_o),
       .frame_length_o (frame_length_o),
       .active_soon_o  (active_soon_o),
+      .active_near_o  (active_near_o),
       .events_o       (timer_events)
   );
 

@@ -217,6 +217,7 @@ module frc_top
   logic out_low;
   logic out_live;
   logic active_soon;
+  logic active_near;
   frc_out_word_t out_word;
 
   // memory clients
@@ -348,6 +349,7 @@ module frc_top
       .word_low_o      (out_low),
       .word_live_o     (out_live),
       .active_soon_o   (active_soon),
+      .active_near_o   (active_near),
       .vid_de_o        (vid_de_o),
       .vid_hsync_o     (vid_hsync_o),
       .vid_vsync_o     (vid_vsync_o),
@@ -527,6 +529,7 @@ module frc_top
       .out_low_i      (out_low),
       .out_live_i     (out_live),
       .active_soon_i  (active_soon),
+      .active_near_i  (active_near),
       .out_o          (out_word),
       .retire_o       (retire),
       .replay_o       (motion_replay),

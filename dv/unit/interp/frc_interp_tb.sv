@@ -55,6 +55,7 @@ module frc_interp_tb;
   logic                                out_live = 1'b0;
   frc_out_word_t                       out_word;
   logic                                active_soon = 1'b0;
+  logic                                active_near = 1'b0;
   logic                                retire;
   frc_events_t                         events;
 
@@ -84,6 +85,7 @@ module frc_interp_tb;
       .out_live_i     (out_live),
       .out_o          (out_word),
       .active_soon_i  (active_soon),
+      .active_near_i  (active_near),
       .retire_o       (retire),
       .events_o       (events)
   );
@@ -600,6 +602,23 @@ module frc_interp_tb;
       if (raster_line(cycle - SoonDelay) == blank_lines - 1) active_soon <= 1'b1;
     end else if (out_valid && out_ready && out_word.first) begin
       active_soon <= 1'b1;
+    end
+  end
+
+  // active_near rises NearLead cycles before the first active line start is
+  // seen, or with active_soon on a line no longer than the lead and its two
+  // register cycles. A strict sink raises both together.
+  localparam int NearLead = 32;
+
+  always @(posedge clk) begin
+    if (frame_start || soon_blocked) begin
+      active_near <= 1'b0;
+    end else if (!raster_mode) begin
+      if (out_valid && out_ready && out_word.first) active_near <= 1'b1;
+    end else if (line_period <= NearLead + 2) begin
+      if (raster_line(cycle - SoonDelay) == blank_lines - 1) active_near <= 1'b1;
+    end else if (raster_line(cycle - SoonDelay + NearLead) == blank_lines) begin
+      active_near <= 1'b1;
     end
   end
 

@@ -61,6 +61,7 @@ module tb_frc_output;
   frc_time_t                        frame_stamp;
   frc_time_t                        frame_length;
   logic                             active_soon;
+  logic                             active_near;
   logic                             word_valid;
   logic                             word_ready;
   frc_out_word_t                    word;
@@ -90,6 +91,7 @@ module tb_frc_output;
       .frame_stamp_o   (frame_stamp),
       .frame_length_o  (frame_length),
       .active_soon_o   (active_soon),
+      .active_near_o   (active_near),
       .word_valid_i    (word_valid),
       .word_ready_o    (word_ready),
       .word_i          (word),
@@ -905,6 +907,23 @@ module tb_frc_output;
     soon_before = active_soon;
   end
 
+  // The test line of 32 core cycles is shorter than the lead of active_near,
+  // so active_near must rise together with active_soon and never without it.
+  logic        near_before = 1'b0;
+  int unsigned near_rises_checked = 0;
+
+  always @(posedge clk) begin
+    cycle_check(!active_near || active_soon, "active_near only while active_soon is high");
+    if (active_near && !near_before) begin
+      cycle_check(!soon_before, "active_near rises with active_soon on a short line");
+      near_rises_checked++;
+    end
+    if (active_soon && !soon_before) begin
+      cycle_check(active_near, "active_soon rises with active_near on a short line");
+    end
+    near_before = active_near;
+  end
+
   always @(negedge rst_out_n) begin
     pushes = 0;
     pops   = 0;
@@ -1156,6 +1175,7 @@ module tb_frc_output;
           soon_lows_checked,
           soon_highs_checked
           ));
+    check(near_rises_checked >= 40, $sformatf("%0d active_near rises", near_rises_checked));
     check(beats_shown > 10000, $sformatf("%0d active beats showed words", beats_shown));
     check(cycle_failures == 0, $sformatf(
           "%0d of %0d cycle checks failed", cycle_failures, cycle_checks));
