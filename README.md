@@ -140,7 +140,7 @@ the make target that ran it.
 | Refinement, median and occlusion on a pair of each short quality clip | 32,768 vectors and 8,192 median and motion groups per clip match the model, refinement at 3.510 (pan) and 3.645 (crossing) pixels per clock | bit-exact | `make test`, `unit_refine` and `unit_median` (clip_pan, clip_cross) |
 | Tile port of the cache | a hit is answered 5 cycles after acceptance, one tile per cycle; 0.966 tiles per cycle with the interpolator's windows on the same side in 80% of cycles, 0.870 with windows in every cycle | 0.8 | `make test`, `unit_cache` (tile_hits, tile_pressure_80, tile_pressure) |
 | Tile port touches | a touch of a valid line that raises no reservation is answered 4 cycles after acceptance, and its take within 5 cycles | | `make test`, `unit_cache_touch` (touch_hit) |
-| Top level, cases that match the model in every vector field and output pixel | every top-level case of `make test` except the six listed in `dv/known_failures.txt` (`top_conv_50_75`, `top_motion_late`, `top_late_reset_out`, `top_below_start_256`, `top_throughput_short`, and `top_throughput` of `make throughput`), among them the two-object example of the reference paper, 50 to 75 at half step, the 3:2 break, the thin line, ends leaving the picture, every `top_film_*` case, the variable-refresh cases with interpolated inserted frames and eight random motion cases. In the run of `.ci/run` before the last changes, eight 256x128 motion cases failed on co-sited groups below the start-time blanking; they were moved to the start-time blanking and each passed when run alone with `dv/tb/run.sh` | bit-exact | `make test` |
+| Top level, cases that match the model in every vector field and output pixel | every top-level case of `make test` except the four listed in `dv/known_failures.txt` (`top_motion_late`, `top_late_reset_out`, `top_throughput_short`, and `top_throughput` of `make throughput`), among them the two-object example of the reference paper, 50 to 75 at half step, the 3:2 break, the thin line, ends leaving the picture, every `top_film_*` case, the variable-refresh cases with interpolated inserted frames and eight random motion cases. | bit-exact | `make test` |
 | Median and occlusion rate | 4.000 pixels per clock each | 4 | `make test`, `unit_median` |
 | Interpolator rate, uniform vectors, 6-cycle cache hit | 3.908 pixels per clock | 3.2 | `make test`, `unit_interp` (throughput) |
 | Interpolator rate at the top level, full-range pan (128, 64) at 3840x128, 250-cycle memory, 7 blanking lines (the start time) | 1.755, 2.152 and 1.792 pixels per clock over active lines of the three measured frames (k = 15, 7, 15), REFINE_WAIT 43,614, 26,574 and 44,757 cycles, 669, 549 and 634 tile misses, 429, 98 and 476 refetches, 2,013, 1,891 and 2,160 rescue reads, 533, 486 and 480 black groups | 3.2 | `make throughput`, `top_throughput` (run alone with `dv/tb/run.sh top_throughput +TRACE=1`) |
@@ -251,7 +251,7 @@ target and every weakness found so far.
 |---|---|
 | Interpolator throughput at the top level | Missed. In the full-range pan (128, 64) at 3840x128 with 250-cycle memory at the start-time blanking (`top_throughput`, run with `dv/tb/run.sh top_throughput +TRACE=1`) the interpolator reaches 1.755, 2.152 and 1.792 pixels per clock over active lines of the three measured frames (1.901 over the three) against 3.2, with 8.02 GB/s of memory traffic scaled to 3840x2160 at 120 Hz against 7.3 and 1,553 hard underflows. The trace monitor (`dv/tb/frc_tb_trace.sv`, `+TRACE=1`) gives per frame where the time goes. (1) Every full-range frame starts late. The next-frame walk gets only 84 to 471 of its tiles in before the frame start (5,900 to 9,400 park decisions), the read data channel is fully busy for the first 8,000 cycles, 826 to 940 touches miss, the refinement issues its first pixel at 1,900 to 2,200 cycles against about 400 with a warm cache, and the first motion group comes at 14,600 to 16,800 cycles against the start time of 10,300. (2) Fills take 535 to 552 cycles at the median (650 at the 90th percentile) under the pan's load, while the touch walker leads the window fill by 311 to 352 cycles at the median, so the refinement waits 17,500 to 30,300 cycles per frame on touched tiles. (3) It waits another 16,000 to 22,000 cycles per frame on take answers with the line present (30,000 to 37,000 in warm frames with almost no misses), because a window bank is filled only after the search two steps back has released it. (4) The median-to-interpolator lead falls to zero lines in every frame, so the interpolator is held by the motion path, not by its own cache misses (9 to 31 window misses per frame). The allocator's touch order was not a cause in this run (no touch took an unread line while a line after its rank was free). The fixes that follow from the trace (an earlier next-frame walk with touch fills ahead of prefetches at the fill engine, a touch distance of about 16 steps with 128 pin credits, and a third window bank per side) were not made. `top_throughput_short` in `make test` gave 1.755 pixels per clock in the last CI run and is listed with `top_throughput`. `top_throughput_long` at 3840x256 was not run. |
 | Estimator-late frames | `top_motion_late` and `top_late_reset_out` send 73 to 82 black groups at the top of interpolated frames whose refinement gets no coarse vector before `active_soon`. The cases' slow windows (`DRAM_COARSE_SLOW`) add 15,000 cycles to every read of the coarse client, the refinement's field-row reads included, so these frames run far below the start time, and the rescue read's latency of about 282 cycles exceeds the 199-cycle output line of their raster. A frame that follows a stalled frame also waits while the coarse-vector port reads rows for the up to eight requests left from the frame before. An experiment that slows only the estimator's reads and answers requests queued before a frame start with the zero vector left 80 black groups in one frame. It changes the coarse-vector ports' specification and was not adopted. |
-| Start-time blanking | `top_below_start_256` and `top_below_start_3840` run below the start time of the specification's section "Start time" and check its rule for such rasters (every group interpolated or co-sited, never black, `UNDERFLOW` equal to the co-sited groups). `top_below_start_3840` passes. `top_below_start_256` passed before the touch walker and now sends 11 groups black, so it is listed. Eight motion cases on 256x128 rasters (`top_motion_crossing`, `top_motion_registers`, `top_motion_thin_line`, `top_motion_field_wresp`, `top_motion_half_phase`, `top_film_still`, `top_quality_pan`, `top_quality_cross`) still ran with 5 blanking lines, below that limit. They matched the model before the touch walker, because the motion path was fast enough at the frame start, and with a touch and a take per tile at the frame start some of them sent 49 to 312 groups co-sited and `top_quality_pan` 2 groups black. They now run at the 8 blanking lines that the start time needs, with every check kept. A black group below the limit breaks the specification's rule and was not traced. |
+| Start-time blanking | `top_below_start_256` and `top_below_start_3840` run below the start time of the specification's section "Start time" and check its rule for such rasters (every group interpolated or co-sited, never black, `UNDERFLOW` equal to the co-sited groups). `top_below_start_3840` passes. `top_below_start_256` sent 11 groups black after the touch walker, because the drain sent the words of line 0 urgently from `active_soon`, before a rescue read could return. It passes now that every word after the first waits for `active_near`, 32 core cycles before the first active line is expected. Eight motion cases on 256x128 rasters (`top_motion_crossing`, `top_motion_registers`, `top_motion_thin_line`, `top_motion_field_wresp`, `top_motion_half_phase`, `top_film_still`, `top_quality_pan`, `top_quality_cross`) still ran with 5 blanking lines, below that limit. They matched the model before the touch walker, because the motion path was fast enough at the frame start, and with a touch and a take per tile at the frame start some of them sent 49 to 312 groups co-sited and `top_quality_pan` 2 groups black. They now run at the 8 blanking lines that the start time needs, with every check kept. In the full-range pan the motion path starts later than the start time (see the first row), and with the drain change the rescue reader has most of a line period for line 0's first rows. Whether that removes the black groups of `top_throughput` was not measured. |
 | Allocator proof | `cache_alloc` is a bounded check at depth 4 only. With the touches, pins and waiting walk requests the unbounded proof with abc pdr decided 11 of its 16 properties in 1,800 s and left the others open, and bounded checks with yices and with abc took minutes per step from the fourth step on. Its cover and its 200,000-cycle simulation twin pass. `cache_set` is bounded at depth 8, and its invalidation property is reached only by its simulation twin, because a sweep takes 68 cycles. |
 | Checks with bounds | `check_pixels` cannot tell a group equal to both the model's pixel and the co-sited pixel, so in cases with many such groups `UNDERFLOW` is bounded from both sides rather than matched. `CAD_STATUS` is judged with timing slack rather than at a defined instant. |
 | Refinement with slow tile answers | A window bank is filled only after the search of the step two before it has released it, so every step waits for at least one take answer. Tile answers about 105 cycles late, takes included, limit the refinement to 0.93 pixels per clock (`tile_slow`). The cache answers a take of a valid line 5 cycles after it is taken. |
