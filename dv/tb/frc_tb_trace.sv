@@ -494,11 +494,11 @@ module frc_tb_trace
       if (`TRACE_CACHE.port_miss[port]) miss_win++;
     end
     if (`TRACE_CACHE.tile_miss[0]) begin
-      if (`TRACE_CACHE.gen_tport[0].u_tport.cmp_touch_q) miss_tile_touch++;
+      if (`TRACE_CACHE.gen_tport[0].u_tport.u_compare.cmp_touch_q) miss_tile_touch++;
       else miss_tile_read++;
     end
     if (`TRACE_CACHE.tile_miss[1]) begin
-      if (`TRACE_CACHE.gen_tport[1].u_tport.cmp_touch_q) miss_tile_touch++;
+      if (`TRACE_CACHE.gen_tport[1].u_tport.u_compare.cmp_touch_q) miss_tile_touch++;
       else miss_tile_read++;
     end
     if (`TRACE_CACHE.fill_valid) begin
