@@ -156,7 +156,7 @@ the make target that ran it.
 | True vectors after the median, model, with `COARSE_PENALTY` at reset | point-rendered clips 90.76% to 100%, 1 of 11 below target (`quality_cross_pan`); camera-like clips 60.52% to 100%, 2 of 11 below (`quality_camera_pan_m12_6`, `quality_camera_cross_pan`) | 97% | `make quality` |
 | PSNR of interpolated frames against rendered truth, model | point-rendered 26.74 to 63.08 dB worst frame, 8 of 11 clips below target; camera-like 27.37 to 68.54 dB, 9 of 11 below | 38 dB | `make quality` |
 | PSNR against minterpolate | within 1 dB or better on all 22 clips | within 1 dB | `make quality` |
-| Mutants killed, proved equivalent or waived | 32 in the table: 28 killed, 2 proved equivalent by eqy, 2 waived (M19 only adds field-row reads, M31 only adds row-store reads). M05 left the table when its allocator line was rewritten, and M34 and M35 were drawn on the refinement's touch walker and the prefetcher. M35 survived the cache's base and touch cases until the cache testbench checked that a frame without A asks for no coarse vector of its own, and it is killed by `unit_cache_touch` since (run alone with `dv/mutants/run.sh M35`); the other 31 rows were run in the `make mutants` of this release's CI run | 30 | `make mutants` |
+| Mutants killed, proved equivalent or waived | 31 in the table: 27 killed, 2 proved equivalent by eqy (M06, M14), 2 waived (M19 only adds field-row reads, M31 only adds row-store reads), in the `make mutants` of this release's `.ci/run`. M05 and M30 left the table earlier when their lines were rewritten, and M34 left it when the touch walker's fill handshake was rewritten for timing. M06, M07 and M35 point at the files that the cache's tile port and prefetcher were split into | 30 | `make mutants` |
 | Proofs: cache fill lands only in the set and way recorded for its tag, memory port limits and routing, raster counters in bounds, sequencer ownership and monotonic displayed instant | passed, unbounded (k-induction), in the run of `.ci/run` on this release | | `make formal` |
 | Proofs of the cache allocator with touches, pins and the waiting walk (`cache_alloc`) | bounded, depth 4 (abc bmc3), with its cover at depth 6 and the 200,000-cycle simulation twin (see the known issues) | | `make formal` |
 | Proofs of the allocator and the tag store together (`cache_set`): a tile in at most one way of a set, every fill into the set of its tile and the only fill of that tile in flight, no pinned way claimed, at most three pinned lines per set, no fill or line of a buffer after its invalidation until it is requested again | bounded, depth 8 (yices, 369 s), passed, and its cover of a shared set, a waiting walk request and one that finds its tile passed at depth 8; the twin passes 200,000 cycles with 17,783 full sets probed, 2,474 invalidations and 47 waiting walk requests that found their tile on their own compare. A sweep takes 68 cycles, so the last property is reached only by the twin | | `make formal` |
