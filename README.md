@@ -38,9 +38,10 @@ its way, and it reaches 3.40 to 3.90 pixels per clock in its unit test with
 every touch a hit, and 3.69 to 3.86 in the full-range pan behind a cache
 model with 300-cycle misses. At the top level every motion case at the
 specified start-time blanking matches the model in every vector field and
-output pixel, except the cases around estimator-late frames. The interpolator's throughput target is
-missed in the full-range pan at the top level (about 1.9 pixels per clock
-against 3.2), the frame lock misses its target at 24 to 120 with uniform
+output pixel, except the cases around estimator-late frames and the
+full-range pan, whose motion path starts later than the start time. The
+interpolator's throughput target is missed in that pan (1.8 to 2.2 pixels
+per clock against 3.2), the frame lock misses its target at 24 to 120 with uniform
 jitter, the quality targets are missed on some clips, and only one unit has
 been through layout (see the known issues).
 
@@ -144,7 +145,7 @@ the make target that ran it.
 | Median and occlusion rate | 4.000 pixels per clock each | 4 | `make test`, `unit_median` |
 | Interpolator rate, uniform vectors, 6-cycle cache hit | 3.908 pixels per clock | 3.2 | `make test`, `unit_interp` (throughput) |
 | Interpolator rate at the top level, full-range pan (128, 64) at 3840x128, 250-cycle memory, 7 blanking lines (the start time) | 1.755, 2.152 and 1.792 pixels per clock over active lines of the three measured frames (k = 15, 7, 15), REFINE_WAIT 43,614, 26,574 and 44,757 cycles, 669, 549 and 634 tile misses, 429, 98 and 476 refetches, 2,013, 1,891 and 2,160 rescue reads, 533, 486 and 480 black groups | 3.2 | `make throughput`, `top_throughput` (run alone with `dv/tb/run.sh top_throughput +TRACE=1`) |
-| Interpolator rate at the top level, same pan, one measured frame (k = 15, source frames 8 and 9) | 1.755 pixels per clock over active lines, REFINE_WAIT 43,614 cycles, 669 tile misses, 429 refetches, 2,013 rescue reads, 52,937 groups co-sited and 533 black in the measured frame, 8.12 GB/s (cache 4.76, rescue 1.31, coarse read 0.62, capture 1.37, coarse write 0.06) | 3.2 | `make test`, `top_throughput_short` |
+| Interpolator rate at the top level, same pan, one measured frame (k = 15, source frames 8 and 9) | 1.917 pixels per clock over active lines, REFINE_WAIT 42,326 cycles, 679 tile misses, 397 refetches, 1,962 rescue reads, 48,978 groups co-sited and 520 black in the measured frame, 8.08 GB/s (cache 4.75, rescue 1.28, coarse read 0.62, capture 1.37, coarse write 0.06) | 3.2 | `make test`, `top_throughput_short` (this release's `.ci/run`) |
 | Memory traffic at the top level, same pan, scaled to 3840x2160 at 120 Hz | 8.02 GB/s (cache 4.66, rescue 1.30, coarse read 0.62, capture 1.37, coarse write 0.06) | 7.3 GB/s | `make throughput`, `top_throughput` (as above) |
 | Interpolator rate in 3:2 film at the top level | 2.921 pixels per clock over active lines of 40 interpolated frames, 2.908 over the 14 whose pair skips source frames | 3.2 | `make test`, `top_film_32` |
 | Interpolator fill read errors at the top level, SLVERR on every fill of three tiles, every frame a copy | holes drained co-sited (4,500 groups) or black (1,368), no other group differs, counters and interrupts as specified | | `make test`, `top_interp_fill_rresp` |
@@ -249,9 +250,9 @@ target and every weakness found so far.
 
 | Issue | Reason or state |
 |---|---|
-| Interpolator throughput at the top level | Missed. In the full-range pan (128, 64) at 3840x128 with 250-cycle memory at the start-time blanking (`top_throughput`, run with `dv/tb/run.sh top_throughput +TRACE=1`) the interpolator reaches 1.755, 2.152 and 1.792 pixels per clock over active lines of the three measured frames (1.901 over the three) against 3.2, with 8.02 GB/s of memory traffic scaled to 3840x2160 at 120 Hz against 7.3 and 1,553 hard underflows. The trace monitor (`dv/tb/frc_tb_trace.sv`, `+TRACE=1`) gives per frame where the time goes. (1) Every full-range frame starts late. The next-frame walk gets only 84 to 471 of its tiles in before the frame start (5,900 to 9,400 park decisions), the read data channel is fully busy for the first 8,000 cycles, 826 to 940 touches miss, the refinement issues its first pixel at 1,900 to 2,200 cycles against about 400 with a warm cache, and the first motion group comes at 14,600 to 16,800 cycles against the start time of 10,300. (2) Fills take 535 to 552 cycles at the median (650 at the 90th percentile) under the pan's load, while the touch walker leads the window fill by 311 to 352 cycles at the median, so the refinement waits 17,500 to 30,300 cycles per frame on touched tiles. (3) It waits another 16,000 to 22,000 cycles per frame on take answers with the line present (30,000 to 37,000 in warm frames with almost no misses), because a window bank is filled only after the search two steps back has released it. (4) The median-to-interpolator lead falls to zero lines in every frame, so the interpolator is held by the motion path, not by its own cache misses (9 to 31 window misses per frame). The allocator's touch order was not a cause in this run (no touch took an unread line while a line after its rank was free). The fixes that follow from the trace (an earlier next-frame walk with touch fills ahead of prefetches at the fill engine, a touch distance of about 16 steps with 128 pin credits, and a third window bank per side) were not made. `top_throughput_short` in `make test` gave 1.755 pixels per clock in the last CI run and is listed with `top_throughput`. `top_throughput_long` at 3840x256 was not run. |
+| Interpolator throughput at the top level | Missed. In the full-range pan (128, 64) at 3840x128 with 250-cycle memory at the start-time blanking (`top_throughput`, run with `dv/tb/run.sh top_throughput +TRACE=1`) the interpolator reaches 1.755, 2.152 and 1.792 pixels per clock over active lines of the three measured frames (1.901 over the three) against 3.2, with 8.02 GB/s of memory traffic scaled to 3840x2160 at 120 Hz against 7.3 and 1,553 hard underflows. The trace monitor (`dv/tb/frc_tb_trace.sv`, `+TRACE=1`) gives per frame where the time goes. (1) Every full-range frame starts late. The next-frame walk gets only 84 to 471 of its tiles in before the frame start (5,900 to 9,400 park decisions), the read data channel is fully busy for the first 8,000 cycles, 826 to 940 touches miss, the refinement issues its first pixel at 1,900 to 2,200 cycles against about 400 with a warm cache, and the first motion group comes at 14,600 to 16,800 cycles against the start time of 10,300. (2) Fills take 535 to 552 cycles at the median (650 at the 90th percentile) under the pan's load, while the touch walker leads the window fill by 311 to 352 cycles at the median, so the refinement waits 17,500 to 30,300 cycles per frame on touched tiles. (3) It waits another 16,000 to 22,000 cycles per frame on take answers with the line present (30,000 to 37,000 in warm frames with almost no misses), because a window bank is filled only after the search two steps back has released it. (4) The median-to-interpolator lead falls to zero lines in every frame, so the interpolator is held by the motion path, not by its own cache misses (9 to 31 window misses per frame). The allocator's touch order was not a cause in this run (no touch took an unread line while a line after its rank was free). The fixes that follow from the trace (an earlier next-frame walk with touch fills ahead of prefetches at the fill engine, a touch distance of about 16 steps with 128 pin credits, and a third window bank per side) were not made. `top_throughput_short` in `make test` gave 1.917 pixels per clock in this release's `.ci/run`, with 520 black groups, and is listed with `top_throughput`. `top_throughput_long` at 3840x256 was not run. |
 | Estimator-late frames | `top_motion_late` and `top_late_reset_out` send 73 to 82 black groups at the top of interpolated frames whose refinement gets no coarse vector before `active_soon`. The cases' slow windows (`DRAM_COARSE_SLOW`) add 15,000 cycles to every read of the coarse client, the refinement's field-row reads included, so these frames run far below the start time, and the rescue read's latency of about 282 cycles exceeds the 199-cycle output line of their raster. A frame that follows a stalled frame also waits while the coarse-vector port reads rows for the up to eight requests left from the frame before. An experiment that slows only the estimator's reads and answers requests queued before a frame start with the zero vector left 80 black groups in one frame. It changes the coarse-vector ports' specification and was not adopted. |
-| Start-time blanking | `top_below_start_256` and `top_below_start_3840` run below the start time of the specification's section "Start time" and check its rule for such rasters (every group interpolated or co-sited, never black, `UNDERFLOW` equal to the co-sited groups). `top_below_start_3840` passes. `top_below_start_256` sent 11 groups black after the touch walker, because the drain sent the words of line 0 urgently from `active_soon`, before a rescue read could return. It passes now that every word after the first waits for `active_near`, 32 core cycles before the first active line is expected. Eight motion cases on 256x128 rasters (`top_motion_crossing`, `top_motion_registers`, `top_motion_thin_line`, `top_motion_field_wresp`, `top_motion_half_phase`, `top_film_still`, `top_quality_pan`, `top_quality_cross`) still ran with 5 blanking lines, below that limit. They matched the model before the touch walker, because the motion path was fast enough at the frame start, and with a touch and a take per tile at the frame start some of them sent 49 to 312 groups co-sited and `top_quality_pan` 2 groups black. They now run at the 8 blanking lines that the start time needs, with every check kept. In the full-range pan the motion path starts later than the start time (see the first row), and with the drain change the rescue reader has most of a line period for line 0's first rows. Whether that removes the black groups of `top_throughput` was not measured. |
+| Start-time blanking | `top_below_start_256` and `top_below_start_3840` run below the start time of the specification's section "Start time" and check its rule for such rasters (every group interpolated or co-sited, never black, `UNDERFLOW` equal to the co-sited groups). `top_below_start_3840` passes. `top_below_start_256` sent 11 groups black after the touch walker, because the drain sent the words of line 0 urgently from `active_soon`, before a rescue read could return. It passes now that every word after the first waits for `active_near`, 32 core cycles before the first active line is expected. Eight motion cases on 256x128 rasters (`top_motion_crossing`, `top_motion_registers`, `top_motion_thin_line`, `top_motion_field_wresp`, `top_motion_half_phase`, `top_film_still`, `top_quality_pan`, `top_quality_cross`) still ran with 5 blanking lines, below that limit. They matched the model before the touch walker, because the motion path was fast enough at the frame start, and with a touch and a take per tile at the frame start some of them sent 49 to 312 groups co-sited and `top_quality_pan` 2 groups black. They now run at the 8 blanking lines that the start time needs, with every check kept. In the full-range pan the motion path starts later than the start time (see the first row), and with the drain change the rescue reader has most of a line period for line 0's first rows. In the full-range pan this is not enough. `top_throughput_short` still sends 520 groups black in its measured frame in this release's `.ci/run`, because its motion path starts 4,000 to 6,000 cycles after the start time and the rescue reader, at about 590 cycles per read under that load, covers only part of line 0 in time. |
 | Allocator proof | `cache_alloc` is a bounded check at depth 4 only. With the touches, pins and waiting walk requests the unbounded proof with abc pdr decided 11 of its 16 properties in 1,800 s and left the others open, and bounded checks with yices and with abc took minutes per step from the fourth step on. Its cover and its 200,000-cycle simulation twin pass. `cache_set` is bounded at depth 8, and its invalidation property is reached only by its simulation twin, because a sweep takes 68 cycles. |
 | Checks with bounds | `check_pixels` cannot tell a group equal to both the model's pixel and the co-sited pixel, so in cases with many such groups `UNDERFLOW` is bounded from both sides rather than matched. `CAD_STATUS` is judged with timing slack rather than at a defined instant. |
 | Refinement with slow tile answers | A window bank is filled only after the search of the step two before it has released it, so every step waits for at least one take answer. Tile answers about 105 cycles late, takes included, limit the refinement to 0.93 pixels per clock (`tile_slow`). The cache answers a take of a valid line 5 cycles after it is taken. |
@@ -264,7 +265,7 @@ target and every weakness found so far.
 | Layout | `make pnr` ran to the end only for `frc_cadence` (+258.4 ps setup at the slow corner, +24.8 ps and +14.2 ps hold at the fast and slow corners, no router DRC violation, utilization 0.441, 414 um2). `frc_memport` and `frc_occlusion` pass clock-tree synthesis and hold repair (7,383 and 2,021 hold buffers) and reach global route with +2.0 and +358.4 ps setup at the slow corner and +2.2 and +0.7 ps hold at the fast corner. `frc_memport`'s worst path runs straight from `wr_req_i` to `wr_req_ready_o`. Detailed routing of both did not finish on a shared machine: the router of `frc_occlusion` ran out of memory at 8.3 GB halfway through its first iteration, and that of `frc_memport` was stopped at 6.1 GB. `frc_regs` reached global route in an earlier run with +268.9 ps setup and +19.0 ps hold. `frc_sequencer`, `frc_median`, `frc_output`, `frc_capture` and the refinement's patch cut were synthesized but not laid out. `frc_refine`, `frc_cache`, `frc_interp`, `frc_coarse` and the chip are beyond this machine's flow capacity and have synthesis figures only. The gate-level reset check passes on the synthesized netlists of the eight smaller units. A gate-level test of the whole chip in Icarus is not feasible at 2.6 million cells and was not run. |
 | Full-size synthesis | The figures of `make synth` on this release were taken from runs of the same sources made at several points of the work and reused by the flow's hash, on a machine shared with the test suite, so the run times in the reports are not those of a run alone. The gaming build's refinement is synthesized again although its sources equal the television build's. |
 | Coverage | `make coverage` checks each build over its own file list against 90% of lines and branches and the cover points named in `doc/test_plan.rst`, and allows each test 7,200 s. It is outside CI because an instrumented top-level case runs about four times as long as a plain one (`top_conv_24_120` 394 s against 96 s, `top_below_start_3840` 1,521 s against 367 s, with identical outputs), which puts an instrumented `make test` past the 120-minute limit of a CI run. Over 13 unit tests and those two cases the television build reached 97.8% of 7,738 lines and 96.9% of 2,328 branches, the gaming build 98.9% and 98.5% over the files that the unit tests reached, and 91 of the 160 planned cover points were hit. A whole instrumented run has not been made. |
-| CI time | `.ci/run` on a clean clone with an empty HOME, with a few single cases running beside it, took 2,163 s to the end of `make test` and failed there on the eight 256x128 motion cases and on the unbounded allocator proof, all since changed as described above. Its targets took: lint 89 and 96 s, elab 311 and 330 s, formal 901 s (the bounded allocator proof now takes 36 s), make test 2,163 s, and `make mutants`, run after it on the same clone, 426 s, so a whole run takes about 2,600 s, above the half hour it aims at. The long poles are `top_throughput_short` (1,754 s with the testbench build), `top_film_32_break` and `top_film_32_repeat` (1,211 s each). The whole `.ci/run` was not repeated after those changes. |
+| CI time | `.ci/run` on a clean clone with an empty HOME, alone on the 8-core machine, took 2,650 s. Its targets took: lint 119 and 128 s, elab 372 and 387 s, formal 411 s, `make test` 2,650 s (91 passed, 5 listed) and `make mutants` 1,378 s beside it. That run failed only on mutant M34, whose line the touch walker's timing change had rewritten. The row was then taken out of the table and `make mutants` was run again alone on a clean clone. The whole `.ci/run` was not repeated after that. The run is above the half hour it aims at, and its long poles are `top_throughput_short`, `top_film_32_break` and `top_film_32_repeat`. |
 | Register shadowing at the top level | The four `top_shadow_*` cases and `top_enable_restart` run at the start-time blanking with no underflow allowed and compare every field and pixel with the registers active in each frame. The model does not follow writes of `PIC_SIZE`, `NUM_BUF`, the buffer bases and strides, `FIELD_BASE`, `H_TOTAL`, `V_TOTAL` or `SERVO_CTRL`, and the checkers refuse a run that writes them in mid-run. The specification does not say when the coarse estimator samples its registers (the model takes those made active at S(n) for the field of frame n+1) or whether a frame start that the core ignores makes the shadow copy. |
 | Level synchronizer | `frc_sync_2ff` takes its destination reset only and is used for static configuration levels. |
 | Idle under stop | A start of frame that reaches the input domain before `CTRL.STOP` does, within 16 clk_in plus 24 core cycles of the write, is still taken and holds `STATUS.IDLE` low until its frame is written. Software reads IDLE after that time. `top_quiesce` sets `CTRL.STOP` with a coarse burst held in the memory port, waits for IDLE within the specified bound and resets the core in mid-run. |
