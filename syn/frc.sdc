@@ -41,15 +41,24 @@ if {$frc_is_top} {
 set_clock_uncertainty -setup 50 [all_clocks]
 set_clock_uncertainty -hold  10 [all_clocks]
 
+# ----------------------------------------------------------------------------
+# Crossings
+# ----------------------------------------------------------------------------
 # Every crossing between the three clocks goes through frc_sync_2ff,
-# frc_pulse_sync, frc_reqack_sync or the Gray-coded frc_async_fifo, so no
-# path between them is timed.
-set frc_clock_groups {}
-foreach clock [get_clocks *] {
-  lappend frc_clock_groups -group $clock
-}
-if {[llength $frc_clock_groups] > 2} {
-  set_clock_groups -asynchronous {*}$frc_clock_groups
+# frc_pulse_sync, frc_reqack_sync or the Gray-coded frc_async_fifo. Their
+# paths stay timed, without the clocks' unrelated latencies, so that the
+# bits of a Gray pointer or a held request bundle arrive within one cycle of
+# the faster clock. The hold bound of zero keeps the hold check on the data
+# path alone.
+foreach launch [get_clocks *] {
+  foreach capture [get_clocks *] {
+    if {[get_name $launch] eq [get_name $capture]} {
+      continue
+    }
+    set crossing_limit [expr {min([get_property $launch period], [get_property $capture period])}]
+    set_max_delay -ignore_clock_latency $crossing_limit -from $launch -to $capture
+    set_min_delay -ignore_clock_latency 0.0 -from $launch -to $capture
+  }
 }
 
 # ----------------------------------------------------------------------------
