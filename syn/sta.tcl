@@ -69,7 +69,14 @@ foreach {corner check} {WC max BC min} {
       puts "FRC_PATH corner=$corner check=$check clock=$clock slack=none"
       continue
     }
+    # Crossings form a path group of their own, so the worst of the groups
+    # is taken.
     set path [lindex $paths 0]
+    foreach candidate $paths {
+      if {[get_property $candidate slack] < [get_property $path slack]} {
+        set path $candidate
+      }
+    }
     set slack [get_property $path slack]
     set start [frc_pin_name [get_property $path startpoint]]
     set end [frc_pin_name [get_property $path endpoint]]
