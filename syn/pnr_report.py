@@ -4,32 +4,68 @@
 # ============================================================================
 
 import argparse
+import glob
 import json
 import os
+import re
 import sys
 
-FIELDS = ('unit', 'stage', 'setup_wc', 'setup_bc', 'hold_wc', 'hold_bc', 'drc', 'util', 'area', 'cells', 'macros', 'hold_bufs')
 STAGES = ('1_synth', '2_floorplan', '3_place', '4_cts', '5_1_grt', '5_route', '6_final')
-METRICS = {'3_place': ('3_5_place_dp', 'detailedplace'), '4_cts': ('4_1_cts', 'cts'),
-           '5_1_grt': ('5_1_grt', 'globalroute'), '5_route': ('5_2_route', 'detailedroute')}
+STAGE_METRICS = {
+    '3_place': ('3_5_place_dp', 'detailedplace'),
+    '4_cts': ('4_1_cts', 'cts'),
+    '5_1_grt': ('5_1_grt', 'globalroute'),
+    '5_route': ('5_2_route', 'detailedroute'),
+}
+ELAPSED = re.compile(r'Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\..*Peak memory: (\d+)KB')
 
 
-def read_json(path):
+class ReportError(Exception):
+    pass
+
+
+def read_json(path, required):
     if not os.path.isfile(path):
+        if required:
+            raise ReportError(f'no {os.path.basename(path)}')
         return {}
-    with open(path) as handle:
-        return json.load(handle)
+    try:
+        with open(path) as handle:
+            return json.load(handle)
+    except (OSError, ValueError):
+        raise ReportError(f'{os.path.basename(path)} does not parse')
 
 
 def read_corners(path):
+    if not os.path.isfile(path):
+        raise ReportError('no 6_corners.rpt')
     slacks = {}
-    if os.path.isfile(path):
-        with open(path) as handle:
-            for line in handle:
-                fields = line.split()
-                if len(fields) == 3:
-                    slacks[(fields[0], fields[1])] = float(fields[2])
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split()
+            try:
+                corner, check, slack = fields
+                slacks[(corner, check)] = float(slack)
+            except ValueError:
+                raise ReportError(f'6_corners.rpt line {number} does not parse')
+    for key in (('WC', 'max'), ('BC', 'min')):
+        if key not in slacks:
+            raise ReportError(f'no {key[0]} {key[1]} slack in 6_corners.rpt')
     return slacks
+
+
+def run_cost(logs):
+    seconds = 0.0
+    peak_kb = 0
+    for path in glob.glob(os.path.join(logs, '*.log')):
+        with open(path, errors='replace') as handle:
+            for line in handle:
+                match = ELAPSED.search(line)
+                if match:
+                    hours, minutes, secs, memory = match.groups()
+                    seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+                    peak_kb = max(peak_kb, int(memory))
+    return seconds, peak_kb
 
 
 # ----------------------------------------------------------------------------
@@ -41,62 +77,62 @@ def unit_figures(work, build, unit):
     reports = os.path.join(work, 'reports', 'asap7', name, 'base')
     results = os.path.join(work, 'results', 'asap7', name, 'base')
 
-    stage = 'none'
+    stage = None
     for step in STAGES:
         if os.path.isfile(os.path.join(results, step + '.odb')):
             stage = step
+    if stage is None:
+        raise ReportError('no layout database')
 
-    final = read_json(os.path.join(logs, '6_report.json'))
-    route = read_json(os.path.join(logs, '5_2_route.json'))
-    cts = read_json(os.path.join(logs, '4_1_cts.json'))
-    grt = read_json(os.path.join(logs, '5_1_grt.json'))
-    slacks = read_corners(os.path.join(reports, '6_corners.rpt'))
+    figures = {'stage': stage, 'drc': None}
+    figures['seconds'], figures['peak_kb'] = run_cost(logs)
 
-    hold_bufs = None
-    for metrics, key in ((cts, 'cts__design__instance__count__hold_buffer'),
-                         (grt, 'globalroute__design__instance__count__hold_buffer')):
-        if key in metrics:
-            hold_bufs = (hold_bufs or 0) + int(metrics[key])
+    # A finished run gives each corner's slack from corners.tcl. A run that
+    # stopped early gives its last stage's figures, whose slack is the worst
+    # over both corners.
+    if stage == '6_final':
+        metrics = read_json(os.path.join(logs, '6_report.json'), True)
+        prefix = 'finish'
+        slacks = read_corners(os.path.join(reports, '6_corners.rpt'))
+        figures['setup'] = slacks[('WC', 'max')]
+        figures['hold'] = slacks[('BC', 'min')]
+    elif stage in STAGE_METRICS:
+        # Detailed routing writes no timing, so its slack is that of global
+        # routing.
+        reached = [step for step in STAGE_METRICS if STAGES.index(step) <= STAGES.index(stage)]
+        for step in reversed(reached):
+            log, prefix = STAGE_METRICS[step]
+            metrics = read_json(os.path.join(logs, log + '.json'), True)
+            figures['setup'] = metrics.get(f'{prefix}__timing__setup__ws')
+            figures['hold'] = metrics.get(f'{prefix}__timing__hold__ws')
+            if figures['setup'] is not None:
+                break
+        log, prefix = STAGE_METRICS[stage]
+        metrics = read_json(os.path.join(logs, log + '.json'), True)
+    else:
+        raise ReportError(f'stopped after {stage}, before placement')
 
-    # A run that stopped early gives its last stage's size and the worst
-    # slack over both corners.
-    if stage in METRICS:
-        log, prefix = METRICS[stage]
-        metrics = read_json(os.path.join(logs, log + '.json'))
-        final = {key.replace(prefix + '__', 'finish__'): value for key, value in metrics.items()}
-        for check, keys in (('setup', (('WC', 'max'), ('BC', 'max'))),
-                            ('hold', (('WC', 'min'), ('BC', 'min')))):
-            value = final.get(f'finish__timing__{check}__ws')
-            if value is not None:
-                for key in keys:
-                    slacks.setdefault(key, value)
+    route = read_json(os.path.join(logs, '5_2_route.json'), stage == '6_final')
+    figures['drc'] = route.get('detailedroute__route__drc_errors')
+    figures['util'] = metrics.get(f'{prefix}__design__instance__utilization')
+    figures['area'] = metrics.get(f'{prefix}__design__instance__area')
+    figures['cells'] = metrics.get(f'{prefix}__design__instance__count__stdcell')
 
-    return {
-        'unit': unit,
-        'stage': stage,
-        'setup_wc': slacks.get(('WC', 'max')),
-        'setup_bc': slacks.get(('BC', 'max')),
-        'hold_wc': slacks.get(('WC', 'min')),
-        'hold_bc': slacks.get(('BC', 'min')),
-        'drc': route.get('detailedroute__route__drc_errors'),
-        'util': final.get('finish__design__instance__utilization'),
-        'area': final.get('finish__design__instance__area'),
-        'cells': final.get('finish__design__instance__count__stdcell'),
-        'macros': final.get('finish__design__instance__count__macros'),
-        'hold_bufs': hold_bufs,
-    }
+    missing = [key for key in ('setup', 'hold', 'util', 'area', 'cells') if figures[key] is None]
+    if stage == '6_final' and figures['drc'] is None:
+        missing.append('drc')
+    if missing:
+        raise ReportError('no ' + ', '.join(missing) + ' in the reports')
+    return figures
 
 
 def verdict(figures):
     if figures['stage'] != '6_final':
-        return f'stopped after {figures["stage"]}, slack over both corners'
-    missing = [key for key in FIELDS if figures[key] is None]
-    if missing:
-        return 'no ' + ', '.join(missing) + ' in the reports'
+        return f'stopped after {figures["stage"]}'
     faults = []
-    if min(figures['setup_wc'], figures['setup_bc']) < 0:
+    if figures['setup'] < 0:
         faults.append('negative setup slack')
-    if min(figures['hold_wc'], figures['hold_bc']) < 0:
+    if figures['hold'] < 0:
         faults.append('negative hold slack')
     if figures['drc'] != 0:
         faults.append('router DRC violations')
@@ -117,19 +153,23 @@ def main():
     parser.add_argument('units', nargs='+')
     args = parser.parse_args()
 
-    print(f'{"unit":<22} {"stage":<12} {"setup WC ps":>11} {"hold BC ps":>10} {"hold WC ps":>10} {"DRC":>5} '
-          f'{"util":>6} {"area um2":>10} {"cells":>7} {"macros":>6} {"hold bufs":>9}  result')
+    print(f'{"unit":<18} {"stage":<8} {"setup WC ps":>11} {"hold BC ps":>10} {"DRC":>5} {"util":>6} '
+          f'{"area um2":>9} {"cells":>7} {"run min":>7} {"peak GB":>7}  result')
     failed = 0
     for unit in args.units:
-        figures = unit_figures(args.work, args.build, unit)
+        try:
+            figures = unit_figures(args.work, args.build, unit)
+        except ReportError as error:
+            failed += 1
+            print(f'{unit:<18} {"-":<8} {"-":>11} {"-":>10} {"-":>5} {"-":>6} {"-":>9} {"-":>7} {"-":>7} {"-":>7}  '
+                  f'FAIL {error}')
+            continue
         fault = verdict(figures)
         failed += bool(fault)
-        print(f'{unit:<22} {figures["stage"]:<12} {show(figures["setup_wc"], "+.1f"):>11} '
-              f'{show(figures["hold_bc"], "+.1f"):>10} {show(figures["hold_wc"], "+.1f"):>10} '
-              f'{show(figures["drc"], "d"):>5} '
-              f'{show(figures["util"], ".3f"):>6} {show(figures["area"], ",.0f"):>10} '
-              f'{show(figures["cells"], ",d"):>7} {show(figures["macros"], "d"):>6} '
-              f'{show(figures["hold_bufs"], "d"):>9}  {"FAIL " + fault if fault else "PASS"}')
+        print(f'{unit:<18} {figures["stage"]:<8} {figures["setup"]:>+11.1f} {figures["hold"]:>+10.1f} '
+              f'{show(figures["drc"], "d"):>5} {figures["util"]:>6.3f} {figures["area"]:>9,.0f} '
+              f'{figures["cells"]:>7,d} {figures["seconds"] / 60:>7.0f} {figures["peak_kb"] / 1048576:>7.1f}  '
+              f'{"FAIL " + fault if fault else "PASS"}')
     return 1 if failed else 0
 
 
