@@ -86,8 +86,15 @@ export MACRO_PLACE_HALO  = 2 2
 # ----------------------------------------------------------------------------
 # Placement, timing repair and reports
 # ----------------------------------------------------------------------------
-export NUM_CORES             ?= 3
 export PRE_DETAIL_PLACE_TCL   = $(FRC_ROOT)/syn/repair.tcl
 export PRE_CTS_TCL            = $(FRC_ROOT)/syn/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL   = $(FRC_ROOT)/syn/repair.tcl
 export POST_FINAL_REPORT_TCL  = $(FRC_ROOT)/syn/corners.tcl
+
+# ----------------------------------------------------------------------------
+# Detailed routing
+# ----------------------------------------------------------------------------
+# The router keeps every worker of a batch in memory until the batch ends,
+# so its peak follows the die area rather than the thread count. Pin access
+# runs on a single thread anyway, so two threads cost little time.
+export NUM_CORES ?= 2
