@@ -16,8 +16,8 @@ export TMPDIR=/tmp
 # routed in place of the refinement.
 units=("$@")
 if [ ${#units[@]} -eq 0 ]; then
-  units=(frc_cadence frc_memport frc_occlusion frc_regs frc_sequencer
-         frc_median frc_output frc_capture frc_refine_patch)
+  units=(frc_cadence frc_memport frc_occlusion frc_regs frc_refine_patch
+         frc_sequencer frc_median frc_output frc_capture)
 fi
 
 if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
