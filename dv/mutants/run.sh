@@ -45,6 +45,9 @@ equivalent() {
   ( cd "$work" && TMPDIR=/tmp eqy -f -j 4 -d eqy "$top/dv/mutants/$id.eqy" ) >"$work/eqy.log" 2>&1
 }
 
+# A failed check as the unit tests report it, or a failed assertion
+failed_check='(^|[^A-Za-z_])FAIL([^A-Za-z_]|$)|Assertion failed'
+
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local work=$root/$id
@@ -69,15 +72,30 @@ PY
   fi
   local cmd
   cmd=$(command_of "$test") || { echo "$id NOTEST $test"; return; }
-  ( cd "$top" && RTL_ROOT=$work/rtl BUILD_ROOT=$work/build FRC_STOP_ON_FAIL=1 timeout -k 30 "${MUTANT_TIMEOUT:-900}" \
-      bash -c "$cmd" ) >"$work/test.log" 2>&1
-  local rc=$?
+  ( cd "$top" && RTL_ROOT=$work/rtl BUILD_ROOT=$work/build FRC_STOP_ON_FAIL=1 exec timeout -k 30 "${MUTANT_TIMEOUT:-900}" \
+      bash -c "$cmd" ) >"$work/test.log" 2>&1 &
+  local pid=$! stopped=0 rc
+
+  # The test is stopped at its first failed check or assertion, because a
+  # fail is already a kill. The signal to timeout reaches its whole process
+  # group, builds and simulations included.
+  while kill -0 "$pid" 2>/dev/null; do
+    if grep -qE "$failed_check" "$work/test.log"; then
+      stopped=1
+      kill -TERM "$pid" 2>/dev/null
+      break
+    fi
+    sleep 2
+  done
+  wait "$pid"
+  rc=$?
   # A kill counts only when the same test passes on the unchanged design.
   while [[ ! -f $root/base_$test.rc ]]; do sleep 5; done
   if [[ $(cat "$root/base_$test.rc") -ne 0 ]]; then echo "$id BASEFAIL"; return; fi
   # A test build stopped by a new warning, or a failed compile, is a build
   # error too.
   if grep -qE 'Exiting due to|%Error: Command Failed' "$work/test.log"; then echo "$id NOBUILD"
+  elif [[ $stopped -eq 1 ]]; then echo "$id KILLED"
   elif [[ $rc -eq 124 || $rc -eq 137 ]]; then echo "$id TIMEOUT"
   elif [[ $rc -ne 0 ]]; then echo "$id KILLED"
   elif [[ -f $top/dv/mutants/$id.eqy ]] && equivalent "$id" "$work"; then echo "$id EQUIVALENT"
