@@ -127,7 +127,9 @@ active ``CTRL.ENABLE`` is set, and once more when it is cleared. The vertical
 total sent is ``V_TOTAL``, except in variable refresh, where it is
 ``VRR_LIMITS.V_MAX``. The raster keeps the last configuration it has received
 and takes it at every frame start. Values that become active at S(n) are
-therefore used by the raster from S(n+1) on.
+therefore used by the raster from S(n+1) on. A new ``H_TOTAL`` or ``V_TOTAL``
+thus sets the length of frame n+1 and of every frame after it, and frame n
+keeps the totals with which it started.
 
 While the lock servo or variable refresh runs, the core also sends a frame
 release for every frame start that it does not ignore (section "Output frame
@@ -880,6 +882,17 @@ slew also count toward the average.
 The servo runs while the active ``CTRL.ENABLE`` and ``SERVO_CTRL.ENABLE`` are
 both set. In the gaming build it never runs and ``LOCK_STATUS`` reads zero.
 
+The servo handles frame start S(n) with the values active in the cycle in
+which S(n) arrives, before the copy that S(n) makes. These are the values
+that the raster uses for frame n, so a new ``SERVO_CTRL``, ``V_TOTAL`` or
+servo field that becomes active at S(n) applies to the release of frame n+1,
+together with the configuration of that frame. A servo that stops there
+restarts (section "Input loss and restart") and frame n+1 is shown at the
+configured ``V_TOTAL``. A servo that starts there forms the release of frame
+n+1 from its restarted state. A change of N or M while the servo runs
+restarts it as well, because the positions of the frames already listed no
+longer hold. Other servo fields apply from frame n+1 without a restart.
+
 Servo registers
 ---------------
 
@@ -1410,7 +1423,9 @@ UNLISTED    FREE         The cache acknowledges the invalidation
 
 The offer on ``free_valid_o`` and ``free_buf_o`` is the lowest FREE buffer
 below ``NUM_BUF``, and it changes in the cycle after a take. Buffers at or above
-``NUM_BUF`` finish their current use and are no longer offered. The sequencer
+``NUM_BUF`` finish their current use and are no longer offered. A capture in
+progress into such a buffer completes, and a frame listed in one stays listed
+and can still be scheduled until the list is trimmed past it. The sequencer
 registers the active ``NUM_BUF``, so a new value applies to the offer one cycle
 after it becomes active.
 ``src_ready_o`` is high from the first cycle after reset, because the list has
@@ -1559,7 +1574,12 @@ Vector fields
 Fields are kept in three slots of 68 pages from ``FIELD_BASE``. Slot s starts
 at ``(FIELD_BASE + 68 * s) * 4096``. Slot 0 holds pass 1. A final field (pass
 2) is written to slot 1 or slot 2, whichever does not hold the previous final
-field, and to slot 1 when there is none. Block row by of a slot starts at
+field, and to slot 1 when there is none. Each field keeps the ``FIELD_BASE``
+taken when it began (section "Estimation schedule"). Its rows are written
+there and every later read of it, as the current field or as the previous
+final field of the next estimate, is made from there. A new ``FIELD_BASE``
+therefore moves the slots from the next field on, and the choice between
+slot 1 and slot 2 continues as if the base had not changed. Block row by of a slot starts at
 byte ``1024 * by``, and block bx is the 16-bit little-endian word at byte
 ``2 * bx`` of the row, with the fields in the following table.
 
@@ -1585,7 +1605,11 @@ Estimation schedule
 The field of frame n+1 is estimated during the period of frame n. The
 estimator samples ``next_desc`` when ``next_desc_valid`` rises and, when the
 frame scheduled next is interpolated, reads the quarter copies of its A and
-B, runs both passes and writes the field. ``field_ready`` rises in the cycle
+B, runs both passes and writes the field. It takes ``SEARCH``,
+``COARSE_CTRL``, ``COARSE_SEED``, ``COARSE_PENALTY`` and ``FIELD_BASE`` in the
+same cycle and keeps them for the whole field, so the field of frame n+1 uses the values
+made active at S(n). A value that becomes active while a field is being
+estimated applies from the next field. ``field_ready`` rises in the cycle
 after the last write response of the final field has arrived, when none of
 the field's writes had an error response, and falls at the next frame start.
 A frame start that arrives before the field is complete abandons it, and a
@@ -3667,6 +3691,11 @@ Setting ``CTRL.ENABLE`` therefore takes effect at once, and clearing it takes
 effect at the next frame start. Note that no frame start occurs while
 ``clk_out_i`` is stopped, so an active ``CTRL.ENABLE`` is then cleared only by
 a core reset.
+
+Only a frame start that the core does not ignore makes the copy (section
+"Output frame start"). A value written after ``CTRL.ENABLE`` is set and before
+the first such frame start, which is the second frame start of a raster that
+was stopped, therefore becomes active at S(0).
 
 The gaming build reads ``0x46524311`` from ``ID`` and ``0x05A00A00`` from
 ``PIC_SIZE`` after reset. All other reset values are those of the

@@ -6,8 +6,8 @@ import numpy as np
 
 from capture import capture_bursts, TILE_ROW_BYTES, TILE_WIDTH, TILE_HEIGHT
 from checklib import run_checker
-from runlog import Timeline, build_sessions
-from shadow import FOLLOWED_REGISTERS
+from runlog import RunError, Timeline, build_sessions
+from shadow import FOLLOWED_REGISTERS, ShadowError, ShadowHistory
 
 
 def describe_mismatch(layout, kind, expected, observed):
@@ -25,6 +25,34 @@ def describe_mismatch(layout, kind, expected, observed):
     return (f"{where}: {len(differ)} bytes differ, first "
             f"{observed[first] if first < len(observed) else None} "
             f"expected {expected[first]}")
+
+
+def check_buffer_count(run, sessions, tally):
+    """Capture takes a buffer below the NUM_BUF active at its start of frame.
+    The take lies between the first beat and the first burst, so either
+    value active then allows the buffer."""
+    try:
+        history = ShadowHistory.from_run(run)
+    except ShadowError as error:
+        raise RunError(str(error)) from error
+    if history is None or not any(w.name == "NUM_BUF" for w in history.writes):
+        return
+    checked = 0
+    for session in sessions:
+        record = run.sources.get(session.source)
+        if record is None:
+            continue
+        counts = [registers["NUM_BUF"] & 0x1F
+                  for registers in (history.active_at(record.sof_core),
+                                    history.active_at(session.first_cycle))
+                  if registers is not None]
+        if not counts:
+            continue
+        checked += 1
+        tally.check(session.buffer < max(counts),
+                    f"source frame {session.source} captured into buffer {session.buffer} "
+                    f"at cycle {session.first_cycle}, NUM_BUF active then is {max(counts)}")
+    tally.note(f"{checked} captures checked against the active NUM_BUF")
 
 
 def check(run, options, tally):
@@ -51,6 +79,9 @@ def check(run, options, tally):
                        f"bytes, {size} expected {' '.join(burst.problems)}")
     if not stray and not malformed:
         tally.passed += 1
+
+    # buffers taken below the active NUM_BUF
+    check_buffer_count(run, sessions, tally)
 
     # every complete capture against the model of its source frame
     clip = run.clip

@@ -5,8 +5,8 @@
 import numpy as np
 
 from checklib import run_checker
-from estimation import (Estimation, FieldLayout, coarse_writes_by_period, interpolated,
-                        period_bounds, with_reset_value)
+from estimation import (Estimation, FieldLayout, coarse_writes_by_period, field_geometry,
+                        interpolated, period_bounds, with_reset_value)
 from motion import field_from_words, field_words
 from runlog import Timeline, build_sessions
 from shadow import FOLLOWED_REGISTERS
@@ -48,7 +48,7 @@ def check(run, options, tally):
     for problem in timeline.problems:
         tally.fail(problem)
     geometry = FieldLayout(run.registers, run.width, run.height)
-    periods = coarse_writes_by_period(run, timeline, geometry)
+    periods = coarse_writes_by_period(run, timeline, field_geometry(run))
     estimation = Estimation(run, sessions, timeline, with_motion=False)
     estimation.run_chain()
     for problem in estimation.problems:

@@ -3,7 +3,7 @@
 # ============================================================================
 
 from checklib import run_checker
-from estimation import COARSE_READ_CLIENT, FieldLayout
+from estimation import COARSE_READ_CLIENT, field_bases
 from runlog import Timeline, build_sessions, last_capture
 from shadow import FOLLOWED_REGISTERS
 
@@ -94,7 +94,7 @@ def check(run, options, tally):
         last = timeline.frame_start(epoch, max(records))
         if last is not None:
             unlogged[epoch] = last + low
-    fields = FieldLayout(run.registers, run.width, run.height)
+    fields = field_bases(run)
     wrong = 0
     late = 0
     for burst in read_bursts(run):
@@ -103,7 +103,7 @@ def check(run, options, tally):
             continue
         region = layout.region_of(burst.address)
         if region is None and burst.ident >> 4 == COARSE_READ_CLIENT:
-            if fields.locate(burst.address) is None:
+            if all(layout.locate(burst.address) is None for layout in fields):
                 wrong += 1
                 tally.fail(f"coarse read at cycle {burst.cycle} from {burst.address:#x} is "
                            f"neither a quarter line nor a field row")

@@ -11,7 +11,8 @@ from checklib import run_checker
 from runlog import RunError, Timeline, build_sessions, STAMP_SYNC_MAX
 from schedule import (Source, at_or_before, descriptor_differences, expected_length,
                       schedule_frame, signed_time, source_instant, step_divisor, wrap_time)
-from shadow import FOLLOWED_REGISTERS, SCHEDULE_REGISTERS, ShadowError, ShadowHistory
+from shadow import (CTRL_ENABLE, FOLLOWED_REGISTERS, SCHEDULE_REGISTERS, ShadowError,
+                    ShadowHistory)
 
 # Listing and scheduling delays cannot be seen at the ports. A frame counts as
 # listed when its last write response came LIST_SLACK cycles before the
@@ -164,6 +165,68 @@ def schedule_values(registers):
             registers["CUT_THRESH"] & 0xFFFFFFFF)
 
 
+def raster_of(registers, run, vary):
+    """Vertical total, line period in core cycles and the lines by which the
+    lock servo can move the total of a raster frame."""
+    servo = registers.get("SERVO_CTRL", 0)
+    if servo & 0x1 and registers.get("CTRL", CTRL_ENABLE) & CTRL_ENABLE:
+        vary = max(vary, servo >> 16 & 0xFF)
+    return (registers["V_TOTAL"] & 0xFFF,
+            (registers["H_TOTAL"] & 0x1FFF) // 4 * run.clk_out_ps / run.clk_core_ps, vary)
+
+
+class RasterFrames:
+    """Total and line period of every raster frame. The raster and the
+    servo take the values made active at S(n - 1) for frame n, and P64 at
+    S(n) spans up to 128 lines before S(n), which can reach back over
+    several short frames."""
+
+    WINDOW_LINES = 128
+
+    def __init__(self, run, history, vary):
+        self.run = run
+        self.history = history
+        self.vary = vary
+        self.fixed = raster_of(run.registers, run, vary)
+
+    def frame(self, seq, epoch):
+        if self.history is None:
+            return self.fixed
+        registers = self.history.raster_registers(seq, epoch)
+        return None if registers is None else raster_of(registers, self.run, self.vary)
+
+    def period(self, seq, epoch):
+        """S(seq + 1) - S(seq) in core cycles and its tolerance, or None
+        when not known."""
+        frame = self.frame(seq, epoch)
+        if frame is None:
+            return None
+        return frame[0] * frame[1], PERIOD_TOLERANCE + frame[2] * frame[1]
+
+    def lengths(self, seq, epoch):
+        """Every E(seq) that V(seq) and a P64 held at S(seq) can give, or
+        None when not known."""
+        frame = self.frame(seq, epoch)
+        if frame is None:
+            return None
+        periods = []
+        lines = 0
+        earlier = seq - 1
+        while lines < self.WINDOW_LINES:
+            before = self.frame(max(earlier, 0), epoch)
+            if before is None:
+                return None
+            periods.append(before[1])
+            lines += before[0]
+            if earlier <= 0:
+                break
+            earlier -= 1
+        totals = range(frame[0] - frame[2], frame[0] + frame[2] + 1)
+        return {expected_length(total, p) for total in totals
+                for p in range(math.floor(64 * min(periods)) - 2,
+                               math.ceil(64 * max(periods)) + 3)}
+
+
 def describe(expected, observed, names):
     return ", ".join(f"{name} {getattr(observed, name)} expected {getattr(expected, name)}"
                      for name in names)
@@ -183,14 +246,7 @@ def check(run, options, tally):
     slips = {"late": [0, 0], "early": [0, 0]}
     slip_minimum = options.slips
     boundary_minimum = options.boundary
-    vertical_total = registers["V_TOTAL"] & 0xFFF
-    line_cycles = (registers["H_TOTAL"] & 0x1FFF) // 4 * run.clk_out_ps / run.clk_core_ps
-    period = run.out_frame_cycles()
-    totals = range(vertical_total - options.vary_vtotal, vertical_total + options.vary_vtotal
-                   + 1) if options.vary_vtotal else [vertical_total]
-    lengths = {expected_length(total, p) for total in totals
-               for p in range(math.floor(64 * line_cycles) - 2, math.ceil(64 * line_cycles) + 3)}
-    tolerance = PERIOD_TOLERANCE + options.vary_vtotal * line_cycles
+    raster = RasterFrames(run, history, options.vary_vtotal)
 
     sessions, _ = build_sessions(run)
     timeline = Timeline(run, sessions)
@@ -243,9 +299,12 @@ def check(run, options, tally):
                 tally.check(not length_seen, f"{label}: E is zero after a nonzero E")
             else:
                 length_seen = True
-                tally.check(descriptor.length in lengths,
-                            f"{label}: E {descriptor.length} not V_TOTAL * P64 >> 6 for "
-                            f"P64 near {64 * line_cycles:.1f}")
+                lengths = raster.lengths(seq - 1, epoch)
+                total, line_cycles, _ = raster.frame(seq - 1, epoch) or (0, 0.0, 0)
+                tally.check(lengths is not None and descriptor.length in lengths,
+                            f"{label}: E {descriptor.length} not V * P64 >> 6 for V {total} "
+                            f"and P64 of the lines before S({seq - 1}), near "
+                            f"{64 * line_cycles:.1f} in frame {seq - 1}")
             restart = timeline.restart_of(epoch, seq)
             if restart is not None:
                 # Scheduled again from the first frame start of the restarted
@@ -258,8 +317,10 @@ def check(run, options, tally):
                             f"{RESTART_LIMIT}")
             elif seq - 1 in records and seq - 1 >= 1:
                 step = signed_time(descriptor.start - records[seq - 1].descriptor.start)
-                tally.check(abs(step - period) <= tolerance,
-                            f"{label}: S(n) - S(n-1) is {step} cycles, raster gives {period:.1f}")
+                period, tolerance = raster.period(seq - 2, epoch) or (None, 0)
+                tally.check(period is not None and abs(step - period) <= tolerance,
+                            f"{label}: S(n-1) - S(n-2) is {step} cycles, the raster of frame "
+                            f"{seq - 2} gives {period}")
 
             # fields that follow from the others
             identities = []

@@ -85,7 +85,7 @@ def check(run, options, tally):
     shifted = 0
     skipped = 0
 
-    line_cycles = (run.registers["H_TOTAL"] // 4) * run.clk_out_ps / run.clk_core_ps
+    line_cycles = run.longest_line_cycles()
     compared = {"black": 0, "copy": 0, "interpolated": 0}
     underflow_groups = 0
     black_groups = 0
@@ -270,8 +270,8 @@ def drain_span(run, record, line_cycles):
     last active beat. The drain runs ahead of the raster, so it has sent the
     last group before the end of the span."""
     first = record.first_de_ps / run.clk_core_ps
-    last = first + ((run.height - 1) * (run.registers["H_TOTAL"] // 4)
-                    + run.width // GROUP) * run.clk_out_ps / run.clk_core_ps
+    last = first + (run.height - 1) * run.longest_line_cycles() + (
+        run.width // GROUP) * run.clk_out_ps / run.clk_core_ps
     return first - line_cycles, last
 
 
@@ -281,7 +281,7 @@ def check_underflow_counts(run, tally, accounts):
     are read in a vertical blanking, so every raster frame between their
     last restart (a core reset or STAT_CLEAR) and the read is counted whole,
     and the count must lie between the certain and the possible groups."""
-    line_cycles = (run.registers["H_TOTAL"] // 4) * run.clk_out_ps / run.clk_core_ps
+    line_cycles = run.longest_line_cycles()
     margin = 100
     records = [record for record, _ in run.outputs()]
     replays = len(run.output_resets())

@@ -8,7 +8,7 @@ from cadence import run_handovers, status_word
 from checklib import run_checker
 from estimation import Estimation, interpolated
 from runlog import RunError, Timeline, build_sessions
-from shadow import FOLLOWED_REGISTERS
+from shadow import FOLLOWED_REGISTERS, LOCK_REGISTERS, RASTER_REGISTERS
 
 STATUS_NAMES = ("GLOBAL_VEC", "CAD_STATUS", "LOCK_STATUS", "LOCK_ERROR", "FRAME_UNREL",
                 "FRAME_PREV", "FRAME_NEXT", "FRAME_FADE")
@@ -234,6 +234,9 @@ def check(run, options, tally):
     if not options.no_motion:
         check_motion(run, tally, lines)
     if options.lock_within is not None:
+        # The lock is judged against one raster and one servo setting
+        run.require_fixed_registers(tuple(name for name in FOLLOWED_REGISTERS
+                                          if name not in RASTER_REGISTERS + LOCK_REGISTERS))
         check_lock(run, tally, lines, options.lock_within)
     if options.cadence is not None:
         check_cadence(run, tally, lines, options.cadence)

@@ -90,9 +90,33 @@ def period_bounds(run, timeline, epoch, seq):
     return start + middle, end + middle
 
 
+def field_geometry(run):
+    """The slots of the field estimated in the period of frame seq, at the
+    FIELD_BASE made active at S(seq), as a function of (epoch, seq)."""
+    fixed = FieldLayout(run.registers, run.width, run.height)
+    try:
+        history = ShadowHistory.from_run(run)
+    except ShadowError as error:
+        raise RunError(str(error)) from error
+    if history is None:
+        return lambda epoch, seq: fixed
+
+    def geometry(epoch, seq):
+        active = None if seq is None else history.active_after(seq, epoch)
+        return fixed if active is None else FieldLayout(active, run.width, run.height)
+    return geometry
+
+
+def field_bases(run):
+    """Every field layout that the run can have used."""
+    return [FieldLayout({"FIELD_BASE": base}, run.width, run.height)
+            for base in sorted(set(run.values_of("FIELD_BASE")))]
+
+
 def coarse_writes_by_period(run, timeline, geometry):
     """{(epoch, seq): FieldWrites} for the writes whose B response came in
-    the period of frame seq, which estimate the field of frame seq + 1."""
+    the period of frame seq, which estimate the field of frame seq + 1.
+    geometry gives the slots of each period."""
     periods = {}
     bounds = []
     for epoch, records in run.epochs().items():
@@ -113,7 +137,7 @@ def coarse_writes_by_period(run, timeline, geometry):
         writes = periods.setdefault(key, FieldWrites())
         writes.bursts += 1
         writes.last_cycle = max(writes.last_cycle, burst.cycle)
-        place = geometry.locate(burst.address)
+        place = geometry(*key).locate(burst.address)
         if place is None:
             writes.problems.append(f"write at cycle {burst.cycle} to {burst.address:#x} is "
                                    f"not a field row")
@@ -121,16 +145,16 @@ def coarse_writes_by_period(run, timeline, geometry):
         if burst.response:
             writes.errors += 1
             continue
-        if burst.problems or len(burst.data) != geometry.row_bytes:
+        if burst.problems or len(burst.data) != geometry(*key).row_bytes:
             writes.problems.append(f"row {place} at cycle {burst.cycle}: {len(burst.data)} "
-                                   f"bytes, {geometry.row_bytes} expected "
+                                   f"bytes, {geometry(*key).row_bytes} expected "
                                    f"{' '.join(burst.problems)}")
             continue
-        tail = burst.data[2 * geometry.blocks_w:]
+        tail = burst.data[2 * geometry(*key).blocks_w:]
         if any(tail):
             writes.problems.append(f"row {place} at cycle {burst.cycle}: bytes after the "
                                    f"last block are not zero")
-        writes.rows[place] = geometry.decode(burst.data)
+        writes.rows[place] = geometry(*key).decode(burst.data)
     return periods
 
 

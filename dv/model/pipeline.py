@@ -114,7 +114,9 @@ class PipelineResult:
 class Pipeline:
     def __init__(self, config):
         self.config = config
-        self.layout = Layout.from_registers(config.registers)
+        counts = [value for _, name, value in config.register_writes if name == "NUM_BUF"]
+        self.layout = Layout.from_registers(
+            {**config.registers, "NUM_BUF": max([config.registers["NUM_BUF"]] + counts)})
         self.result = PipelineResult(config, self.layout)
         self.events = []
         self.order = 0
@@ -140,6 +142,12 @@ class Pipeline:
             writes += [(self.start_cycle(frame) - int(period / 2), "CTRL", 0),
                        (self.restart_cycle + 1, "CTRL", CTRL_ENABLE)]
         self.register_writes = sorted(writes)
+        # Frame starts follow the raster registers once they are written
+        self.chained = any(name in ("H_TOTAL", "V_TOTAL") for _, name, _ in writes)
+        self.raster_next = (config.registers["V_TOTAL"], config.registers["H_TOTAL"])
+        self.shown_h = config.registers["H_TOTAL"]
+        self.shown_line = config.out_line_cycles()
+        self.frame_lines = {}
         self.result.register_writes = self.register_writes
         self.pending_writes = list(self.register_writes)
         self.clear()
@@ -187,6 +195,11 @@ class Pipeline:
         return self.enable_cycle + 8 + int(seq * self.config.out_frame_cycles())
 
     def line_period_64(self, cycle):
+        if self.chained and self.frame_lines:
+            # lines of the frame before the last frame start
+            shown = [seq for seq in self.frame_lines if self.starts.get(seq, cycle + 1) <= cycle]
+            if shown and max(shown) - 1 in self.frame_lines:
+                return int(64 * self.frame_lines[max(shown) - 1])
         window_done = self.start_cycle(0) + 64 * self.config.out_line_cycles()
         return int(64 * self.config.out_line_cycles()) if cycle >= window_done else 0
 
@@ -250,7 +263,7 @@ class Pipeline:
         """Every frame start at once at a fixed total, or under variable
         refresh only the first, each frame start posting the next."""
         self.output_limit = count
-        if self.config.vrr_limits() is not None:
+        if self.config.vrr_limits() is not None or self.chained:
             self.post(self.start_cycle(0), "frame_start", 0)
             return
         for seq in range(count):
@@ -303,7 +316,7 @@ class Pipeline:
         frame_number = self.frame_count
         self.frame_count += 1
         stamp = self.timebase(cycle + SYNC_CYCLES)
-        free = [b for b in range(self.layout.num_buffers)
+        free = [b for b in range(min(self.layout.num_buffers, self.active["NUM_BUF"] & 0x1F))
                 if self.buffer_state[b] == "FREE" and self.buffer_count[b] == 0]
         if not free:
             self.previous_completed = None
@@ -392,12 +405,17 @@ class Pipeline:
         field_registers = dict(self.active)
         self.shadow_copy(start)
         self.starts[seq] = cycle
-        total = self.active["V_TOTAL"]
+
+        # The raster shows this frame with the values made active one copy before
+        total, self.shown_h = self.raster_next
+        self.shown_line = (self.shown_h // 4) * config.clk_out_ps / config.clk_core_ps
+        self.raster_next = (self.active["V_TOTAL"], self.active["H_TOTAL"])
+        self.frame_lines[seq] = self.shown_line
         if config.vrr_limits() is not None:
             total = self.commanded_total(seq, cycle)
-            if seq + 1 < self.output_limit:
-                self.starts[seq + 1] = cycle + int(total * config.out_line_cycles())
-                self.post(self.starts[seq + 1], "frame_start", seq + 1)
+        if (config.vrr_limits() is not None or self.chained) and seq + 1 < self.output_limit:
+            self.starts[seq + 1] = cycle + int(total * self.shown_line)
+            self.post(self.starts[seq + 1], "frame_start", seq + 1)
         self.result.totals[seq] = total
         if not self.active["CTRL"] & CTRL_ENABLE:
             self.disable(cycle, seq, descriptor=self.scheduled.get(seq, Descriptor(seq=seq)),
@@ -410,7 +428,7 @@ class Pipeline:
         self.result.descriptors.append(descriptor)
         read_cycle = cycle + self.delay(POLL_DELAY)
         self.result.desc_reads.append((read_cycle * config.clk_core_ps, read_cycle, descriptor))
-        self.post(cycle + int(total * config.out_line_cycles()) + self.delay(RETIRE_DELAY),
+        self.post(cycle + int(total * self.shown_line) + self.delay(RETIRE_DELAY),
                   "retire", seq)
         self.post(cycle + self.delay(SCHEDULE_DELAY), "schedule", seq + 1, start,
                   dict(self.active))
@@ -424,7 +442,7 @@ class Pipeline:
         self.result.descriptors.append(descriptor)
         read_cycle = cycle + self.delay(POLL_DELAY)
         self.result.desc_reads.append((read_cycle * config.clk_core_ps, read_cycle, descriptor))
-        self.post(cycle + int(total * config.out_line_cycles()) + self.delay(RETIRE_DELAY),
+        self.post(cycle + int(total * self.shown_line) + self.delay(RETIRE_DELAY),
                   "retire", seq)
         self.add_output(cycle, descriptor, field_registers, total)
         self.disabled = True
@@ -512,7 +530,7 @@ class Pipeline:
                                   frame_motion)
         blank_lines = total - config.height
         first_de_ps = cycle * config.clk_core_ps + blank_lines * (
-            config.registers["H_TOTAL"] // 4) * config.clk_out_ps
+            self.shown_h // 4) * config.clk_out_ps
         self.result.outputs.append((cycle, first_de_ps, picture))
 
         if config.with_reads and descriptor.has_a:
@@ -541,7 +559,7 @@ class Pipeline:
                                  settings.penalty, settings.seed, self.prev_final,
                                  kind_penalties=settings.kind_penalties())
         slot = 1 if self.prev_slot in (None, 2) else 2
-        geometry = FieldLayout(config.registers, config.width, config.height)
+        geometry = FieldLayout(field_registers, config.width, config.height)
         write_cycle = cycle - 4 * geometry.blocks_h - 200
         for pass_slot, field in ((0, result["pass1"]), (slot, result["final"])):
             words = field_words(field)

@@ -135,7 +135,9 @@ class Run:
         self.clk_core_ps = float(self.info["clk_core_ps"])
         self.clk_out_ps = float(self.info["clk_out_ps"])
         try:
-            self.layout = Layout.from_registers(self.registers)
+            # Buffers are decoded up to the largest NUM_BUF of the run
+            self.layout = Layout.from_registers(
+                {**self.registers, "NUM_BUF": max(v & 0x1F for v in self.values_of("NUM_BUF"))})
         except ValueError as error:
             raise RunError(f"programmed layout: {error}") from error
         if (self.layout.width, self.layout.height) != (self.width, self.height):
@@ -179,6 +181,10 @@ class Run:
         if changed:
             raise RunError("a shadowed register was written during the run "
                            f"({' '.join(changed[0])}); the checkers do not follow that")
+        servo = self.values_of("SERVO_CTRL")
+        if len(servo) > 1 and any(value & 0x2 for value in servo):
+            raise RunError("SERVO_CTRL was written in a run with variable refresh; "
+                           "the checkers do not follow that")
 
     # inputs
     @property
@@ -225,15 +231,27 @@ class Run:
         return int(self.info["in_vtotal"]) * self.in_line_cycles()
 
     def out_frame_cycles(self):
-        return (self.registers["V_TOTAL"] * (self.registers["H_TOTAL"] // 4)
-                * self.clk_out_ps / self.clk_core_ps)
+        """Raster frame at V_TOTAL, the longest of the run when it is written."""
+        total = max(value & 0xFFF for value in self.values_of("V_TOTAL"))
+        return total * self.longest_line_cycles()
+
+    def values_of(self, name):
+        """The value at the enable and every value written after it."""
+        values = [self.registers.get(name, 0)]
+        values += [int(w[2], 16) for w in self.register_writes if len(w) == 3 and w[1] == name]
+        return values
+
+    def longest_line_cycles(self):
+        """Longest raster line over every H_TOTAL of the run."""
+        return (max(self.values_of("H_TOTAL")) & 0x1FFF) // 4 * self.clk_out_ps / self.clk_core_ps
 
     def longest_frame_cycles(self):
-        """Longest raster frame, V_MAX under variable refresh."""
-        total = self.registers["V_TOTAL"] & 0xFFF
+        """Longest raster frame over every total of the run, V_MAX under
+        variable refresh."""
+        total = max(value & 0xFFF for value in self.values_of("V_TOTAL"))
         if self.registers.get("SERVO_CTRL", 0) & 0x2:
             total = max(total, (self.registers.get("VRR_LIMITS", 0) >> 16) & 0xFFF)
-        return total * (self.registers["H_TOTAL"] // 4) * self.clk_out_ps / self.clk_core_ps
+        return total * self.longest_line_cycles()
 
     # DRAM logs
     @property

@@ -16,7 +16,15 @@ SYNC_REGISTERS = ("H_SYNC", "V_SYNC", "SYNC_POL")
 MOTION_REGISTERS = ("SEARCH", "COARSE_CTRL", "COARSE_SEED", "COARSE_PENALTY", "REFINE_CTRL",
                     "OCC_CTRL", "FADE_CTRL")
 TIMING_REGISTERS = ("RESCUE",)
-FOLLOWED_REGISTERS = SCHEDULE_REGISTERS + SYNC_REGISTERS + MOTION_REGISTERS + TIMING_REGISTERS
+BUFFER_REGISTERS = ("NUM_BUF",)
+FIELD_REGISTERS = ("FIELD_BASE",)
+RASTER_REGISTERS = ("H_TOTAL", "V_TOTAL")
+# The lock servo moves each total by at most TRIM lines, which is all that
+# the checkers follow of it.
+LOCK_REGISTERS = ("SERVO_CTRL", "SERVO_GAIN", "SERVO_OFFSET", "LOCK_THRESH")
+FOLLOWED_REGISTERS = (SCHEDULE_REGISTERS + SYNC_REGISTERS + MOTION_REGISTERS + TIMING_REGISTERS
+                      + RASTER_REGISTERS + LOCK_REGISTERS + BUFFER_REGISTERS
+                      + FIELD_REGISTERS)
 
 # Registers of a unit that is off for the whole run, which then have no effect
 CADENCE_REGISTERS = ("CAD_CTRL", "CAD_THRESH")
@@ -84,6 +92,7 @@ class ShadowHistory:
         self.shadow = dict(enable_values)
         self.active = dict(enable_values)
         self.pending = list(self.writes)
+        self.starting = {}
         restarts = sorted(restarts)
         last = None
         for key in sorted(stamps):
@@ -98,6 +107,8 @@ class ShadowHistory:
                 while restarts and signed_time(restarts[0] - stamp) < 0:
                     self.apply_until(restarts.pop(0))
                     self.active = dict(self.shadow)
+            if last is None or epoch != last[0]:
+                self.starting[epoch] = dict(self.active)
             last = (epoch, stamp)
 
             # Writes up to and including the copy cycle
@@ -164,6 +175,27 @@ class ShadowHistory:
     def motion_registers(self, seq, epoch=0):
         """Values that the refinement and the occlusion unit take at S(seq)."""
         return self.active_after(seq, epoch)
+
+    def active_at(self, cycle):
+        """Active values in a testbench core cycle, from the last copy made
+        at or before it. Copies at an estimated stamp are left out."""
+        instant = cycle - 1 - self.timebase_zero
+        found = None
+        for key, copy in self.copies.items():
+            if key in self.estimated or signed_time(copy.stamp - instant) > 0:
+                continue
+            if found is None or signed_time(copy.stamp - found.stamp) > 0:
+                found = copy
+        return None if found is None else found.active
+
+    def raster_registers(self, seq, epoch=0):
+        """Values of the raster frame that S(seq) begins, those made active
+        at S(seq - 1). A frame start that the core ignores makes no copy, so
+        frame 0 and the raster frame before it take the values in force when
+        the enable became active."""
+        if seq <= 0:
+            return self.starting.get(epoch)
+        return self.active_after(seq - 1, epoch)
 
     def boundary_writes(self, offset):
         """Writes that completed offset cycles after a copy cycle, as

@@ -574,12 +574,176 @@ def test_shadow_motion(work):
     # A register that no checker follows stops every model checker, and one
     # of an inactive unit stops them once the unit can run.
     run_dir = fresh(directory, os.path.join(work, "shadow_motion_layout"))
-    write_log_line(run_dir, f"reg_write {mid(20)} NUM_BUF 00000005")
+    write_log_line(run_dir, f"reg_write {mid(20)} QTR_STRIDE 00000020")
     for name in ("check_fields", "check_pixels", "check_phase"):
-        expect(run_dir, name, False, "a write of NUM_BUF, which the model does not follow")
+        expect(run_dir, name, False, "a write of QTR_STRIDE, which the model does not follow")
     run_dir = fresh(directory, os.path.join(work, "shadow_motion_film"))
     write_log_line(run_dir, f"reg_write {mid(21)} CTRL 00000009")
     expect(run_dir, "check_pixels", False, "CAD_THRESH written with CTRL.FILM set later")
+
+
+# ============================================================================
+# Raster registers written during the run
+# ============================================================================
+def raster_starts(config, writes, count):
+    """Core cycles of S(0) to S(count - 1) when the raster takes the totals
+    made active one frame start earlier."""
+    shadow = {"H_TOTAL": config.registers["H_TOTAL"], "V_TOTAL": config.registers["V_TOTAL"]}
+    pending = sorted(w for w in writes if w[1] in shadow)
+    following = (shadow["V_TOTAL"], shadow["H_TOTAL"])
+    cycle = config.enable_cycle + 8
+    starts = []
+    for _ in range(count):
+        starts.append(cycle)
+        total, line = following
+        while pending and pending[0][0] <= cycle + 1:
+            _, name, value = pending.pop(0)
+            shadow[name] = value
+        following = (shadow["V_TOTAL"], shadow["H_TOTAL"])
+        cycle += int(total * ((line // 4) * config.clk_out_ps / config.clk_core_ps))
+    return starts
+
+
+def test_shadow_raster(work):
+    """H_TOTAL and V_TOTAL written in mid-frame, in the copy cycle, in the
+    cycle after it and under CTRL.HOLD. The raster shows frame n with the
+    totals made active at S(n-1). Each fault moves or drops one logged
+    write."""
+    directory = os.path.join(work, "shadow_raster")
+    settings = dict(SEQ_LATENCY=12000, SEQ_CTRL=2, H_TOTAL=160, V_TOTAL=40, NUM_BUF=6)
+    config = PipelineConfig(clip=pan_clip(128, 32, 6, 4, 2, seed=59),
+                            registers=array_registers(128, 32, **settings),
+                            source_frames=16, output_frames=26, in_htotal=40, in_vtotal=42)
+    enable, hold = 0x1, 0x5
+    plan = ((6, "mid", "V_TOTAL", 44), (9, "mid", "H_TOTAL", 176), (12, "copy", "V_TOTAL", 40),
+            (15, "after", "H_TOTAL", 160), (18, "mid", "CTRL", hold), (18, "mid", "V_TOTAL", 43),
+            (20, "copy", "CTRL", enable))
+    writes = []
+    for seq, when, name, value in plan:
+        starts = raster_starts(config, writes, seq + 2)
+        half = (starts[seq + 1] - starts[seq]) // 2
+        cycle = {"mid": starts[seq] - half, "copy": starts[seq] + 1,
+                 "after": starts[seq] + 2}[when]
+        writes.append((cycle, name, value))
+    config.register_writes = tuple(writes)
+    result = run_pipeline(config)
+    tally.check(not result.trace_errors, f"raster shadow run: {result.trace_errors[:1]}")
+    tally.check(sorted(set(result.totals.values())) == [40, 43, 44],
+                f"raster shadow run shows totals {sorted(set(result.totals.values()))}")
+    write_run(directory, result)
+    for name in CHECKERS:
+        expect(directory, name, True, "a run with raster totals written")
+
+    def moved(label, index, cycle):
+        run_dir = fresh(directory, os.path.join(work, "shadow_raster_" + label))
+        def change(lines):
+            rows = [i for i, line in enumerate(lines) if line.startswith("reg_write")]
+            words = lines[rows[index]].split()
+            if cycle is None:
+                del lines[rows[index]]
+            else:
+                lines[rows[index]] = " ".join([words[0], str(cycle)] + words[2:]) + "\n"
+            return lines
+        edit_lines(os.path.join(run_dir, "run_info.txt"), change)
+        expect(run_dir, "check_phase", False, f"a raster total write {label}")
+
+    starts = raster_starts(config, writes, 24)
+    moved("frame_early", 0, writes[0][0] - (starts[6] - starts[5]))
+    moved("width_late", 1, writes[1][0] + (starts[10] - starts[9]))
+    moved("after_copy", 2, writes[2][0] + 1)
+    moved("in_copy", 3, writes[3][0] - 1)
+    moved("hold_lost", 4, None)
+
+    # The longer frames read as the lock servo's when it runs with TRIM
+    # large enough, and only while it runs.
+    def servo(label, trim, stop, passes):
+        run_dir = fresh(directory, os.path.join(work, "shadow_raster_servo_" + label))
+        def change(lines):
+            rows = [i for i, line in enumerate(lines) if line.startswith("reg_write")]
+            lines[rows[0]] = f"reg_write {writes[0][0]} SERVO_CTRL {trim << 16 | 1:08x}\n"
+            lines[rows[2]] = f"reg_write {stop} SERVO_CTRL {trim << 16:08x}\n"
+            return lines
+        edit_lines(os.path.join(run_dir, "run_info.txt"), change)
+        expect(run_dir, "check_phase", passes, f"longer frames under a servo {label}")
+
+    servo("within_trim", 4, writes[2][0], True)
+    servo("beyond_trim", 3, writes[2][0], False)
+    servo("stopped_early", 4, writes[2][0] - (starts[12] - starts[11]), False)
+
+
+def test_shadow_buffers(work):
+    """NUM_BUF lowered and raised in mid-frame. Capture takes only buffers
+    below the active count. The fault logs the raise after the first
+    capture into a buffer above the lower count."""
+    directory = os.path.join(work, "shadow_buffers")
+    settings = dict(SEQ_LATENCY=12000, SEQ_CTRL=2, H_TOTAL=160, V_TOTAL=40, NUM_BUF=8)
+    registers = array_registers(128, 32, **settings)
+    registers["NUM_BUF"] = 6
+    config = PipelineConfig(clip=pan_clip(128, 32, 6, 4, 2, seed=67), registers=registers,
+                            source_frames=20, output_frames=30, in_htotal=40, in_vtotal=42)
+    probe = Pipeline(config)
+    half = int(config.out_frame_cycles() / 2)
+
+    def mid(seq):
+        return probe.start_cycle(seq) - half
+
+    config.register_writes = ((mid(9), "NUM_BUF", 5), (mid(17), "NUM_BUF", 8))
+    result = run_pipeline(config)
+    tally.check(not result.trace_errors, f"buffer count run: {result.trace_errors[:1]}")
+    write_run(directory, result)
+    used = {buffer for buffer in range(8) for cycle, _, address, _ in result.writes
+            if result.layout.region_of(address) == (buffer, "tile")
+            and mid(17) < cycle}
+    tally.check({6, 7} <= used, f"buffers {sorted(used)} written after NUM_BUF rose to 8")
+    for name in CHECKERS:
+        expect(directory, name, True, "a run with NUM_BUF written")
+
+    first_high = min(cycle for cycle, _, address, _ in result.writes
+                     if (result.layout.region_of(address) or (0,))[0] >= 5)
+    run_dir = fresh(directory, os.path.join(work, "shadow_buffers_late"))
+    edit_lines(os.path.join(run_dir, "run_info.txt"), lambda lines: [
+        f"reg_write {first_high + half} NUM_BUF 00000008\n" if line.startswith("reg_write")
+        and line.split()[2:] == ["NUM_BUF", "00000008"] else line for line in lines])
+    expect(run_dir, "check_capture", False, "NUM_BUF logged after a capture that needs it")
+
+
+def test_shadow_fields(work):
+    """FIELD_BASE written in mid-frame and in the copy cycle. Each field is
+    written at the base made active at the start of the period in which it
+    is estimated. The faults log a write one frame early or one cycle late."""
+    directory = os.path.join(work, "shadow_fields")
+    settings = dict(SEQ_LATENCY=12000, SEQ_CTRL=2, H_TOTAL=160, V_TOTAL=40, NUM_BUF=6)
+    config = PipelineConfig(clip=pan_clip(128, 32, 6, 4, 2, seed=73),
+                            registers=array_registers(128, 32, **settings),
+                            source_frames=16, output_frames=26, in_htotal=40, in_vtotal=42)
+    probe = Pipeline(config)
+    half = int(config.out_frame_cycles() / 2)
+
+    def mid(seq):
+        return probe.start_cycle(seq) - half
+
+    def exact(seq):
+        return probe.start_cycle(seq) + 1
+
+    config.register_writes = ((mid(10), "FIELD_BASE", 0x1000), (exact(16), "FIELD_BASE", 0x2000))
+    result = run_pipeline(config)
+    tally.check(not result.trace_errors, f"field base run: {result.trace_errors[:1]}")
+    write_run(directory, result)
+    for name in CHECKERS:
+        expect(directory, name, True, "a run with FIELD_BASE written")
+
+    def moved(label, index, cycle):
+        run_dir = fresh(directory, os.path.join(work, "shadow_fields_" + label))
+        def change(lines):
+            rows = [i for i, line in enumerate(lines) if line.startswith("reg_write")]
+            words = lines[rows[index]].split()
+            lines[rows[index]] = " ".join([words[0], str(cycle)] + words[2:]) + "\n"
+            return lines
+        edit_lines(os.path.join(run_dir, "run_info.txt"), change)
+        expect(run_dir, "check_fields", False, f"a FIELD_BASE write {label}")
+
+    moved("frame_early", 0, mid(9))
+    moved("after_copy", 1, exact(16) + 1)
 
 
 # ============================================================================
@@ -801,7 +965,8 @@ def main():
     options = parser.parse_args()
     os.makedirs(options.work, exist_ok=True)
     tests = (test_faults, test_fields, test_film, test_scene_cuts, test_rough_timing,
-             test_core_reset, test_shadow, test_shadow_motion, test_enable_restart, test_vrr,
+             test_core_reset, test_shadow, test_shadow_motion, test_shadow_raster,
+             test_shadow_buffers, test_shadow_fields, test_enable_restart, test_vrr,
              test_start_window)
     if options.only:
         tests = [test for test in tests if test.__name__[5:] in options.only]
