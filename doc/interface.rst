@@ -1578,10 +1578,10 @@ field, and to slot 1 when there is none. Each field keeps the ``FIELD_BASE``
 taken when it began (section "Estimation schedule"). Its rows are written
 there and every later read of it, as the current field or as the previous
 final field of the next estimate, is made from there. A new ``FIELD_BASE``
-therefore moves the slots from the next field on, and the choice between
-slot 1 and slot 2 continues as if the base had not changed. Block row by of a slot starts at
-byte ``1024 * by``, and block bx is the 16-bit little-endian word at byte
-``2 * bx`` of the row, with the fields in the following table.
+therefore moves the slots from the next field on, and the choice between slot
+1 and slot 2 continues as if the base had not changed. Block row by of a slot
+starts at byte ``1024 * by``, and block bx is the 16-bit little-endian word at
+byte ``2 * bx`` of the row, with the fields in the following table.
 
 =====  =========================================================
 Bits   Field
@@ -1604,18 +1604,18 @@ Estimation schedule
 
 The field of frame n+1 is estimated during the period of frame n. The
 estimator samples ``next_desc`` when ``next_desc_valid`` rises and, when the
-frame scheduled next is interpolated, reads the quarter copies of its A and
-B, runs both passes and writes the field. It takes ``SEARCH``,
-``COARSE_CTRL``, ``COARSE_SEED``, ``COARSE_PENALTY`` and ``FIELD_BASE`` in the
-same cycle and keeps them for the whole field, so the field of frame n+1 uses the values
-made active at S(n). A value that becomes active while a field is being
-estimated applies from the next field. ``field_ready`` rises in the cycle
-after the last write response of the final field has arrived, when none of
-the field's writes had an error response, and falls at the next frame start.
-A frame start that arrives before the field is complete abandons it, and a
-schedule withdrawn without a frame start abandons its field in the same way. Reads
-and writes already issued complete, no further request is made for it, and
-the next estimation starts with the next schedule. A write with an error
+frame scheduled next is interpolated, reads the quarter copies of its A and B,
+runs both passes and writes the field. It takes ``SEARCH``, ``COARSE_CTRL``,
+``COARSE_SEED``, ``COARSE_PENALTY`` and ``FIELD_BASE`` in the same cycle and
+keeps them for the whole field, so the field of frame n+1 uses the values made
+active at S(n). A value that becomes active while a field is being estimated
+applies from the next field. ``field_ready`` rises in the cycle after the last
+write response of the final field has arrived, when none of the field's writes
+had an error response, and falls at the next frame start. A frame start that
+arrives before the field is complete abandons it, and a schedule withdrawn
+without a frame start abandons its field in the same way. Reads and writes
+already issued complete, no further request is made for it, and the next
+estimation starts with the next schedule. A write with an error
 response makes the field not ready and is counted once per field in
 ``COARSE_WRESP_ERR``. The sequencer then applies the estimator-late rule.
 

@@ -85,7 +85,6 @@ def check(run, options, tally):
     shifted = 0
     skipped = 0
 
-    line_cycles = run.longest_line_cycles()
     compared = {"black": 0, "copy": 0, "interpolated": 0}
     underflow_groups = 0
     black_groups = 0
@@ -98,7 +97,7 @@ def check(run, options, tally):
             accounts.append(FrameAccount(record, None, groups=width // GROUP * height))
             continue
         cycle = int(record.first_de_ps // run.clk_core_ps)
-        begin, end = drain_span(run, record, line_cycles)
+        begin, end = drain_span(run, record)
         if any(begin <= reset <= end for reset in run.resets):
             tally.note(f"{label}: cut by a core reset, not compared")
             continue
@@ -264,13 +263,14 @@ class FrameAccount:
         self.ambiguous = int(((good & cosited) | (good & black) | (cosited & black)).sum())
 
 
-def drain_span(run, record, line_cycles):
+def drain_span(run, record):
     """Core cycles within which the drain can count groups of a raster
     frame: from active_soon, one line before the first active line, to the
     last active beat. The drain runs ahead of the raster, so it has sent the
     last group before the end of the span."""
     first = record.first_de_ps / run.clk_core_ps
-    last = first + (run.height - 1) * run.longest_line_cycles() + (
+    line_cycles = run.line_cycles_at(first)
+    last = first + (run.height - 1) * line_cycles + (
         run.width // GROUP) * run.clk_out_ps / run.clk_core_ps
     return first - line_cycles, last
 
@@ -281,7 +281,6 @@ def check_underflow_counts(run, tally, accounts):
     are read in a vertical blanking, so every raster frame between their
     last restart (a core reset or STAT_CLEAR) and the read is counted whole,
     and the count must lie between the certain and the possible groups."""
-    line_cycles = run.longest_line_cycles()
     margin = 100
     records = [record for record, _ in run.outputs()]
     replays = len(run.output_resets())
@@ -304,21 +303,21 @@ def check_underflow_counts(run, tally, accounts):
 
         # The read and a STAT_CLEAR must fall between the drains of frames
         inside = [record.index for record in records
-                  if drain_span(run, record, line_cycles)[0] - margin < cycle
-                  < drain_span(run, record, line_cycles)[1]]
+                  if drain_span(run, record)[0] - margin < cycle
+                  < drain_span(run, record)[1]]
         tally.check(not inside, f"{name} was read at core cycle {cycle}, while raster frame "
                                 f"{inside[:1]} could still drain")
         if cleared:
             inside = [record.index for record in records
-                      if drain_span(run, record, line_cycles)[0] - margin < restart
-                      < drain_span(run, record, line_cycles)[1]]
+                      if drain_span(run, record)[0] - margin < restart
+                      < drain_span(run, record)[1]]
             tally.check(not inside, f"STAT_CLEAR at core cycle {restart} fell in the drain of "
                                     f"raster frame {inside[:1]}")
 
         fewest = most = ambiguous = 0
         counted = later = 0
         for account in accounts:
-            begin, end = drain_span(run, account.record, line_cycles)
+            begin, end = drain_span(run, account.record)
             if begin <= restart or end >= cycle:
                 later += begin > cycle
                 continue

@@ -8,7 +8,7 @@ from dataclasses import dataclass, field
 from cadence import run_handovers
 from capture import Layout
 from schedule import Descriptor, wrap_time
-from shadow import inert_registers
+from shadow import ShadowError, ShadowHistory, inert_registers
 from video import read_clip
 
 SHADOWED_REGISTERS = ("PIC_SIZE", "NUM_BUF", "FB_BASE", "FB_STRIDE", "QTR_BASE",
@@ -148,6 +148,7 @@ class Run:
         self._writes = None
         self._reads = None
         self._resets = []
+        self._raster_history = None
 
     def path(self, name):
         return os.path.join(self.directory, name)
@@ -240,6 +241,22 @@ class Run:
         values = [self.registers.get(name, 0)]
         values += [int(w[2], 16) for w in self.register_writes if len(w) == 3 and w[1] == name]
         return values
+
+    def line_cycles_at(self, cycle):
+        """Line period of the raster frame running at a testbench core
+        cycle, or the longest of the run when the copies cannot be placed."""
+        if self._raster_history is None:
+            try:
+                self._raster_history = ShadowHistory.from_run(self) or False
+            except ShadowError:
+                self._raster_history = False
+        if self._raster_history is False:
+            if len(set(self.values_of("H_TOTAL"))) > 1:
+                return self.longest_line_cycles()
+            registers = self.registers
+        else:
+            registers = self._raster_history.raster_at(cycle)
+        return (registers["H_TOTAL"] & 0x1FFF) // 4 * self.clk_out_ps / self.clk_core_ps
 
     def longest_line_cycles(self):
         """Longest raster line over every H_TOTAL of the run."""

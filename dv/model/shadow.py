@@ -188,6 +188,17 @@ class ShadowHistory:
                 found = copy
         return None if found is None else found.active
 
+    def raster_at(self, cycle):
+        """Values of the raster frame running at a testbench core cycle,
+        those of the copy before the last one made by then."""
+        instant = int(cycle) - 1 - self.timebase_zero
+        made = sorted((copy.stamp, key) for key, copy in self.copies.items()
+                      if signed_time(copy.stamp - instant) <= 0)
+        if not made:
+            return self.starting.get(0, self.active)
+        epoch, seq = made[-1][1]
+        return self.raster_registers(seq, epoch) or self.active
+
     def raster_registers(self, seq, epoch=0):
         """Values of the raster frame that S(seq) begins, those made active
         at S(seq - 1). A frame start that the core ignores makes no copy, so

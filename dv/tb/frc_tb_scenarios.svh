@@ -1373,6 +1373,8 @@ class frc_tb_scenario_lib;
       "shadow_frame_start": test_shadow_frame_start();
       "enable_restart":     test_enable_restart();
       "shadow_random":      test_shadow_random();
+      "shadow_raster":      test_shadow_raster();
+      "shadow_servo":       test_shadow_servo();
       default:              known = 1'b0;
     endcase
     log_drain_counts();

@@ -471,7 +471,13 @@ endtask
 // after and the cycle before. Sync positions change only in the active lines of a frame that
 // holds no other write and whose copy is not held, because the panel must
 // be told at which frame start the raster takes them.
+//
+// With +SHADOW_ALL the set also holds NUM_BUF, V_TOTAL, SERVO_CTRL and
+// FIELD_BASE at random instants, and H_TOTAL with the sync positions. The case then
+// gives the panel every total that V_TOTAL and the servo's trim allow, and
+// the checkers judge each frame's total from the frame starts.
 localparam int NumRandomRegs = 17;
+localparam int NumRandomRegsAll = 21;
 
 function automatic string random_reg_name(int unsigned index);
   case (index)
@@ -491,8 +497,16 @@ function automatic string random_reg_name(int unsigned index);
     13:      return "SERVO_GAIN";
     14:      return "SERVO_OFFSET";
     15:      return "LOCK_THRESH";
-    default: return "VRR_LIMITS";
+    16:      return "VRR_LIMITS";
+    17:      return "NUM_BUF";
+    18:      return "V_TOTAL";
+    19:      return "SERVO_CTRL";
+    default: return "FIELD_BASE";
   endcase
+endfunction
+
+function automatic int unsigned random_reg_count();
+  return frc_tb_arg_int("+SHADOW_ALL", 0) != 0 ? NumRandomRegsAll : NumRandomRegs;
 endfunction
 
 // Legal values only. The servo and the cadence detector stay off, so their
@@ -511,13 +525,21 @@ function automatic logic [31:0] random_reg_value(string name);
     "CAD_CTRL":       return 32'(rng.range(1, 15));
     "VRR_LIMITS":
     return {4'b0, 12'(rng.range(cfg_v_total, 400)), 4'b0, 12'(rng.range(cfg_height + 4, cfg_v_total))};
+    "NUM_BUF":        return 32'(rng.range(cfg_num_buf, MaxBuffers));
+    "FIELD_BASE":     return 32'(cfg_field_base + 32'h100 * rng.range(0, 2));
+    "V_TOTAL":
+    return 32'(rng.range(frc_tb_arg_int("+SHADOW_VMIN", cfg_v_total),
+                         frc_tb_arg_int("+SHADOW_VMAX", cfg_v_total)));
+    "SERVO_CTRL":
+    return {8'b0, 8'(rng.range(0, frc_tb_arg_int("+SHADOW_TRIM", 0))), 1'b0, 3'(rng.range(0, 7)),
+            4'(rng.range(1, 5)), 4'(rng.range(1, 5)), 3'b0, 1'(rng.next())};
     default:          return rng.next();
   endcase
 endfunction
 
 task automatic write_random_reg();
   string name;
-  name = random_reg_name(rng.range(0, NumRandomRegs - 1));
+  name = random_reg_name(rng.range(0, random_reg_count() - 1));
   write_shadow(name, random_reg_value(name));
 endtask
 
@@ -536,6 +558,21 @@ task automatic follow_sync(int unsigned frame, int unsigned v_start, int unsigne
   configure_panel();
 endtask
 
+// A new line length is taken after the edge that starts line HEIGHT, and
+// the copy leads, which run one line, are learnt again.
+task automatic follow_sync_line(int unsigned frame, int unsigned v_start, int unsigned v_end,
+                                int unsigned h_start, int unsigned h_end, int unsigned polarity,
+                                int unsigned h_total);
+  follow_sync(frame, v_start, v_end, h_start, h_end, polarity);
+  if (h_total == cfg_h_total) return;
+  wait_panel_position(cfg_height);
+  cfg_h_total = h_total;
+  u_panel.h_total = cfg_h_total / GroupPixels;
+  copy_leads.delete();
+  trigger_cycles.delete();
+  trigger_phases.delete();
+endtask
+
 task automatic test_shadow_random();
   longint unsigned        predicted;
   int unsigned            frames;
@@ -550,9 +587,13 @@ task automatic test_shadow_random();
   int unsigned            aimed;
   logic            [31:0] ctrl;
   bit                     sync_done;
+  int unsigned            base_h;
+  int unsigned            h_total;
   frames = frc_tb_arg_int("+SHADOW_FRAMES", 12);
   start_run();
-  blanking = cfg_v_total - cfg_height;
+  blanking = frc_tb_arg_int("+SHADOW_VMIN", cfg_v_total) - frc_tb_arg_int("+SHADOW_TRIM", 0)
+      - cfg_height;
+  base_h   = cfg_h_total;
   wait_out_frames(3);
 
   // Copy leads for the first predictions
@@ -566,16 +607,20 @@ task automatic test_shadow_random();
     // Sync positions alone in the active lines of every third frame
     if (frame % 3 == 1 && ctrl == cfg_ctrl) begin
       v_start = rng.range(1, blanking - 3);
-      h_start = rng.range(cfg_width / GroupPixels + 1, cfg_h_total / GroupPixels - 4) * GroupPixels;
+      h_start = rng.range(cfg_width / GroupPixels + 1, base_h / GroupPixels - 4) * GroupPixels;
       v_end = v_start + rng.range(1, blanking - 1 - v_start);
-      h_end = h_start + GroupPixels * rng.range(1, (cfg_h_total - h_start) / GroupPixels);
+      h_end = h_start + GroupPixels * rng.range(1, (base_h - h_start) / GroupPixels);
       polarity = rng.range(0, 3);
+      h_total = cfg_h_total;
+      if (random_reg_count() == NumRandomRegsAll)
+        h_total = base_h + GroupPixels * rng.range(0, frc_tb_arg_int("+SHADOW_HGROW", 0) / GroupPixels);
       wait_mid_frame();
       write_shadow("V_SYNC", {4'b0, 12'(v_end), 4'b0, 12'(v_start)});
       write_shadow("H_SYNC", {3'b0, 13'(h_end), 3'b0, 13'(h_start)});
       write_shadow("SYNC_POL", 32'(polarity));
+      if (h_total != cfg_h_total) write_shadow("H_TOTAL", 32'(h_total));
       fork
-        follow_sync(u_panel.frames, v_start, v_end, h_start, h_end, polarity);
+        follow_sync_line(u_panel.frames, v_start, v_end, h_start, h_end, polarity, h_total);
       join_none
       sync_done = 1'b1;
     end else begin
@@ -602,7 +647,7 @@ task automatic test_shadow_random();
         write_at("CTRL", ctrl, predicted);
       end else begin
         string name;
-        name = random_reg_name(rng.range(0, NumRandomRegs - 1));
+        name = random_reg_name(rng.range(0, random_reg_count() - 1));
         write_at(name, random_reg_value(name), predicted);
       end
       u_apb.poll_enable = 1'b1;
@@ -626,6 +671,131 @@ task automatic test_shadow_random();
     write_shadow("CTRL", cfg_ctrl);
   end
   wait_out_frames(4);
+  end_run();
+  check_input_counts(0, 0, 1'b0);
+  check_output_counts(frc_tb_arg_int("+ALLOW_UNDERFLOW", 0));
+endtask
+
+// ==========================================================================
+// Raster totals in mid-run
+// ==========================================================================
+// Totals written in the active lines of panel frame k are taken by the
+// raster at line HEIGHT of panel frame k+1, as the sync positions are. The
+// panel advances its pixel count on the rising edge, so the new line
+// length is given to it only after the edge that starts that line, and the
+// new vertical total before the first DE that ends the frame.
+task automatic follow_raster(int unsigned frame, int unsigned h_total, int unsigned v_total);
+  while (u_panel.frames == frame) @(u_panel.frame_captured);
+  wait_panel_position(cfg_height - 1, cfg_h_total / GroupPixels - 1);
+  cfg_v_total = v_total;
+  configure_panel();
+  wait_panel_position(cfg_height);
+  cfg_h_total = h_total;
+  u_panel.h_total = cfg_h_total / GroupPixels;
+endtask
+
+task automatic change_raster(int unsigned h_total, int unsigned v_total);
+  int unsigned frame;
+  wait_mid_frame();
+  frame = u_panel.frames;
+  if (h_total != cfg_h_total) write_shadow("H_TOTAL", 32'(h_total));
+  if (v_total != cfg_v_total) write_shadow("V_TOTAL", 32'(v_total));
+  follow_raster(frame, h_total, v_total);
+endtask
+
+// A vertical total aimed at the copy cycle, or the cycle after it, is taken
+// one frame later when the prediction misses, so the panel accepts both
+// totals for two frames and the checkers decide from the frame starts.
+task automatic aim_v_total(int unsigned v_total, int unsigned offset);
+  longint unsigned predicted;
+  int unsigned     previous_total;
+  int unsigned     frame;
+  previous_total = cfg_v_total;
+  do begin
+    wait_mid_frame();
+    trigger_frame_start(predicted);
+  end while (predicted == 0);
+  frame = u_panel.frames;
+  pause_poller();
+  write_at("V_TOTAL", 32'(v_total), predicted + offset);
+  u_apb.poll_enable = 1'b1;
+  u_panel.v_total_min = previous_total < v_total ? previous_total : v_total;
+  u_panel.v_total_max = previous_total < v_total ? v_total : previous_total;
+  cfg_v_total = v_total;
+  repeat (3) begin
+    while (u_panel.frames == frame) @(u_panel.frame_captured);
+    frame = u_panel.frames;
+  end
+  configure_panel();
+endtask
+
+task automatic test_shadow_raster();
+  int unsigned base_h;
+  int unsigned base_v;
+  start_run();
+  wait_out_frames(6);
+  base_h = cfg_h_total;
+  base_v = cfg_v_total;
+
+  // Longer frames, longer lines, then both back in one frame
+  change_raster(base_h, base_v + 4);
+  change_raster(base_h + 48, base_v + 4);
+  change_raster(base_h + 48, base_v + 2);
+  change_raster(base_h, base_v);
+
+  // Held over two frame starts and released in mid-frame
+  begin
+    int unsigned frame;
+    wait_mid_frame();
+    write_shadow("CTRL", cfg_ctrl | CtrlHold);
+    write_shadow("V_TOTAL", 32'(base_v + 3));
+    write_shadow("H_TOTAL", 32'(base_h + 32));
+    repeat (2) wait_mid_frame();
+    frame = u_panel.frames;
+    write_shadow("CTRL", cfg_ctrl);
+    follow_raster(frame, base_h + 32, base_v + 3);
+  end
+  change_raster(base_h, base_v);
+
+  // In the copy cycle and in the cycle after it
+  aim_v_total(base_v + 5, 0);
+  aim_v_total(base_v + 1, 1);
+  aim_v_total(base_v, 0);
+
+  wait_out_frames(4);
+  end_run();
+  check_input_counts(0, 0, 1'b0);
+  check_output_counts(frc_tb_arg_int("+ALLOW_UNDERFLOW", 0));
+endtask
+
+// ==========================================================================
+// Lock servo started, retuned and stopped in mid-run
+// ==========================================================================
+// The servo takes its fields from the frame after the one whose start made
+// them active. Its gains and offset are written first, while it is still
+// off. The panel accepts every total within the trim and the checkers
+// judge each frame's total against the values in force for it.
+task automatic test_shadow_servo();
+  logic [31:0] servo;
+  servo = {8'b0, 8'(frc_tb_arg_int("+SHADOW_TRIM", 2)), 1'b0, 3'd6,
+           4'(frc_tb_arg_int("+SERVO_M", 1)), 4'(frc_tb_arg_int("+SERVO_N", 1)), 4'b0001};
+  start_run();
+  wait_out_frames(4);
+
+  wait_mid_frame();
+  write_shadow("SERVO_GAIN", frc_tb_arg_int("+SERVO_GAIN", 0));
+  write_shadow("SERVO_OFFSET", frc_tb_arg_int("+SERVO_OFFSET", 0));
+  write_shadow("LOCK_THRESH", frc_tb_arg_int("+LOCK_THRESH", 0));
+  wait_mid_frame();
+  write_shadow("SERVO_CTRL", servo);
+  repeat (frc_tb_arg_int("+SERVO_FRAMES", 10)) wait_mid_frame();
+
+  // Narrower trim while running, then off
+  write_shadow("SERVO_CTRL", {servo[31:24], servo[23:16] - 8'd1, servo[15:0]});
+  repeat (4) wait_mid_frame();
+  write_shadow("SERVO_CTRL", 32'h0);
+
+  wait_out_frames(5);
   end_run();
   check_input_counts(0, 0, 1'b0);
   check_output_counts(frc_tb_arg_int("+ALLOW_UNDERFLOW", 0));
