@@ -295,9 +295,9 @@ and the resets.
      - Shadowing
      - ``unit_regs``, ``top_shadow_midframe``, ``top_shadow_hold``,
        ``top_shadow_frame_start``, ``top_shadow_random``,
-       ``top_shadow_raster``, ``top_shadow_servo``, ``top_enable_restart``,
-       with every field and pixel compared under the registers active in
-       its frame
+       ``top_shadow_random_all``, ``top_shadow_raster``,
+       ``top_shadow_servo``, ``top_enable_restart``, with every field and
+       pixel compared under the registers active in its frame
      - ``frc_regs_shadow.ApplyWhileHeld``
    * - Counters, per-frame statistics and interrupts
      - Interrupts and counters
