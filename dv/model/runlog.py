@@ -8,7 +8,7 @@ from dataclasses import dataclass, field
 from cadence import run_handovers
 from capture import Layout
 from schedule import Descriptor, wrap_time
-from shadow import inert_registers
+from shadow import ShadowError, ShadowHistory, inert_registers
 from video import read_clip
 
 SHADOWED_REGISTERS = ("PIC_SIZE", "NUM_BUF", "FB_BASE", "FB_STRIDE", "QTR_BASE",
@@ -135,7 +135,9 @@ class Run:
         self.clk_core_ps = float(self.info["clk_core_ps"])
         self.clk_out_ps = float(self.info["clk_out_ps"])
         try:
-            self.layout = Layout.from_registers(self.registers)
+            # Buffers are decoded up to the largest NUM_BUF of the run
+            self.layout = Layout.from_registers(
+                {**self.registers, "NUM_BUF": max(v & 0x1F for v in self.values_of("NUM_BUF"))})
         except ValueError as error:
             raise RunError(f"programmed layout: {error}") from error
         if (self.layout.width, self.layout.height) != (self.width, self.height):
@@ -146,6 +148,7 @@ class Run:
         self._writes = None
         self._reads = None
         self._resets = []
+        self._raster_history = None
 
     def path(self, name):
         return os.path.join(self.directory, name)
@@ -179,6 +182,10 @@ class Run:
         if changed:
             raise RunError("a shadowed register was written during the run "
                            f"({' '.join(changed[0])}); the checkers do not follow that")
+        servo = self.values_of("SERVO_CTRL")
+        if len(servo) > 1 and any(value & 0x2 for value in servo):
+            raise RunError("SERVO_CTRL was written in a run with variable refresh; "
+                           "the checkers do not follow that")
 
     # inputs
     @property
@@ -225,15 +232,43 @@ class Run:
         return int(self.info["in_vtotal"]) * self.in_line_cycles()
 
     def out_frame_cycles(self):
-        return (self.registers["V_TOTAL"] * (self.registers["H_TOTAL"] // 4)
-                * self.clk_out_ps / self.clk_core_ps)
+        """Raster frame at V_TOTAL, the longest of the run when it is written."""
+        total = max(value & 0xFFF for value in self.values_of("V_TOTAL"))
+        return total * self.longest_line_cycles()
+
+    def values_of(self, name):
+        """The value at the enable and every value written after it."""
+        values = [self.registers.get(name, 0)]
+        values += [int(w[2], 16) for w in self.register_writes if len(w) == 3 and w[1] == name]
+        return values
+
+    def line_cycles_at(self, cycle):
+        """Line period of the raster frame running at a testbench core
+        cycle, or the longest of the run when the copies cannot be placed."""
+        if self._raster_history is None:
+            try:
+                self._raster_history = ShadowHistory.from_run(self) or False
+            except ShadowError:
+                self._raster_history = False
+        if self._raster_history is False:
+            if len(set(self.values_of("H_TOTAL"))) > 1:
+                return self.longest_line_cycles()
+            registers = self.registers
+        else:
+            registers = self._raster_history.raster_at(cycle)
+        return (registers["H_TOTAL"] & 0x1FFF) // 4 * self.clk_out_ps / self.clk_core_ps
+
+    def longest_line_cycles(self):
+        """Longest raster line over every H_TOTAL of the run."""
+        return (max(self.values_of("H_TOTAL")) & 0x1FFF) // 4 * self.clk_out_ps / self.clk_core_ps
 
     def longest_frame_cycles(self):
-        """Longest raster frame, V_MAX under variable refresh."""
-        total = self.registers["V_TOTAL"] & 0xFFF
+        """Longest raster frame over every total of the run, V_MAX under
+        variable refresh."""
+        total = max(value & 0xFFF for value in self.values_of("V_TOTAL"))
         if self.registers.get("SERVO_CTRL", 0) & 0x2:
             total = max(total, (self.registers.get("VRR_LIMITS", 0) >> 16) & 0xFFF)
-        return total * (self.registers["H_TOTAL"] // 4) * self.clk_out_ps / self.clk_core_ps
+        return total * self.longest_line_cycles()
 
     # DRAM logs
     @property
