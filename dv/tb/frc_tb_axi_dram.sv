@@ -533,10 +533,13 @@ module frc_tb_axi_dram
     burst.beats       = ax.len + 1;
     burst.order       = order_q++;
     burst.ready_cycle = cycle_q + read_latency + rng.range(0, read_jitter);
-    if (ax.id[5:4] == 2'b10 && slow_period != 0 && cycle_q % slow_period < slow_length)
+    // The slow window delays the estimator's own reads only. Tags 14 and 15
+    // carry the rows of the coarse-vector ports, which serve the frame shown.
+    if (ax.id[5:4] == 2'b10 && ax.id[3:0] < 4'd14 && slow_period != 0
+        && cycle_q % slow_period < slow_length)
       burst.ready_cycle += coarse_slow;
-    last_byte         = burst.beat_addr(burst.beats) - 1;
-    burst.resp        = range_resp(1'b0, burst.addr, last_byte, 6'(burst.id));
+    last_byte  = burst.beat_addr(burst.beats) - 1;
+    burst.resp = range_resp(1'b0, burst.addr, last_byte, 6'(burst.id));
 
     // Data is taken now, so a read that overtakes an unanswered write sees
     // the old contents.
