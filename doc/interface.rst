@@ -1624,6 +1624,12 @@ current field is kept, which is the field that the estimator-late rule reuses.
 Before the first field is complete the current field answers the zero vector,
 reliable.
 
+A request made before the cycle of a frame start and not yet looked up in
+that cycle belongs to the frame that ended, and both requesters drop its
+answer. It is answered in order with the zero vector, reliable, and reads no
+field row, so that the rows of the frame that ended never delay the first
+answers of the new frame.
+
 Coarse estimator operation
 --------------------------
 

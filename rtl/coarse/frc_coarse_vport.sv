@@ -13,6 +13,7 @@ module frc_coarse_vport
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic frame_start_i,
 
     // requests, answered in order
     input  logic           req_valid_i,
@@ -68,12 +69,17 @@ module frc_coarse_vport
   // ==========================================================================
   // Request queue
   // ==========================================================================
-  request_t head;
-  logic     head_valid;
-  logic     pop;
+  localparam int unsigned CountBits = $clog2(Requests + 1);
+
+  request_t                 head;
+  logic                     head_valid;
+  logic                     head_stale;
+  logic                     pop;
+  logic     [CountBits-1:0] queued;
+  logic     [CountBits-1:0] old_count_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // The requester keeps at most eight unanswered, which the assertion checks.
-  logic     queue_ready;
+  logic                     queue_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   frc_fifo #(
@@ -88,10 +94,23 @@ module frc_coarse_vport
       .out_valid_o(head_valid),
       .out_ready_i(pop),
       .out_data_o (head),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count_o    (queued)
   );
+
+  // Requests still queued at a frame start belong to the frame that ended,
+  // whose answers both requesters drop. They are answered with the zero
+  // vector and read no row, so they cannot hold up the new frame's requests.
+  assign head_stale = old_count_q != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      old_count_q <= '0;
+    end else if (frame_start_i) begin
+      old_count_q <= queued - CountBits'(pop);
+    end else if (pop && head_stale) begin
+      old_count_q <= old_count_q - 1'b1;
+    end
+  end
 
   // ==========================================================================
   // Lookup
@@ -124,7 +143,7 @@ module frc_coarse_vport
     end
   end
 
-  assign pop = head_valid && (!use_field || hit);
+  assign pop = head_valid && (head_stale || !use_field || hit);
 
   // ==========================================================================
   // Row fetch
@@ -140,7 +159,7 @@ module frc_coarse_vport
   logic                          rsp_err;
   page_t                         slot_page;
 
-  assign fetch_begin = head_valid && use_field && !hit && !fetching_q;
+  assign fetch_begin = head_valid && !head_stale && use_field && !hit && !fetching_q;
   assign rsp_err = rsp_i.resp == FRC_RESP_SLVERR || rsp_i.resp == FRC_RESP_DECERR;
   assign slot_page   = field_page_i + page_t'(fetch_slot_q) * page_t'(SlotPages)
       + page_t'(fetch_row_q[TileRowBits-1:2]);
@@ -218,7 +237,7 @@ module frc_coarse_vport
       .wr_en_i  (rsp_valid_i),
       .wr_addr_i({victim_q, beat_q}),
       .wr_data_i(rsp_i.data),
-      .rd_en_i  (pop && use_field),
+      .rd_en_i  (pop && use_field && !head_stale),
       .rd_addr_i({hit_entry, head.col[8:4]}),
       .rd_data_o(row_data)
   );
@@ -244,7 +263,7 @@ module frc_coarse_vport
 
   always_ff @(posedge clk_i) begin
     if (pop) begin
-      answer_zero_q  <= !use_field;
+      answer_zero_q  <= !use_field || head_stale;
       answer_bad_q   <= entry_q[hit_entry].bad;
       answer_entry_q <= head.col[3:0];
     end
@@ -263,6 +282,7 @@ module frc_coarse_vport
   // Assertions
   // ==========================================================================
   `FRC_ASSERT(QueueRoom, req_valid_i |-> queue_ready)
+  `FRC_ASSERT(OldQueued, old_count_q <= queued)
   `FRC_ASSERT(BeatsInRow, rsp_valid_i |-> fetching_q && {1'b0, beat_q} < words_i)
   `FRC_ASSERT(LastBeat, rsp_valid_i |-> rsp_i.last == ({1'b0, beat_q} == words_i - 1'b1))
   `FRC_ASSERT(RequestOnlyFetching, rd_valid_o |-> fetching_q)

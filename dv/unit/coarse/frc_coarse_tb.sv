@@ -673,9 +673,10 @@ module frc_coarse_tb;
   // Coarse-vector ports
   // ==========================================================================
   typedef struct {
-    bit next;
-    int row;
-    int col;
+    bit     next;
+    int     row;
+    int     col;
+    longint made;
   } vreq_t;
 
   vreq_t pf_queue[$];
@@ -684,9 +685,27 @@ module frc_coarse_tb;
   int    rf_answers = 0;
   int    pf_wrong = 0;
   int    rf_wrong = 0;
+  int    left_answers = 0;
+
+  // Cycles of the last two frame starts
+  longint start_last = -100;
+  longint start_before = -100;
+
+  // A request made before a frame start and looked up after it, two cycles
+  // before its answer, is answered with the zero vector.
+  function automatic bit left_over(vreq_t request);
+    longint lookup;
+    lookup = cycle - 2;
+    return (request.made < start_last && start_last < lookup)
+        || (request.made < start_before && start_before < lookup);
+  endfunction
 
   function automatic frc_cvec_t expected(vreq_t request);
     int slot;
+    if (left_over(request)) begin
+      left_answers++;
+      return '{reliable: 1'b1, y: '0, x: '0};
+    end
     if (request.next) begin
       if (!hist_ready[1]) begin
         return '{reliable: 1'b1, y: '0, x: '0};
@@ -708,6 +727,10 @@ module frc_coarse_tb;
       pf_req_valid <= 1'b0;
       rf_req_valid <= 1'b0;
     end else begin
+      if (frame_start) begin
+        start_before = start_last;
+        start_last   = cycle;
+      end
       if (pf_rsp_valid) begin
         vreq_t request;
         frc_cvec_t want;
@@ -753,6 +776,7 @@ module frc_coarse_tb;
         request.row = request.next && $urandom_range(3) != 0 ? $urandom_range(1) :
             $urandom_range(vport_rows - 1);
         request.col = $urandom_range(width / 8 - 1);
+        request.made = cycle + 1;
         pf_queue.push_back(request);
         pf_req_valid <= 1'b1;
         pf_req_next  <= request.next;
@@ -764,6 +788,7 @@ module frc_coarse_tb;
         request.next = 0;
         request.row  = $urandom_range(vport_rows - 1);
         request.col  = $urandom_range(width / 8 - 1);
+        request.made = cycle + 1;
         rf_queue.push_back(request);
         rf_req_valid <= 1'b1;
         rf_req_row   <= frc_tile_row_t'(request.row);
@@ -919,7 +944,8 @@ module frc_coarse_tb;
     $fwrite(out, "answers %0d %0d\n", pf_answers, rf_answers);
     $fwrite(out, "tb %0d %0d\n", passes, fails);
     $fclose(out);
-    $display("answers: prefetcher %0d, refinement %0d", pf_answers, rf_answers);
+    $display("answers: prefetcher %0d, refinement %0d, %0d of them left from an earlier frame",
+             pf_answers, rf_answers, left_answers);
     $display("perf: %0d cycles before first block rows, %0d between rows for lines, %0d %s",
              wait_first, wait_lines, wait_rows, "for field rows or the row buffer, all fields");
     $display("%0d passed, %0d failed", passes, fails);
