@@ -1676,6 +1676,13 @@ The read requests share one request register. When it is empty, or its
 request is accepted in that cycle, it is loaded by the following priority:
 refinement port, prefetcher port, field rows, quarter lines.
 
+Field rows and quarter lines are the estimator's own reads. One is loaded
+only while fewer than ``limit - 1`` own reads are in flight, counted from
+their load to their last beat, where limit is the coarse limit of
+``MEM_LIMIT`` (at least one own read is allowed). The last read of the limit
+is kept for the ports, so that a row read for the frame being shown never
+waits for own reads that the memory stalls.
+
 Memory writes
 ~~~~~~~~~~~~~
 
@@ -1740,20 +1747,20 @@ Estimation time
 The following table gives the measured time from the rise of
 ``next_desc_valid`` to the rise of ``field_ready``, with a memory latency of
 250 cycles, scaled from the measured height to the full height. In the row
-marked shared, the read latency is 250 to 282 cycles, the estimator holds at
-most four reads (the default coarse limit of ``MEM_LIMIT``), and 20 bursts of
-other clients that are always ready take their share of the read data, as in
-the top-level pan.
+marked shared, the read latency is 250 to 282 cycles, the coarse limit of
+``MEM_LIMIT`` is its default of four reads, so the estimator holds at most
+three reads of its own, and 20 bursts of other clients that are always ready
+take their share of the read data, as in the top-level pan.
 
 =====================  ==================  =========================================
 Picture                Cycles measured     Scaled to the full height
 =====================  ==================  =========================================
 3840x128               128,364 to 128,421  2.17 million for 3840x2160
-3840x256, shared       282,870 to 287,467  2.43 million for 3840x2160
+3840x256, shared       321,512 to 325,906  2.75 million for 3840x2160
 2560x128, gaming       86,021 to 86,190    0.97 million for 2560x1440
 =====================  ==================  =========================================
 
-With a shared memory about 30,000 cycles of a field pass before its first
+With a shared memory about 38,000 cycles of a field pass before its first
 block row, while the first 34 lines of A and of B arrive. That time does not
 grow with the height, so the scaled figure overstates a full-height field.
 

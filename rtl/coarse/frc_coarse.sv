@@ -300,25 +300,42 @@ module frc_coarse
   logic         pf_take;
   logic         rf_take;
 
+  // Own reads
+  //
+  // The estimator's own reads, quarter lines and temporal rows, leave one
+  // read of the coarse limit to the ports, so that a row read for the frame
+  // shown never waits for own reads that the memory stalls.
+  localparam int unsigned OwnBits = 6;
+
+  typedef logic [OwnBits-1:0] own_t;
+
+  own_t own_q;
+  own_t own_cap_q;
+  logic own_room;
+  logic own_turn;
+
+  assign own_room  = own_q < own_cap_q;
+
   assign load      = !rd_req_valid_o || rd_req_ready_i;
   assign rf_take   = load && rf_rd_valid;
   assign pf_take   = load && !rf_rd_valid && pf_rd_valid;
-  assign row_take  = load && !rf_rd_valid && !pf_rd_valid && row_rd_valid;
-  assign fill_take = load && !rf_rd_valid && !pf_rd_valid && !row_rd_valid && fill_rd_valid;
+  assign own_turn  = load && !rf_rd_valid && !pf_rd_valid && own_room;
+  assign row_take  = own_turn && row_rd_valid;
+  assign fill_take = own_turn && !row_rd_valid && fill_rd_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_req_valid_o <= 1'b0;
       rd_req_o       <= '0;
     end else if (load) begin
-      rd_req_valid_o <= rf_rd_valid || pf_rd_valid || row_rd_valid || fill_rd_valid;
+      rd_req_valid_o <= rf_rd_valid || pf_rd_valid || row_take || fill_take;
       if (rf_rd_valid) begin
         rd_req_o <= rf_rd;
       end else if (pf_rd_valid) begin
         rd_req_o <= pf_rd;
-      end else if (row_rd_valid) begin
+      end else if (row_take) begin
         rd_req_o <= row_rd;
-      end else if (fill_rd_valid) begin
+      end else if (fill_take) begin
         rd_req_o <= fill_rd;
       end
     end
@@ -347,6 +364,21 @@ module frc_coarse
   always_ff @(posedge clk_i) begin
     if (rd_rsp_valid_i) begin
       rsp_q <= rd_rsp_i;
+    end
+  end
+
+  // Own reads in flight, counted from their load into the request register
+  logic own_done;
+
+  assign own_done = rsp_valid_q && rsp_q.last && 32'(rsp_q.tag) < PfTag;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_q     <= '0;
+      own_cap_q <= own_t'(1);
+    end else begin
+      own_q     <= own_q + own_t'(row_take || fill_take) - own_t'(own_done);
+      own_cap_q <= (cfg_i.limit_coarse > 6'd1) ? own_t'(cfg_i.limit_coarse - 6'd1) : own_t'(1);
     end
   end
 
@@ -679,6 +711,7 @@ module frc_coarse
       WriteInPage,
       wr_req_valid_o |-> 32'(wr_req_o.addr[PageBits-1:0]) + 32 * (32'(wr_req_o.len) + 1) <= PageBytes)
   `FRC_ASSERT(ReadTag, rd_req_valid_o |-> rd_req_o.tag < frc_tag_t'(OtherTags))
+  `FRC_ASSERT(OwnCounted, own_done |-> own_q != '0)
   `FRC_ASSERT(WriteTag, wr_req_valid_o |-> wr_req_o.tag < frc_tag_t'(OtherTags))
   `FRC_ASSERT(WriteBurstFits, wr_req_valid_o |-> 32'(wr_req_o.len) < 64)
   `FRC_ASSERT(ReadyOnlyWhenQuiet, ready_q |-> !run_q && !pending_q)

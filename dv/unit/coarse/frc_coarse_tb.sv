@@ -808,6 +808,7 @@ module frc_coarse_tb;
     cfg.qtr_base       = 28'(qtr_base);
     cfg.qtr_stride     = 20'(qtr_stride);
     cfg.field_base     = 28'(field_base);
+    cfg.limit_coarse   = rd_limit == 0 ? 6'd63 : 6'(rd_limit);
     cfg.search.x       = 8'(search_x);
     cfg.search.y       = 7'(search_y);
     cfg.coarse.thresh  = SadBits'(thresh);
