@@ -2568,8 +2568,9 @@ sending black. From ``active_near`` on the drain sends whatever it has, so the
 words after the first are in the FIFO before the raster needs them even when
 the interpolator has not reached them. Between the two levels line 0 can
 still be written by the interpolator or by the rescue reader, which starts at
-``active_soon``, and no word but the first is sent urgently. An urgent group is
-sent in the state it has, co-sited or empty, and is counted as in the table.
+``active_soon`` or in its early window (section "Rescue reads"), and no word
+but the first is sent urgently. An urgent group is sent in the state it has,
+co-sited or empty, and is counted as in the table.
 
 A frame whose first word has not been sent four core cycles after
 ``active_soon`` rose is given up. This happens when the frame begins late,
@@ -2625,12 +2626,26 @@ covers the rows of its tile from the first row still needed to the end of the
 band.
 The reader stops issuing when the lead reaches the mark. In the vertical
 blanking of a frame the lead only shows how far the interpolator has got, so
-no rescue read (band or hole) is started before ``active_soon`` is high. This
-leaves the memory to the cache fills of the first rows while the frame starts.
-From ``active_soon`` on the rules above apply, and because the lead may still
-be short then, the reader may read the first band of the frame until the
+no rescue read (band or hole) is started before ``active_soon`` is high,
+except in the early window of the first band given below. This leaves the
+memory to the cache fills of the first rows while the frame starts. From
+``active_soon`` on the rules above apply, and because the lead may still be
+short then, the reader may read the first band of the frame until the
 interpolator is ``RESCUE.MARK`` lines ahead (at most 120 reads of 15 beats at
 3840 wide). Holes found before ``active_soon`` wait in their queue.
+
+A read issued at ``active_soon`` returns after line 0 has been drained when
+its latency exceeds one line period less 32 core cycles, as on the 256-wide
+test rasters with ``H_TOTAL`` 592 (199 core cycles per line). The first band
+of a copy or interpolated frame may therefore start 512 core cycles before
+``active_soon`` is expected, if the lead is short at that time. The reader
+sees a frame start as the fall of ``active_soon``, and the expected rise is
+the number of core cycles from that fall to the next rise in the last frame
+seen this way. A frame whose start does not lower ``active_soon`` (the first
+after an enable or a reset, or one that follows a frame in which
+``active_soon`` did not rise) has no early window. The window closes when the
+first band has been swept once, and the next band waits for ``active_soon``.
+A band that was complete when the window closed is not read again.
 
 A read of rows r0 to r1 of tile (tx, ty) of buffer A is one INCR burst that
 starts at ``tile(A, tx, ty) + 32 * b0`` and has ``b1 - b0 + 1`` beats, with
@@ -2670,9 +2685,10 @@ at least ``RESCUE.MARK - 1`` line periods, and a rescue read that takes longer
 than that leaves groups black. At the frame start the reader starts at
 ``active_soon`` and the drain needs the groups of line 0 after group 0 only
 from ``active_near`` on, so the first reads of the frame have one line period
-less 32 core cycles before line 0 is drained. While the interpolator stays
-stalled the reader keeps pace with the drain when every tile column of a band
-arrives before the drain reaches it:
+less 32 core cycles before line 0 is drained, and 512 core cycles more when
+they start in the early window. While the interpolator stays stalled the
+reader keeps pace with the drain when every tile column of a band arrives
+before the drain reaches it:
 
 .. code-block:: text
 

@@ -74,6 +74,8 @@ module frc_rescue
   logic            need_q;
   frc_line_t       lead_limit;
 
+  logic            early_q;
+
   assign lead_limit = drain_pos_i.line + frc_line_t'(mark_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -83,13 +85,85 @@ module frc_rescue
       drain_line_q <= '0;
       drain_slot_q <= '0;
     end else begin
-      // No read starts before soon_i, because in the blanking the lead only
-      // shows how far the frame has got, and the reads would hold up the
-      // cache fills of the first rows.
-      need_q <= run_i && soon_i && (write_pos_i.line < lead_limit) && (write_pos_i.line < height_i);
+      // No read starts before soon_i, except in the first band's early
+      // window, because in the blanking the lead only shows how far the
+      // frame has got, and the reads would hold up the cache fills of the
+      // first rows.
+      need_q <= run_i && (soon_i || early_q) && (write_pos_i.line < lead_limit)
+          && (write_pos_i.line < height_i);
       ahead_q <= frc_pos_before(write_pos_i, drain_pos_i) ? drain_pos_i : write_pos_i;
       drain_line_q <= drain_pos_i.line;
       drain_slot_q <= drain_slot_i;
+    end
+  end
+
+  // ==========================================================================
+  // Early window
+  // ==========================================================================
+  // A rescue read issued at soon_i returns after line 0 has been drained on
+  // a raster line shorter than the read latency. The first band of a frame
+  // may therefore start EarlyCycles before soon_i is expected, which is when
+  // it rose in the last timed frame, counted from the fall of soon_i at the
+  // frame start. A frame is timed when soon_i fell between the start of its
+  // run and the end of the run before, so the count began at its frame start.
+  localparam int unsigned SinceBits = 24;
+  localparam int unsigned EarlyCycles = 512;
+
+  typedef logic [SinceBits-1:0] since_t;
+
+  since_t since_q;
+  since_t early_at_q;
+  logic   early_known_q;
+  logic   soon_q;
+  logic   run_q;
+  logic   fell_q;
+  logic   timed_q;
+  logic   first_done_q;
+  logic   band_end;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_q       <= '0;
+      early_at_q    <= '0;
+      early_known_q <= 1'b0;
+      soon_q        <= 1'b0;
+      run_q         <= 1'b0;
+      fell_q        <= 1'b0;
+      timed_q       <= 1'b0;
+      first_done_q  <= 1'b0;
+      early_q       <= 1'b0;
+    end else begin
+      soon_q <= soon_i;
+      run_q  <= run_i;
+
+      if (soon_q && !soon_i) begin
+        since_q <= '0;
+      end else if (since_q != '1) begin
+        since_q <= since_q + since_t'(1);
+      end
+
+      // Timed frames
+      if (soon_q && !soon_i) begin
+        fell_q  <= 1'b1;
+        timed_q <= 1'b1;
+      end else if (run_i && !run_q) begin
+        fell_q  <= 1'b0;
+        timed_q <= fell_q;
+      end
+
+      if (timed_q && soon_i && !soon_q) begin
+        early_known_q <= 1'b1;
+        early_at_q    <= (since_q > since_t'(EarlyCycles)) ? since_q - since_t'(EarlyCycles) : '0;
+      end
+
+      if (!run_i) begin
+        first_done_q <= 1'b0;
+      end else if (band_end) begin
+        first_done_q <= 1'b1;
+      end
+
+      early_q <= run_i && !soon_i && timed_q && early_known_q && !first_done_q
+          && (since_q >= early_at_q);
     end
   end
 
@@ -211,6 +285,7 @@ module frc_rescue
   assign hole_take    = hole_valid_i && !hole_drop && soon_i && gen_free && !sweep_step;
   assign hole_ready_o = hole_take || hole_drop;
   assign emit         = (sweep_step && col_wanted) || hole_take;
+  assign band_end     = sweep_step && (col_overtaken || col_end);
 
   always_comb begin
     job = '0;
@@ -244,9 +319,13 @@ module frc_rescue
       if (emit) begin
         hole_turn_q <= !hole_take;
       end
+      // The marker of a finished early band is kept until soon_i, so that
+      // the band is not read twice.
       if (!need_q) begin
-        sweep_q  <= 1'b0;
-        marker_q <= 1'b0;
+        sweep_q <= 1'b0;
+        if (soon_i || !run_i || !first_done_q) begin
+          marker_q <= 1'b0;
+        end
       end else if (!sweep_q) begin
         if (start_ok) begin
           sweep_q       <= 1'b1;
@@ -259,7 +338,7 @@ module frc_rescue
           marker_line_q <= start_last + frc_line_t'(1);
         end
       end else if (sweep_step) begin
-        if (col_overtaken || col_end) begin
+        if (band_end) begin
           sweep_q <= 1'b0;
         end else begin
           col_q     <= col_next;
@@ -610,7 +689,8 @@ module frc_rescue
 
   `FRC_ASSERT(ReqInPage, rd_req_valid_o |-> req_end <= 32'(PageBytes))
   `FRC_ASSERT(JobRows, emit |-> rows_fit)
-  `FRC_ASSERT(NoJobBeforeSoon, emit |-> soon_i || $past(soon_i))
+  `FRC_ASSERT(NoJobBeforeSoon, emit |-> soon_i || $past(soon_i) || $past(early_q))
+  `FRC_ASSERT(HoleAfterSoon, hole_take |-> soon_i)
   `FRC_COVER(SweepWraps, sweep_step && wrap_next && !wrapped_q)
   `FRC_COVER(AllTagsBusy, busy_q == '1)
   `FRC_COVER(ReadError, rresp_err_o)

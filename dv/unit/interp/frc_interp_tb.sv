@@ -622,16 +622,38 @@ module frc_interp_tb;
     end
   end
 
-  // A rescue read may only be offered from active_soon on. One offered just
-  // after a frame start was chosen before it.
-  bit req_waiting = 1'b0;
+  // A rescue read may be offered from active_soon on, and before it only in
+  // the early window of the first band, at most 512 cycles before the rise
+  // and one read per tile column. One offered just after a frame start was
+  // chosen before it.
+  localparam int EarlyWindow = 512 + 8;
+
+  bit     req_waiting = 1'b0;
+  bit     soon_seen = 1'b0;
+  longint early_cycles       [$];
+  int     early_bad = 0;
 
   always @(posedge clk) begin
     soon_low_cycles = active_soon ? 0 : soon_low_cycles + 1;
-    if (rd_req_valid && !req_waiting) begin
-      if (soon_low_cycles > 4) early_rescue_reads++;
-      else soon_rescue_reads++;
+    if (frame_start) begin
+      early_cycles.delete();
     end
+    if (rd_req_valid && !req_waiting) begin
+      if (soon_low_cycles > 4) begin
+        early_rescue_reads++;
+        early_cycles.push_back(cycle);
+      end else begin
+        soon_rescue_reads++;
+      end
+    end
+    if (active_soon && !soon_seen) begin
+      if (early_cycles.size() > width / 32) early_bad++;
+      foreach (early_cycles[i]) begin
+        if (cycle - early_cycles[i] > EarlyWindow) early_bad++;
+      end
+      early_cycles.delete();
+    end
+    soon_seen   = active_soon;
     req_waiting = rd_req_valid && !rd_req_ready;
   end
 
@@ -951,8 +973,11 @@ module frc_interp_tb;
           "every frame but the last retired (%0d of %0d)", retired, started));
     check(raster_underruns == expected_misses, $sformatf(
           "raster misses %0d, expected %0d", raster_underruns, expected_misses));
-    check(early_rescue_reads == 0, $sformatf(
-          "%0d rescue reads offered before active_soon", early_rescue_reads));
+    check(early_bad == 0 && early_cycles.size() == 0, $sformatf(
+          "%0d rescue reads offered before active_soon, %0d of them outside the early window",
+          early_rescue_reads,
+          early_bad + early_cycles.size()
+          ));
     if (ev_total[FRC_EV_INTERP_CYCLES] != 0) begin
       $display("rate: %0.3f pixels per clock over %0d busy cycles",
                4.0 * ev_total[FRC_EV_INTERP_GROUPS] / ev_total[FRC_EV_INTERP_CYCLES],
@@ -1622,10 +1647,10 @@ module frc_interp_tb;
     endcase
 
     repeat (20) @(posedge clk);
-    $display("%s seed %0d: events underflow %0d hard %0d late %0d rescue %0d errors %0d",
+    $display("%s seed %0d: events underflow %0d hard %0d late %0d rescue %0d errors %0d early %0d",
              test_name, seed, ev_total[FRC_EV_UNDERFLOW], ev_total[FRC_EV_HARD_UNDERFLOW],
              ev_total[FRC_EV_LATE_WRITE], ev_total[FRC_EV_RESCUE_READ],
-             ev_total[FRC_EV_RESCUE_RRESP_ERR]);
+             ev_total[FRC_EV_RESCUE_RRESP_ERR], early_rescue_reads);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "test %s failed", test_name);
     $finish;
