@@ -521,7 +521,7 @@ Every row of the design review is covered by the tests below.
      - Passing
    * - DR-12
      - ``unit_seq_phase``, ``top_motion_late``
-     - ``top_motion_late`` fails on late groups, see the known issues
+     - Passing
    * - DR-13
      - ``make lint`` and ``make elab`` of the gaming build, ``top_gaming_240``,
        ``top_vrr_240``
@@ -570,7 +570,7 @@ Every row of the design review is covered by the tests below.
        touch_inval), ``cache_set`` proof (no fill or line of a buffer after
        its invalidation), ``top_late_reset_out`` for the estimator-late frame
        and the output reset at the top level
-     - ``top_late_reset_out`` fails on co-sited groups
+     - Passing
    * - R4-3
      - ``unit_cache_touch`` (touch_hit, touch_take), ``unit_refine``
        (perf_vary_k1, perf_vary_k15) reporting lookups per step
