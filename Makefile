@@ -15,9 +15,10 @@ ifneq ($(filter coverage,$(MAKECMDGOALS)),)
 override BUILD_ROOT := $(BUILD_ROOT)/coverage
 COVERAGE_DIR        := $(BUILD_ROOT)/data
 
-# An instrumented top-level case ran about four times as long as a plain one,
-# so each test is allowed four times the usual half hour.
-TEST_TIMEOUT ?= 7200
+# A top-level case built for coverage runs about one and a half times as
+# long as a plain one, which takes the longest case past the usual half hour,
+# so each test is allowed an hour.
+TEST_TIMEOUT ?= 3600
 export TEST_TIMEOUT
 endif
 export BUILD_ROOT JOBS
@@ -64,8 +65,14 @@ elab-%:
 # time-out runs while it waits for one and no build starts late in the list.
 TEST_ENV := $(if $(COVERAGE_DIR),COVERAGE_DIR=$(COVERAGE_DIR) PATH=$(CURDIR)/dv/coverage/bin:$$PATH)
 
+# A chip testbench made before the wrapper or its list of unit-counted files
+# last changed is removed, because run.sh does not track either.
+COVERAGE_TOOLS := dv/coverage/bin/verilator dv/coverage/top_unit_only.txt
+
 test: test-logs
 	$(if $(COVERAGE_DIR),rm -rf $(COVERAGE_DIR))
+	$(if $(COVERAGE_DIR),for binary in $(BUILD_ROOT)/tb/frc_tb $(BUILD_ROOT)/tb_gaming/frc_tb; do \
+	  for tool in $(COVERAGE_TOOLS); do [ ! $$binary -ot $$tool ] || rm -f $$binary; done; done)
 	$(call timed,$(TEST_ENV) dv/tb/run.sh --build \
 	  && $(TEST_ENV) dv/run_tests.sh dv/tests.list; \
 	  status=$$?; touch $(BUILD_ROOT)/logs/test.done; (exit $$status))

@@ -715,6 +715,8 @@ following table.
      - The output FIFO is full
    * - ``frc_frame_timer.SoonAtStart``
      - The start window is open at a frame start
+   * - ``frc_frame_timer.NearAfterSoon``
+     - The near window opens after the start window
    * - ``frc_frame_timer.FrameDroppedInFlight``
      - An input frame arrives while one is in flight
    * - ``frc_frame_timer.WindowDone``
@@ -769,6 +771,14 @@ own, and its behaviour is shown by the top-level points of section 7.5.
      - A tile is assembled over several cycles
    * - ``frc_cache_tport.ReadClaimed``
      - A tile read is claimed by another client
+   * - ``frc_cache_tport.TouchDropped``
+     - A touch in flight is dropped at the motion start
+   * - ``frc_cache_assembly.TwoSlotsRead``
+     - Two assembly slots read the banks in one cycle
+   * - ``frc_cache_compare.TouchPinnedAtOnce``
+     - A touch of a valid line pins it in the compare cycle
+   * - ``frc_cache_compare.TouchRaised``
+     - A touch raises the reservation of a present line
    * - ``frc_cache_tags.SweepDone``
      - An invalidation sweep ends
    * - ``frc_cache_tags.TileClash``
@@ -787,6 +797,19 @@ own, and its behaviour is shown by the top-level points of section 7.5.
      - A prefetch finds no victim and is dropped
    * - ``frc_cache_alloc.DemandWaitsPending``
      - A demand miss finds every way pending
+   * - ``frc_cache_alloc.TouchTakesCurrent``
+     - A touch miss takes a way of the current row
+   * - ``frc_cache_alloc.TouchTakesPastRank``
+     - A touch miss takes a way of a row after the touch's rank while
+       unread lines remain
+   * - ``frc_cache_alloc.TouchTakesAhead``
+     - A touch miss takes a way of the next frame's walk
+   * - ``frc_cache_alloc.TouchFindsLine``
+     - A touch finds its tile present and pins it
+   * - ``frc_cache_alloc.WalkParked``
+     - A next-frame walk request finds no way and is parked
+   * - ``frc_cache_alloc.ThreePinned``
+     - A touch miss finds three lines of its set pinned
    * - ``frc_cache_fill.ForcedRow``
      - A fill row is written although a reader holds its bank
    * - ``frc_cache_fill.DemandOvertakes``
@@ -797,6 +820,10 @@ own, and its behaviour is shown by the top-level points of section 7.5.
      - A prefetch covers an unreliable block
    * - ``frc_cache_prefetch.StaleAnswer``
      - A coarse-vector answer of an earlier request is dropped
+   * - ``frc_cache_prefetch.WalkCarried``
+     - The next-frame walk goes on after the frame start
+   * - ``frc_cache_prefetch.WalkWithdrawn``
+     - The next-frame walk is withdrawn with its schedule
    * - ``frc_cache_footprint.AheadTile``
      - A tile of the next frame's walk is requested
    * - ``frc_cache_footprint.AheadStale``
@@ -845,6 +872,8 @@ own, and its behaviour is shown by the top-level points of section 7.5.
      - The drain gives up a frame that is late before any group was sent
    * - ``frc_drain.UrgentFromSoon``
      - The drain turns urgent from the start window
+   * - ``frc_drain.UrgentFromNear``
+     - The drain turns urgent from the near window
    * - ``frc_drain.Underflow``
      - A group is sent co-sited
    * - ``frc_drain.HardUnderflow``
@@ -991,12 +1020,22 @@ Coverage
 ``make coverage`` builds every simulation of ``make test`` with Verilator's
 line, branch and cover-point coverage on the RTL, runs the suite once with
 every assertion on, and then checks the data with
-``dv/coverage/report.py``. Testbench code is not counted.
+``dv/coverage/report.py``. Testbench code is not counted. ``.ci/run`` runs
+``make coverage`` in place of ``make test``, so the suite runs once per CI
+run.
+
+The unit tests are built with full coverage. The television and gaming
+testbenches are built without line and branch coverage of the files named in
+``dv/coverage/top_unit_only.txt``, and with every cover point. The counters
+of those files sit in loops that run on every core clock, and with them a
+top-level case ran about four times as long as without coverage. Their
+lines and branches are counted from the unit tests alone.
 
 Each build is measured over the RTL files of its own file list
 (``rtl/frc_tv.f`` or ``rtl/frc_gaming.f``), with the data of the unit tests
-and of the top-level runs of that build. The following table gives the
-figures that the check requires.
+and of the top-level runs of that build. A file of the list that no run
+reaches counts as wholly missed. The following table gives the figures that
+the check requires.
 
 .. list-table:: Coverage targets
    :header-rows: 1

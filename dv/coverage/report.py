@@ -110,6 +110,18 @@ def function_lines(target):
     return None
 
 
+def statement_lines(name):
+    """Lines of a file that assign or branch, for a file with no data at all."""
+    found = set()
+    with open(os.path.join(ROOT, name)) as handle:
+        for number, line in enumerate(handle, 1):
+            code = line.split("//", 1)[0]
+            if re.search(r"<=|[^=!<>]=[^=]|\b(if|case|else)\b", code) and not re.match(
+                    r"\s*(localparam|parameter|input|output|import|typedef)\b", code):
+                found.add(number)
+    return found
+
+
 def source_name(path):
     """Source path relative to the repository, or None outside rtl/ and dv/."""
     path = path.replace("\\", "/")
@@ -291,6 +303,10 @@ def main():
     # ------------------------------------------------------------------------
     # A build counts the unit tests and its own top-level runs, over the
     # files of its own file list.
+    everything = Counts()
+    for tag in counts:
+        everything.merge(counts[tag])
+
     checks = []
     for build, filelist in builds:
         data = Counts()
@@ -316,9 +332,28 @@ def main():
                 continue
             entry[3] += 1
             entry[2] += count > 0
+        # A file that no run of this build reached counts as wholly missed,
+        # with the points that other builds give it or, failing those, with
+        # its statement lines.
         for name in sorted(wanted - set(stats)):
-            if not excluded(name):
-                errors += fail(f"{build}: no coverage data from {name}, which no test reached")
+            if excluded(name):
+                continue
+            errors += fail(f"{build}: no coverage data from {name}, which no test reached")
+            lines = {line for (file, line) in everything.lines if file == name}
+            branches = {key for key in everything.branches if key[0] == name}
+            if not lines:
+                lines = statement_lines(name)
+            entry = stats[name]
+            for line in lines:
+                if excluded(name, line=line):
+                    entry[4] += 1
+                else:
+                    entry[1] += 1
+            for key in branches:
+                if excluded(name, line=int(key[1] or 0)):
+                    entry[4] += 1
+                else:
+                    entry[3] += 1
 
         say("")
         say(f"build {build} ({filelist}): {len(by_build[build])} top-level and"
@@ -345,9 +380,6 @@ def main():
     # ------------------------------------------------------------------------
     # Cover points of the test plan, over every build
     # ------------------------------------------------------------------------
-    everything = Counts()
-    for tag in counts:
-        everything.merge(counts[tag])
     planned = plan_points(args.plan)
     say("")
     missed, unplanned, absent = [], [], []
