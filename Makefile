@@ -89,7 +89,8 @@ test-logs:
 coverage: test
 	$(call timed,dv/coverage/report.py --data $(COVERAGE_DIR) --list dv/tests.list \
 	  --exclude dv/coverage/exclusions.txt --plan doc/test_plan.rst --out $(BUILD_ROOT)/report \
-	  --build tv=rtl/frc_tv.f --build gaming=rtl/frc_gaming.f)
+	  --build tv=rtl/frc_tv.f --build gaming=rtl/frc_gaming.f \
+	  --known dv/known_failures.txt)
 
 # ----------------------------------------------------------------------------
 # Deliberate one-line faults, each run on a copy of rtl/

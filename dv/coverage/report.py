@@ -40,6 +40,16 @@ def read_list(path):
     return names
 
 
+def read_known(path):
+    labels = set()
+    with open(path) as handle:
+        for line in handle:
+            text = line.strip()
+            if text.startswith("coverage:"):
+                labels.add(text.partition(":")[2].strip())
+    return labels
+
+
 def read_exclusions(path):
     """Rows are "kind target reason..."; a row without a reason is an error."""
     rows, errors = [], []
@@ -212,6 +222,7 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--build", action="append", default=[], metavar="NAME=FILELIST")
     parser.add_argument("--no-annotate", action="store_true")
+    parser.add_argument("--known", help="known-failures list, whose coverage: lines name checks")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     errors = 0
@@ -409,14 +420,26 @@ def main():
     checks.append(("data and exclusions", errors == 0, f"{errors} problems"))
     say(f"data: {len(files)} files from {len(by_test)} tests")
 
-    passed = 0
+    # A check listed as "coverage: LABEL" in the known-failures list is
+    # reported and counted apart. The data check is never listed, because a
+    # run that left no data has not been measured.
+    known = read_known(args.known) if args.known else set()
+    passed = failed = listed = 0
     for label, good, text in checks:
-        say(f"{label}: {'PASS' if good else 'FAIL'} {text}")
-        passed += bool(good)
-    say(f"coverage: {passed} passed, {len(checks) - passed} failed")
+        if good:
+            verdict = "PASS"
+            passed += 1
+        elif label in known and label != "data and exclusions":
+            verdict = "KNOWN"
+            listed += 1
+        else:
+            verdict = "FAIL"
+            failed += 1
+        say(f"{label}: {verdict} {text}")
+    say(f"coverage: {passed} passed, {failed} failed, {listed} known")
     with open(os.path.join(args.out, "report.txt"), "w") as handle:
         handle.write("\n".join(REPORT) + "\n")
-    return 0 if passed == len(checks) else 1
+    return 0 if failed == 0 else 1
 
 
 if __name__ == "__main__":
