@@ -130,11 +130,10 @@ in ``dv/known_failures.txt`` and among the README's known issues.
      - Medium
      - Reuse the pair's newest complete field, or copy A before any k > 0 frame
        of the pair and B after. The displayed instant never decreases.
-     - ``unit_seq_phase``, which passed, and ``top_motion_late`` (slow
-       memory, all three outcomes checked by ``check_phase``). The schedule
-       and the fields of ``top_motion_late`` match the model, and the case
-       failed on the co-sited and black groups around its estimator-late
-       frames, so it is listed.
+     - ``unit_seq_phase`` and ``top_motion_late`` (slow estimator reads, all
+       three outcomes checked by ``check_phase``), which both passed. The
+       schedule, the fields and every output pixel of ``top_motion_late``
+       match the model.
    * - DR-13
      - A 2560x1440 240 Hz input carries 885 Mpx/s, more than 594 Mpx/s at
        148.5 MHz and four pixels a clock.
@@ -313,8 +312,7 @@ were fixed in the plan before the RTL followed it.
        request of its buffer.
      - ``cache_set`` (no line or fill of a buffer after its invalidation),
        ``unit_cache_touch`` (touch_frame, touch_replay, touch_inval), and
-       ``top_late_reset_out``, which failed on co-sited groups around
-       estimator-late frames and is listed.
+       ``top_late_reset_out``, which passed.
    * - R4-3
      - A touch plus a fill read per tile is 1.6 lookups per cycle on a port
        budgeted at one.
