@@ -103,10 +103,12 @@ module frc_coarse
   logic                                ready_q;
   logic                                prev_valid_q;
   frc_fslot_t                          prev_slot_q;
+  page_t                               prev_field_page_q;
   frc_cand_t                           median_q;
   logic                                median_wait_q;
   logic                                cur_valid_q;
   frc_fslot_t                          cur_slot_q;
+  page_t                               cur_page_q;
   logic                                estimated;
   logic                                quiet;
   logic                                fill_idle;
@@ -131,21 +133,23 @@ module frc_coarse
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      desc_valid_q  <= 1'b0;
-      pending_q     <= 1'b0;
-      desc_k_q      <= '0;
-      desc_a_q      <= '0;
-      desc_b_q      <= '0;
-      setup_q       <= 1'b0;
-      start_q       <= 1'b0;
-      run_q         <= 1'b0;
-      ready_q       <= 1'b0;
-      prev_valid_q  <= 1'b0;
-      prev_slot_q   <= '0;
-      median_q      <= '0;
-      median_wait_q <= 1'b0;
-      cur_valid_q   <= 1'b0;
-      cur_slot_q    <= '0;
+      desc_valid_q      <= 1'b0;
+      pending_q         <= 1'b0;
+      desc_k_q          <= '0;
+      desc_a_q          <= '0;
+      desc_b_q          <= '0;
+      setup_q           <= 1'b0;
+      start_q           <= 1'b0;
+      run_q             <= 1'b0;
+      ready_q           <= 1'b0;
+      prev_valid_q      <= 1'b0;
+      prev_slot_q       <= '0;
+      prev_field_page_q <= '0;
+      median_q          <= '0;
+      median_wait_q     <= 1'b0;
+      cur_valid_q       <= 1'b0;
+      cur_slot_q        <= '0;
+      cur_page_q        <= '0;
     end else begin
       desc_valid_q <= next_desc_valid_i;
       setup_q      <= 1'b0;
@@ -171,13 +175,16 @@ module frc_coarse
       end
 
       // previous final field and its median
+      // A field is read from the page it was written to, so a FIELD_BASE
+      // made active since then does not move it.
       if (!cfg_i.enable) begin
         prev_valid_q  <= 1'b0;
         median_wait_q <= 1'b0;
       end else if (success) begin
-        prev_valid_q  <= 1'b1;
-        prev_slot_q   <= final_slot_q;
-        median_wait_q <= 1'b1;
+        prev_valid_q      <= 1'b1;
+        prev_slot_q       <= final_slot_q;
+        prev_field_page_q <= final_page_q;
+        median_wait_q     <= 1'b1;
       end else if (median_wait_q && !median_busy) begin
         median_wait_q <= 1'b0;
         median_q      <= median;
@@ -189,6 +196,7 @@ module frc_coarse
       end else if (frame_start_i && ready_q) begin
         cur_valid_q <= 1'b1;
         cur_slot_q  <= final_slot_q;
+        cur_page_q  <= final_page_q;
       end
     end
   end
@@ -264,7 +272,7 @@ module frc_coarse
       pass1_page_q <= page_t'(cfg_i.field_base);
       final_page_q <= page_t'(cfg_i.field_base)
           + page_t'(prev_valid_q && prev_slot_q == 2'd1 ? 2 * FieldSlotPages : FieldSlotPages);
-      prev_page_q <= page_t'(cfg_i.field_base) + page_t'(prev_slot_q) * page_t'(FieldSlotPages);
+      prev_page_q <= prev_field_page_q;
       final_slot_q <= prev_valid_q && prev_slot_q == 2'd1 ? 2'd2 : 2'd1;
       has_prev_q <= prev_valid_q;
       global_q <= '0;
@@ -601,7 +609,8 @@ module frc_coarse
       .cur_slot_i  (cur_slot_q),
       .next_ready_i(ready_q),
       .next_slot_i (final_slot_q),
-      .field_page_i(page_t'(cfg_i.field_base)),
+      .cur_page_i  (cur_page_q),
+      .next_page_i (final_page_q),
       .words_i     ((RowWordBits + 1)'((cfg_i.width + 12'd127) >> 7)),
       .inval_i     (start_q),
       .inval_slot_i(final_slot_q),
@@ -628,7 +637,8 @@ module frc_coarse
       .cur_slot_i  (cur_slot_q),
       .next_ready_i(ready_q),
       .next_slot_i (final_slot_q),
-      .field_page_i(page_t'(cfg_i.field_base)),
+      .cur_page_i  (cur_page_q),
+      .next_page_i (final_page_q),
       .words_i     ((RowWordBits + 1)'((cfg_i.width + 12'd127) >> 7)),
       .inval_i     (start_q),
       .inval_slot_i(final_slot_q),

@@ -27,7 +27,8 @@ module frc_coarse_vport
     input frc_fslot_t                 cur_slot_i,
     input logic                       next_ready_i,
     input frc_fslot_t                 next_slot_i,
-    input logic       [PageBits+17:0] field_page_i,
+    input logic       [PageBits+17:0] cur_page_i,
+    input logic       [PageBits+17:0] next_page_i,
     input logic       [RowWordBits:0] words_i,
     input logic                       inval_i,
     input frc_fslot_t                 inval_slot_i,
@@ -48,7 +49,6 @@ module frc_coarse_vport
   localparam int unsigned Entries = 4;
   localparam int unsigned EntryBits = 2;
   localparam int unsigned Requests = 8;
-  localparam int unsigned SlotPages = FieldSlotPages;
 
   typedef logic [PageBits+17:0] page_t;
 
@@ -101,6 +101,7 @@ module frc_coarse_vport
   entry_t     [  Entries-1:0] entry_q;
   logic                       use_field;
   frc_fslot_t                 field_slot;
+  page_t                      field_page;
   logic                       hit;
   logic       [EntryBits-1:0] hit_entry;
   logic                       fetching_q;
@@ -109,9 +110,11 @@ module frc_coarse_vport
     if (head.next) begin
       use_field  = next_ready_i;
       field_slot = next_slot_i;
+      field_page = next_page_i;
     end else begin
       use_field  = cur_valid_i;
       field_slot = cur_slot_i;
+      field_page = cur_page_i;
     end
     hit       = 1'b0;
     hit_entry = '0;
@@ -136,14 +139,14 @@ module frc_coarse_vport
   logic                          err_q;
   frc_row_word_t                 beat_q;
   frc_fslot_t                    fetch_slot_q;
+  page_t                         fetch_page_q;
   frc_tile_row_t                 fetch_row_q;
   logic                          rsp_err;
   page_t                         slot_page;
 
   assign fetch_begin = head_valid && use_field && !hit && !fetching_q;
   assign rsp_err = rsp_i.resp == FRC_RESP_SLVERR || rsp_i.resp == FRC_RESP_DECERR;
-  assign slot_page   = field_page_i + page_t'(fetch_slot_q) * page_t'(SlotPages)
-      + page_t'(fetch_row_q[TileRowBits-1:2]);
+  assign slot_page = fetch_page_q + page_t'(fetch_row_q[TileRowBits-1:2]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -155,6 +158,7 @@ module frc_coarse_vport
       err_q        <= 1'b0;
       beat_q       <= '0;
       fetch_slot_q <= '0;
+      fetch_page_q <= '0;
       fetch_row_q  <= '0;
       rresp_err_o  <= 1'b0;
     end else begin
@@ -166,6 +170,7 @@ module frc_coarse_vport
         err_q                   <= 1'b0;
         beat_q                  <= '0;
         fetch_slot_q            <= field_slot;
+        fetch_page_q            <= field_page;
         fetch_row_q             <= head.row;
         entry_q[victim_q].valid <= 1'b0;
       end
