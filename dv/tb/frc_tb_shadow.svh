@@ -55,6 +55,12 @@ endtask
 // S(n), the lead from that trigger to the copy cycle is known. The lead
 // steps by one cycle with the phase, so a prediction takes the lead of the
 // recorded trigger whose phase was nearest.
+//
+// A trigger at a fixed number of groups before the end of that line gives
+// a lead that does not depend on H_TOTAL, so a run that changes the line
+// length keeps its leads.
+localparam int unsigned TriggerGroups = 128;
+
 longint unsigned trigger_cycles[int];
 real trigger_phases[int];
 longint copy_leads[int];
@@ -75,12 +81,12 @@ endfunction
 
 // Returns the core_cycles value of the predicted copy cycle of the next
 // frame start, or zero while no lead is known.
-task automatic trigger_frame_start(output longint unsigned predicted);
+task automatic trigger_frame_start(output longint unsigned predicted, input bit from_end = 1'b0);
   int  frame;
   int  nearest;
   real phase;
   update_copy_leads();
-  wait_panel_position(cfg_height - 1);
+  wait_panel_position(cfg_height - 1, from_end ? cfg_h_total / GroupPixels - TriggerGroups : 0);
   frame = int'(u_apb.desc_seq) + 1;
   phase = ($realtime - core_edge_time) / clk_core_ps;
   trigger_cycles[frame] = core_cycles;
@@ -558,8 +564,7 @@ task automatic follow_sync(int unsigned frame, int unsigned v_start, int unsigne
   configure_panel();
 endtask
 
-// A new line length is taken after the edge that starts line HEIGHT, and
-// the copy leads, which run one line, are learnt again.
+// A new line length is taken after the edge that starts line HEIGHT.
 task automatic follow_sync_line(int unsigned frame, int unsigned v_start, int unsigned v_end,
                                 int unsigned h_start, int unsigned h_end, int unsigned polarity,
                                 int unsigned h_total);
@@ -568,9 +573,6 @@ task automatic follow_sync_line(int unsigned frame, int unsigned v_start, int un
   wait_panel_position(cfg_height);
   cfg_h_total = h_total;
   u_panel.h_total = cfg_h_total / GroupPixels;
-  copy_leads.delete();
-  trigger_cycles.delete();
-  trigger_phases.delete();
 endtask
 
 task automatic test_shadow_random();
@@ -597,7 +599,7 @@ task automatic test_shadow_random();
   wait_out_frames(3);
 
   // Copy leads for the first predictions
-  while (copy_leads.size() < 4) trigger_frame_start(predicted);
+  while (copy_leads.size() < 4) trigger_frame_start(predicted, 1'b1);
 
   ctrl  = cfg_ctrl;
   aimed = 0;
@@ -638,8 +640,10 @@ task automatic test_shadow_random();
     end
 
     // At the copy cycle or next to it, a register or CTRL.HOLD
-    trigger_frame_start(predicted);
-    if (!sync_done && predicted != 0) begin
+    // A prediction from fewer than four leads can miss by a cycle, because
+    // the nearest phase is then far off.
+    trigger_frame_start(predicted, 1'b1);
+    if (!sync_done && copy_leads.size() >= 4) begin
       pause_poller();
       predicted = predicted + (aimed / 2 % 3 == 1) - (aimed / 2 % 3 == 2);
       if (aimed % 2 == 1) begin
