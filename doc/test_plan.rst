@@ -15,6 +15,11 @@ pipeline in ``dv/model``, which is written from the interface specification.
 After every top-level run the model's checkers compare the captured frames,
 the descriptors, the vector fields, every output pixel, buffer ownership and
 the status registers bit for bit. Every RTL assertion is on in every run.
+A monitor in the testbench (``frc_tb_drain_log``) logs every group that the
+drain sends co-sited or black to ``drain.log`` in the run folder.
+``check_pixels`` holds each such group to the co-sited pixels of A or to black,
+every other group to the model, and ``UNDERFLOW`` and ``HARD_UNDERFLOW`` to the
+number of logged groups.
 
 Each top-level case is a file in ``dv/tests/cases`` that names its picture,
 clip, seed, plusargs and checkers. All cases of one build share one

@@ -10,10 +10,15 @@ from interp import expected_output
 from runlog import Timeline, build_sessions, last_capture
 from schedule import signed_time
 from shadow import FOLLOWED_REGISTERS
-from video import BLACK_CHROMA, BLACK_LUMA, black_frame
+from video import BLACK_CHROMA, BLACK_LUMA, Frame, black_frame
 
 MISMATCH_REPORT = 5
 GROUP = 4
+COUNT_MARGIN = 100
+
+# how the drain sent a group
+COSITED = 1
+BLACK = 2
 
 
 def is_black(frame):
@@ -86,16 +91,19 @@ def check(run, options, tally):
     skipped = 0
 
     line_cycles = (run.registers["H_TOTAL"] // 4) * run.clk_out_ps / run.clk_core_ps
+    for cycle, underflow, hard, sent in run.drain.strays:
+        tally.fail(f"drain counter pulse at core cycle {cycle} that no word explains "
+                   f"(underflow {underflow}, hard underflow {hard}, word sent {sent})")
     compared = {"black": 0, "copy": 0, "interpolated": 0}
     underflow_groups = 0
     black_groups = 0
-    accounts = []
+    moved = 0
     verdicts = {}
-    for record, observed in run.outputs():
+    outputs = run.outputs()
+    for position, (record, observed) in enumerate(outputs):
         label = f"raster frame {record.index}"
         if not record.complete:
             tally.note(f"{label}: incomplete, not compared")
-            accounts.append(FrameAccount(record, None, groups=width // GROUP * height))
             continue
         cycle = int(record.first_de_ps // run.clk_core_ps)
         begin, end = drain_span(run, record, line_cycles)
@@ -122,7 +130,6 @@ def check(run, options, tally):
                                                             seq, descriptor):
             skipped += 1
             tally.note(f"{label}: a fill read had an error response, not compared")
-            accounts.append(FrameAccount(record, None, groups=width // GROUP * height))
             continue
         frames = []
         clip_indexes = []
@@ -153,48 +160,70 @@ def check(run, options, tally):
         kind = ("black" if not descriptor.has_a
                 else "copy" if descriptor.copy else f"interpolated k={descriptor.k}")
         compared[kind.split()[0]] += 1
-        account = FrameAccount(record, descriptor, observed, expected, frames[0])
-        accounts.append(account)
         verdicts[record.index] = (epoch, seq, False)
 
-        if expected == observed:
-            tally.passed += 1
-            verdicts[record.index] = (epoch, seq, True)
+        # Every group is judged by the way the drain sent it.
+        drain = shown_drain_frame(run, outputs, position)
+        if drain is None:
+            tally.fail(f"{label} {kind}: the drain began no frame since the raster frame "
+                       f"before")
+            continue
+        flags = drain_flags(run, drain)
+        if flags is None:
+            sent = (f"{drain.given_up_groups} groups given up" if drain.given_up
+                    else "no end" if drain.words is None else f"{drain.words} words")
+            tally.fail(f"{label} {kind}: drain frame {drain.index} was not sent whole "
+                       f"({sent}) or flags a word outside the frame")
+            continue
+        flagged_cosited = flags == COSITED
+        flagged_black = flags == BLACK
+        if not descriptor.has_a:
+            if tally.check(not flags.any(), f"{label} {kind}: drain frame {drain.index} "
+                                            f"flagged {int(flags.astype(bool).sum())} groups"):
+                if tally.check(expected == observed,
+                               f"{label} {kind}: {mismatch_report(observed, expected)}"):
+                    verdicts[record.index] = (epoch, seq, True)
             continue
 
-        # A copy or interpolated frame may show a group co-sited, and black
-        # only where the case allows a hard underflow. Each is counted below.
-        if descriptor.has_a:
-            good = group_matches(observed, expected)
-            cosited = group_matches(observed, frames[0])
-            black = group_matches(observed, black_frame(width, height))
-            allowed = good | cosited | (black if options.allow_black else False)
-            if np.all(allowed):
-                tally.passed += 1
-                verdicts[record.index] = (epoch, seq, True)
-                underflow_groups += int((~good & cosited).sum())
-                black_groups += int((~good & ~cosited & black).sum())
-                tally.note(f"{label}: {int((~good & cosited).sum())} groups co-sited, "
-                           f"{int((~good & ~cosited & black).sum())} black")
-                continue
-            tally.fail(f"{label} {kind}: {int((~allowed).sum())} groups match neither the "
-                       f"model nor the co-sited pixels of A"
-                       f"{' nor black' if options.allow_black else ''}: "
-                       f"{mismatch_report(observed, expected)}")
+        good = group_matches(observed, expected)
+        cosited = group_matches(observed, frames[0])
+        black = group_matches(observed, black_frame(width, height))
+        moved += int((good & ~group_matches(expected, frames[0])).sum())
+        wrong = (
+            ("sent co-sited and not the co-sited pixels of A", flagged_cosited & ~cosited, ""),
+            ("sent black and not black", flagged_black & ~black, ""),
+            ("sent unflagged and not the model's", ~flags.astype(bool) & ~good,
+             f": {mismatch_report(unflagged(observed, expected, flags), expected)}"),
+        )
+        faults = 0
+        for what, where, detail in wrong:
+            faults += int(where.sum())
+            tally.check(not where.any(), f"{label} {kind}: {int(where.sum())} groups {what}, "
+                                         f"first at {first_group(where)}{detail}")
+        if not options.allow_black:
+            faults += int(flagged_black.sum())
+            tally.check(not flagged_black.any(), f"{label} {kind}: {int(flagged_black.sum())} "
+                                                 f"groups sent black, which this case does not "
+                                                 f"allow")
+        if faults:
             continue
-        tally.fail(f"{label} {kind}: {mismatch_report(observed, expected)}")
+        verdicts[record.index] = (epoch, seq, True)
+        underflow_groups += int(flagged_cosited.sum())
+        black_groups += int(flagged_black.sum())
+        if flags.any():
+            tally.note(f"{label}: {int(flagged_cosited.sum())} groups co-sited, "
+                       f"{int(flagged_black.sum())} black (drain frame {drain.index})")
 
     tally.note(f"compared {compared['black']} black, {compared['copy']} copy and "
                f"{compared['interpolated']} interpolated frames")
-    tally.note(f"{underflow_groups} groups co-sited and {black_groups} black where the model "
-               f"differs")
+    tally.note(f"{underflow_groups} groups co-sited and {black_groups} black in the frames "
+               f"compared")
     if options.shift is not None:
         tally.check(shifted > 0, "no interpolated frame at k = 8 for the shift check")
     if options.skip_read_errors:
         tally.check(skipped > 0, "no frame met a fill read error")
-    tally.note(f"{sum(account.moved for account in accounts)} groups that differ from "
-               f"co-sited A match the model")
-    check_underflow_counts(run, tally, accounts)
+    tally.note(f"{moved} groups that differ from co-sited A match the model")
+    check_underflow_counts(run, tally, run.drain)
     check_replay(run, tally, verdicts)
 
     # The case must be one in which each named register changes the motion.
@@ -235,33 +264,49 @@ def read_error_in_frame(run, sessions, timeline, epoch, seq, descriptor):
 
 
 # ============================================================================
-# Underflow counters
+# Drained groups and underflow counters
 # ============================================================================
-class FrameAccount:
-    """Groups of one raster frame that can have been drained co-sited or
-    black. A group that differs from the model was drained that way for
-    certain. A group that equals the model and also the co-sited pixel (or
-    black) is ambiguous, so it raises only the upper bound. A frame that was
-    not compared may have drained every one of its groups."""
+def shown_drain_frame(run, outputs, position):
+    """The drain frame shown in a raster frame, the last one that began
+    before its first active beat and after that of the raster frame before.
+    A replay after an output reset begins well ahead of the beat."""
+    first = outputs[position][0].first_de_ps / run.clk_core_ps
+    earliest = outputs[position - 1][0].first_de_ps / run.clk_core_ps if position else -1
+    begun = [frame for frame in run.drain.frames if earliest < frame.cycle < first]
+    return begun[-1] if begun else None
 
-    def __init__(self, record, descriptor, observed=None, expected=None, frame_a=None,
-                 groups=0):
-        self.record = record
-        self.counts = {"UNDERFLOW": (0, groups), "HARD_UNDERFLOW": (0, groups)}
-        self.moved = 0
-        self.ambiguous = groups
-        if descriptor is None or not descriptor.has_a:
-            return
-        height, width = observed.luma.shape
-        good = group_matches(observed, expected)
-        cosited = group_matches(observed, frame_a)
-        black = group_matches(observed, black_frame(width, height))
-        self.moved = int((good & ~group_matches(expected, frame_a)).sum())
-        self.counts = {
-            "UNDERFLOW": (int((~good & cosited & ~black).sum()), int(cosited.sum())),
-            "HARD_UNDERFLOW": (int((~good & black & ~cosited).sum()), int(black.sum())),
-        }
-        self.ambiguous = int(((good & cosited) | (good & black) | (cosited & black)).sum())
+
+def drain_flags(run, frame):
+    """Per group, how the drain sent it, or None for a frame that was not
+    sent whole or a flag outside it."""
+    columns = run.width // GROUP
+    total = columns * run.height
+    flags = np.zeros(total, dtype=np.int8)
+    if frame.given_up:
+        if frame.given_up_groups != total:
+            return None
+        flags[:] = BLACK
+        return flags.reshape(run.height, columns)
+    if frame.words != total:
+        return None
+    for value, groups in ((COSITED, frame.cosited), (BLACK, frame.black)):
+        words = np.array(sorted(groups), dtype=np.int64)
+        if words.size and (words.min() < 0 or words.max() >= total):
+            return None
+        flags[words] = value
+    return flags.reshape(run.height, columns)
+
+
+def unflagged(observed, expected, flags):
+    """The observed frame with every flagged group taken from the model."""
+    keep = np.repeat(flags.astype(bool), GROUP, axis=1)
+    return Frame(np.where(keep, expected.luma, observed.luma),
+                 np.where(keep, expected.chroma, observed.chroma))
+
+
+def first_group(where):
+    rows, columns = np.nonzero(where)
+    return f"line {rows[0]} group {columns[0]}" if len(rows) else "-"
 
 
 def drain_span(run, record, line_cycles):
@@ -275,16 +320,31 @@ def drain_span(run, record, line_cycles):
     return first - line_cycles, last
 
 
-def check_underflow_counts(run, tally, accounts):
-    """A copy or interpolated frame counts every group drained co-sited in
-    UNDERFLOW and every group drained black in HARD_UNDERFLOW. The counters
-    are read in a vertical blanking, so every raster frame between their
-    last restart (a core reset or STAT_CLEAR) and the read is counted whole,
-    and the count must lie between the certain and the possible groups."""
+def flagged_groups(drain):
+    """(cycle, groups) of every counted group, by counter. A flagged word
+    that was withdrawn before the output took it was counted all the same."""
+    events = {"UNDERFLOW": [], "HARD_UNDERFLOW": []}
+    for cycle, underflow, hard in drain.withdrawn:
+        events["UNDERFLOW"].append((cycle, underflow))
+        events["HARD_UNDERFLOW"].append((cycle, hard))
+    for frame in drain.frames:
+        events["UNDERFLOW"] += [(cycle, 1) for cycle in frame.cosited.values()]
+        events["HARD_UNDERFLOW"] += [(cycle, 1) for cycle in frame.black.values()]
+        if frame.given_up:
+            events["HARD_UNDERFLOW"].append((frame.cycle, frame.given_up_groups))
+    return events
+
+
+def check_underflow_counts(run, tally, drain):
+    """UNDERFLOW must equal the groups that the drain sent co-sited and
+    HARD_UNDERFLOW those that it sent black or gave up, between the last
+    restart of the counters (a core reset or STAT_CLEAR) and their read. The
+    read and the restart must fall in a vertical blanking, away from every
+    flagged group."""
     line_cycles = (run.registers["H_TOTAL"] // 4) * run.clk_out_ps / run.clk_core_ps
-    margin = 100
     records = [record for record, _ in run.outputs()]
-    replays = len(run.output_resets())
+    frames = drain.frames
+    events = flagged_groups(drain)
     for name in ("UNDERFLOW", "HARD_UNDERFLOW"):
         entry = run.info.get(f"count_{name}")
         if not tally.check(entry is not None, f"{name} was not logged, so the drained groups "
@@ -304,44 +364,38 @@ def check_underflow_counts(run, tally, accounts):
 
         # The read and a STAT_CLEAR must fall between the drains of frames
         inside = [record.index for record in records
-                  if drain_span(run, record, line_cycles)[0] - margin < cycle
+                  if drain_span(run, record, line_cycles)[0] - COUNT_MARGIN < cycle
                   < drain_span(run, record, line_cycles)[1]]
         tally.check(not inside, f"{name} was read at core cycle {cycle}, while raster frame "
                                 f"{inside[:1]} could still drain")
         if cleared:
             inside = [record.index for record in records
-                      if drain_span(run, record, line_cycles)[0] - margin < restart
+                      if drain_span(run, record, line_cycles)[0] - COUNT_MARGIN < restart
                       < drain_span(run, record, line_cycles)[1]]
             tally.check(not inside, f"STAT_CLEAR at core cycle {restart} fell in the drain of "
                                     f"raster frame {inside[:1]}")
 
-        fewest = most = ambiguous = 0
-        counted = later = 0
-        for account in accounts:
-            begin, end = drain_span(run, account.record, line_cycles)
-            if begin <= restart or end >= cycle:
-                later += begin > cycle
-                continue
-            low, high = account.counts[name]
-            fewest += low
-            most += high
-            ambiguous += account.ambiguous
-            counted += 1
-        if replays:
-            # An output reset loses the words of the running frame that were
-            # still in the crossing, and the replay drains the frame again.
-            most += replays * (run.width // GROUP) * run.height
-        tally.check(counted > 0 or value == 0, f"{name} counted {value} groups, and no raster "
-                                               f"frame lies between its restart and its read")
-        tally.check(fewest <= value <= most,
-                    f"{name} counted {value} groups, the raster frames that it covers show "
-                    f"{fewest} to {most}")
-        tally.note(f"{name} {value} at core cycle {cycle} over {counted} raster frames from "
-                   f"core cycle {restart}, which show {fewest} for certain and {most} at most"
-                   f" ({ambiguous} ambiguous groups"
-                   f"{', one replayed frame per output reset' if replays else ''})")
+        # A given-up frame counts over many cycles, so it must lie on one side.
+        for frame in (frame for frame in frames if frame.given_up):
+            for edge in (restart, cycle):
+                tally.check(not frame.cycle <= edge <= frame.last_cycle,
+                            f"{name}: core cycle {edge} falls in the count of given-up drain "
+                            f"frame {frame.index}")
+
+        near = [at for at, groups in events[name]
+                if groups and (abs(at - cycle) < COUNT_MARGIN
+                               or (restart and abs(at - restart) < COUNT_MARGIN))]
+        tally.check(not near, f"{name}: a group was flagged at core cycle {near[:1]}, within "
+                              f"{COUNT_MARGIN} cycles of the read or the restart")
+        counted = sum(groups for at, groups in events[name] if restart < at < cycle)
+        frames_counted = len({frame.index for frame in frames if restart < frame.cycle < cycle})
+        tally.check(value == counted, f"{name} counted {value} groups, the drain flagged "
+                                      f"{counted} between core cycles {restart} and {cycle}")
+        tally.note(f"{name} {value} at core cycle {cycle}, {counted} groups flagged in "
+                   f"{frames_counted} drain frames from core cycle {restart}")
+        later = sum(groups for at, groups in events[name] if at > cycle)
         if later:
-            tally.note(f"{later} raster frames after the read are not counted")
+            tally.note(f"{later} groups flagged after the read are not counted")
 
 
 # ============================================================================

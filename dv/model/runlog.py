@@ -91,6 +91,32 @@ class OutputRecord:
 
 
 @dataclass
+class DrainFrame:
+    """One frame as the drain sent it. Flagged groups are keyed by their
+    word number in raster order and hold the core cycle of the send. words
+    stays None when the log ends before the frame does."""
+    index: int
+    cycle: int
+    given_up: bool = False
+    words: int = None
+    cosited: dict = field(default_factory=dict)
+    black: dict = field(default_factory=dict)
+    given_up_groups: int = 0
+    last_cycle: int = 0
+
+
+@dataclass
+class DrainLog:
+    """drain.log: the frames, the drain resets, the flagged words that were
+    withdrawn before they were accepted as (cycle, underflow, hard), and
+    counter pulses that no word explains as (cycle, underflow, hard, word)."""
+    frames: list = field(default_factory=list)
+    resets: list = field(default_factory=list)
+    withdrawn: list = field(default_factory=list)
+    strays: list = field(default_factory=list)
+
+
+@dataclass
 class Session:
     """Every burst capture wrote into one buffer for one source frame."""
     buffer: int
@@ -146,6 +172,7 @@ class Run:
         self._writes = None
         self._reads = None
         self._resets = []
+        self._drain = None
 
     def path(self, name):
         return os.path.join(self.directory, name)
@@ -340,6 +367,63 @@ class Run:
             raise RunError(f"out_frames.yuv holds {len(frames)} frames and "
                            f"out_frames.log lists {len(records)}")
         return list(zip(records, frames))
+
+
+    # drained groups
+    @property
+    def drain(self):
+        if self._drain is None:
+            self._drain = self._read_drain()
+        return self._drain
+
+    def _read_drain(self):
+        log = DrainLog()
+        frames = log.frames
+        current = None
+        sizes = {"F": 2, "C": 3, "B": 3, "E": 4, "G": 4, "W": 3, "X": 1, "U": 4}
+        for number, words in _lines(self.path("drain.log")):
+            kind = words[0]
+            try:
+                values = [int(word) for word in words[1:]]
+            except ValueError:
+                raise RunError(f"drain.log line {number} cannot be parsed") from None
+            if sizes.get(kind) != len(values):
+                raise RunError(f"drain.log line {number} cannot be parsed")
+            if kind in "FG":
+                frame = DrainFrame(values[0], values[1], given_up=kind == "G",
+                                   last_cycle=values[1])
+                if frames and frame.index != frames[-1].index + 1:
+                    raise RunError(f"drain.log line {number}: frame {frame.index} follows "
+                                   f"frame {frames[-1].index}")
+                if kind == "G":
+                    frame.last_cycle = values[2]
+                    frame.given_up_groups = values[3]
+                    current = None
+                else:
+                    current = frame
+                frames.append(frame)
+            elif kind in "CBE":
+                if current is None or values[0] != current.index:
+                    raise RunError(f"drain.log line {number} names frame {values[0]}, which "
+                                   f"is not being sent")
+                if kind == "E":
+                    current.words = values[1]
+                    if (values[2], values[3]) != (len(current.cosited), len(current.black)):
+                        raise RunError(f"drain.log line {number}: its counts do not match "
+                                       f"the groups listed")
+                    current = None
+                else:
+                    flagged = current.cosited if kind == "C" else current.black
+                    flagged[values[1]] = values[2]
+                    current.last_cycle = values[2]
+            elif kind == "X":
+                log.resets.append(values[0])
+                current = None
+            elif kind == "W":
+                log.withdrawn.append(tuple(values))
+            else:
+                log.strays.append(tuple(values))
+        return log
 
 
 # ============================================================================

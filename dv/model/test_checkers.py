@@ -15,7 +15,8 @@ import numpy as np
 
 from checklib import Tally
 from make_clip import film_clip, flat_clip, noise_clip, pan_clip
-from pipeline import Pipeline, PipelineConfig, array_registers, run_pipeline, write_run
+from pipeline import Pipeline, PipelineConfig, array_registers, run_pipeline
+from pipeline import write_run as write_model_run
 from runlog import Run
 from schedule import quantize, wrap_time
 from video import read_clip, write_clip
@@ -42,6 +43,52 @@ def baseline(directory, clip, timing=None, **registers):
     if result.trace_errors:
         raise AssertionError(f"model run broke an ownership rule: {result.trace_errors[0]}")
     write_run(directory, result)
+
+
+def write_run(directory, result):
+    """A model run with the drain log that the testbench monitor writes. The
+    model sends every group interpolated, so no group is flagged, and each
+    frame begins one line before its first active beat."""
+    write_model_run(directory, result)
+    run = Run(directory)
+    line = (run.registers["H_TOTAL"] // 4) * run.clk_out_ps / run.clk_core_ps
+    groups = run.width // 4 * run.height
+    events = [(cycle, f"X {cycle}\n") for cycle in run.resets]
+    for index, (record, _) in enumerate(run.outputs()):
+        cycle = int(record.first_de_ps / run.clk_core_ps - line)
+        events.append((cycle, f"F {index} {cycle}\nE {index} {groups} 0 0\n"))
+    with open(os.path.join(directory, "drain.log"), "w") as handle:
+        handle.writelines(text for _, text in sorted(events))
+
+
+def flag_groups(directory, frame, kind, words):
+    """Adds flags of one kind (C or B) on words of a drain frame."""
+    def change(lines):
+        changed = []
+        for line in lines:
+            fields = line.split()
+            if fields[:2] == ["F", str(frame)]:
+                cycle = int(fields[2])
+                changed.append(line)
+                changed += [f"{kind} {frame} {word} {cycle + word}\n" for word in words]
+                continue
+            if fields[:2] == ["E", str(frame)]:
+                cosited, black = int(fields[3]), int(fields[4])
+                cosited += len(words) if kind == "C" else 0
+                black += len(words) if kind == "B" else 0
+                line = f"E {frame} {fields[2]} {cosited} {black}\n"
+            changed.append(line)
+        return changed
+    edit_lines(os.path.join(directory, "drain.log"), change)
+
+
+def set_count(directory, name, value):
+    def change(lines):
+        words = next(line for line in lines if line.startswith(f"count_{name} "))
+        cycle = words.split()[1]
+        return [line for line in lines if not line.startswith(f"count_{name} ")] + \
+            [f"count_{name} {cycle} {value}\n"]
+    edit_lines(os.path.join(directory, "run_info.txt"), change)
 
 
 def run_checker(name, directory, *options):
@@ -208,12 +255,14 @@ def test_faults(work):
     write_clip(path, frames)
     expect(run_dir, "check_pixels", False, "one wrong luma sample")
 
-    # pixels: one group of co-sited A pixels, accepted only when it is counted
+    # pixels: one group of co-sited A pixels, accepted only when it is flagged
+    # and counted. Group 10 of line 9 is word 42 of the 32 groups per line.
     run_dir = fresh(clean, os.path.join(work, "underflow"))
     path = os.path.join(run_dir, "out_frames.yuv")
     frames = read_clip(path, 128, 32)
     clip = read_clip(os.path.join(run_dir, "clip.yuv"), 128, 32)
     a_frame = clip[record.descriptor.frame_a % len(clip)]
+    word = 9 * 32 + 10
     frames[index].luma[9, 40:44] = a_frame.luma[9, 40:44]
     frames[index].chroma[9, 40:44] = a_frame.chroma[9, 40:44]
     write_clip(path, frames)
@@ -221,26 +270,43 @@ def test_faults(work):
                                       read_clip(os.path.join(clean, "out_frames.yuv"),
                                                 128, 32)[index].luma[9, 40:44]),
                    "co-sited group equals the interpolated one"):
-        expect(run_dir, "check_pixels", False, "a co-sited group that was not counted")
+        expect(run_dir, "check_pixels", False, "a co-sited group that was not flagged")
+        set_count(run_dir, "UNDERFLOW", 1)
+        expect(run_dir, "check_pixels", False, "a co-sited group counted but not flagged")
+        flag_groups(run_dir, index, "C", [word])
+        expect(run_dir, "check_pixels", True, "a co-sited group flagged and counted once")
+        set_count(run_dir, "UNDERFLOW", 2)
+        expect(run_dir, "check_pixels", False, "UNDERFLOW one above the flagged groups")
+        set_count(run_dir, "UNDERFLOW", 0)
+        expect(run_dir, "check_pixels", False, "UNDERFLOW one below the flagged groups")
+        set_count(run_dir, "UNDERFLOW", 1)
+        set_count(run_dir, "HARD_UNDERFLOW", 1)
+        expect(run_dir, "check_pixels", False, "HARD_UNDERFLOW one above the flagged groups")
+        set_count(run_dir, "HARD_UNDERFLOW", 0)
 
-        def counted(name, value):
-            def change(lines):
-                words = next(line for line in lines if line.startswith(f"count_{name} "))
-                cycle = words.split()[1]
-                return [line for line in lines if not line.startswith(f"count_{name} ")] + \
-                    [f"count_{name} {cycle} {value}\n"]
-            return change
-        info = os.path.join(run_dir, "run_info.txt")
-        edit_lines(info, counted("UNDERFLOW", 1))
-        expect(run_dir, "check_pixels", True, "a co-sited group counted once")
-        edit_lines(info, counted("UNDERFLOW", 10 ** 6))
-        expect(run_dir, "check_pixels", False, "more co-sited groups counted than the raster "
-                                               "showed")
-        edit_lines(info, counted("UNDERFLOW", 1))
-        edit_lines(info, counted("HARD_UNDERFLOW", 1))
-        expect(run_dir, "check_pixels", False, "a black group counted that the raster "
-                                               "did not show")
-        edit_lines(info, counted("HARD_UNDERFLOW", 0))
+        # a flag on a group that equals the model and not co-sited A
+        run_dir = fresh(os.path.join(work, "underflow"), os.path.join(work, "underflow_moved"))
+        model = read_clip(os.path.join(clean, "out_frames.yuv"), 128, 32)[index]
+        moved = next(n for n in range(32 * 32) if not np.array_equal(
+            model.luma[n // 32, 4 * (n % 32):4 * (n % 32) + 4],
+            a_frame.luma[n // 32, 4 * (n % 32):4 * (n % 32) + 4]) and n != word)
+        flag_groups(run_dir, index, "C", [moved])
+        set_count(run_dir, "UNDERFLOW", 2)
+        expect(run_dir, "check_pixels", False, "a flagged group that equals the model and "
+                                               "not co-sited A")
+
+        # the monitor log must be there and whole
+        run_dir = fresh(os.path.join(work, "underflow"), os.path.join(work, "underflow_nolog"))
+        os.remove(os.path.join(run_dir, "drain.log"))
+        expect(run_dir, "check_pixels", False, "a run without drain.log")
+        run_dir = fresh(os.path.join(work, "underflow"), os.path.join(work, "underflow_cut"))
+        edit_lines(os.path.join(run_dir, "drain.log"),
+                   lambda lines: [line for line in lines if not line.startswith("E ")])
+        expect(run_dir, "check_pixels", False, "a drain log without frame ends")
+        run_dir = fresh(os.path.join(work, "underflow"), os.path.join(work, "underflow_stray"))
+        edit_lines(os.path.join(run_dir, "drain.log"),
+                   lambda lines: lines + ["U 100 1 0 0\n"])
+        expect(run_dir, "check_pixels", False, "a counter pulse that no word explains")
 
         # the counters must be logged, and read outside every frame's drain
         run_dir = fresh(os.path.join(work, "underflow"), os.path.join(work, "underflow_lost"))
@@ -256,19 +322,49 @@ def test_faults(work):
         edit_lines(os.path.join(run_dir, "run_info.txt"), move)
         expect(run_dir, "check_pixels", False, "counters read in the middle of a frame")
 
-    # pixels: a black group, accepted only with --allow-black and when counted
+    # pixels: a black group, accepted only with --allow-black and when flagged
+    # and counted
     run_dir = fresh(clean, os.path.join(work, "black"))
     path = os.path.join(run_dir, "out_frames.yuv")
     frames = read_clip(path, 128, 32)
     frames[index].luma[9, 40:44] = 64
     frames[index].chroma[9, 40:44] = 512
     write_clip(path, frames)
-    edit_lines(os.path.join(run_dir, "run_info.txt"),
-               lambda lines: [line.rsplit(" ", 1)[0] + " 1\n"
-                              if line.startswith("count_HARD_UNDERFLOW ") else line
-                              for line in lines])
-    expect(run_dir, "check_pixels", False, "a counted black group without --allow-black")
-    expect(run_dir, "check_pixels", True, "a counted black group with --allow-black",
+    set_count(run_dir, "HARD_UNDERFLOW", 1)
+    expect(run_dir, "check_pixels", False, "a counted black group that was not flagged",
+           "--allow-black")
+    flag_groups(run_dir, index, "B", [9 * 32 + 10])
+    expect(run_dir, "check_pixels", False, "a flagged black group without --allow-black")
+    expect(run_dir, "check_pixels", True, "a flagged black group with --allow-black",
+           "--allow-black")
+    set_count(run_dir, "HARD_UNDERFLOW", 0)
+    expect(run_dir, "check_pixels", False, "HARD_UNDERFLOW one below the flagged groups",
+           "--allow-black")
+
+    # pixels: a frame given up shows black and counts every group
+    run_dir = fresh(clean, os.path.join(work, "given_up"))
+    path = os.path.join(run_dir, "out_frames.yuv")
+    frames = read_clip(path, 128, 32)
+    frames[index].luma[:] = 64
+    frames[index].chroma[:] = 512
+    write_clip(path, frames)
+    def give_up(lines):
+        changed = []
+        for line in lines:
+            fields = line.split()
+            if fields[:2] == ["F", str(index)]:
+                cycle = int(fields[2])
+                line = f"G {index} {cycle} {cycle + 146} 1024\n"
+            elif fields[:2] == ["E", str(index)]:
+                continue
+            changed.append(line)
+        return changed
+    edit_lines(os.path.join(run_dir, "drain.log"), give_up)
+    set_count(run_dir, "HARD_UNDERFLOW", 1024)
+    expect(run_dir, "check_pixels", True, "a frame given up with --allow-black",
+           "--allow-black")
+    set_count(run_dir, "HARD_UNDERFLOW", 1023)
+    expect(run_dir, "check_pixels", False, "a frame given up and one group short",
            "--allow-black")
 
     # ownership: a write into buffer A while the frame is in flight

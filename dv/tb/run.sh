@@ -83,7 +83,8 @@ build_locked() {
       return 1
     fi
     defines+=(-F "$list")
-    files+=("$root/dv/tb/frc_tb_cover.sv" "$root/dv/tb/frc_tb_trace.sv")
+    files+=("$root/dv/tb/frc_tb_cover.sv" "$root/dv/tb/frc_tb_trace.sv"
+      "$root/dv/tb/frc_tb_drain_log.sv")
     while read -r entry; do
       entry=$(trim "${entry%%#*}")
       case "$entry" in

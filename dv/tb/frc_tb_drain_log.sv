@@ -1,0 +1,180 @@
+// ============================================================================
+// frc_tb_drain_log.sv : drained groups sent co-sited or black
+// ============================================================================
+
+`define DRAIN_LOG_DRAIN frc_tb.u_dut.u_interp.u_drain
+
+module frc_tb_drain_log
+  import frc_pkg::*;
+(
+    input logic clk_i
+);
+
+  int     fd;
+  string  out_dir;
+  int     frame;
+  longint words;
+  longint frame_groups;
+  longint cosited;
+  longint black;
+  bit     open;
+  bit     in_reset;
+
+  // frame given up
+  bit     giving_up;
+  longint given_up;
+  longint give_first;
+  longint give_last;
+
+  initial begin
+    frame     = -1;
+    open      = 1'b0;
+    giving_up = 1'b0;
+    in_reset  = 1'b1;
+    if (!$value$plusargs("OUTDIR=%s", out_dir)) begin
+      out_dir = ".";
+    end
+    fd = $fopen({out_dir, "/drain.log"}, "w");
+    if (fd == 0) begin
+      $fatal(1, "drain log: cannot write %s/drain.log", out_dir);
+    end
+    $fdisplay(fd, "# F frame cycle                first word sent");
+    $fdisplay(fd, "# C frame word cycle           word sent co-sited (UNDERFLOW)");
+    $fdisplay(fd, "# B frame word cycle           word sent black (HARD_UNDERFLOW)");
+    $fdisplay(fd, "# E frame words cosited black  frame left, words sent and flagged");
+    $fdisplay(fd, "# G frame first last groups    frame given up, groups counted black");
+    $fdisplay(fd, "# W cycle underflow hard       flagged word withdrawn unaccepted");
+    $fdisplay(fd, "# X cycle                      drain reset");
+    $fdisplay(fd, "# U cycle underflow hard word  counter pulse that no word explains");
+    $fdisplay(fd, "# words are numbered in raster order from 0, cycles are core cycles");
+  end
+
+  // ==========================================================================
+  // Frame records
+  // ==========================================================================
+  function automatic void close_frame();
+    if (open) begin
+      $fdisplay(fd, "E %0d %0d %0d %0d", frame, words, cosited, black);
+      $fflush(fd);
+      open = 1'b0;
+    end
+    if (giving_up) begin
+      $fdisplay(fd, "G %0d %0d %0d %0d", frame, give_first, give_last, given_up);
+      giving_up = 1'b0;
+    end
+  endfunction
+
+  function automatic void open_frame(longint cycle);
+    close_frame();
+    frame++;
+    words        = 0;
+    cosited      = 0;
+    black        = 0;
+    frame_groups = longint'(`DRAIN_LOG_DRAIN.line_groups_i) * longint'(`DRAIN_LOG_DRAIN.height_i);
+    open         = 1'b1;
+    $fdisplay(fd, "F %0d %0d", frame, cycle);
+  endfunction
+
+  // ==========================================================================
+  // Sampling
+  // ==========================================================================
+  // The drain raises its counter outputs in the cycle in which it takes a
+  // group, one cycle before the word appears on out_o, so a pulse is matched
+  // to the next word presented and logged when that word is accepted. A
+  // pulse that no new word follows is a frame given up, or else is logged as
+  // unexplained.
+  bit          valid_q;
+  bit          sent_q;
+  bit          underflow_q;
+  int unsigned hard_q;
+  bit          word_underflow;
+  int unsigned word_hard;
+
+  always @(posedge clk_i) begin
+    longint cycle;
+    bit     valid;
+    bit     sent;
+    bit     presented;
+    cycle     = longint'(frc_tb.core_cycles);
+    valid     = `DRAIN_LOG_DRAIN.out_valid_o;
+    sent      = valid && `DRAIN_LOG_DRAIN.out_ready_i;
+    presented = valid && (!valid_q || sent_q);
+
+    if (!`DRAIN_LOG_DRAIN.rst_ni) begin
+      if (!in_reset) begin
+        close_frame();
+        $fdisplay(fd, "X %0d", cycle);
+        $fflush(fd);
+      end
+      in_reset       = 1'b1;
+      valid_q        = 1'b0;
+      sent_q         = 1'b0;
+      underflow_q    = 1'b0;
+      hard_q         = 0;
+      word_underflow = 1'b0;
+      word_hard      = 0;
+    end else begin
+      in_reset = 1'b0;
+
+      // pulses of the cycle before
+      if (presented) begin
+        word_underflow = underflow_q;
+        word_hard      = hard_q;
+      end else if (hard_q != 0 && !underflow_q) begin
+        if (!giving_up) begin
+          close_frame();
+          frame++;
+          giving_up = 1'b1;
+          given_up = 0;
+          give_first = cycle - 1;
+          frame_groups = longint'(`DRAIN_LOG_DRAIN.line_groups_i) *
+              longint'(`DRAIN_LOG_DRAIN.height_i);
+        end
+        given_up += longint'(hard_q);
+        give_last = cycle - 1;
+        if (given_up >= frame_groups) begin
+          close_frame();
+        end
+      end else if (underflow_q || hard_q != 0) begin
+        $fdisplay(fd, "U %0d %0d %0d %0d", cycle - 1, underflow_q, hard_q, 0);
+      end
+
+      // word withdrawn before it was accepted
+      if (valid_q && !sent_q && !valid && (word_underflow || word_hard != 0)) begin
+        $fdisplay(fd, "W %0d %0d %0d", cycle - 1, word_underflow, word_hard);
+        word_underflow = 1'b0;
+        word_hard      = 0;
+      end
+
+      // word accepted
+      if (sent && `DRAIN_LOG_DRAIN.out_o.first) begin
+        open_frame(cycle);
+      end
+      if (sent && open && !(word_underflow && word_hard != 0) && word_hard <= 1) begin
+        if (word_underflow) begin
+          $fdisplay(fd, "C %0d %0d %0d", frame, words, cycle);
+          cosited++;
+        end else if (word_hard == 1) begin
+          $fdisplay(fd, "B %0d %0d %0d", frame, words, cycle);
+          black++;
+        end
+        words++;
+        if (words == frame_groups) begin
+          close_frame();
+        end
+      end else if (sent && (word_underflow || word_hard != 0)) begin
+        $fdisplay(fd, "U %0d %0d %0d %0d", cycle, word_underflow, word_hard, 1);
+      end
+      if (sent) begin
+        word_underflow = 1'b0;
+        word_hard      = 0;
+      end
+
+      valid_q     = valid;
+      sent_q      = sent;
+      underflow_q = `DRAIN_LOG_DRAIN.underflow_o;
+      hard_q      = int'(`DRAIN_LOG_DRAIN.hard_underflow_o);
+    end
+  end
+
+endmodule
