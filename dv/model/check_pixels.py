@@ -15,6 +15,9 @@ from video import BLACK_CHROMA, BLACK_LUMA, Frame, black_frame
 MISMATCH_REPORT = 5
 GROUP = 4
 COUNT_MARGIN = 100
+# A counter shows an event within a few core cycles of the push that it
+# counts, so a flag this close to the read or the restart is ambiguous.
+EVENT_MARGIN = 8
 
 # how the drain sent a group
 COSITED = 1
@@ -382,10 +385,10 @@ def check_underflow_counts(run, tally, drain):
                             f"frame {frame.index}")
 
         near = [at for at, groups in events[name]
-                if groups and (abs(at - cycle) < COUNT_MARGIN
-                               or (restart and abs(at - restart) < COUNT_MARGIN))]
+                if groups and (abs(at - cycle) < EVENT_MARGIN
+                               or (restart and abs(at - restart) < EVENT_MARGIN))]
         tally.check(not near, f"{name}: a group was flagged at core cycle {near[:1]}, within "
-                              f"{COUNT_MARGIN} cycles of the read or the restart")
+                              f"{EVENT_MARGIN} cycles of the read or the restart")
         counted = sum(groups for at, groups in events[name] if restart < at < cycle)
         frames_counted = len({frame.index for frame in frames if restart < frame.cycle < cycle})
         tally.check(value == counted, f"{name} counted {value} groups, the drain flagged "

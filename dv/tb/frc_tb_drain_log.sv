@@ -39,8 +39,8 @@ module frc_tb_drain_log
       $fatal(1, "drain log: cannot write %s/drain.log", out_dir);
     end
     $fdisplay(fd, "# F frame cycle                first word sent");
-    $fdisplay(fd, "# C frame word cycle           word sent co-sited (UNDERFLOW)");
-    $fdisplay(fd, "# B frame word cycle           word sent black (HARD_UNDERFLOW)");
+    $fdisplay(fd, "# C frame word cycle           word sent co-sited (UNDERFLOW), cycle counted");
+    $fdisplay(fd, "# B frame word cycle           word sent black (HARD_UNDERFLOW), cycle counted");
     $fdisplay(fd, "# E frame words cosited black  frame left, words sent and flagged");
     $fdisplay(fd, "# G frame first last groups    frame given up, groups counted black");
     $fdisplay(fd, "# X cycle                      drain reset");
@@ -84,6 +84,7 @@ module frc_tb_drain_log
   // frame given up, and any other pulse without a push is unexplained.
   bit          flag_underflow[$];
   int unsigned flag_hard[$];
+  longint      flag_cycle[$];
 
   always @(posedge clk_i) begin
     longint      cycle;
@@ -93,6 +94,7 @@ module frc_tb_drain_log
     int unsigned hard;
     bit          word_underflow;
     int unsigned word_hard;
+    longint      word_cycle;
     cycle     = longint'(frc_tb.core_cycles);
     sent      = `DRAIN_LOG_DRAIN.out_valid_o && `DRAIN_LOG_DRAIN.out_ready_i;
     push      = `DRAIN_LOG_DRAIN.u_out.in_valid_i && `DRAIN_LOG_DRAIN.u_out.in_ready_o;
@@ -108,6 +110,7 @@ module frc_tb_drain_log
       in_reset = 1'b1;
       flag_underflow.delete();
       flag_hard.delete();
+      flag_cycle.delete();
     end else begin
       in_reset = 1'b0;
 
@@ -117,19 +120,21 @@ module frc_tb_drain_log
           $fdisplay(fd, "U %0d 0 0 1", cycle);
           word_underflow = 1'b0;
           word_hard      = 0;
+          word_cycle     = cycle;
         end else begin
           word_underflow = flag_underflow.pop_front();
           word_hard      = flag_hard.pop_front();
+          word_cycle     = flag_cycle.pop_front();
         end
         if (`DRAIN_LOG_DRAIN.out_o.first) begin
           open_frame(cycle);
         end
         if (open && !(word_underflow && word_hard != 0) && word_hard <= 1) begin
           if (word_underflow) begin
-            $fdisplay(fd, "C %0d %0d %0d", frame, words, cycle);
+            $fdisplay(fd, "C %0d %0d %0d", frame, words, word_cycle);
             cosited++;
           end else if (word_hard == 1) begin
-            $fdisplay(fd, "B %0d %0d %0d", frame, words, cycle);
+            $fdisplay(fd, "B %0d %0d %0d", frame, words, word_cycle);
             black++;
           end
           words++;
@@ -145,6 +150,7 @@ module frc_tb_drain_log
       if (push) begin
         flag_underflow.push_back(underflow);
         flag_hard.push_back(hard);
+        flag_cycle.push_back(cycle);
       end else if (hard != 0 && !underflow) begin
         if (!giving_up) begin
           close_frame();
