@@ -108,6 +108,11 @@ writes `trace.log`, one line per output frame with the refinement's busy and
 wait cycles, the touch walker's lead against the fill latency, misses,
 fills, evictions and refetches per requester, the motion path's first events
 and the black groups of the frame start.
+Every top-level run also writes `drain.log` (`dv/tb/frc_tb_drain_log.sv`),
+which names each group that the drain sent co-sited or black, and
+`check_pixels` holds those groups to the co-sited pixel or black, every other
+group to the model, and `UNDERFLOW` and `HARD_UNDERFLOW` to the flagged
+groups exactly.
 
 ## Repository
 
@@ -251,11 +256,11 @@ target and every weakness found so far.
 
 | Issue | Reason or state |
 |---|---|
-| Interpolator throughput at the top level | Missed. In the full-range pan (128, 64) at 3840x128 with 250-cycle memory at the start-time blanking (`top_throughput`, run with `dv/tb/run.sh top_throughput +TRACE=1`) the interpolator reaches 1.755, 2.152 and 1.792 pixels per clock over active lines of the three measured frames (1.901 over the three) against 3.2, with 8.02 GB/s of memory traffic scaled to 3840x2160 at 120 Hz against 7.3 and 1,553 hard underflows. The trace monitor (`dv/tb/frc_tb_trace.sv`, `+TRACE=1`) gives per frame where the time goes. (1) Every full-range frame starts late. The next-frame walk gets only 84 to 471 of its tiles in before the frame start (5,900 to 9,400 park decisions), the read data channel is fully busy for the first 8,000 cycles, 826 to 940 touches miss, the refinement issues its first pixel at 1,900 to 2,200 cycles against about 400 with a warm cache, and the first motion group comes at 14,600 to 16,800 cycles against the start time of 10,300. (2) Fills take 535 to 552 cycles at the median (650 at the 90th percentile) under the pan's load, while the touch walker leads the window fill by 311 to 352 cycles at the median, so the refinement waits 17,500 to 30,300 cycles per frame on touched tiles. (3) It waits another 16,000 to 22,000 cycles per frame on take answers with the line present (30,000 to 37,000 in warm frames with almost no misses), because a window bank is filled only after the search two steps back has released it. (4) The median-to-interpolator lead falls to zero lines in every frame, so the interpolator is held by the motion path, not by its own cache misses (9 to 31 window misses per frame). The allocator's touch order was not a cause in this run (no touch took an unread line while a line after its rank was free). Of the fixes that follow from the trace, a limit of 8 prefetch fills while a window or tile fill is outstanding was tried on `top_throughput_short` (`dv/tb/run.sh top_throughput_short +TRACE=1`) and left out. In the measured frame it lowered the median fill latency from 538 to 486 cycles, but the prefetches it held back came back as touch misses (904 to 1,245), and the frame reached 1.880 pixels per clock against 1.917, with 503 groups black against 520. WALK_SENTENCE A touch distance of about 16 steps with 128 pin credits, a third window bank per side, and a limit on the cache's reads in flight as a whole were not tried. `top_throughput_short` in `make test` gave 1.917 pixels per clock in this release's `.ci/run`, with 520 black groups, and is listed with `top_throughput`. `top_throughput_long` at 3840x256 was not run. |
+| Interpolator throughput at the top level | Missed. In the full-range pan (128, 64) at 3840x128 with 250-cycle memory at the start-time blanking (`top_throughput`, run with `dv/tb/run.sh top_throughput +TRACE=1`) the interpolator reaches 1.755, 2.152 and 1.792 pixels per clock over active lines of the three measured frames (1.901 over the three) against 3.2, with 8.02 GB/s of memory traffic scaled to 3840x2160 at 120 Hz against 7.3 and 1,553 hard underflows. The trace monitor (`dv/tb/frc_tb_trace.sv`, `+TRACE=1`) gives per frame where the time goes. (1) Every full-range frame starts late. The next-frame walk gets only 84 to 471 of its tiles in before the frame start (5,900 to 9,400 park decisions), the read data channel is fully busy for the first 8,000 cycles, 826 to 940 touches miss, the refinement issues its first pixel at 1,900 to 2,200 cycles against about 400 with a warm cache, and the first motion group comes at 14,600 to 16,800 cycles against the start time of 10,300. (2) Fills take 535 to 552 cycles at the median (650 at the 90th percentile) under the pan's load, while the touch walker leads the window fill by 311 to 352 cycles at the median, so the refinement waits 17,500 to 30,300 cycles per frame on touched tiles. (3) It waits another 16,000 to 22,000 cycles per frame on take answers with the line present (30,000 to 37,000 in warm frames with almost no misses), because a window bank is filled only after the search two steps back has released it. (4) The median-to-interpolator lead falls to zero lines in every frame, so the interpolator is held by the motion path, not by its own cache misses (9 to 31 window misses per frame). The allocator's touch order was not a cause in this run (no touch took an unread line while a line after its rank was free). Of the fixes that follow from the trace, a limit of 8 prefetch fills while a window or tile fill is outstanding was tried on `top_throughput_short` (`dv/tb/run.sh top_throughput_short +TRACE=1`) and left out. In the measured frame it lowered the median fill latency from 538 to 486 cycles, but the prefetches it held back came back as touch misses (904 to 1,245), and the frame reached 1.880 pixels per clock against 1.917, with 503 groups black against 520. A next-frame walk that also opens once a tile port presents a touch ranked for the last block row was measured on the same case with the estimator-late changes in place and left out, because it gained little: 2.002 pixels per clock against 1.965, with 328 groups black in both. A touch distance of about 16 steps with 128 pin credits, a third window bank per side, and a limit on the cache's reads in flight as a whole were not tried. `top_throughput_short` in `make test` gave 1.917 pixels per clock in this release's `.ci/run`, with 520 black groups, and is listed with `top_throughput`. `top_throughput_long` at 3840x256 was not run. |
 | Estimator-late frames | `top_motion_late` and `top_late_reset_out` match the model with no co-sited or black group. Their slow windows (`DRAM_COARSE_SLOW`) delay only the estimator's own reads, because the start time of the specification counts the refinement's field-row reads among the stalls in L, and a 15,000-cycle stall on them is outside what the specification guarantees. The estimator's own reads leave one read of the coarse limit to the coarse-vector ports, which raised the shared estimation time of `unit_coarse` (perf4k_shared) from 2.43 M to 2.75 M cycles at 3840x2160, and requests left from an ended frame are answered with the zero vector without a row read. The rescue reader may start the first band of a frame 512 core cycles before `active_soon` is expected. On the 256-wide test rasters this reads one band (8 reads) in most interpolated frames, because the interpolator has not reached line 2 by then, and at 3840 wide it can add up to 120 reads per frame. Opening that window only while the interpolator has written nothing was not tried. |
 | Start-time blanking | `top_below_start_256` and `top_below_start_3840` run below the start time of the specification's section "Start time" and check its rule for such rasters (every group interpolated or co-sited, never black, `UNDERFLOW` equal to the co-sited groups). `top_below_start_3840` passes. `top_below_start_256` sent 11 groups black after the touch walker, because the drain sent the words of line 0 urgently from `active_soon`, before a rescue read could return. It passes now that every word after the first waits for `active_near`, 32 core cycles before the first active line is expected. Eight motion cases on 256x128 rasters (`top_motion_crossing`, `top_motion_registers`, `top_motion_thin_line`, `top_motion_field_wresp`, `top_motion_half_phase`, `top_film_still`, `top_quality_pan`, `top_quality_cross`) still ran with 5 blanking lines, below that limit. They matched the model before the touch walker, because the motion path was fast enough at the frame start, and with a touch and a take per tile at the frame start some of them sent 49 to 312 groups co-sited and `top_quality_pan` 2 groups black. They now run at the 8 blanking lines that the start time needs, with every check kept. In the full-range pan the motion path starts later than the start time (see the first row), and with the drain change the rescue reader has most of a line period for line 0's first rows. In the full-range pan this is not enough. `top_throughput_short` still sends 520 groups black in its measured frame in this release's `.ci/run`, because its motion path starts 4,000 to 6,000 cycles after the start time and the rescue reader, at about 590 cycles per read under that load, covers only part of line 0 in time. |
 | Allocator proof | `cache_alloc` is a bounded check at depth 4 only. With the touches, pins and waiting walk requests the unbounded proof with abc pdr decided 11 of its 16 properties in 1,800 s and left the others open, and bounded checks with yices and with abc took minutes per step from the fourth step on. Its cover and its 200,000-cycle simulation twin pass. `cache_set` is bounded at depth 8, and its invalidation property is reached only by its simulation twin, because a sweep takes 68 cycles. |
-| Checks with bounds | `check_pixels` cannot tell a group equal to both the model's pixel and the co-sited pixel, so in cases with many such groups `UNDERFLOW` is bounded from both sides rather than matched. `CAD_STATUS` is judged with timing slack rather than at a defined instant. |
+| Checks with slack | `CAD_STATUS` is judged with timing slack rather than at a defined instant. `check_fill_errors` bounds `UNDERFLOW` and `HARD_UNDERFLOW` from the raster on its own, while `check_pixels` matches them exactly against the drain monitor's log. A flagged group within 8 core cycles of the counters' read or restart fails the check as ambiguous, because the specification gives no latency from a drained group to its count. |
 | Refinement with slow tile answers | A window bank is filled only after the search of the step two before it has released it, so every step waits for at least one take answer. Tile answers about 105 cycles late, takes included, limit the refinement to 0.93 pixels per clock (`tile_slow`). The cache answers a take of a valid line 5 cycles after it is taken. |
 | Refinement behind a small cache | On the field that changes on every block, the testbench's cache model of 360 or 600 lines per port refetches most tiles of the frame whose reach alternates between two regions, and the refinement reaches 2.56 to 3.14 pixels per clock (`miss_vary_*`, `miss_tall_vary_*`, no target). Whether the cache's own sets hold this working set is shown only at the top level. |
 | Quality targets missed | With `COARSE_PENALTY` at its reset value 0x00C01804, chosen on tuning clips of its own (`doc/quality.rst`), `make quality` misses 97% true vectors on 1 of 11 point-rendered clips (90.76% on `quality_cross_pan`) and 2 of 11 camera-like clips (60.52% on `quality_camera_pan_m12_6`, 95.13% on `quality_camera_cross_pan`), and misses 38 dB on 8 of 11 point-rendered and 9 of 11 camera-like clips. Every clip is within 1 dB of minterpolate. The bilinear sum along the true vectors reaches only 26.9 to 36.4 dB on clips with half-sample ends, and on camera-like frames a half-pixel shift shows detail that the input samples do not hold, so the PSNR target cannot be met there with the specified interpolator. `quality_short` fails on PSNR and is listed. |
