@@ -3753,7 +3753,7 @@ Offset   Name             Type  Fields                                          
 0x030    QTR_BASE         S     [27:0] page of quarter copy 0                       0
 0x034    QTR_STRIDE       S     [19:0] pages between quarter copies                 0
 0x038    FIELD_BASE       S     [27:0] page of the vector fields                    0
-0x040    SEQ_LATENCY      S     [31:0] L in core cycles                             0
+0x040    SEQ_LATENCY      S     [31:0] CYCLES, L in core cycles                     0
 0x044    SEQ_CTRL         S     [1:0] STEP, 0 to 3 for 1/2, 1/4, 1/8, 1/16          3
 0x048    CUT_THRESH       S     [31:0] scene-cut threshold                          0xFFFFFFFF
 0x050    H_TOTAL          S     [12:0] pixels per line, multiple of 4               4400
@@ -3924,8 +3924,8 @@ Register header
 ---------------
 
 The C header ``sw/frc_regs.h`` describes the map for software with the
-macros in the following table. Every value in it is checked against the RTL
-by a unit test.
+macros in the following table. A unit test checks every value in it against
+the tables of this specification and against the RTL.
 
 =======================================  ==========================================
 Macro                                    Value

@@ -283,6 +283,8 @@
 #define FRC_FRAME_FADE_COUNT_SHIFT            0u
 #define FRC_FRAME_FADE_COUNT_MASK             0xFFFFFFFFu
 
+#define FRC_DESC_SEQ_NUMBER_SHIFT             0u
+#define FRC_DESC_SEQ_NUMBER_MASK              0xFFFFFFFFu
 #define FRC_DESC_FLAGS_HAS_A_SHIFT            0u
 #define FRC_DESC_FLAGS_HAS_A_MASK             0x00000001u
 #define FRC_DESC_FLAGS_HAS_B_SHIFT            1u

@@ -54,7 +54,7 @@ run_regs() {
 }
 
 # ----------------------------------------------------------------------------
-# C register header against the package and the register block
+# C register header against the specification, package and register block
 # ----------------------------------------------------------------------------
 run_header() {
   local dir="$build_root/regs_header"
@@ -72,11 +72,32 @@ run_header() {
     -I"$root/sw" -I"$dir" -o "$dir/libfrc_regs_header.so" "$here/frc_regs_header_dpi.c" ||
     { echo "0 passed, 1 failed"; return 1; }
 
+  # Offsets, fields, codes and reset values of the specification's tables
+  local spec_status=0
+  python3 "$here/header_spec.py" --spec "$root/doc/interface.rst" --lib "$dir/libfrc_regs_header.so" \
+    >"$dir/spec.log" 2>&1 || spec_status=1
+  cat "$dir/spec.log"
+
+  local sim_status=0
   verilator "${vflags[@]}" tb_frc_regs_header -I"${RTL_ROOT:-$root/rtl}/common" -I"$here" \
     --Mdir "$dir/obj" -o sim "${rtl[@]}" "$here/tb_frc_regs_header.sv" \
     "$dir/libfrc_regs_header.so" -LDFLAGS "-Wl,-rpath,$dir" >"$dir/build.log" 2>&1 ||
     { cat "$dir/build.log"; echo "0 passed, 1 failed"; return 1; }
-  simulate "$dir"
+  simulate "$dir" >"$dir/sim.log" || sim_status=1
+  cat "$dir/sim.log"
+
+  # One summary for both, and a missing one counts as a failure
+  local spec_summary sim_summary
+  spec_summary=$(grep -E "^spec: [0-9]+ passed, [0-9]+ failed$" "$dir/spec.log" | tail -n 1 || true)
+  sim_summary=$(grep -E "^[0-9]+ passed, [0-9]+ failed$" "$dir/sim.log" | tail -n 1 || true)
+  if [ -z "$spec_summary" ] || [ -z "$sim_summary" ]; then
+    echo "regs_header: 0 passed, 1 failed"
+    return 1
+  fi
+  read -r spec_passed _ spec_failed _ <<<"${spec_summary#spec: }"
+  read -r sim_passed _ sim_failed _ <<<"$sim_summary"
+  echo "regs_header: $((spec_passed + sim_passed)) passed, $((spec_failed + sim_failed)) failed"
+  [ "$spec_status" -eq 0 ] && [ "$sim_status" -eq 0 ]
 }
 
 tests=("$@")

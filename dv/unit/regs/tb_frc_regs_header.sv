@@ -321,6 +321,7 @@ module tb_frc_regs_header;
   // Descriptor input driving a read-only field, if any
   function automatic bit desc_field(string name, logic [31:0] value);
     case (name)
+      "DESC_SEQ.NUMBER":           desc.seq = value;
       "DESC_FLAGS.HAS_A":          desc.has_a = value[0];
       "DESC_FLAGS.HAS_B":          desc.has_b = value[0];
       "DESC_FLAGS.COPY":           desc.copy = value[0];
