@@ -176,12 +176,12 @@ The following table covers the units of the picture path in build order.
        ``top_gaming_240``
      - ``frc_vrr.DivideDone``, ``frc_vrr.Inserted``, ``frc_vrr.Trimmed``,
        ``frc_vrr.Restarted``, ``frc_tb_cover.VrrInsert``
-   * - Reference cache of 2,048 tiles, window and tile ports, fills by AXI ID
-       in any order, allocation rule, prefetch along coarse vectors,
+   * - Reference cache of 2,048 tiles in 4 ways, window and tile ports, fills
+       by AXI ID in any order, allocation rule, prefetch along coarse vectors,
        invalidation
      - Reference Cache
-     - ``unit_cache``, ``cache_fill``, ``cache_alloc`` and ``cache_set`` proofs, every
-       top-level motion case
+     - ``unit_cache``, ``cache_fill``, ``cache_alloc`` and ``cache_set``
+       proofs, every top-level motion case
      - every ``frc_cache*`` point of section 7, ``frc_tb_cover.CacheRefetch``
    * - Touch walker ahead of the window fill, next-frame walk across the frame
        start, several tiles in assembly per tile port
@@ -190,9 +190,11 @@ The following table covers the units of the picture path in build order.
        ``top_walk_after_copy``, ``top_throughput``, ``top_throughput_long``
      - ``frc_cache_assembly.RowsOverCycles``, ``frc_cache_tport.HitBehindMiss``
    * - Bilinear 1/8-pixel fetch from A and B, phase and mode weighting,
-       chroma on the luma vector
+       chroma on the luma vector, so that an odd vector at half phase
+       averages two, four or eight pixels
      - Pixel arithmetic
-     - ``unit_interp``, ``check_pixels`` in every top-level case
+     - ``unit_interp``, ``check_pixels`` in every top-level case,
+       ``top_motion_pan_odd`` (odd vector at phases 0 and 1/2)
      - ``frc_interp_fetch.SplitGroup``, ``frc_interp_fetch.CositedWindow``,
        ``frc_interp_gather.MultiWindow``, ``frc_interp_gather.HoleGroup``
    * - Output line buffer of six tagged slots, drain, co-sited rescue,
@@ -231,13 +233,15 @@ The following table covers the units of the picture path in build order.
        ``frc_memport_rd.CoarseWaitsForWrite``,
        ``frc_tb_cover.CoarseWriteError``
    * - Per-pixel refinement: nine neighbours of the left result, coarse and
-       neighbour-block candidates, weighted index with K and penalty centre,
-       clamp to C +/- 8, four lanes of four segments
+       neighbour-block candidates, 8-pixel quincunx match on original pixels,
+       weighted index with K from 0 to 0.25 in steps of 1/256 and penalty
+       centre, clamp to C +/- 8, four lanes of four segments
      - Refinement, Refinement unit
-     - ``unit_refine``, ``unit_refine_fill``, ``check_fields``,
-       ``check_pixels``
+     - ``unit_refine`` (k_zero, k_max among its cases), ``unit_refine_fill``,
+       ``check_fields``, ``check_pixels``
      - ``frc_tb_cover.RefineWait``
-   * - 3x3 componentwise vector median with edge replication
+   * - 3x3 componentwise vector median with its vector line buffers and edge
+       replication
      - Vector median
      - ``unit_median``, ``check_pixels``
      - ``frc_median.WriterWaits``
@@ -293,7 +297,8 @@ and the resets.
    * - APB4 registers, byte strobes, PSLVERR on unmapped addresses, read-only
        fields, C header
      - Access, Register map, Register header
-     - ``unit_regs``, ``unit_regs_gaming``, ``unit_regs_header``,
+     - ``unit_regs``, ``unit_regs_gaming``, ``unit_regs_header`` (the
+       header against the specification's tables and the RTL),
        ``top_registers``
      - ``frc_regs.WriteReadOnly``
    * - Shadow registers applied at the output frame start, CTRL.HOLD
@@ -432,7 +437,7 @@ places.
 Proofs
 ======
 
-The four proofs that the requirements ask for, and two more, run in
+The four proofs that the requirements ask for, and three more, run in
 ``make formal``. Each property is also written as concurrent SVA and
 simulated in Verilator with the RTL's own assertions. The following table
 gives each proof with its task.
@@ -477,7 +482,9 @@ gives each proof with its task.
 Design Review
 =============
 
-Every row of the design review is covered by the tests below.
+Every row of the design review is covered by the tests below. A test named
+in ``dv/known_failures.txt`` is listed, and Pass means that no test of the row
+is listed.
 
 
 .. list-table:: Design review rows
@@ -488,112 +495,115 @@ Every row of the design review is covered by the tests below.
      - Tests
      - State
    * - DR-01
-     - ``unit_cache`` (pan4k), ``top_throughput_short``, ``make throughput``
-     - Top-level cases fail, see the known issues
+     - ``unit_cache`` (pan4k), ``top_throughput_short``, ``top_throughput``
+       (``make throughput``)
+     - ``top_throughput`` and ``top_throughput_short`` listed
    * - DR-02
-     - ``unit_cache`` (dr02_valid, dr02_pending, dr02_current), ``cache_alloc``
-       proof
-     - Passing
+     - ``unit_cache`` (dr02_valid, dr02_pending, dr02_current),
+       ``cache_alloc`` proof (bounded, depth 4)
+     - Pass
    * - DR-03
      - ``unit_cache`` (perf4k, pan4k), ``unit_refine`` (perf_pan4k),
-       ``make throughput``
-     - Top-level case fails
+       ``top_throughput`` (``make throughput``)
+     - ``top_throughput`` listed
    * - DR-04
-     - ``unit_memport`` beat counters, per-client beats of ``make throughput``
-     - Top-level case fails
+     - ``unit_memport`` beat counters, per-client beats of
+       ``top_throughput_short`` and ``top_throughput``
+     - ``top_throughput`` and ``top_throughput_short`` listed
    * - DR-05
      - ``unit_refine`` bit for bit, ``make synth`` timing of the loop
-     - Passing
+     - ``unit_refine`` passes, ``make synth`` not run on this release
    * - DR-06
-     - ``unit_memport``, ``unit_coarse``, ``top_reset_core``,
+     - ``unit_memport``, ``top_reset_core``, ``top_motion_reset_core``,
        ``top_stop_idle``, ``top_quiesce``
-     - Passing
+     - Pass
    * - DR-07
      - ``unit_common``, ``unit_output``, ``unit_interp`` (replay),
        ``top_reset_in``, ``top_reset_core``, ``top_reset_out``
-     - Passing
+     - Pass
    * - DR-08
      - ``unit_interp`` (lead_ok, lead_over, rescue_stall), ``unit_memport``,
        ``memport_rd`` proof
-     - Passing
+     - Pass
    * - DR-09
      - ``unit_interp`` (rescue_stall)
-     - Passing
+     - Pass
    * - DR-10
-     - ``unit_memport``, DRAM model of every top-level motion case
-     - Passing
+     - ``unit_memport``, DRAM model of every top-level case
+     - Pass
    * - DR-11
      - ``unit_cache`` (frames), ``top_conv_60_120``, ``cache_fill`` proof
-     - Passing
+     - Pass
    * - DR-12
-     - ``unit_seq_phase``, ``top_motion_late``
-     - Passing
+     - ``unit_seq_phase``, ``top_motion_late``, ``seq_monotonic`` proof
+     - Pass
    * - DR-13
-     - ``make lint`` and ``make elab`` of the gaming build, ``top_gaming_240``,
-       ``top_vrr_240``
-     - ``top_vrr_240`` fails on interpolated pixels
+     - ``make lint`` and ``make elab`` of the gaming build,
+       ``top_gaming_240``, ``top_vrr_240``
+     - Pass
    * - R2-1
      - ``unit_interp`` (retire checks), ``unit_seq_bufmgr``
-     - Passing
+     - Pass
    * - R2-2
      - ``unit_seq_phase``, ``unit_seq_divider``
-     - Passing
+     - Pass
    * - R2-3
      - ``unit_seq_bufmgr``, ``unit_cache``, ``unit_cadence``, ``top_film_*``
-     - Passing in the unit tests
+     - Pass
    * - R2-4
      - ``unit_interp`` (wide_stall), ``unit_memport``, ``memport_rd`` proof
-     - Passing
+     - Pass
    * - R2-5
      - ``top_vrr_below_min``, ``top_vrr_rule``, ``top_vrr_drop``
-     - ``top_vrr_below_min`` and ``top_vrr_drop`` fail
+     - Pass
    * - R3-1
      - Tests of R2-3, ``top_film_32`` (interpolator rate in 3:2 film)
-     - ``top_film_32`` fails on late groups at the frame start
+     - Pass
    * - R3-2
      - ``unit_lock``, ``make lock``, ``top_lock_extremes``
-     - Passing
+     - Pass
    * - R3-3
      - ``model_lock``, ``make lock``
-     - Missed at 24 to 120 with uniform jitter
+     - ``model_lock`` listed, ``make lock`` misses the target at 24 to 120
+       with uniform jitter
    * - R3-4
      - ``unit_refine`` (clamp_boundary_k7, clamp_boundary_k8,
        clamp_boundary_y, clamp_boundary_xy, clamp_limit_x, clamp_limit_y,
        clamp_limit_xy)
-     - Passing
+     - Pass
    * - R3-5
      - ``unit_cache`` (tile_pressure, tile_pressure_80), ``unit_refine``
-       (perf_vary_k1, perf_vary_k15), ``make throughput``
-     - ``tile_pressure`` below 0.8 tiles per cycle
+       (perf_vary_k1, perf_vary_k15), ``top_throughput`` (``make throughput``)
+     - ``top_throughput`` listed
    * - R4-1
      - ``unit_cache_touch`` (touch_unread, touch_later, touch_oldest,
        touch_ahead, touch_pinned), ``cache_alloc`` and ``cache_set`` proofs
-       (at most three pinned lines per set),
-       ``top_throughput`` at 3840x128 completing with its figures
-     - Unit cases and proofs pass, the top-level rate target is missed
+       (bounded, at most three pinned lines per set), ``top_throughput`` at
+       3840x128 completing with its figures
+     - ``top_throughput`` listed, it misses the rate target
    * - R4-2
      - ``unit_cache_touch`` (touch_frame, touch_replay, touch_reset,
        touch_inval), ``cache_set`` proof (no fill or line of a buffer after
        its invalidation), ``top_late_reset_out`` for the estimator-late frame
        and the output reset at the top level
-     - Passing
+     - Pass
    * - R4-3
      - ``unit_cache_touch`` (touch_hit, touch_take), ``unit_refine``
        (perf_vary_k1, perf_vary_k15) reporting lookups per step
-     - Passing
+     - Pass
    * - R4-4
      - ``unit_refine`` (rank checked by its tile-port model), refetch count
        (``frc_tb_cover.CacheRefetch``) in ``top_throughput`` and
        ``top_throughput_long``
-     - Unit case passes, top-level rate target missed
+     - ``top_throughput`` listed
    * - R4-5
      - ``unit_cache_touch`` (touch_window, touch_prefetch, touch_walk),
        ``cache_set`` proof (a tile never valid in two ways of a set)
-     - Passing
+     - Pass
    * - R4-6
      - ``top_walk_after_copy``, reporting the misses of the first block rows
        after each copy frame
-     - Passing
+     - Pass
 
 Cover Points
 ============
@@ -1063,4 +1073,5 @@ the check requires.
        file list is reached
 
 A test stopped by its time-out leaves no data, so the check fails on it. A
-shortfall is met with tests, never with exclusions.
+shortfall is met with tests, never with exclusions. The cover-point check is
+listed in ``dv/known_failures.txt`` (``coverage: cover points``).
