@@ -405,7 +405,6 @@ module frc_top
   // ==========================================================================
   // Coarse estimator
   // ==========================================================================
-  // The refinement port is idle until the refinement is built.
   frc_coarse u_coarse (
       .clk_i            (clk_core_i),
       .rst_ni           (rst_core_n),
