@@ -11,19 +11,32 @@ per second with variable refresh comes from the same source.
 ## Block diagram
 
 ```
-        clk_in                          clk_core                                     clk_out
-AXI4-Stream ─► capture ─► cadence ─► sequencer ── descriptors ──┐
-                 │ tiles,  detector    ▲   │ pair, phase        │
-                 │ quarter copy        │   ▼                    ▼
-                 │                 frame timer, lock servo ◄── raster ──► DE/HS/VS/data
-                 │                 or variable refresh           ▲
-                 ▼                                               │
-            memory port ◄─ coarse estimator (fields) ─► refinement ─► median ─► occlusion
-             AXI4 master ◄─ reference cache ◄──────────┘ windows          │ motion
-                         ◄─ rescue reader ◄─ interpolator ◄───────────────┘
-                                             └─► output FIFO ─────────────────────┘
-                                                        registers (APB4), irq_o
+     clk_in                          clk_core                                     clk_out
+                ┌────────── free buffers ◄─────────┐
+                ▼                                  │
+AXI4-Stream ─► capture ─► cadence detector ─► sequencer ─► descriptors to the cache,
+               │  │       (television build)       ▲       estimators, motion path, registers
+               │  │                   frame starts │
+               │  └─ input frames, stamps ─► output timing ──────────────────► DE/HS/VS/data
+               │                             frame timer, lock servo or    ▲
+               │ tiles,                      variable refresh, output      │ words
+               │ quarter copy                FIFO, raster                  │
+               │      coarse estimator ─► refinement ─► median ─► occlusion ─► interpolator
+               │        │ fields             ▲ tile ports               motion │  line buffer,
+               │        │                    ▼                                │  drain, rescue
+               │        │              reference cache ◄──── window ports ────┤  reader
+               ▼        ▼                    ▼ fills                          │
+            memory port, AXI4 master ◄────────────────────── rescue reads ────┘
+                                                             registers (APB4), irq_o
 ```
+
+The lock servo is built in the television build and variable refresh in the
+gaming build, whose capture feeds the sequencer directly. The sequencer also
+sends invalidations and bank bits to the cache, and it takes field-ready from
+the coarse estimator and retirements from the interpolator. Output timing
+gives capture its core time and sends frame starts to the cache, the coarse
+estimator, the motion path and the interpolator. The registers configure
+every unit and collect their events and status.
 
 ## Status
 
@@ -50,17 +63,18 @@ been through layout (see the known issues).
 | Feature | Unit | Checked by |
 |---|---|---|
 | AXI4-Stream capture into 32x8 tiles, quarter-resolution copy, tile signatures and frame difference, stream format errors | capture | `unit_capture`, `top_format_errors`, every `top_*` run through `check_capture` |
-| 3:2 and 2:2 lock from frame differences, film times, repeats freed at once, release within one frame | cadence detector | `unit_cadence`, `top_film_*` |
+| 3:2 and 2:2 lock from frame differences, film times, repeats freed at once, release within one frame (television build) | cadence detector | `unit_cadence`, `top_film_*` |
 | Source list, exact rational phase by sequential divider, step 1/2 to 1/16, special cases, estimator-late rule, buffer ownership with reference counts and bank bits | sequencer | `unit_seq_*`, `check_phase`, `check_ownership` |
-| Programmable raster, frame-start stamps, per-frame release of the vertical total, PI lock servo measured at every input frame with a gain schedule and fractional line accumulator, variable refresh between panel limits | output timing | `unit_output`, `unit_lock`, `model_lock`, `top_lock_*`, `top_vrr_*`, `check_vrr` in every `top_vrr_*` run |
-| 2,048-tile cache with two window ports and two tile ports, out-of-order fills by tag, allocation rule of DR-02, a touch victim order that takes lines of rows after the touch's rank before unread lines and the oldest unread line last, touches that pin a line until its take (at most three pinned lines per set), six tiles in assembly per tile port, invalidation, prefetch along coarse vectors and the refinement's reach, a next-frame walk that survives the frame start | reference cache | `unit_cache`, `unit_cache_touch`, `unit_cache_rate`, `cache_alloc` and `cache_set` proofs, `top_walk_after_copy` (`check_start_window`) |
+| Programmable raster, frame-start stamps, per-frame release of the vertical total, PI lock servo measured at every input frame with a gain schedule and fractional line accumulator (television build), variable refresh between panel limits (gaming build) | output timing | `unit_output`, `unit_lock`, `model_lock`, `top_lock_*`, `top_vrr_*`, `check_vrr` in every `top_vrr_*` run |
+| 2,048-tile cache with two window ports and two tile ports, out-of-order fills by tag, a demand miss of the current row that may take a way reserved for a later row and never the reverse, a touch victim order that takes lines of rows after the touch's rank before unread lines and the oldest unread line last, touches that pin a line until its take (at most three pinned lines per set), six tiles in assembly per tile port, invalidation, prefetch along coarse vectors and the refinement's reach, a next-frame walk that survives the frame start | reference cache | `unit_cache`, `unit_cache_touch`, `unit_cache_rate`, `cache_alloc` and `cache_set` proofs, `top_walk_after_copy` (`check_start_window`) |
 | Two-pass 3D recursive search on 4x4 quarter-resolution blocks, eight candidates with a programmed penalty per kind, symmetric about the phase, fields in memory, global median | coarse estimator | `unit_coarse`, `check_fields` in every `top_motion_*` run |
 | Per-pixel search of the reference paper, four lanes of four segments, 32x32 register windows filled a tile at a time with reuse, touches eight steps ahead of the fill with pins and takes by way, patch reads around the clamped left result, C, H and V scored from bands, flat all-pairs compare | refinement | `unit_refine`, `unit_refine_fill` |
 | 3x3 componentwise vector median, divergence and residual occlusion decision, fade | median, occlusion | `unit_median` |
 | Bilinear 1/8-pixel interpolation with chroma on the chroma grid, six-slot output line buffer, drain, rescue reader, replay after an output reset | interpolator | `unit_interp`, `check_pixels` |
-| AXI4 master with QoS, per-client limits, 32 reads, read-after-write ordering, stop with drain of accepted work and idle, beat counters | memory port | `unit_memport`, `top_stop_idle`, `top_quiesce`, DRAM model in every `top_*` run |
-| APB4 registers with shadow and active copies, 47 counters, per-frame statistics, 13 interrupts, C header | registers | `unit_regs*`, `top_registers`, `top_shadow_*` (among them `top_shadow_random`), `top_enable_restart` |
-| Crossings that flush both halves on a one-sided reset | wrappers | `unit_common`, `top_reset_*` |
+| AXI4 master with QoS, per-client limits, 32 reads, read-after-write ordering, stop with drain of accepted work, and idle, which `STATUS.IDLE` combines with capture's, beat counters | memory port | `unit_memport`, `top_stop_idle`, `top_quiesce`, DRAM model in every `top_*` run |
+| APB4 registers with shadow and active copies, 47 counters, per-frame statistics, 13 interrupts, C header checked against the specification's tables | registers | `unit_regs*`, `top_registers`, `top_shadow_*` (among them `top_shadow_random`), `top_enable_restart` |
+| Crossings that flush both halves on a one-sided reset, a reset synchronizer per clock domain | common wrappers in capture and output timing, synchronizers in the top level | `unit_common`, `top_reset_*` |
+| Television and gaming builds from one source (gaming: 2560x1440, 16 buffers, no cadence detector, variable refresh) | top level | `make lint`, `make elab`, `unit_regs_gaming`, `top_gaming_240`, `top_vrr_*` |
 
 ## Running
 
