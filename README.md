@@ -18,15 +18,15 @@ AXI4-Stream ─► capture ─► cadence detector ─► sequencer ─► descr
                │  │       (television build)       ▲       estimators, motion path, registers
                │  │                   frame starts │
                │  └─ input frames, stamps ─► output timing ──────────────────► DE/HS/VS/data
-               │                             frame timer, lock servo or    ▲
-               │ tiles,                      variable refresh, output      │ words
-               │ quarter copy                FIFO, raster                  │
+               │                             frame timer, lock servo or         ▲
+               │ tiles,                      variable refresh, output     words │
+               │ quarter copy                FIFO, raster                       │
                │      coarse estimator ─► refinement ─► median ─► occlusion ─► interpolator
                │        │ fields             ▲ tile ports               motion │  line buffer,
-               │        │                    ▼                                │  drain, rescue
-               │        │              reference cache ◄──── window ports ────┤  reader
-               ▼        ▼                    ▼ fills                          │
-            memory port, AXI4 master ◄────────────────────── rescue reads ────┘
+               │        │                    ▼                                 │  drain, rescue
+               │        │              reference cache ◄───── window ports ────┤  reader
+               ▼        ▼                    ▼ fills                           │
+            memory port, AXI4 master ◄─────────────────────── rescue reads ────┘
                                                              registers (APB4), irq_o
 ```
 
