@@ -1041,6 +1041,33 @@ module tb_frc_regs;
     mon_waits = 0;
   endtask
 
+  // Counter 0 carries the counter assertions, which compare every cycle with
+  // the one before, so it is loaded in the last reset cycle, where they are
+  // disabled.
+  task automatic test_first_counter_wrap();
+    logic [31:0] value;
+
+    @(negedge clk);
+    rst_n = 1'b0;
+    idle(2);
+    dut.u_stat.count_q[0] = 32'hFFFF_FFFD;
+    m_count[0]            = 32'hFFFF_FFFD;
+    events[0]             = 3'd2;
+    rst_n                 = 1'b1;
+    @(negedge clk);
+    events[0] = 3'd1;
+    @(negedge clk);
+    events[0] = 3'd0;
+    rd(12'h200, value);
+    check(value == 32'd0, $sformatf("counter 0 wraps to zero, read %h", value));
+    events[0] = 3'd5;
+    @(negedge clk);
+    events[0] = 3'd0;
+    rd(12'h200, value);
+    check(value == 32'd5, $sformatf("counter 0 counts on after the wrap, read %0d", value));
+    wr(AStatClear, 32'h1);
+  endtask
+
   // ==========================================================================
   // Random traffic
   // ==========================================================================
@@ -1104,6 +1131,7 @@ module tb_frc_regs;
     test_frame_counts();
     test_new_shadow();
     test_after_reset();
+    test_first_counter_wrap();
 
     reset_dut(2);
     test_random(20000);
