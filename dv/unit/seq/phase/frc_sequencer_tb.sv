@@ -474,6 +474,7 @@ module frc_sequencer_tb;
   int         src_next_no;
   int         src_no_of       [int];
   int         drops;
+  int         full_lists = 0;
   frc_desc_t  in_flight       [$];
   bit         capture_enabled;
 
@@ -541,6 +542,10 @@ module frc_sequencer_tb;
         if (!src_discard && cfg.enable) begin
           m_list.push_back('{buf_idx: int'(src.buf_idx), frame_no: int'(src.frame_no),
                            stamp: longint'(src.stamp), diff: longint'(src.diff)});
+          if (m_list.size() == SeqSlots) begin
+            expect_true("no source taken while the list is full", !src_ready);
+            full_lists++;
+          end
         end
         src_buffer.delete(ev.index);
       end
@@ -1054,6 +1059,21 @@ module frc_sequencer_tb;
       run_scenario($sformatf("random %0d", run), num_buffers, random_below(4), latency,
                    1000 + longint'(random_below(1000)), 1);
     end
+
+    // ------------------------------------------------------------------------
+    // Latency of nine source periods: every buffer is listed
+    // ------------------------------------------------------------------------
+    scenario_clear();
+    src_period = 6_666_666;
+    src_count  = 30;
+    out_period = 3_333_333;
+    out_count  = 40;
+    latency    = 9 * src_period;
+    out_first  = first_start(latency, 1, 4);
+    full_lists = 0;
+    run_scenario("full list", 8, 3, latency, 32'hFFFF_FFFF, 1);
+    expect_true($sformatf("list full %0d times", full_lists), full_lists > 0);
+    expect_true("sources dropped while every buffer is listed", drops > 0);
 
     // ------------------------------------------------------------------------
     // ENABLE cleared by the copy of a frame start
