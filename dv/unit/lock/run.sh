@@ -63,12 +63,14 @@ if [[ $set_name == full ]]; then
   done
   runs+=("loss tv +MODE=loss +N=1 +M=2 +PPM=100 +FRAMES=200 +SEED=$seed")
   runs+=("vrr gaming +MODE=vrr +PPM=100 +FRAMES=2000 +SEED=$((seed + 1))")
+  runs+=("vrr_burst gaming +MODE=vrr +BURST +PPM=100 +FRAMES=600 +SEED=$((seed + 2))")
 else
   runs+=("60_120_uniform_100 tv +MODE=run +N=1 +M=2 +PPM=100 +PATTERN=uniform +FRAMES=400 +SEED=3")
   runs+=("50_75_alternating_-100 tv +MODE=run +N=2 +M=3 +PPM=-100 +PATTERN=alternating +FRAMES=400 +SEED=4")
   runs+=("24_60_alternating_100 tv +MODE=run +N=2 +M=5 +PPM=100 +PATTERN=alternating +FRAMES=400 +SEED=7")
   runs+=("loss tv +MODE=loss +N=1 +M=2 +PPM=-100 +FRAMES=100 +SEED=5")
   runs+=("vrr gaming +MODE=vrr +PPM=100 +FRAMES=300 +SEED=6")
+  runs+=("vrr_burst gaming +MODE=vrr +BURST +PPM=100 +FRAMES=200 +SEED=8")
 fi
 
 # A run name picks that one run of the set.

@@ -249,9 +249,17 @@ module tb_frc_lock;
     return (uniform() - 0.5) * span;
   endfunction
 
-  // VRR sources come at intervals drawn between these, in ns
+  // VRR sources come at intervals drawn between these, in ns. With BURST,
+  // every eighth source starts three a quarter V_MIN frame apart, and one
+  // source in eight is listed just after a frame start, while the decision
+  // of the next frame runs.
   real vrr_interval_min;
   real vrr_interval_max;
+  bit  burst;
+  int  vrr_sources = 0;
+  int  listed_in_decision = 0;
+
+  initial burst = $test$plusargs("BURST");
 
   initial begin
     rng_state = 32'd12345 + 32'(seed) * 32'd7919;
@@ -263,11 +271,18 @@ module tb_frc_lock;
       sof = next_sof;
       if (mode == "vrr") begin
         next_sof = next_sof + vrr_interval_min + uniform() * (vrr_interval_max - vrr_interval_min);
+        if (burst && vrr_sources % 8 < 2) next_sof = sof + 0.25 * real'(VMin * Groups) * OutNominal;
+        vrr_sources++;
       end else begin
         next_sof = next_sof + input_period;
       end
       jitter = (mode == "vrr") ? (uniform() - 0.5) * jitter_lines * line_ns : draw_jitter();
       while ($realtime < sof + list_delay) @(posedge clk);
+      if (burst && vrr_sources % 8 == 6 && core_known) begin
+        automatic int starts_before = core_starts.size();
+        while (core_starts.size() == starts_before) @(posedge clk);
+        listed_in_decision++;
+      end
       if (source_on && core_known) begin
         @(negedge clk);
         in_frame_valid = 1'b1;
@@ -644,6 +659,7 @@ module tb_frc_lock;
     int       target_next = 0;
     bit       after_unclear = 1'b0;
     int       inserts_seen         [$];
+    int       several_removed = 0;
 
     input_period = real'(VTotal * Groups) * OutNominal * 1.25;
     vrr_interval_min = real'(VTotal * Groups) * OutNominal * 0.6;
@@ -763,9 +779,11 @@ module tb_frc_lock;
 
       // sources used by this frame, as the rule removes them
       if (clear && early) begin
+        automatic int first_removed = target_next;
         while (target_next < sof_stamp.size() && sof_listed[target_next] <= arrive &&
                sof_stamp[target_next] + latency_cycles - sp <= e_min)
         target_next++;
+        if (target_next - first_removed > 1) several_removed++;
       end else if (clear && head >= 0 && head_d <= e_max) begin
         target_next = head + 1;
       end else if (!clear) begin
@@ -781,6 +799,12 @@ module tb_frc_lock;
           "frames aligned %0d, at V_MAX %0d, at V_MIN %0d", aligned, at_max, at_min));
     check(insert_events >= expected_inserts, $sformatf(
           "VRR_INSERT %0d, at least %0d expected", insert_events, expected_inserts));
+    if (burst) begin
+      check(several_removed > 2, $sformatf(
+            "%0d V_MIN frames removed more than one target", several_removed));
+      check(listed_in_decision > 5, $sformatf(
+            "%0d sources listed while a decision ran", listed_in_decision));
+    end
     check_lengths(2, VMin, VMax, "vrr");
     match_stamps(1, "vrr");
     $display(
