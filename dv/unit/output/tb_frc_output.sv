@@ -46,9 +46,15 @@ module tb_frc_output;
 
   always #1.25 clk = !clk;
 
+  // A held output clock stops low and keeps its phase.
+  bit clk_out_held = 1'b0;
+
   initial begin
     #0.7;
-    forever #1.684 clk_out = !clk_out;
+    forever begin
+      #1.684;
+      if (clk_out || !clk_out_held) clk_out = !clk_out;
+    end
   end
 
   // ==========================================================================
@@ -352,6 +358,8 @@ module tb_frc_output;
     logic [GroupBits-1:0] data;
     bit                   release_seen;
     int                   release_total;
+    bit                   cfg_seen;
+    frc_raster_t          cfg;
   } sample_t;
 
   typedef struct {
@@ -507,12 +515,13 @@ module tb_frc_output;
   // active_soon of a frame whose start was applied: low when the line before
   // the first active line begins, high at the first active beat
   bit          frame_applied = 1'b0;
+  bit          soon_unchecked = 1'b0;
   int unsigned soon_lows_checked = 0;
   int unsigned soon_highs_checked = 0;
 
   function automatic void check_soon_at_line(sample_t s);
     int first_active = int'(cur.v_total) - int'(cur.v_active);
-    if (pos_h != 0 || !frame_applied || !cfg.enable) return;
+    if (pos_h != 0 || !frame_applied || !cfg.enable || soon_unchecked) return;
     if (pos_v == first_active - 1) begin
       cycle_check(!active_soon, $sformatf("active_soon low at the start of line %0d", pos_v));
       soon_lows_checked++;
@@ -531,22 +540,52 @@ module tb_frc_output;
   int unsigned releases_taken = 0;
   int unsigned releases_ignored = 0;
 
+  int          frame_release          [int];
+  int unsigned releases_changed = 0;
+
   function automatic void apply_release(sample_t s);
     if (release_pending) begin
       int lead = pos_v + 2 + int'(cur.v_active);
+      frame_release[start_serial-1] = release_value;
       if (lead <= int'(cur.v_total) && lead <= release_value) begin
         cur.v_total = VTimeBits'(release_value);
         if (starts.size() != 0) starts[starts.size()-1].v_total = release_value;
         releases_taken++;
       end else begin
         releases_ignored++;
+        if (release_value != int'(cur.v_total)) releases_changed++;
       end
     end
     release_pending = s.release_seen;
     release_value   = s.release_total;
   endfunction
 
+  // Configurations as they reach the raster. One sampled at a clk_out edge
+  // met the raster in the cycle of the next sample, like a release.
+  frc_raster_t raster_arrived;
+  bit          arrival_pending = 1'b0;
+  frc_raster_t arrival_cfg;
+  int unsigned arrivals = 0;
+  int          arrival_to_end = 0;  // cycles left in the frame, -1 while stopped
+  int unsigned arrivals_at_end = 0;
+  int unsigned model_stops = 0;
+
+  initial raster_arrived = '{hsync_high: 1'b1, vsync_high: 1'b1, default: '0};
+
+  function automatic int cycles_to_end();
+    int groups = int'(cur.h_total) / 4;
+    return (int'(cur.v_total) - 1 - pos_v) * groups + groups - 1 - pos_h;
+  endfunction
+
   function automatic void step_running(sample_t s);
+    if (arrival_pending) begin
+      raster_arrived = arrival_cfg;
+      arrival_to_end = cycles_to_end();
+      if (arrival_to_end == 0) arrivals_at_end++;
+      arrivals++;
+    end
+    arrival_pending = s.cfg_seen;
+    arrival_cfg     = s.cfg;
     if (pos_h == 0) begin
       if (cfg.enable) lines_enabled++;
       if (lines_enabled >= 67) window_known = 1'b1;
@@ -565,8 +604,9 @@ module tb_frc_output;
       if (pos_v == int'(cur.v_total)) begin
         pos_v = 0;
         frame_ends();
-        cur = raster_next;
+        cur = raster_arrived;
         if (!cur.enable) begin
+          model_stops++;
           synced        = 1'b0;
           stopped_hsync = !cur.hsync_high;
           stopped_vsync = !cur.vsync_high;
@@ -617,13 +657,15 @@ module tb_frc_output;
 
   always @(posedge clk_out) begin
     sample_t s;
-    s.at    = $realtime;
-    s.de    = vid_de;
-    s.hsync = vid_hsync;
-    s.vsync = vid_vsync;
-    s.data  = vid_data;
+    s.at            = $realtime;
+    s.de            = vid_de;
+    s.hsync         = vid_hsync;
+    s.vsync         = vid_vsync;
+    s.data          = vid_data;
     s.release_seen  = dut.release_arrive;
     s.release_total = int'(dut.release_recv);
+    s.cfg_seen      = dut.raster_arrive;
+    s.cfg           = dut.raster_recv;
     if (dut.u_word_fifo.rd_valid_o && dut.u_word_fifo.rd_ready_i) begin
       pops++;
       pop_times.push_back($realtime);
@@ -636,6 +678,12 @@ module tb_frc_output;
       step_running(s);
     end else begin
       if (raster_next.enable && stopped_at < sent_at) stopped_at = sent_at;
+      if (s.cfg_seen) begin
+        raster_arrived = s.cfg;
+        arrival_to_end = -1;
+        arrivals++;
+      end
+      arrival_pending = 1'b0;
       step_stopped(s);
     end
   end
@@ -667,6 +715,8 @@ module tb_frc_output;
     raster_next            = '0;
     raster_next.hsync_high = 1'b1;
     raster_next.vsync_high = 1'b1;
+    raster_arrived         = raster_next;
+    arrival_pending        = 1'b0;
     history.delete();
   end
 
@@ -696,10 +746,17 @@ module tb_frc_output;
     frc_time_t length;
     bit        zero_ok;
     bit        known;
+    bit        saturated_ok;
     int        lines;
   } length_wait_t;
 
-  length_wait_t length_waits[$];
+  // P64 after a window of 2^24 cycles or more
+  localparam longint PeriodMax = (longint'(1) << 24) - 1;
+
+  realtime      saturated_until = 0;
+  int unsigned  lengths_saturated = 0;
+
+  length_wait_t length_waits          [$];
 
   always @(posedge clk) begin
     // a frame cut short by a reset never ends, and its length is not judged
@@ -712,8 +769,12 @@ module tb_frc_output;
     )) begin
       automatic length_wait_t w = length_waits.pop_front();
       automatic int total = frame_final_total[w.serial];
-      check(length_ok(w.length, total, w.zero_ok, w.known), $sformatf(
-            "E(n) = %0d for V = %0d after %0d lines", w.length, total, w.lines));
+      automatic bit saturated;
+      if (frame_release.exists(w.serial)) total = frame_release[w.serial];
+      saturated = w.length == frc_time_t'((longint'(total) * PeriodMax) >> 6);
+      check(length_ok(w.length, total, w.zero_ok, w.known) || (w.saturated_ok && saturated),
+            $sformatf("E(n) = %0d for V = %0d after %0d lines", w.length, total, w.lines));
+      if (saturated) lengths_saturated++;
       lengths_checked++;
     end
     if (!rst_n) length_waits.delete();
@@ -796,7 +857,8 @@ module tb_frc_output;
           automatic bit zero_ok = !match.window_known && match.lines <= 66;
           // E(n) is judged once the frame has ended, with the total it ran
           length_waits.push_back('{serial: match.serial, length: frame_length, zero_ok: zero_ok,
-                                 known: known, lines: match.lines});
+                                 known: known, saturated_ok: $realtime < saturated_until,
+                                 lines: match.lines});
           if (frame_length != 0) lengths_nonzero++;
           if (last_known && match.serial == last_serial + 1) begin
             automatic longint delta = longint'(frame_stamp - last_stamp);
@@ -875,6 +937,8 @@ module tb_frc_output;
   logic        soon_before = 1'b0;
   realtime     reset_at = 0;
   int unsigned soon_rises_checked = 0;
+  bit          soon_at_start = 1'b0;
+  int unsigned soon_starts_checked = 0;
 
   always @(negedge rst_n or negedge rst_out_n) reset_at = $realtime;
 
@@ -895,7 +959,7 @@ module tb_frc_output;
     bit settled;
     settled = rst_n && rst_out_n && synced && $realtime - reset_at > 30.0;
     cycle_check(!active_soon || cfg.enable, "active_soon low while disabled");
-    if (active_soon && !soon_before && settled) begin
+    if (active_soon && !soon_before && settled && !soon_unchecked) begin
       cycle_check(pos_v == int'(cur.v_total) - int'(cur.v_active) - 1 && pos_h < 8, $sformatf(
                   "active_soon rises at v=%0d h=%0d", pos_v, 4 * pos_h));
       soon_rises_checked++;
@@ -903,6 +967,10 @@ module tb_frc_output;
     if (!active_soon && soon_before) begin
       cycle_check(frame_start || !cfg.enable || !rst_n || $realtime - reset_at < 30.0,
                   "active_soon falls only at a frame start");
+    end
+    if (frame_start && soon_at_start) begin
+      cycle_check(active_soon, "active_soon high at a frame start after one blanking line");
+      soon_starts_checked++;
     end
     soon_before = active_soon;
   end
@@ -955,6 +1023,34 @@ module tb_frc_output;
   function automatic frc_cfg_t small_cfg(bit enable, int v_total, bit hsync_high, bit vsync_high);
     return make_cfg(enable, Width, Height, HTotal, 72, 84, v_total, 2, 4, hsync_high, vsync_high);
   endfunction
+
+  function automatic frc_cfg_t blanking_one_cfg();
+    return make_cfg(1, Width, Height, HTotal, 72, 84, Height + 1, 0, 1, 1, 1);
+  endfunction
+
+  // Servo at half the source rate with the gains of the first servo run
+  function automatic frc_cfg_t with_servo(frc_cfg_t value, int trim, longint offset);
+    real line_cycles = real'(Groups) * OutPeriod / CorePeriod;
+    value.servo.enable        = 1'b1;
+    value.servo.ratio_n       = 4'd1;
+    value.servo.ratio_m       = 4'd2;
+    value.servo.trim          = 8'(trim);
+    value.servo.boost         = 3'd4;
+    value.servo.kp            = 16'(longint'(16777216.0 / 16.0 / line_cycles));
+    value.servo.ki            = 16'(longint'(268435456.0 / 256.0 / (2.0 * line_cycles)));
+    value.servo.offset        = 32'(offset);
+    value.servo.lock_thresh   = 16'(longint'(line_cycles));
+    value.servo.unlock_thresh = 16'(longint'(5.0 * line_cycles));
+    return value;
+  endfunction
+
+  task automatic servo_off();
+    wait_line(3);
+    set_shadow(small_cfg(1, 22, 1, 1));
+    wait_frames(3);
+    servo_on = 1'b0;
+    wait_frames(3);
+  endtask
 
   task automatic expect_frames_shown(int count, string what);
     int shown_before = frames_shown;
@@ -1154,17 +1250,133 @@ module tb_frc_output;
       end
 
       $display("%0t: servo off", $time);
+      servo_off();
+    end
+
+    // Every target is removed unmeasured, so the frames keep V_TOTAL.
+    $display("%0t: servo offset one frame short of the listing delay", $time);
+    begin
+      automatic int frame_cycles = int'(22.0 * real'(Groups) * OutPeriod / CorePeriod);
+      automatic int locks_before = lock_events;
+      automatic int taken_before = releases_taken;
+      source_period = 2 * frame_cycles + 7;
+      source_on     = 1'b1;
       wait_line(3);
-      set_shadow(small_cfg(1, 22, 1, 1));
+      set_shadow(with_servo(small_cfg(1, 22, 1, 1), 2, source_period - frame_cycles));
+      servo_on = 1'b1;
+      frame_totals.delete();
+      wait_frames(24);
+      check(lock_events == locks_before && !lock_status.locked && lock_status.error == 0,
+            "no measurement is made from late targets");
+      foreach (frame_totals[i]) begin
+        check(frame_totals[i] == 22, $sformatf(
+              "frame of %0d lines with late targets", frame_totals[i]));
+      end
+      check(frame_totals.size() >= 20 && releases_taken - taken_before >= 20, $sformatf(
+            "%0d frames and %0d releases with late targets",
+            frame_totals.size(),
+            releases_taken - taken_before
+            ));
+      servo_off();
+    end
+
+    $display("%0t: one blanking line, so active_soon is high at every frame start", $time);
+    begin
+      automatic int checked_before;
+      wait_line(3);
+      set_shadow(blanking_one_cfg());
       wait_frames(3);
-      servo_on = 1'b0;
-      wait_frames(3);
+      checked_before = soon_starts_checked;
+      soon_at_start  = 1'b1;
+      wait_frames(8);
+      soon_at_start = 1'b0;
+      check(soon_starts_checked - checked_before >= 6, $sformatf(
+            "active_soon checked at %0d frame starts", soon_starts_checked - checked_before));
+    end
+
+    // A release can only arrive after line 0, which leaves fewer than two
+    // blanking lines, so the raster ignores every one and keeps 17 lines.
+    // Outside the raster rules active_soon follows the commanded total, so
+    // it is not judged here.
+    $display("%0t: servo on one blanking line, every release too late", $time);
+    begin
+      automatic int frame_cycles = int'(17.0 * real'(Groups) * OutPeriod / CorePeriod);
+      automatic int taken_before = releases_taken;
+      automatic int ignored_before = releases_ignored;
+      automatic int changed_before = releases_changed;
+      source_period  = 2 * frame_cycles + 7;
+      soon_unchecked = 1'b1;
+      wait_line(3);
+      set_shadow(with_servo(blanking_one_cfg(), 1, source_period + 2 * frame_cycles));
+      servo_on = 1'b1;
+      frame_totals.delete();
+      wait_frames(40);
+      check(releases_taken == taken_before && releases_ignored - ignored_before >= 30, $sformatf(
+            "releases on one blanking line: %0d taken, %0d ignored",
+            releases_taken - taken_before,
+            releases_ignored - ignored_before
+            ));
+      check(releases_changed > changed_before, $sformatf(
+            "%0d ignored releases commanded another total", releases_changed - changed_before));
+      foreach (frame_totals[i]) begin
+        check(frame_totals[i] == 17, $sformatf(
+              "frame of %0d lines with late releases", frame_totals[i]));
+      end
+      servo_off();
+      source_on      = 1'b0;
+      soon_unchecked = 1'b0;
+      expect_frames_shown(4, "after late releases");
+    end
+
+    // The ENABLE written after a disable is timed to meet the raster in the
+    // last cycle of the frame that would stop it, where it is still taken.
+    // Each try moves the write by the cycles that the one before missed by.
+    $display("%0t: ENABLE meets the raster in the last cycle of a frame", $time);
+    begin
+      automatic int lead = 12;
+      automatic int tries = 0;
+      while (arrivals_at_end == 0 && tries < 12) begin
+        automatic int arrivals_before;
+        tries++;
+        wait_line(3);
+        set_shadow(small_cfg(0, 22, 1, 1));
+        wait_frames(1);
+        while (!(synced && cycles_to_end() <= lead)) @(negedge clk);
+        arrivals_before = arrivals;
+        set_shadow(small_cfg(1, 22, 1, 1));
+        while (arrivals == arrivals_before) @(negedge clk);
+        if (arrival_to_end < 0) lead += 3;
+        else lead -= arrival_to_end;
+        wait_frames(2);
+      end
+      check(arrivals_at_end > 0, $sformatf(
+            "ENABLE met the last cycle of a frame after %0d tries", tries));
+      $display("ENABLE met the last cycle of a frame after %0d tries", tries);
+      expect_frames_shown(4, "after ENABLE in the last cycle of a frame");
+    end
+
+    // P64 saturates, and the frames that start while it is held get the
+    // saturated length.
+    $display("%0t: output clock held for more than 2^24 core cycles", $time);
+    begin
+      automatic int saturated_before = lengths_saturated;
+      wait_line(3);
+      clk_out_held = 1'b1;
+      core_cycles(16_800_000);
+      last_known      = 1'b0;
+      clk_out_held    = 1'b0;
+      saturated_until = $realtime + 140.0 * real'(Groups) * OutPeriod;
+      wait_frames(8);
+      check(lengths_saturated > saturated_before, $sformatf(
+            "%0d frame lengths from a saturated P64", lengths_saturated - saturated_before));
+      expect_frames_shown(4, "after the output clock was held");
     end
 
     wait_frames(2);
     check(lengths_checked >= 40, $sformatf("%0d frame lengths checked", lengths_checked));
     check(periods_checked >= 30, $sformatf("%0d frame periods checked", periods_checked));
-    check(skips_checked == 4, $sformatf("%0d raster starts checked", skips_checked));
+    check(skips_checked == model_stops + 3, $sformatf(
+          "%0d raster starts checked after %0d stops", skips_checked, model_stops));
     check(lengths_nonzero >= 30, $sformatf("%0d nonzero frame lengths", lengths_nonzero));
     check(lows_seen > 1000 && highs_seen > 1000, $sformatf(
           "word level seen low %0d and high %0d cycles", lows_seen, highs_seen));
@@ -1188,7 +1400,7 @@ module tb_frc_output;
   end
 
   initial begin
-    #5ms;
+    #60ms;
     $display("FAIL: timeout");
     $display("%0d passed, %0d failed", passed, failed + 1);
     $fatal(1, "timeout");
