@@ -162,6 +162,7 @@ module tb_frc_output;
   localparam int Height = 16;
   localparam int HTotal = 96;
   localparam int Groups = HTotal / 4;
+  localparam int HTotalLong = 200;
   localparam int WordsPerFrame = Width / 4 * Height;
 
   // ==========================================================================
@@ -371,6 +372,7 @@ module tb_frc_output;
     bit      must_skip;     // first frame start after the raster starts
     bit      matched;
     int      serial;
+    int      groups;
   } start_t;
 
   bit          synced = 1'b0;
@@ -496,14 +498,24 @@ module tb_frc_output;
     raster_starting = 1'b0;
     start.matched = 1'b0;
     start.serial = start_serial++;
+    start.groups = int'(cur.h_total) / 4;
+    frame_groups[start.serial] = start.groups;
+    // P64 mixes both line lengths for a while after H_TOTAL changes.
+    if (start.serial > 0 && frame_groups.exists(
+            start.serial - 1
+        ) && frame_groups[start.serial-1] != start.groups) begin
+      lengths_mixed_until = s.at + 140.0 * real'(HTotalLong / 4) * OutPeriod;
+    end
     starts.push_back(start);
     frame_black     = 1'b0;
     frame_all_shown = 1'b1;
     frame_applied   = 1'b0;
   endfunction
 
-  int frame_totals[$];
-  int frame_final_total[int];
+  int      frame_totals            [$];
+  int      frame_final_total       [int];
+  int      frame_groups            [int];
+  realtime lengths_mixed_until = 0;
 
   function automatic void frame_ends();
     if (servo_on) frame_totals.push_back(int'(cur.v_total));
@@ -748,6 +760,7 @@ module tb_frc_output;
     bit        known;
     bit        saturated_ok;
     int        lines;
+    int        groups;
   } length_wait_t;
 
   // P64 after a window of 2^24 cycles or more
@@ -772,8 +785,9 @@ module tb_frc_output;
       automatic bit saturated;
       if (frame_release.exists(w.serial)) total = frame_release[w.serial];
       saturated = w.length == frc_time_t'((longint'(total) * PeriodMax) >> 6);
-      check(length_ok(w.length, total, w.zero_ok, w.known) || (w.saturated_ok && saturated),
-            $sformatf("E(n) = %0d for V = %0d after %0d lines", w.length, total, w.lines));
+      check(length_ok(w.length, total, w.groups, w.zero_ok, w.known
+            ) || (w.saturated_ok && saturated), $sformatf(
+            "E(n) = %0d for V = %0d after %0d lines", w.length, total, w.lines));
       if (saturated) lengths_saturated++;
       lengths_checked++;
     end
@@ -792,12 +806,13 @@ module tb_frc_output;
   bit          servo_on = 1'b0;
   int unsigned highs_seen = 0;
 
-  function automatic int frame_cycles_low(int v_total);
-    return $floor(v_total * Groups * OutPeriod / CorePeriod);
+  function automatic int frame_cycles_low(int v_total, int groups);
+    return $floor(v_total * groups * OutPeriod / CorePeriod);
   endfunction
 
-  function automatic bit length_ok(frc_time_t length, int v_total, bit zero_ok, bit known_ok);
-    longint window_low = longint'($floor(64.0 * Groups * OutPeriod / CorePeriod));
+  function automatic bit length_ok(frc_time_t length, int v_total, int groups, bit zero_ok,
+                                   bit known_ok);
+    longint window_low = longint'($floor(64.0 * groups * OutPeriod / CorePeriod));
     bit ok = 1'b0;
     if (zero_ok && length == 0) ok = 1'b1;
     if (known_ok) begin
@@ -856,18 +871,19 @@ module tb_frc_output;
           automatic bit known = match.window_known || match.lines >= 67;
           automatic bit zero_ok = !match.window_known && match.lines <= 66;
           // E(n) is judged once the frame has ended, with the total it ran
-          length_waits.push_back('{serial: match.serial, length: frame_length, zero_ok: zero_ok,
-                                 known: known, saturated_ok: $realtime < saturated_until,
-                                 lines: match.lines});
+          if ($realtime >= lengths_mixed_until) begin
+            length_waits.push_back('{serial: match.serial, length: frame_length,
+                                   zero_ok: zero_ok, known: known,
+                                   saturated_ok: $realtime < saturated_until, lines: match.lines,
+                                   groups: match.groups});
+          end
           if (frame_length != 0) lengths_nonzero++;
           if (last_known && match.serial == last_serial + 1) begin
             automatic longint delta = longint'(frame_stamp - last_stamp);
-            automatic
-            int
-            low = frame_cycles_low(
-                frame_final_total.exists(
-                    last_serial) ? frame_final_total[last_serial] : last_v_total
-            );
+            automatic int last_total = last_v_total;
+            automatic int low;
+            if (frame_final_total.exists(last_serial)) last_total = frame_final_total[last_serial];
+            low = frame_cycles_low(last_total, frame_groups[last_serial]);
             check(delta >= low && delta <= low + 1, $sformatf(
                   "frame period %0d cycles, expected %0d or %0d", delta, low, low + 1));
             periods_checked++;
@@ -977,19 +993,45 @@ module tb_frc_output;
 
   // The test line of 32 core cycles is shorter than the lead of active_near,
   // so active_near must rise together with active_soon and never without it.
+  // On a line of more than 35 cycles it rises 32 cycles before the next line
+  // start is expected, which is the line period less 34 cycles after
+  // active_soon, within a cycle of synchronizer jitter either way.
   logic        near_before = 1'b0;
+  logic        soon_seen_near = 1'b0;
+  longint      core_cycle = 0;
+  longint      soon_rose_at = 0;
   int unsigned near_rises_checked = 0;
+  int unsigned near_late_checked = 0;
 
   always @(posedge clk) begin
+    real line_cycles;
+    bit  long_line;
+    line_cycles = real'(int'(cur.h_total) / 4) * OutPeriod / CorePeriod;
+    long_line   = line_cycles > 35.0;
+    core_cycle++;
     cycle_check(!active_near || active_soon, "active_near only while active_soon is high");
+    if (active_soon && !soon_seen_near) soon_rose_at = core_cycle;
     if (active_near && !near_before) begin
-      cycle_check(!soon_before, "active_near rises with active_soon on a short line");
+      if (long_line) begin
+        automatic longint delay = core_cycle - soon_rose_at;
+        cycle_check(soon_seen_near && delay >= longint'($floor(line_cycles
+                    )) - 35 && delay <= longint'($ceil(line_cycles)) - 33, $sformatf(
+                    "active_near rises %0d cycles after active_soon on a line of %0.1f cycles",
+                    delay,
+                    line_cycles
+                    ));
+        near_late_checked++;
+      end else begin
+        cycle_check(!soon_seen_near, "active_near rises with active_soon on a short line");
+      end
       near_rises_checked++;
     end
-    if (active_soon && !soon_before) begin
-      cycle_check(active_near, "active_soon rises with active_near on a short line");
+    if (active_soon && !soon_seen_near) begin
+      if (long_line) cycle_check(!active_near, "active_near after active_soon on a long line");
+      else cycle_check(active_near, "active_soon rises with active_near on a short line");
     end
-    near_before = active_near;
+    near_before    = active_near;
+    soon_seen_near = active_soon;
   end
 
   always @(negedge rst_out_n) begin
@@ -1326,6 +1368,20 @@ module tb_frc_output;
       source_on      = 1'b0;
       soon_unchecked = 1'b0;
       expect_frames_shown(4, "after late releases");
+    end
+
+    $display("%0t: lines of %0d pixels, so active_near rises after active_soon", $time, HTotalLong);
+    begin
+      automatic int checked_before = near_late_checked;
+      wait_line(3);
+      set_shadow(make_cfg(1, Width, Height, HTotalLong, 72, 84, 22, 2, 4, 1, 1));
+      wait_frames(3);
+      expect_frames_shown(10, "long lines");
+      check(near_late_checked - checked_before >= 8, $sformatf(
+            "active_near checked on %0d long lines", near_late_checked - checked_before));
+      wait_line(3);
+      set_shadow(small_cfg(1, 22, 1, 1));
+      expect_frames_shown(4, "short lines again");
     end
 
     // The ENABLE written after a disable is timed to meet the raster in the
