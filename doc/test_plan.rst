@@ -162,7 +162,7 @@ The following table covers the units of the picture path in build order.
    * - PI lock servo measured at every input frame, gain schedule,
        fractional line accumulator, bounded trim (television build)
      - Frame Lock
-     - ``unit_lock``, ``model_lock``, ``top_lock_plus100``,
+     - ``unit_lock``, ``unit_output``, ``model_lock``, ``top_lock_plus100``,
        ``top_lock_minus100``, ``top_lock_extremes``, ``make lock``
      - ``frc_lock_servo.Locked``, ``frc_lock_servo.Unlocked``,
        ``frc_lock_servo.Lost``, ``frc_lock_servo.IntegratorHeld``,
@@ -171,7 +171,7 @@ The following table covers the units of the picture path in build order.
    * - Variable refresh between the panel limits, inserted frames below the
        minimum (gaming build)
      - Variable Refresh
-     - ``unit_lock`` (vrr), ``top_vrr_240``, ``top_vrr_drop``,
+     - ``unit_lock`` (vrr, vrr_burst), ``top_vrr_240``, ``top_vrr_drop``,
        ``top_vrr_below_min``, ``top_vrr_jitter``, ``top_vrr_rule``,
        ``top_gaming_240``
      - ``frc_vrr.DivideDone``, ``frc_vrr.Inserted``, ``frc_vrr.Trimmed``,
@@ -670,7 +670,7 @@ following table.
    * - Cover point
      - Reached when
    * - ``frc_seq_list.Full``
-     - The source list is full
+     - The source list is full (``unit_seq_phase``, scenario "full list")
    * - ``frc_seq_list.Wrapped``
      - The source list wraps around its storage
    * - ``frc_seq_divider.FullQuotient``
@@ -712,23 +712,27 @@ following table.
    * - ``frc_raster.ReleaseTaken``
      - A new vertical total is taken
    * - ``frc_raster.ReleaseIgnored``
-     - A release arrives while one is in force
+     - A release arrives too late in its frame and is ignored (``unit_output``,
+       servo on one blanking line)
    * - ``frc_raster.ConfigAtFrameEnd``
-     - A configuration arrives in the last cycle of a frame
+     - A configuration arrives in the last cycle of a frame (``unit_output``,
+       ENABLE in the last cycle of a frame)
    * - ``frc_output.WordLow``
      - The output FIFO runs low
    * - ``frc_output.WordFull``
      - The output FIFO is full
    * - ``frc_frame_timer.SoonAtStart``
-     - The start window is open at a frame start
+     - The start window is open at a frame start (``unit_output``, one
+       blanking line)
    * - ``frc_frame_timer.NearAfterSoon``
-     - The near window opens after the start window
+     - The near window opens after the start window (``unit_output``, lines
+       of 200 pixels)
    * - ``frc_frame_timer.FrameDroppedInFlight``
      - An input frame arrives while one is in flight
    * - ``frc_frame_timer.WindowDone``
      - A measurement window closes
    * - ``frc_frame_timer.WindowSaturated``
-     - A measurement window saturates
+     - A measurement window saturates (``unit_output``, output clock held)
    * - ``frc_lock_servo.Locked``
      - The servo reports lock
    * - ``frc_lock_servo.Unlocked``
@@ -736,19 +740,30 @@ following table.
    * - ``frc_lock_servo.Lost``
      - The input is lost
    * - ``frc_lock_servo.IntegratorHeld``
-     - The integrator would leave its range and is held
+     - The integrator would leave its range and is held (``unit_lock``, loss)
    * - ``frc_lock_servo.Slewing``
      - A correction is held at its bound
    * - ``frc_lock_servo.LateTarget``
-     - A target arrives late
+     - A target arrives late (``unit_output``, servo offset short of the
+       listing delay)
    * - ``frc_vrr.DivideDone``
      - A commanded length is divided out
    * - ``frc_vrr.Inserted``
      - A frame is inserted below the panel minimum
    * - ``frc_vrr.Trimmed``
-     - A commanded length is trimmed
+     - A commanded length is trimmed (``unit_lock``, vrr_burst)
    * - ``frc_vrr.Restarted``
-     - A new source arrives while a decision is in progress
+     - A new source arrives while a decision is in progress (``unit_lock``,
+       vrr_burst)
+
+Two phases of ``unit_output`` leave the raster rules of the interface
+specification on purpose. With the servo on one blanking line the rule
+``V_TOTAL - TRIM - HEIGHT >= 4`` does not hold, so every release comes after
+line 0 and is ignored. There E(n) is checked with the released total, as the
+specification defines it, and ``active_soon`` is not judged, because it
+follows the commanded total. The held output clock stops the line starts for
+more than 2^24 core cycles, so ``P64`` saturates, and the frames that start
+while it is held must have the saturated length.
 
 Cache, estimation and interpolation
 -----------------------------------
@@ -918,7 +933,7 @@ are listed in the following table.
    * - ``frc_regs_irq.ClearAndSetTogether``
      - An interrupt is cleared and raised in one cycle
    * - ``frc_regs_stat.CounterWraps``
-     - A counter wraps
+     - A counter wraps (``unit_regs``, counter 0 loaded in reset)
    * - ``frc_regs_stat.FrameEventAtApply``
      - A frame event meets the statistics copy
    * - ``frc_async_fifo.WrFull``
