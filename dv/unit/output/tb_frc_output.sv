@@ -501,10 +501,10 @@ module tb_frc_output;
     start.groups = int'(cur.h_total) / 4;
     frame_groups[start.serial] = start.groups;
     // P64 mixes both line lengths for a while after H_TOTAL changes.
-    if (start.serial > 0 && frame_groups.exists(
-            start.serial - 1
-        ) && frame_groups[start.serial-1] != start.groups) begin
-      lengths_mixed_until = s.at + 140.0 * real'(HTotalLong / 4) * OutPeriod;
+    if (frame_groups.exists(start.serial - 1)) begin
+      if (frame_groups[start.serial-1] != start.groups) begin
+        lengths_mixed_until = s.at + 140.0 * real'(HTotalLong / 4) * OutPeriod;
+      end
     end
     starts.push_back(start);
     frame_black     = 1'b0;
@@ -783,10 +783,11 @@ module tb_frc_output;
       automatic length_wait_t w = length_waits.pop_front();
       automatic int total = frame_final_total[w.serial];
       automatic bit saturated;
+      automatic bit ok;
       if (frame_release.exists(w.serial)) total = frame_release[w.serial];
       saturated = w.length == frc_time_t'((longint'(total) * PeriodMax) >> 6);
-      check(length_ok(w.length, total, w.groups, w.zero_ok, w.known
-            ) || (w.saturated_ok && saturated), $sformatf(
+      ok = length_ok(w.length, total, w.groups, w.zero_ok, w.known);
+      check(ok || (w.saturated_ok && saturated), $sformatf(
             "E(n) = %0d for V = %0d after %0d lines", w.length, total, w.lines));
       if (saturated) lengths_saturated++;
       lengths_checked++;
@@ -1014,8 +1015,9 @@ module tb_frc_output;
     if (active_near && !near_before) begin
       if (long_line) begin
         automatic longint delay = core_cycle - soon_rose_at;
-        cycle_check(soon_seen_near && delay >= longint'($floor(line_cycles
-                    )) - 35 && delay <= longint'($ceil(line_cycles)) - 33, $sformatf(
+        automatic longint earliest = longint'($floor(line_cycles)) - 35;
+        automatic longint latest = longint'($ceil(line_cycles)) - 33;
+        cycle_check(soon_seen_near && delay >= earliest && delay <= latest, $sformatf(
                     "active_near rises %0d cycles after active_soon on a line of %0.1f cycles",
                     delay,
                     line_cycles
