@@ -250,9 +250,9 @@ module tb_frc_lock;
   endfunction
 
   // VRR sources come at intervals drawn between these, in ns. With BURST,
-  // every eighth source starts three a quarter V_MIN frame apart, and one
-  // source in eight is listed just after a frame start, while the decision
-  // of the next frame runs.
+  // every eighth source begins a burst of three, a quarter of a V_MIN frame
+  // apart, and one source in eight is listed just after a frame start, while
+  // the decision of the next frame runs.
   real vrr_interval_min;
   real vrr_interval_max;
   bit  burst;

@@ -1072,7 +1072,7 @@ module tb_frc_output;
     return make_cfg(1, Width, Height, HTotal, 72, 84, Height + 1, 0, 1, 1, 1);
   endfunction
 
-  // Servo at half the source rate with the gains of the first servo run
+  // Servo for a source at half the output rate, with the gains of the first run
   function automatic frc_cfg_t with_servo(frc_cfg_t value, int trim, longint offset);
     real line_cycles = real'(Groups) * OutPeriod / CorePeriod;
     value.servo.enable        = 1'b1;
