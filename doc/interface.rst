@@ -245,6 +245,9 @@ number of pages per tile row.
    base(i)     = (FB_BASE + i * FB_STRIDE) * 4096
    tile(i,tx,ty) = base(i) + (ty * RP + floor(tx / 6)) * 4096 + (tx mod 6) * 640
 
+``FB_BASE`` and ``FB_STRIDE`` are those with which the frame held in buffer
+``i`` was captured (section "Layout and size changes").
+
 Quarter-resolution copy
 -----------------------
 
@@ -256,8 +259,9 @@ Sample ``q(x, y)`` is the rounded average of four luma samples.
    q(x, y) = min(255, (Y(2x, 2y) + Y(2x+1, 2y) + Y(2x, 2y+1) + Y(2x+1, 2y+1) + 8) >> 4)
 
 Line ``y`` of buffer ``i`` starts at ``(QTR_BASE + i * QTR_STRIDE) * 4096 +
-2048 * y`` and sample x is byte x of the line. A line is one INCR burst of
-``WIDTH / 64`` beats.
+2048 * y`` and sample x is byte x of the line, again with the values with
+which the frame was captured. A line is one INCR burst of ``WIDTH / 64``
+beats.
 
 Frame difference
 ----------------
@@ -276,6 +280,35 @@ Picture constraints
 ``WIDTH`` must be a multiple of 64 from 64 to the build's maximum and
 ``HEIGHT`` a multiple of 8 from 16 to the build's maximum. Every base must be
 a page number, and each buffer's region must not overlap another's.
+
+Layout and size changes
+-----------------------
+
+Every captured frame keeps the ``FB_BASE``, ``FB_STRIDE``, ``QTR_BASE`` and
+``QTR_STRIDE`` that capture takes with its buffer (section "Frame start in
+the core"). Its tiles and quarter lines are written there, and every later
+read of the frame is made from there, by the coarse estimator, the cache and
+the rescue reader alike. A new layout therefore applies from the first frame
+taken after it becomes active, and a frame already captured or being
+captured is never moved. The choice of buffers does not depend on the
+layout.
+
+The regions of a new layout must not overlap the region of a buffer with
+another number in any layout that a frame still holds, which is every
+layout used by a buffer that is not FREE. A region of the same buffer may
+overlap, because that buffer is taken again only when it is FREE.
+
+The picture size is changed only while the block is stopped. ``PIC_SIZE``
+must be written after the active ``CTRL.ENABLE`` has been cleared, once the
+raster has stopped and ``STATUS.IDLE`` is high. The new value is then active
+at once, and every frame captured and shown after ``CTRL.ENABLE`` is set
+again has the new size, because the frames listed before the stop are
+unlisted and the fields are forgotten (section "Disable"). A ``PIC_SIZE``
+written while the active ``CTRL.ENABLE`` is set is copied at the next frame
+start like every shadowed field, and each unit takes it at its own boundary.
+The content of the pictures captured and shown is then undefined until
+``CTRL.ENABLE`` has been cleared and set again. The stream checks, the
+raster timing and the buffer rules still hold in that time.
 
 Capture
 =======
@@ -362,7 +395,9 @@ which the start of frame is accepted.
 
 The core numbers every start of frame that it reads, starting at 0 after a
 core reset and wrapping at 2^16. One core cycle after the entry is read,
-capture takes the offered buffer (``free_take`` for one cycle). If no buffer is
+capture takes the offered buffer (``free_take`` for one cycle) together with
+the active ``FB_BASE``, ``FB_STRIDE``, ``QTR_BASE`` and ``QTR_STRIDE``, and
+writes the whole frame with them. If no buffer is
 offered, the frame is discarded, ``IN_DROP_NOBUF`` is counted in that cycle and
 no buffer is taken. Capture tracks at most four taken frames from the take to
 the hand-off. A start of frame that finds four frames in flight is discarded
@@ -2754,9 +2789,10 @@ Frame retirement
 ----------------
 
 A frame begins when the frame before it has been retired. The interpolator
-then latches the descriptor from ``desc`` and the picture size, the frame
-buffer layout and ``RESCUE.MARK`` from the active configuration, and treats
-the frame as in the following table.
+then latches the descriptor from ``desc`` and the picture size and
+``RESCUE.MARK`` from the active configuration, and treats the frame as in
+the following table. A and B are read with the layout with which each was
+captured (section "Layout and size changes").
 
 ===============================  ==============  ==============================================
 Descriptor                       Frame           Reads
@@ -3725,6 +3761,9 @@ Only a frame start that the core does not ignore makes the copy (section
 "Output frame start"). A value written after ``CTRL.ENABLE`` is set and before
 the first such frame start, which is the second frame start of a raster that
 was stopped, therefore becomes active at S(0).
+
+``PIC_SIZE`` and the four layout registers follow the copy as well, and
+section "Layout and size changes" gives when the units take them.
 
 The gaming build reads ``0x46524311`` from ``ID`` and ``0x05A00A00`` from
 ``PIC_SIZE`` after reset. All other reset values are those of the
