@@ -2,6 +2,8 @@
 # capture.py : frame buffer layout, tiles and quarter copy
 # ============================================================================
 
+import itertools
+
 import numpy as np
 
 from video import pack_pixels, unpack_pixels, Frame
@@ -114,6 +116,104 @@ class Layout:
 
     def burst_beats(self, kind):
         return self.tile_beats if kind == "tile" else self.quarter_beats
+
+
+LAYOUT_REGISTERS = ("FB_BASE", "FB_STRIDE", "QTR_BASE", "QTR_STRIDE")
+LAYOUT_MASKS = {"FB_BASE": 0xFFFFFFF, "FB_STRIDE": 0xFFFFF, "QTR_BASE": 0xFFFFFFF,
+                "QTR_STRIDE": 0xFFFFF}
+
+
+def layout_key(registers):
+    """The bases and strides of a register set, as a layout is named."""
+    return tuple(registers[name] & LAYOUT_MASKS[name] for name in LAYOUT_REGISTERS)
+
+
+def layout_name(key):
+    return " ".join(f"{name} {value:#x}" for name, value in zip(LAYOUT_REGISTERS, key))
+
+
+# ============================================================================
+# Every layout of a run
+# ============================================================================
+class RunLayout:
+    """The layouts that a run can have used, one for each combination of the
+    bases and strides programmed in it. A captured frame stays in the layout
+    it was written with. Wherever two layouts share an address it must
+    belong to the same region of the same buffer, so that every address
+    decodes one way."""
+
+    def __init__(self, registers, values):
+        keys = sorted(set(itertools.product(*(values[name] for name in LAYOUT_REGISTERS))))
+        self.keys = keys
+        self.layouts = [Layout.from_registers({**registers, **dict(zip(LAYOUT_REGISTERS, key))})
+                        for key in keys]
+        first = self.layouts[0]
+        for name in ("width", "height", "num_buffers", "tile_columns", "tile_rows",
+                     "row_pages", "quarter_lines", "tile_beats", "quarter_beats"):
+            setattr(self, name, getattr(first, name))
+
+        regions = sorted({region for layout in self.layouts for region in layout.regions})
+        for index, first_region in enumerate(regions):
+            for second_region in regions[index + 1:]:
+                if second_region[0] >= first_region[1]:
+                    break
+                if first_region[2:] != second_region[2:]:
+                    raise ValueError(f"{first_region[3]} {first_region[2]} at "
+                                     f"{first_region[0]:#x} overlaps {second_region[3]} "
+                                     f"{second_region[2]} of another layout")
+                if first_region[0] != second_region[0]:
+                    raise ValueError(f"{first_region[3]} {first_region[2]} starts at "
+                                     f"{first_region[0]:#x} in one layout and at "
+                                     f"{second_region[0]:#x} in another, which overlap")
+
+    @classmethod
+    def from_registers(cls, registers, values=None):
+        """values maps each layout register to every value of the run."""
+        values = {name: sorted({value & LAYOUT_MASKS[name]
+                                for value in (values or {}).get(name, [registers[name]])})
+                  for name in LAYOUT_REGISTERS}
+        return cls(registers, values)
+
+    @property
+    def single(self):
+        return len(self.layouts) == 1
+
+    def index_of(self, registers):
+        """Index of the layout that a register set programs."""
+        return self.keys.index(layout_key(registers))
+
+    def layouts_of(self, address):
+        """Indexes of the layouts in which an address lies in a buffer."""
+        return frozenset(index for index, layout in enumerate(self.layouts)
+                         if layout.region_of(address) is not None)
+
+    def region_of(self, address):
+        for layout in self.layouts:
+            region = layout.region_of(address)
+            if region is not None:
+                return region
+        return None
+
+    def burst_of(self, address):
+        for layout in self.layouts:
+            if layout.region_of(address) is not None:
+                return layout.burst_of(address)
+        return None
+
+    def burst_beats(self, kind):
+        return self.layouts[0].burst_beats(kind)
+
+    def only(self):
+        """The layout of a run that programs one."""
+        if not self.single:
+            raise ValueError("the run uses more than one layout, so an address needs its frame")
+        return self.layouts[0]
+
+    def tile_address(self, buffer, column, row):
+        return self.only().tile_address(buffer, column, row)
+
+    def quarter_address(self, buffer, line):
+        return self.only().quarter_address(buffer, line)
 
 
 # ============================================================================

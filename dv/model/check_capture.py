@@ -4,9 +4,9 @@
 
 import numpy as np
 
-from capture import capture_bursts, TILE_ROW_BYTES, TILE_WIDTH, TILE_HEIGHT
+from capture import capture_bursts, layout_name, TILE_ROW_BYTES, TILE_WIDTH, TILE_HEIGHT
 from checklib import run_checker
-from runlog import RunError, Timeline, build_sessions
+from runlog import STAMP_SYNC_MAX, RunError, Timeline, build_sessions
 from shadow import FOLLOWED_REGISTERS, ShadowError, ShadowHistory
 
 
@@ -55,6 +55,41 @@ def check_buffer_count(run, sessions, tally):
     tally.note(f"{checked} captures checked against the active NUM_BUF")
 
 
+def check_capture_layouts(run, sessions, tally):
+    """Capture writes a frame with the layout active when it takes the
+    buffer, one core cycle after the start of frame is read. The window
+    around the take holds at most one copy, so the values active at its
+    two ends cover it."""
+    layout = run.layout
+    if layout.single:
+        return
+    try:
+        history = ShadowHistory.from_run(run)
+    except ShadowError as error:
+        raise RunError(str(error)) from error
+    if history is None:
+        raise RunError("the layout registers take more than one value without a write")
+    checked = 0
+    for session in sessions:
+        record = run.sources.get(session.source)
+        if record is None or not session.complete(layout):
+            continue
+        allowed = set()
+        for cycle in (record.sof_core - 2, record.sof_core + STAMP_SYNC_MAX + 4):
+            registers = history.active_at(cycle) or history.starting.get(0, run.registers)
+            allowed.add(layout.index_of(registers))
+        checked += 1
+        label = f"source frame {session.source} in buffer {session.buffer}"
+        if not session.layouts:
+            tally.fail(f"{label}: its bursts lie in no single layout")
+            continue
+        names = " or ".join(layout_name(layout.keys[index]) for index in sorted(allowed))
+        tally.check(bool(session.layouts & allowed),
+                    f"{label} written at {layout_name(layout.keys[min(session.layouts)])}, "
+                    f"while its start of frame found {names} active")
+    tally.note(f"{checked} captures checked against the layout active at their take")
+
+
 def check(run, options, tally):
     run.require_fixed_registers(FOLLOWED_REGISTERS)
     layout = run.layout
@@ -80,8 +115,9 @@ def check(run, options, tally):
     if not stray and not malformed:
         tally.passed += 1
 
-    # buffers taken below the active NUM_BUF
+    # buffers taken below the active NUM_BUF, written at the active layout
     check_buffer_count(run, sessions, tally)
+    check_capture_layouts(run, sessions, tally)
 
     # every complete capture against the model of its source frame
     clip = run.clip
@@ -100,7 +136,10 @@ def check(run, options, tally):
                                f"{label}: frame with error {record.error} and "
                                f"{record.lost_beats} lost beats was captured whole"):
                 continue
-            expected = capture_bursts(clip[record.clip_frame % len(clip)], layout,
+            written = session.layout(layout)
+            if written is None:
+                continue
+            expected = capture_bursts(clip[record.clip_frame % len(clip)], written,
                                       session.buffer)
             wrong = [address for address, data in expected.items()
                      if session.bursts[address].data != data]

@@ -2,6 +2,7 @@
 # check_ownership.py : no buffer written while a frame names it
 # ============================================================================
 
+from capture import layout_name
 from checklib import run_checker
 from estimation import COARSE_READ_CLIENT, field_bases
 from runlog import Timeline, build_sessions, last_capture
@@ -82,8 +83,10 @@ def check(run, options, tally):
                 tally.check(session is not None and session.last_cycle <= scheduled,
                             f"{label}: buffer {buffer} was still being written at the "
                             f"scheduling deadline {scheduled}")
+                # a frame is read where it was written
+                where = session.layouts if session is not None else None
                 read_windows.setdefault(buffer, []).append(
-                    (first_read, next_start + high + read_slack))
+                    (first_read, next_start + high + read_slack, where))
 
     # reads only from buffers that a frame in flight names
     # Reads after the last logged frame start may be for a frame whose
@@ -110,10 +113,19 @@ def check(run, options, tally):
         elif region is None:
             wrong += 1
             tally.fail(f"read at cycle {burst.cycle} from {burst.address:#x} outside every buffer")
-        elif not any(start <= burst.cycle <= end for start, end in read_windows.get(region[0], [])):
-            wrong += 1
-            tally.fail(f"read at cycle {burst.cycle} from buffer {region[0]} that no frame in "
-                       f"flight names")
+        else:
+            windows = [where for start, end, where in read_windows.get(region[0], [])
+                       if start <= burst.cycle <= end]
+            found = layout.layouts_of(burst.address)
+            if not windows:
+                wrong += 1
+                tally.fail(f"read at cycle {burst.cycle} from buffer {region[0]} that no frame "
+                           f"in flight names")
+            elif not any(where is None or where & found for where in windows):
+                wrong += 1
+                tally.fail(f"read at cycle {burst.cycle} from {burst.address:#x}, buffer "
+                           f"{region[0]} at {layout_name(layout.keys[min(found)])}, which no "
+                           f"frame in flight naming the buffer was captured with")
     if not wrong:
         tally.passed += 1
     if late:

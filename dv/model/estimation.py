@@ -174,8 +174,8 @@ def coarse_read_errors(run, timeline, epoch, seq, buffers):
         region = layout.region_of(beat.address)
         if region is None or region[1] != "quarter" or region[0] not in bad:
             continue
-        line = (beat.address - layout.quarter_base(region[0])) // QUARTER_LINE_BYTES
-        bad[region[0]].add(line)
+        start = beat.address - beat.address % QUARTER_LINE_BYTES
+        bad[region[0]].add(layout.burst_of(start)[2])
     return bad
 
 
@@ -237,9 +237,13 @@ class Estimation:
         session = last_capture(self.sessions, layout, buffer, cycle)
         if session is None:
             raise RunError(f"buffer {buffer} holds no complete capture for frame {frame}")
+        written = session.layout(layout)
+        if written is None:
+            raise RunError(f"the capture of frame {frame} in buffer {buffer} lies in no "
+                           f"single layout")
         lines = []
         for line in range(layout.quarter_lines):
-            burst = session.bursts.get(layout.quarter_address(buffer, line))
+            burst = session.bursts.get(written.quarter_address(buffer, line))
             if burst is None:
                 raise RunError(f"quarter line {line} of buffer {buffer} was not captured")
             lines.append(np.frombuffer(burst.data[:run.width // 2], dtype=np.uint8))

@@ -154,6 +154,7 @@ class Pipeline:
 
     def clear(self):
         self.trace = OwnershipTrace(self.layout.num_buffers)
+        self.buffer_layouts = {}
         self.buffer_state = ["FREE"] * self.layout.num_buffers
         self.buffer_count = [0] * self.layout.num_buffers
         self.listed = []
@@ -325,13 +326,16 @@ class Pipeline:
         self.check(self.trace.take(buffer), cycle)
         self.buffer_state[buffer] = "WRITING"
 
+        # written at the layout active at the take, and read there
+        layout = Layout.from_registers({**self.active, "NUM_BUF": self.layout.num_buffers})
+        self.buffer_layouts[buffer] = layout
         frame = config.clip[clip_frame]
-        bursts = capture_bursts(frame, self.layout, buffer)
+        bursts = capture_bursts(frame, layout, buffer)
         line = config.in_line_cycles()
         last_line = config.height if not discarded else config.height // 2
         last_response = cycle
         for address, data in sorted(bursts.items()):
-            kind = self.layout.burst_of(address)
+            kind = layout.burst_of(address)
             done_line = (8 * kind[3] + 8) if kind[0] == "tile" else (2 * kind[2] + 2)
             if done_line > last_line:
                 continue
@@ -540,9 +544,10 @@ class Pipeline:
             read_cycle = cycle + 200
             for buffer in buffers:
                 self.check(self.trace.read(buffer), read_cycle)
-                for row in range(self.layout.tile_rows):
-                    for column in range(self.layout.tile_columns):
-                        address = self.layout.tile_address(buffer, column, row)
+                layout = self.buffer_layouts.get(buffer, self.layout)
+                for row in range(layout.tile_rows):
+                    for column in range(layout.tile_columns):
+                        address = layout.tile_address(buffer, column, row)
                         self.result.reads.append((read_cycle, address, self.memory[address]))
                         read_cycle += 2
 

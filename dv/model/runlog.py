@@ -6,7 +6,7 @@ import os
 from dataclasses import dataclass, field
 
 from cadence import run_handovers
-from capture import Layout
+from capture import LAYOUT_REGISTERS, RunLayout
 from schedule import Descriptor, wrap_time
 from shadow import ShadowError, ShadowHistory, inert_registers
 from video import read_clip
@@ -128,10 +128,21 @@ class Session:
     errors: int = 0
     repeats: int = 0
     source: int = None
+    layouts: frozenset = None
 
     def complete(self, layout):
         expected = layout.tile_rows * layout.tile_columns + layout.quarter_lines
         return self.errors == 0 and len(self.bursts) == expected
+
+    def add_layouts(self, layouts):
+        self.layouts = layouts if self.layouts is None else self.layouts & layouts
+
+    def layout(self, run_layout):
+        """The layout every burst of the capture lies in, or None when the
+        bursts lie in no common layout."""
+        if not self.layouts:
+            return None
+        return run_layout.layouts[min(self.layouts)]
 
 
 # ============================================================================
@@ -161,9 +172,11 @@ class Run:
         self.clk_core_ps = float(self.info["clk_core_ps"])
         self.clk_out_ps = float(self.info["clk_out_ps"])
         try:
-            # Buffers are decoded up to the largest NUM_BUF of the run
-            self.layout = Layout.from_registers(
-                {**self.registers, "NUM_BUF": max(v & 0x1F for v in self.values_of("NUM_BUF"))})
+            # Buffers are decoded up to the largest NUM_BUF of the run, in
+            # every layout that its bases and strides can form.
+            self.layout = RunLayout.from_registers(
+                {**self.registers, "NUM_BUF": max(v & 0x1F for v in self.values_of("NUM_BUF"))},
+                {name: self.values_of(name) for name in LAYOUT_REGISTERS})
         except ValueError as error:
             raise RunError(f"programmed layout: {error}") from error
         if (self.layout.width, self.layout.height) != (self.width, self.height):
@@ -209,6 +222,12 @@ class Run:
         if changed:
             raise RunError("a shadowed register was written during the run "
                            f"({' '.join(changed[0])}); the checkers do not follow that")
+        size = self.width | self.height << 16
+        resized = [value for value in self.values_of("PIC_SIZE") if value & 0x0FFF0FFF != size]
+        if resized:
+            raise RunError(f"PIC_SIZE was written as {resized[0]:08x} during the run; a new "
+                           f"picture size is taken only while stopped and the logs hold one "
+                           f"size, so the checkers do not follow that")
         servo = self.values_of("SERVO_CTRL")
         if len(servo) > 1 and any(value & 0x2 for value in servo):
             raise RunError("SERVO_CTRL was written in a run with variable refresh; "
@@ -496,6 +515,7 @@ def build_sessions(run):
             sessions.append(session)
         session.last_cycle = burst.cycle
         session.highest_line = max(session.highest_line, line)
+        session.add_layouts(layout.layouts_of(burst.address))
         if burst.response:
             session.errors += 1
             continue

@@ -18,13 +18,17 @@ MOTION_REGISTERS = ("SEARCH", "COARSE_CTRL", "COARSE_SEED", "COARSE_PENALTY", "R
 TIMING_REGISTERS = ("RESCUE",)
 BUFFER_REGISTERS = ("NUM_BUF",)
 FIELD_REGISTERS = ("FIELD_BASE",)
+LAYOUT_REGISTERS = ("FB_BASE", "FB_STRIDE", "QTR_BASE", "QTR_STRIDE")
+# A new picture size is legal only while the block is stopped, and the logs
+# hold one size, so only writes that keep the size of the run are followed.
+PICTURE_REGISTERS = ("PIC_SIZE",)
 RASTER_REGISTERS = ("H_TOTAL", "V_TOTAL")
 # The lock servo moves each total by at most TRIM lines, which is all that
 # the checkers follow of it.
 LOCK_REGISTERS = ("SERVO_CTRL", "SERVO_GAIN", "SERVO_OFFSET", "LOCK_THRESH")
 FOLLOWED_REGISTERS = (SCHEDULE_REGISTERS + SYNC_REGISTERS + MOTION_REGISTERS + TIMING_REGISTERS
                       + RASTER_REGISTERS + LOCK_REGISTERS + BUFFER_REGISTERS
-                      + FIELD_REGISTERS)
+                      + FIELD_REGISTERS + LAYOUT_REGISTERS + PICTURE_REGISTERS)
 
 # Registers of a unit that is off for the whole run, which then have no effect
 CADENCE_REGISTERS = ("CAD_CTRL", "CAD_THRESH")
