@@ -13,6 +13,7 @@ from dataclasses import replace
 
 import numpy as np
 
+from capture import TILE_BYTES, Layout
 from checklib import Tally
 from make_clip import film_clip, flat_clip, noise_clip, pan_clip
 from pipeline import Pipeline, PipelineConfig, array_registers, run_pipeline
@@ -667,12 +668,12 @@ def test_shadow_motion(work):
     moved("hold_lost", 4, None, "check_fields")
     moved("release_late", 6, exact(20) + 1, "check_fields")
 
-    # A register that no checker follows stops every model checker, and one
-    # of an inactive unit stops them once the unit can run.
-    run_dir = fresh(directory, os.path.join(work, "shadow_motion_layout"))
-    write_log_line(run_dir, f"reg_write {mid(20)} QTR_STRIDE 00000020")
+    # A new picture size in mid-run stops every model checker, and a
+    # register of an inactive unit stops them once the unit can run.
+    run_dir = fresh(directory, os.path.join(work, "shadow_motion_size"))
+    write_log_line(run_dir, f"reg_write {mid(20)} PIC_SIZE 00100080")
     for name in ("check_fields", "check_pixels", "check_phase"):
-        expect(run_dir, name, False, "a write of QTR_STRIDE, which the model does not follow")
+        expect(run_dir, name, False, "a PIC_SIZE write of another size")
     run_dir = fresh(directory, os.path.join(work, "shadow_motion_film"))
     write_log_line(run_dir, f"reg_write {mid(21)} CTRL 00000009")
     expect(run_dir, "check_pixels", False, "CAD_THRESH written with CTRL.FILM set later")
@@ -840,6 +841,110 @@ def test_shadow_fields(work):
 
     moved("frame_early", 0, mid(9))
     moved("after_copy", 1, exact(16) + 1)
+
+
+def test_shadow_layout(work):
+    """Frame buffer and quarter copy bases and strides written in mid-frame
+    and in a copy cycle. Each frame is written at the layout active at its
+    start of frame and read there while it is shown. The faults log a write
+    one frame late or one cycle late, read a frame at the layout active
+    when it is shown, and write one tile of a frame at another layout."""
+    directory = os.path.join(work, "shadow_layout")
+    settings = dict(SEQ_LATENCY=12000, SEQ_CTRL=2, H_TOTAL=160, V_TOTAL=40, NUM_BUF=6,
+                    FB_STRIDE=8, QTR_BASE=0x200, QTR_STRIDE=16)
+    config = PipelineConfig(clip=pan_clip(128, 32, 6, 4, 2, seed=79),
+                            registers=array_registers(128, 32, **settings),
+                            source_frames=20, output_frames=30, in_htotal=40, in_vtotal=42)
+    probe = Pipeline(config)
+    half = int(config.out_frame_cycles() / 2)
+
+    def mid(seq):
+        return probe.start_cycle(seq) - half
+
+    def exact(seq):
+        return probe.start_cycle(seq) + 1
+
+    # The copy-cycle write lands in a frame period that holds a start of frame.
+    frame_cycles = config.in_vtotal * config.in_htotal * config.clk_in_ps
+    starts = [int((config.source_start_ps + source * frame_cycles) // config.clk_core_ps)
+              for source in range(config.source_frames)]
+    aimed = next(seq for seq in range(13, 24)
+                 if any(probe.start_cycle(seq) + 40 < cycle < probe.start_cycle(seq + 1) - 40
+                        for cycle in starts))
+    config.register_writes = (
+        (mid(8), "FB_BASE", 0x104), (mid(8), "FB_STRIDE", 0x400),
+        (mid(8), "QTR_BASE", 0x208), (mid(8), "QTR_STRIDE", 0x400),
+        (exact(aimed), "FB_BASE", 0x100), (mid(aimed + 5), "QTR_STRIDE", 16))
+    result = run_pipeline(config)
+    tally.check(not result.trace_errors, f"layout run: {result.trace_errors[:1]}")
+    write_run(directory, result)
+    for name in CHECKERS:
+        expect(directory, name, True, "a run with the layout written")
+
+    home = Layout.from_registers(config.registers)
+    away = Layout.from_registers({**config.registers, "FB_BASE": 0x104, "FB_STRIDE": 0x400})
+    changed = probe.start_cycle(8)
+    old_reads = [(cycle, address) for cycle, address, _ in result.reads
+                 if cycle > changed + 1000 and home.region_of(address) is not None
+                 and away.region_of(address) is None]
+    new_writes = [address for cycle, tag, address, _ in result.writes
+                  if cycle > changed and tag >> 4 == 0 and away.region_of(address) is not None
+                  and home.region_of(address) is None]
+    tally.check(old_reads and new_writes, f"{len(old_reads)} reads at the old layout after the "
+                                          f"change and {len(new_writes)} writes at the new one")
+    if not old_reads or not new_writes:
+        return
+
+    def moved(label, index, cycle):
+        run_dir = fresh(directory, os.path.join(work, "shadow_layout_" + label))
+        def change(lines):
+            rows = [i for i, line in enumerate(lines) if line.startswith("reg_write")]
+            words = lines[rows[index]].split()
+            lines[rows[index]] = " ".join([words[0], str(cycle)] + words[2:]) + "\n"
+            return lines
+        edit_lines(os.path.join(run_dir, "run_info.txt"), change)
+        expect(run_dir, "check_capture", False, f"a layout write {label}")
+
+    moved("frame_late", 0, mid(12))
+    moved("after_copy", 4, exact(aimed) + 1)
+
+    # one frame read at the layout active when it is shown
+    cycle, address = old_reads[0]
+    _, buffer, column, row = home.burst_of(address)
+    target = away.tile_address(buffer, column, row)
+    run_dir = fresh(directory, os.path.join(work, "shadow_layout_read_active"))
+    def read_moved(lines):
+        edited = []
+        for line in lines:
+            words = line.split()
+            if words and words[0] == "R":
+                beat = int(words[3], 16) - address
+                if 0 <= beat < TILE_BYTES and cycle <= int(words[1]) < cycle + 20:
+                    words[3] = f"{target + beat:010x}"
+                    line = " ".join(words) + "\n"
+            edited.append(line)
+        return edited
+    edit_lines(os.path.join(run_dir, "axi_rd.log"), read_moved)
+    expect(run_dir, "check_ownership", False, "a frame read at a layout it was not written with")
+
+    # one tile of a frame written at the other layout
+    address = new_writes[len(new_writes) // 2]
+    _, buffer, column, row = away.burst_of(address)
+    target = home.tile_address(buffer, column, row)
+    run_dir = fresh(directory, os.path.join(work, "shadow_layout_split"))
+    def write_moved(lines):
+        edited = []
+        for line in lines:
+            words = line.split()
+            if words and words[0] in "WB" and len(words) >= 4:
+                beat = int(words[3], 16) - address
+                if 0 <= beat < TILE_BYTES:
+                    words[3] = f"{target + beat:010x}"
+                    line = " ".join(words) + "\n"
+            edited.append(line)
+        return edited
+    edit_lines(os.path.join(run_dir, "axi_wr.log"), write_moved)
+    expect(run_dir, "check_capture", False, "a frame written at two layouts")
 
 
 # ============================================================================
@@ -1062,7 +1167,8 @@ def main():
     os.makedirs(options.work, exist_ok=True)
     tests = (test_faults, test_fields, test_film, test_scene_cuts, test_rough_timing,
              test_core_reset, test_shadow, test_shadow_motion, test_shadow_raster,
-             test_shadow_buffers, test_shadow_fields, test_enable_restart, test_vrr,
+             test_shadow_buffers, test_shadow_fields, test_shadow_layout, test_enable_restart,
+             test_vrr,
              test_start_window)
     if options.only:
         tests = [test for test in tests if test.__name__[5:] in options.only]
