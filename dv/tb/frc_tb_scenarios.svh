@@ -26,6 +26,10 @@ int unsigned        cfg_fb_stride;
 int unsigned        cfg_qtr_base;
 int unsigned        cfg_qtr_stride;
 int unsigned        cfg_field_base;
+int unsigned        seen_fb_bases           [$];
+int unsigned        seen_fb_strides         [$];
+int unsigned        seen_qtr_bases          [$];
+int unsigned        seen_qtr_strides        [$];
 int unsigned        cfg_latency;
 int unsigned        cfg_step;
 int unsigned        cfg_cut_thresh;
@@ -248,6 +252,10 @@ class frc_tb_scenario_lib;
     cfg_qtr_stride =
         frc_tb_arg_int("+QTR_STRIDE", (cfg_height / 2 * 2048 + PageBytes - 1) / PageBytes);
     cfg_field_base = frc_tb_arg_int("+FIELD_BASE", 32'hC00);
+    seen_fb_bases = '{cfg_fb_base};
+    seen_fb_strides = '{cfg_fb_stride};
+    seen_qtr_bases = '{cfg_qtr_base};
+    seen_qtr_strides = '{cfg_qtr_stride};
     cfg_latency = frc_tb_arg_int("+SEQ_LATENCY", 60000);
     cfg_step = frc_tb_arg_int("+STEP", 3);
     cfg_cut_thresh = frc_tb_arg_int("+CUT_THRESH", 32'hFFFF_FFFF);
@@ -444,9 +452,20 @@ class frc_tb_scenario_lib;
     u_apb.poll_enable = 1'b1;
   endtask
 
+  // A frame stays where it was captured, so a buffer is marked at every
+  // layout of the run.
   function automatic void mark_buffer(int unsigned index, int owner);
-    u_dram.mark(buffer_base(index), buffer_base(index) + tile_bytes() - 1, owner);
-    u_dram.mark(quarter_base(index), quarter_base(index) + cfg_height / 2 * 2048 - 1, owner);
+    longint unsigned base;
+    foreach (seen_fb_bases[i])
+    foreach (seen_fb_strides[j]) begin
+      base = (longint'(seen_fb_bases[i]) + longint'(index) * seen_fb_strides[j]) * PageBytes;
+      u_dram.mark(base, base + tile_bytes() - 1, owner);
+    end
+    foreach (seen_qtr_bases[i])
+    foreach (seen_qtr_strides[j]) begin
+      base = (longint'(seen_qtr_bases[i]) + longint'(index) * seen_qtr_strides[j]) * PageBytes;
+      u_dram.mark(base, base + cfg_height / 2 * 2048 - 1, owner);
+    end
   endfunction
 
   function automatic void follow_descriptor();
@@ -1375,6 +1394,7 @@ class frc_tb_scenario_lib;
       "shadow_random":      test_shadow_random();
       "shadow_raster":      test_shadow_raster();
       "shadow_servo":       test_shadow_servo();
+      "shadow_layout":      test_shadow_layout();
       default:              known = 1'b0;
     endcase
     log_drain_counts();

@@ -804,3 +804,104 @@ task automatic test_shadow_servo();
   check_input_counts(0, 0, 1'b0);
   check_output_counts(frc_tb_arg_int("+ALLOW_UNDERFLOW", 0));
 endtask
+
+// ==========================================================================
+// Frame buffer layout in mid-run
+// ==========================================================================
+// Each base and stride moves between its programmed value and a second one.
+// The second base lies one buffer region above the first and the second
+// stride is LayoutFarStride pages. With a programmed stride of at least two
+// regions no buffer of any combination then overlaps another buffer of any
+// other, so every frame in flight can stay where it was captured.
+localparam int unsigned LayoutFarStride = 8192;
+localparam int NumLayoutRegs = 4;
+localparam string LayoutRegs[NumLayoutRegs] = '{"FB_BASE", "FB_STRIDE", "QTR_BASE", "QTR_STRIDE"};
+
+logic [31:0] layout_home[string];
+logic [31:0] layout_away[string];
+
+function automatic logic [31:0] other_layout_value(string name);
+  return shadow_values[name] == layout_home[name] ? layout_away[name] : layout_home[name];
+endfunction
+
+task automatic write_layout(string name);
+  write_shadow(name, other_layout_value(name));
+endtask
+
+task automatic aim_layout(string name, int offset);
+  longint unsigned predicted;
+  do begin
+    wait_mid_frame();
+    trigger_frame_start(predicted, 1'b1);
+  end while (predicted == 0);
+  pause_poller();
+  write_at(name, other_layout_value(name), longint'(predicted) + offset);
+  u_apb.poll_enable = 1'b1;
+endtask
+
+task automatic test_shadow_layout();
+  longint unsigned predicted;
+  int unsigned     spacing;
+  int unsigned     tile_pages;
+  int unsigned     quarter_pages;
+  setup_video();
+  tile_pages    = int'(tile_bytes() / PageBytes);
+  quarter_pages = (cfg_height / 2 * 2048 + PageBytes - 1) / PageBytes;
+  check(cfg_fb_stride >= 2 * tile_pages && cfg_qtr_stride >= 2 * quarter_pages, $sformatf(
+        "strides %0d and %0d leave room for the second bases", cfg_fb_stride, cfg_qtr_stride));
+  layout_home["FB_BASE"]    = cfg_fb_base;
+  layout_away["FB_BASE"]    = cfg_fb_base + tile_pages;
+  layout_home["FB_STRIDE"]  = cfg_fb_stride;
+  layout_away["FB_STRIDE"]  = LayoutFarStride;
+  layout_home["QTR_BASE"]   = cfg_qtr_base;
+  layout_away["QTR_BASE"]   = cfg_qtr_base + quarter_pages;
+  layout_home["QTR_STRIDE"] = cfg_qtr_stride;
+  layout_away["QTR_STRIDE"] = LayoutFarStride;
+  seen_fb_bases.push_back(layout_away["FB_BASE"]);
+  seen_fb_strides.push_back(layout_away["FB_STRIDE"]);
+  seen_qtr_bases.push_back(layout_away["QTR_BASE"]);
+  seen_qtr_strides.push_back(layout_away["QTR_STRIDE"]);
+  spacing = frc_tb_arg_int("+LAYOUT_SPACING", 3);
+  start_run();
+  wait_out_frames(3);
+  while (copy_leads.size() < 4) trigger_frame_start(predicted, 1'b1);
+
+  // All four in the active lines of one frame
+  wait_mid_frame();
+  foreach (LayoutRegs[i]) write_layout(LayoutRegs[i]);
+  wait_out_frames(spacing);
+
+  // Both bases under CTRL.HOLD, released in mid-frame
+  wait_mid_frame();
+  write_shadow("CTRL", cfg_ctrl | CtrlHold);
+  write_layout("FB_BASE");
+  wait_mid_frame();
+  write_layout("QTR_BASE");
+  wait_mid_frame();
+  write_shadow("CTRL", cfg_ctrl);
+  wait_out_frames(spacing);
+
+  // In the copy cycle, the cycle after it and the cycle before it
+  aim_layout("FB_STRIDE", 0);
+  wait_out_frames(spacing);
+  aim_layout("QTR_STRIDE", 1);
+  wait_out_frames(spacing);
+  aim_layout("QTR_BASE", -1);
+  wait_out_frames(spacing);
+
+  // In the blanking after a frame start
+  wait_panel_position(cfg_height + 2);
+  write_layout("FB_BASE");
+  wait_out_frames(spacing);
+
+  // Back to the programmed layout in one frame
+  wait_mid_frame();
+  foreach (LayoutRegs[i])
+    if (shadow_values[LayoutRegs[i]] != layout_home[LayoutRegs[i]])
+      write_shadow(LayoutRegs[i], layout_home[LayoutRegs[i]]);
+
+  wait_out_frames(4);
+  end_run();
+  check_input_counts(0, 0, 1'b0);
+  check_output_counts(frc_tb_arg_int("+ALLOW_UNDERFLOW", 0));
+endtask
