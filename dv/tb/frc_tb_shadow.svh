@@ -828,15 +828,53 @@ task automatic write_layout(string name);
   write_shadow(name, other_layout_value(name));
 endtask
 
-task automatic aim_layout(string name, int offset);
+// A write aimed at a cycle next to the copy reports whether it landed
+// there, which the descriptor of the frame after tells. A prediction can
+// miss by a cycle, so the callers aim again in a later frame.
+task automatic aim_write(string name, logic [31:0] value, int offset, output bit landed);
   longint unsigned predicted;
+  longint unsigned aimed;
+  int              frame;
   do begin
     wait_mid_frame();
     trigger_frame_start(predicted, 1'b1);
   end while (predicted == 0);
+  frame = int'(u_apb.desc_seq) + 1;
   pause_poller();
-  write_at(name, other_layout_value(name), longint'(predicted) + offset);
+  aimed = longint'(predicted) + offset;
+  write_at(name, value, aimed);
   u_apb.poll_enable = 1'b1;
+  repeat (3)
+    if (!copy_leads.exists(frame)) begin
+      wait_mid_frame();
+      update_copy_leads();
+    end
+  landed = copy_leads.exists(frame) &&
+      longint'(trigger_cycles[frame]) + copy_leads[frame] + offset == longint'(aimed);
+  info("aimed_write", $sformatf(
+       "%s %h offset %0d frame %0d landed %0d", name, value, offset, frame, landed));
+endtask
+
+task automatic aim_layout(string name, int offset);
+  bit landed;
+  for (int attempt = 0; attempt < 3; attempt++) begin
+    aim_write(name, other_layout_value(name), offset, landed);
+    if (landed) return;
+  end
+endtask
+
+// CTRL.HOLD set in a copy cycle, or cleared in the cycle after one, keeps
+// that copy from being made.
+task automatic aim_hold(bit hold, int offset);
+  bit landed;
+  for (int attempt = 0; attempt < 3; attempt++) begin
+    if (attempt > 0) begin
+      wait_mid_frame();
+      write_shadow("CTRL", hold ? cfg_ctrl : cfg_ctrl | CtrlHold);
+    end
+    aim_write("CTRL", hold ? cfg_ctrl | CtrlHold : cfg_ctrl, offset, landed);
+    if (landed) return;
+  end
 endtask
 
 task automatic test_shadow_layout();
@@ -887,6 +925,14 @@ task automatic test_shadow_layout();
   aim_layout("QTR_STRIDE", 1);
   wait_out_frames(spacing);
   aim_layout("QTR_BASE", -1);
+  wait_out_frames(spacing);
+
+  // Held back by CTRL.HOLD set in the copy cycle, released in the cycle
+  // after the next one
+  wait_mid_frame();
+  write_layout("FB_STRIDE");
+  aim_hold(1'b1, 0);
+  aim_hold(1'b0, 1);
   wait_out_frames(spacing);
 
   // In the blanking after a frame start
