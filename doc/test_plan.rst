@@ -296,13 +296,15 @@ and the resets.
      - ``unit_regs``, ``unit_regs_gaming``, ``unit_regs_header``,
        ``top_registers``
      - ``frc_regs.WriteReadOnly``
-   * - Shadow registers applied at the output frame start, CTRL.HOLD
-     - Shadowing
+   * - Shadow registers applied at the output frame start, CTRL.HOLD, each
+       frame kept at the buffer layout it was captured with
+     - Shadowing, Layout and size changes
      - ``unit_regs``, ``top_shadow_midframe``, ``top_shadow_hold``,
        ``top_shadow_frame_start``, ``top_shadow_random``,
        ``top_shadow_random_all``, ``top_shadow_raster``,
-       ``top_shadow_servo``, ``top_enable_restart``, with every field and
-       pixel compared under the registers active in its frame
+       ``top_shadow_servo``, ``top_shadow_layout`` (listed),
+       ``top_enable_restart``, with every field and pixel compared under the
+       registers active in its frame
      - ``frc_regs_shadow.ApplyWhileHeld``
    * - Counters, per-frame statistics and interrupts
      - Interrupts and counters
