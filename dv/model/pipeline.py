@@ -210,14 +210,19 @@ class Pipeline:
     def timebase_zero(self):
         return self.reset_release + SYNC_CYCLES
 
-    def shadow_copy(self, stamp):
-        """Writes up to the copy cycle, then the copy unless CTRL.HOLD is set."""
+    def apply_writes(self, stamp):
+        """Writes up to a timebase cycle, which the active copy follows while
+        its CTRL.ENABLE is low."""
         zero = self.timebase_zero()
         while self.pending_writes and self.pending_writes[0][0] - 1 - zero <= stamp:
             _, name, value = self.pending_writes.pop(0)
             self.shadow[name] = value
             if not self.active["CTRL"] & CTRL_ENABLE:
                 self.active = dict(self.shadow)
+
+    def shadow_copy(self, stamp):
+        """Writes up to the copy cycle, then the copy unless CTRL.HOLD is set."""
+        self.apply_writes(stamp)
         if not self.shadow["CTRL"] & CTRL_HOLD:
             self.active = dict(self.shadow)
 
@@ -460,6 +465,7 @@ class Pipeline:
         """Frame 0 of the new numbering starts one raster frame after the
         raster starts again, and the estimator has forgotten its fields."""
         self.disabled = False
+        self.apply_writes(self.timebase(cycle + 1))
         self.enable_cycle = cycle + int(self.config.out_frame_cycles())
         self.result.restarts.append(cycle + 1)
         self.scheduled = {}

@@ -97,6 +97,7 @@ class ShadowHistory:
         self.active = dict(enable_values)
         self.pending = list(self.writes)
         self.starting = {}
+        self.restart_points = []
         restarts = sorted(restarts)
         last = None
         for key in sorted(stamps):
@@ -109,8 +110,10 @@ class ShadowHistory:
             # Enable set again before the first copy of a later epoch
             if last is not None and epoch != last[0]:
                 while restarts and signed_time(restarts[0] - stamp) < 0:
-                    self.apply_until(restarts.pop(0))
+                    restart = restarts.pop(0)
+                    self.apply_until(restart)
                     self.active = dict(self.shadow)
+                    self.restart_points.append((restart, epoch))
             if last is None or epoch != last[0]:
                 self.starting[epoch] = dict(self.active)
             last = (epoch, stamp)
@@ -182,7 +185,8 @@ class ShadowHistory:
 
     def active_at(self, cycle):
         """Active values in a testbench core cycle, from the last copy made
-        at or before it. Copies at an estimated stamp are left out."""
+        at or before it, or those of the last enable restart when that came
+        later. Copies at an estimated stamp are left out."""
         instant = cycle - 1 - self.timebase_zero
         found = None
         for key, copy in self.copies.items():
@@ -190,6 +194,10 @@ class ShadowHistory:
                 continue
             if found is None or signed_time(copy.stamp - found.stamp) > 0:
                 found = copy
+        for restart, epoch in reversed(self.restart_points):
+            if (signed_time(restart - instant) <= 0 and epoch in self.starting
+                    and (found is None or signed_time(restart - found.stamp) > 0)):
+                return self.starting[epoch]
         return None if found is None else found.active
 
     def raster_at(self, cycle):

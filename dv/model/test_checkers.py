@@ -984,6 +984,32 @@ def test_enable_restart(work):
                               if line.startswith("enable_set ") else line for line in lines])
     expect(run_dir, "check_phase", False, "an enable restart logged two frames late")
 
+    # a new layout written while stopped, active at once
+    directory = os.path.join(work, "enable_restart_layout")
+    settings.update(FB_STRIDE=8, QTR_BASE=0x200, QTR_STRIDE=16)
+    config = replace(config, registers=array_registers(128, 32, **settings))
+    stopped = Pipeline(config).restart_cycle - 2000
+    away = {"FB_BASE": 0x104, "FB_STRIDE": 0x400, "QTR_BASE": 0x208, "QTR_STRIDE": 0x400}
+    config.register_writes = tuple((stopped, name, value) for name, value in away.items())
+    result = run_pipeline(config)
+    tally.check(not result.trace_errors, f"restart layout run: {result.trace_errors[:1]}")
+    write_run(directory, result)
+    moved = Layout.from_registers({**config.registers, **away})
+    restart = result.restarts[0]
+    tally.check(any(cycle > restart and tag >> 4 == 0 and moved.region_of(address) is not None
+                    for cycle, tag, address, _ in result.writes),
+                "no frame captured at the new layout after the restart")
+    for name in CHECKERS:
+        expect(directory, name, True, "a run with the layout written while stopped")
+    run_dir = fresh(directory, os.path.join(work, "enable_restart_layout_late"))
+    late = restart + 3 * int(config.out_frame_cycles())
+    edit_lines(os.path.join(run_dir, "run_info.txt"), lambda lines: [
+        " ".join(["reg_write", str(late)] + line.split()[2:]) + "\n"
+        if line.startswith("reg_write") and line.split()[2] in away else line
+        for line in lines])
+    expect(run_dir, "check_capture", False, "a layout written while stopped logged after the "
+                                            "restart")
+
 
 # ============================================================================
 # Variable refresh
