@@ -256,6 +256,51 @@ task automatic test_shadow_frame_start();
 endtask
 
 // ==========================================================================
+// Two buffer layouts
+// ==========================================================================
+// Each base and stride moves between its programmed value and a second one.
+// The second base lies one buffer region above the first and the second
+// stride is LayoutFarStride pages. With a programmed stride of at least two
+// regions no buffer of any combination then overlaps another buffer of any
+// other, so every frame in flight can stay where it was captured.
+localparam int unsigned LayoutFarStride = 8192;
+localparam int NumLayoutRegs = 4;
+localparam string LayoutRegs[NumLayoutRegs] = '{"FB_BASE", "FB_STRIDE", "QTR_BASE", "QTR_STRIDE"};
+
+logic [31:0] layout_home[string];
+logic [31:0] layout_away[string];
+
+function automatic logic [31:0] other_layout_value(string name);
+  return shadow_values[name] == layout_home[name] ? layout_away[name] : layout_home[name];
+endfunction
+
+task automatic write_layout(string name);
+  write_shadow(name, other_layout_value(name));
+endtask
+
+task automatic setup_layouts();
+  int unsigned tile_pages;
+  int unsigned quarter_pages;
+  setup_video();
+  tile_pages    = int'(tile_bytes() / longint'(PageBytes));
+  quarter_pages = (cfg_height / 2 * 2048 + PageBytes - 1) / PageBytes;
+  check(cfg_fb_stride >= 2 * tile_pages && cfg_qtr_stride >= 2 * quarter_pages, $sformatf(
+        "strides %0d and %0d leave room for the second bases", cfg_fb_stride, cfg_qtr_stride));
+  layout_home["FB_BASE"]    = cfg_fb_base;
+  layout_away["FB_BASE"]    = cfg_fb_base + tile_pages;
+  layout_home["FB_STRIDE"]  = cfg_fb_stride;
+  layout_away["FB_STRIDE"]  = LayoutFarStride;
+  layout_home["QTR_BASE"]   = cfg_qtr_base;
+  layout_away["QTR_BASE"]   = cfg_qtr_base + quarter_pages;
+  layout_home["QTR_STRIDE"] = cfg_qtr_stride;
+  layout_away["QTR_STRIDE"] = LayoutFarStride;
+  seen_fb_bases.push_back(layout_away["FB_BASE"]);
+  seen_fb_strides.push_back(layout_away["FB_STRIDE"]);
+  seen_qtr_bases.push_back(layout_away["QTR_BASE"]);
+  seen_qtr_strides.push_back(layout_away["QTR_STRIDE"]);
+endtask
+
+// ==========================================================================
 // ENABLE cleared in mid-frame and set again
 // ==========================================================================
 // Clearing ENABLE in the active lines of frame n-1 makes it inactive at
@@ -301,6 +346,7 @@ function automatic bit frame_is_black(frc_tb_frame frame);
 endfunction
 
 task automatic test_enable_restart();
+  bit                 move_layout;
   logic        [31:0] seq;
   logic        [31:0] raw;
   int unsigned        frames_before;
@@ -313,6 +359,8 @@ task automatic test_enable_restart();
   realtime            de_time;
   bit                 started;
   cfg_irq_enable = 32'(1) << FRC_IRQ_OUT_FRAME;
+  move_layout = frc_tb_arg_int("+RESTART_LAYOUT", 0) != 0;
+  if (move_layout) setup_layouts();
   start_run();
   wait_out_frames(8);
 
@@ -357,6 +405,9 @@ task automatic test_enable_restart();
   check(out_frame == out_frame_stopped, $sformatf(
         "OUT_FRAME %0d while stopped, %0d at the stop", out_frame, out_frame_stopped));
   check_irq(FRC_IRQ_OUT_FRAME, 1'b0, "OUT_FRAME while stopped");
+
+  // A new layout, active at once while stopped
+  if (move_layout) foreach (LayoutRegs[i]) write_layout(LayoutRegs[i]);
 
   // Set again, with the panel waiting for the first DE
   last_seq   = '1;
@@ -808,26 +859,6 @@ endtask
 // ==========================================================================
 // Frame buffer layout in mid-run
 // ==========================================================================
-// Each base and stride moves between its programmed value and a second one.
-// The second base lies one buffer region above the first and the second
-// stride is LayoutFarStride pages. With a programmed stride of at least two
-// regions no buffer of any combination then overlaps another buffer of any
-// other, so every frame in flight can stay where it was captured.
-localparam int unsigned LayoutFarStride = 8192;
-localparam int NumLayoutRegs = 4;
-localparam string LayoutRegs[NumLayoutRegs] = '{"FB_BASE", "FB_STRIDE", "QTR_BASE", "QTR_STRIDE"};
-
-logic [31:0] layout_home[string];
-logic [31:0] layout_away[string];
-
-function automatic logic [31:0] other_layout_value(string name);
-  return shadow_values[name] == layout_home[name] ? layout_away[name] : layout_home[name];
-endfunction
-
-task automatic write_layout(string name);
-  write_shadow(name, other_layout_value(name));
-endtask
-
 // A write aimed at a cycle next to the copy reports whether it landed
 // there, which the descriptor of the frame after tells. A prediction can
 // miss by a cycle, so the callers aim again in a later frame.
@@ -841,7 +872,7 @@ task automatic aim_write(string name, logic [31:0] value, int offset, output bit
   end while (predicted == 0);
   frame = int'(u_apb.desc_seq) + 1;
   pause_poller();
-  aimed = longint'(predicted) + offset;
+  aimed = longint'(predicted) + longint'(offset);
   write_at(name, value, aimed);
   u_apb.poll_enable = 1'b1;
   repeat (3)
@@ -850,7 +881,7 @@ task automatic aim_write(string name, logic [31:0] value, int offset, output bit
       update_copy_leads();
     end
   landed = copy_leads.exists(frame) &&
-      longint'(trigger_cycles[frame]) + copy_leads[frame] + offset == longint'(aimed);
+      longint'(trigger_cycles[frame]) + copy_leads[frame] + longint'(offset) == longint'(aimed);
   info("aimed_write", $sformatf(
        "%s %h offset %0d frame %0d landed %0d", name, value, offset, frame, landed));
 endtask
@@ -880,25 +911,7 @@ endtask
 task automatic test_shadow_layout();
   longint unsigned predicted;
   int unsigned     spacing;
-  int unsigned     tile_pages;
-  int unsigned     quarter_pages;
-  setup_video();
-  tile_pages    = int'(tile_bytes() / PageBytes);
-  quarter_pages = (cfg_height / 2 * 2048 + PageBytes - 1) / PageBytes;
-  check(cfg_fb_stride >= 2 * tile_pages && cfg_qtr_stride >= 2 * quarter_pages, $sformatf(
-        "strides %0d and %0d leave room for the second bases", cfg_fb_stride, cfg_qtr_stride));
-  layout_home["FB_BASE"]    = cfg_fb_base;
-  layout_away["FB_BASE"]    = cfg_fb_base + tile_pages;
-  layout_home["FB_STRIDE"]  = cfg_fb_stride;
-  layout_away["FB_STRIDE"]  = LayoutFarStride;
-  layout_home["QTR_BASE"]   = cfg_qtr_base;
-  layout_away["QTR_BASE"]   = cfg_qtr_base + quarter_pages;
-  layout_home["QTR_STRIDE"] = cfg_qtr_stride;
-  layout_away["QTR_STRIDE"] = LayoutFarStride;
-  seen_fb_bases.push_back(layout_away["FB_BASE"]);
-  seen_fb_strides.push_back(layout_away["FB_STRIDE"]);
-  seen_qtr_bases.push_back(layout_away["QTR_BASE"]);
-  seen_qtr_strides.push_back(layout_away["QTR_STRIDE"]);
+  setup_layouts();
   spacing = frc_tb_arg_int("+LAYOUT_SPACING", 3);
   start_run();
   wait_out_frames(3);
