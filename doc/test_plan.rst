@@ -303,8 +303,8 @@ and the resets.
        ``top_shadow_frame_start``, ``top_shadow_random``,
        ``top_shadow_random_all``, ``top_shadow_raster``,
        ``top_shadow_servo``, ``top_shadow_layout`` (listed),
-       ``top_enable_restart``, with every field and pixel compared under the
-       registers active in its frame
+       ``top_enable_restart``, ``top_enable_restart_layout``, with every
+       field and pixel compared under the registers active in its frame
      - ``frc_regs_shadow.ApplyWhileHeld``
    * - Counters, per-frame statistics and interrupts
      - Interrupts and counters

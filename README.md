@@ -273,6 +273,6 @@ target and every weakness found so far.
 | Full-size synthesis | The figures of `make synth` on this release were taken from runs of the same sources made at several points of the work and reused by the flow's hash, on a machine shared with the test suite, so the run times in the reports are not those of a run alone. The gaming build's refinement is synthesized again although its sources equal the television build's. |
 | Coverage | `make coverage` checks each build over its own file list against 90% of lines and branches and the cover points named in `doc/test_plan.rst`, and allows each test 7,200 s. It is outside CI because an instrumented top-level case runs about four times as long as a plain one (`top_conv_24_120` 394 s against 96 s, `top_below_start_3840` 1,521 s against 367 s, with identical outputs), which puts an instrumented `make test` past the 120-minute limit of a CI run. Over 13 unit tests and those two cases the television build reached 97.8% of 7,738 lines and 96.9% of 2,328 branches, the gaming build 98.9% and 98.5% over the files that the unit tests reached, and 91 of the 160 planned cover points were hit. A whole instrumented run has not been made. |
 | CI time | `.ci/run` on a clean clone with an empty HOME, alone on the 8-core machine, took 2,650 s. Its targets took: lint 119 and 128 s, elab 372 and 387 s, formal 411 s, `make test` 2,650 s (91 passed, 5 listed) and `make mutants` 1,378 s beside it. That run failed only on mutant M34, whose line the touch walker's timing change had rewritten. The row was then taken out of the table and `make mutants` was run again alone on a clean clone. The whole `.ci/run` was not repeated after that. The run is above the half hour it aims at, and its long poles are `top_throughput_short`, `top_film_32_break` and `top_film_32_repeat`. |
-| Register shadowing at the top level | The `top_shadow_*` cases and `top_enable_restart` run at the start-time blanking with no underflow allowed and compare every field and pixel with the registers active in each frame. `top_shadow_random_all` (seed 73) also writes `NUM_BUF`, `FIELD_BASE`, `H_TOTAL`, `V_TOTAL` and `SERVO_CTRL` at random instants. It found that the coarse estimator read the previous and current fields from the active `FIELD_BASE` rather than from the base each field was written at, which the specification's section "Vector fields" requires. The estimator now keeps the page of each field. The model also follows writes of `FB_BASE`, `FB_STRIDE`, `QTR_BASE` and `QTR_STRIDE` (see the buffer layout row). A new picture size is allowed only while the block is stopped (the specification's section "Layout and size changes"), and the testbench's logs hold one picture size, so the checkers refuse a run that writes another `PIC_SIZE` and no case changes it. Of the lock servo the checkers follow only the bound of `TRIM` lines on each frame's total, and no checker compares the panel's measured vertical total with the model. A write between an enable and the first frame start, which the core ignores and which makes no shadow copy, cannot be placed by the testbench, so that rule is not tested. |
+| Register shadowing at the top level | The `top_shadow_*` cases and `top_enable_restart` run at the start-time blanking with no underflow allowed and compare every field and pixel with the registers active in each frame. `top_shadow_random_all` (seed 73) also writes `NUM_BUF`, `FIELD_BASE`, `H_TOTAL`, `V_TOTAL` and `SERVO_CTRL` at random instants. It found that the coarse estimator read the previous and current fields from the active `FIELD_BASE` rather than from the base each field was written at, which the specification's section "Vector fields" requires. The estimator now keeps the page of each field. The model also follows writes of `FB_BASE`, `FB_STRIDE`, `QTR_BASE` and `QTR_STRIDE` (see the buffer layout row), and `top_enable_restart_layout` (seed 59) passes with all four moved while the block is stopped, after which every frame is written and read at the new layout. A new picture size is allowed only while the block is stopped (the specification's section "Layout and size changes"), and the testbench's logs hold one picture size, so the checkers refuse a run that writes another `PIC_SIZE` and no case changes it. Of the lock servo the checkers follow only the bound of `TRIM` lines on each frame's total, and no checker compares the panel's measured vertical total with the model. A write between an enable and the first frame start, which the core ignores and which makes no shadow copy, cannot be placed by the testbench, so that rule is not tested. |
 | Level synchronizer | `frc_sync_2ff` takes its destination reset only and is used for static configuration levels. |
 | Idle under stop | A start of frame that reaches the input domain before `CTRL.STOP` does, within 16 clk_in plus 24 core cycles of the write, is still taken and holds `STATUS.IDLE` low until its frame is written. Software reads IDLE after that time. `top_quiesce` sets `CTRL.STOP` with a coarse burst held in the memory port, waits for IDLE within the specified bound and resets the core in mid-run. |
