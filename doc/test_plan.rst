@@ -301,13 +301,15 @@ and the resets.
        header against the specification's tables and the RTL),
        ``top_registers``
      - ``frc_regs.WriteReadOnly``
-   * - Shadow registers applied at the output frame start, CTRL.HOLD
-     - Shadowing
+   * - Shadow registers applied at the output frame start, CTRL.HOLD, each
+       frame kept at the buffer layout it was captured with
+     - Shadowing, Layout and size changes
      - ``unit_regs``, ``top_shadow_midframe``, ``top_shadow_hold``,
        ``top_shadow_frame_start``, ``top_shadow_random``,
        ``top_shadow_random_all``, ``top_shadow_raster``,
-       ``top_shadow_servo``, ``top_enable_restart``, with every field and
-       pixel compared under the registers active in its frame
+       ``top_shadow_servo``, ``top_shadow_layout`` (listed),
+       ``top_enable_restart``, ``top_enable_restart_layout``, with every
+       field and pixel compared under the registers active in its frame
      - ``frc_regs_shadow.ApplyWhileHeld``
    * - Counters, per-frame statistics and interrupts
      - Interrupts and counters

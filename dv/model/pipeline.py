@@ -154,6 +154,7 @@ class Pipeline:
 
     def clear(self):
         self.trace = OwnershipTrace(self.layout.num_buffers)
+        self.buffer_layouts = {}
         self.buffer_state = ["FREE"] * self.layout.num_buffers
         self.buffer_count = [0] * self.layout.num_buffers
         self.listed = []
@@ -209,14 +210,19 @@ class Pipeline:
     def timebase_zero(self):
         return self.reset_release + SYNC_CYCLES
 
-    def shadow_copy(self, stamp):
-        """Writes up to the copy cycle, then the copy unless CTRL.HOLD is set."""
+    def apply_writes(self, stamp):
+        """Writes up to a timebase cycle, which the active copy follows while
+        its CTRL.ENABLE is low."""
         zero = self.timebase_zero()
         while self.pending_writes and self.pending_writes[0][0] - 1 - zero <= stamp:
             _, name, value = self.pending_writes.pop(0)
             self.shadow[name] = value
             if not self.active["CTRL"] & CTRL_ENABLE:
                 self.active = dict(self.shadow)
+
+    def shadow_copy(self, stamp):
+        """Writes up to the copy cycle, then the copy unless CTRL.HOLD is set."""
+        self.apply_writes(stamp)
         if not self.shadow["CTRL"] & CTRL_HOLD:
             self.active = dict(self.shadow)
 
@@ -325,13 +331,16 @@ class Pipeline:
         self.check(self.trace.take(buffer), cycle)
         self.buffer_state[buffer] = "WRITING"
 
+        # written at the layout active at the take, and read there
+        layout = Layout.from_registers({**self.active, "NUM_BUF": self.layout.num_buffers})
+        self.buffer_layouts[buffer] = layout
         frame = config.clip[clip_frame]
-        bursts = capture_bursts(frame, self.layout, buffer)
+        bursts = capture_bursts(frame, layout, buffer)
         line = config.in_line_cycles()
         last_line = config.height if not discarded else config.height // 2
         last_response = cycle
         for address, data in sorted(bursts.items()):
-            kind = self.layout.burst_of(address)
+            kind = layout.burst_of(address)
             done_line = (8 * kind[3] + 8) if kind[0] == "tile" else (2 * kind[2] + 2)
             if done_line > last_line:
                 continue
@@ -456,6 +465,7 @@ class Pipeline:
         """Frame 0 of the new numbering starts one raster frame after the
         raster starts again, and the estimator has forgotten its fields."""
         self.disabled = False
+        self.apply_writes(self.timebase(cycle + 1))
         self.enable_cycle = cycle + int(self.config.out_frame_cycles())
         self.result.restarts.append(cycle + 1)
         self.scheduled = {}
@@ -540,9 +550,10 @@ class Pipeline:
             read_cycle = cycle + 200
             for buffer in buffers:
                 self.check(self.trace.read(buffer), read_cycle)
-                for row in range(self.layout.tile_rows):
-                    for column in range(self.layout.tile_columns):
-                        address = self.layout.tile_address(buffer, column, row)
+                layout = self.buffer_layouts.get(buffer, self.layout)
+                for row in range(layout.tile_rows):
+                    for column in range(layout.tile_columns):
+                        address = layout.tile_address(buffer, column, row)
                         self.result.reads.append((read_cycle, address, self.memory[address]))
                         read_cycle += 2
 

@@ -18,13 +18,17 @@ MOTION_REGISTERS = ("SEARCH", "COARSE_CTRL", "COARSE_SEED", "COARSE_PENALTY", "R
 TIMING_REGISTERS = ("RESCUE",)
 BUFFER_REGISTERS = ("NUM_BUF",)
 FIELD_REGISTERS = ("FIELD_BASE",)
+LAYOUT_REGISTERS = ("FB_BASE", "FB_STRIDE", "QTR_BASE", "QTR_STRIDE")
+# A new picture size is legal only while the block is stopped, and the logs
+# hold one size, so only writes that keep the size of the run are followed.
+PICTURE_REGISTERS = ("PIC_SIZE",)
 RASTER_REGISTERS = ("H_TOTAL", "V_TOTAL")
 # The lock servo moves each total by at most TRIM lines, which is all that
 # the checkers follow of it.
 LOCK_REGISTERS = ("SERVO_CTRL", "SERVO_GAIN", "SERVO_OFFSET", "LOCK_THRESH")
 FOLLOWED_REGISTERS = (SCHEDULE_REGISTERS + SYNC_REGISTERS + MOTION_REGISTERS + TIMING_REGISTERS
                       + RASTER_REGISTERS + LOCK_REGISTERS + BUFFER_REGISTERS
-                      + FIELD_REGISTERS)
+                      + FIELD_REGISTERS + LAYOUT_REGISTERS + PICTURE_REGISTERS)
 
 # Registers of a unit that is off for the whole run, which then have no effect
 CADENCE_REGISTERS = ("CAD_CTRL", "CAD_THRESH")
@@ -93,6 +97,7 @@ class ShadowHistory:
         self.active = dict(enable_values)
         self.pending = list(self.writes)
         self.starting = {}
+        self.restart_points = []
         restarts = sorted(restarts)
         last = None
         for key in sorted(stamps):
@@ -105,8 +110,10 @@ class ShadowHistory:
             # Enable set again before the first copy of a later epoch
             if last is not None and epoch != last[0]:
                 while restarts and signed_time(restarts[0] - stamp) < 0:
-                    self.apply_until(restarts.pop(0))
+                    restart = restarts.pop(0)
+                    self.apply_until(restart)
                     self.active = dict(self.shadow)
+                    self.restart_points.append((restart, epoch))
             if last is None or epoch != last[0]:
                 self.starting[epoch] = dict(self.active)
             last = (epoch, stamp)
@@ -178,7 +185,8 @@ class ShadowHistory:
 
     def active_at(self, cycle):
         """Active values in a testbench core cycle, from the last copy made
-        at or before it. Copies at an estimated stamp are left out."""
+        at or before it, or those of the last enable restart when that came
+        later. Copies at an estimated stamp are left out."""
         instant = cycle - 1 - self.timebase_zero
         found = None
         for key, copy in self.copies.items():
@@ -186,6 +194,10 @@ class ShadowHistory:
                 continue
             if found is None or signed_time(copy.stamp - found.stamp) > 0:
                 found = copy
+        for restart, epoch in reversed(self.restart_points):
+            if (signed_time(restart - instant) <= 0 and epoch in self.starting
+                    and (found is None or signed_time(restart - found.stamp) > 0)):
+                return self.starting[epoch]
         return None if found is None else found.active
 
     def raster_at(self, cycle):
