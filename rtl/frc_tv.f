@@ -12,6 +12,7 @@ refine/frc_refine_pkg.sv
 timing/frc_timing_pkg.sv
 common/frc_async_fifo.sv
 common/frc_fifo.sv
+common/frc_joint_reset.sv
 common/frc_pulse_sync.sv
 common/frc_ram_1p.sv
 common/frc_ram_1r1w.sv

@@ -54,34 +54,20 @@ module frc_async_fifo #(
   // ==========================================================================
   // Either reset clears both pointers together, so the read side can never
   // see entries that a reset write side has forgotten.
-  logic both_rst_n;
-  logic wr_rst_sync_n;
-  logic rd_rst_sync_n;
-
-  // The joint reset is ANDed in again so each half is in reset at once even
-  // when its synchronizer starts out released, as from a random initial state
-  // in simulation. Both nets are also sampled by the assertions.
+  // Both nets are sampled by the assertions too.
   /* verilator lint_off SYNCASYNCNET */
   logic wr_rst_n;
   logic rd_rst_n;
   /* verilator lint_on SYNCASYNCNET */
 
-  assign both_rst_n = wr_rst_ni & rd_rst_ni;
-
-  frc_reset_sync u_wr_rst (
-      .clk_i (wr_clk_i),
-      .rst_ni(both_rst_n),
-      .rst_no(wr_rst_sync_n)
+  frc_joint_reset u_joint_rst (
+      .src_clk_i (wr_clk_i),
+      .src_rst_ni(wr_rst_ni),
+      .src_rst_no(wr_rst_n),
+      .dst_clk_i (rd_clk_i),
+      .dst_rst_ni(rd_rst_ni),
+      .dst_rst_no(rd_rst_n)
   );
-
-  frc_reset_sync u_rd_rst (
-      .clk_i (rd_clk_i),
-      .rst_ni(both_rst_n),
-      .rst_no(rd_rst_sync_n)
-  );
-
-  assign wr_rst_n = wr_rst_sync_n & both_rst_n;
-  assign rd_rst_n = rd_rst_sync_n & both_rst_n;
 
   // ==========================================================================
   // Storage

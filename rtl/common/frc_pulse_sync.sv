@@ -18,36 +18,20 @@ module frc_pulse_sync (
   // ==========================================================================
   // Joint reset
   // ==========================================================================
-  // Either reset flushes both halves at once, and each half leaves the flush
-  // on its own clock, so a one-sided reset leaves no toggle edge behind.
-  logic both_rst_n;
-  logic src_rst_sync_n;
-  logic dst_rst_sync_n;
-
-  // The joint reset is ANDed in again so each half is in reset at once even
-  // when its synchronizer starts out released, as from a random initial state
-  // in simulation. Both nets are also sampled by the assertions.
+  // Both nets are sampled by the assertions too.
   /* verilator lint_off SYNCASYNCNET */
   logic src_rst_n;
   logic dst_rst_n;
   /* verilator lint_on SYNCASYNCNET */
 
-  assign both_rst_n = src_rst_ni & dst_rst_ni;
-
-  frc_reset_sync u_src_rst (
-      .clk_i (src_clk_i),
-      .rst_ni(both_rst_n),
-      .rst_no(src_rst_sync_n)
+  frc_joint_reset u_joint_rst (
+      .src_clk_i (src_clk_i),
+      .src_rst_ni(src_rst_ni),
+      .src_rst_no(src_rst_n),
+      .dst_clk_i (dst_clk_i),
+      .dst_rst_ni(dst_rst_ni),
+      .dst_rst_no(dst_rst_n)
   );
-
-  frc_reset_sync u_dst_rst (
-      .clk_i (dst_clk_i),
-      .rst_ni(both_rst_n),
-      .rst_no(dst_rst_sync_n)
-  );
-
-  assign src_rst_n = src_rst_sync_n & both_rst_n;
-  assign dst_rst_n = dst_rst_sync_n & both_rst_n;
 
   // ==========================================================================
   // Source

@@ -15,6 +15,7 @@ rtl=(
   "${RTL_ROOT:-rtl}/pkg/frc_reg_pkg.sv"
   "${RTL_ROOT:-rtl}/capture/frc_cap_pkg.sv"
   "${RTL_ROOT:-rtl}/common/frc_reset_sync.sv"
+  "${RTL_ROOT:-rtl}/common/frc_joint_reset.sv"
   "${RTL_ROOT:-rtl}/common/frc_sync_2ff.sv"
   "${RTL_ROOT:-rtl}/common/frc_reqack_sync.sv"
   "${RTL_ROOT:-rtl}/common/frc_async_fifo.sv"

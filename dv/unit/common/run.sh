@@ -10,6 +10,7 @@ tests=("$@")
 common="${RTL_ROOT:-$root/rtl}/common"
 rtl=(
   "$common/frc_reset_sync.sv"
+  "$common/frc_joint_reset.sv"
   "$common/frc_sync_2ff.sv"
   "$common/frc_pulse_sync.sv"
   "$common/frc_reqack_sync.sv"

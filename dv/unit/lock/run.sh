@@ -18,6 +18,7 @@ sources=(
   "$rtl/pkg/frc_reg_pkg.sv"
   "$rtl/timing/frc_timing_pkg.sv"
   "$rtl/common/frc_reset_sync.sv"
+  "$rtl/common/frc_joint_reset.sv"
   "$rtl/common/frc_sync_2ff.sv"
   "$rtl/common/frc_pulse_sync.sv"
   "$rtl/common/frc_reqack_sync.sv"

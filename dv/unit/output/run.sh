@@ -16,6 +16,7 @@ rtl=(
   "${RTL_ROOT:-$root/rtl}/pkg/frc_reg_pkg.sv"
   "${RTL_ROOT:-$root/rtl}/timing/frc_timing_pkg.sv"
   "${RTL_ROOT:-$root/rtl}/common/frc_reset_sync.sv"
+  "${RTL_ROOT:-$root/rtl}/common/frc_joint_reset.sv"
   "${RTL_ROOT:-$root/rtl}/common/frc_sync_2ff.sv"
   "${RTL_ROOT:-$root/rtl}/common/frc_pulse_sync.sv"
   "${RTL_ROOT:-$root/rtl}/common/frc_reqack_sync.sv"
