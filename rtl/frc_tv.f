@@ -89,6 +89,7 @@ seq/frc_seq_list.sv
 seq/frc_seq_sched.sv
 seq/frc_sequencer.sv
 timing/frc_frame_timer.sv
+timing/frc_input_loss.sv
 timing/frc_lock_servo.sv
 timing/frc_vrr.sv
 timing/frc_output.sv

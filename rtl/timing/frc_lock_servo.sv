@@ -84,31 +84,31 @@ module frc_lock_servo
   // ==========================================================================
   // Input loss
   // ==========================================================================
-  // Frame starts are counted from the last listed source. The count stops
-  // once the loss is declared, so it is counted once.
-  // The limit is 2M + 2 starts, so the count before this one is compared
-  // with 2M + 1. The field goes to the compare as it is, and a zero M,
-  // which stands for 1, is covered by the second test against 3. This
-  // keeps the ratio field two gates from the event output.
-  loss_t since_q;
-  logic  lost_q;
+  // Frame starts are counted from the last listed source. The limit is
+  // 2M + 2 starts, so the count before this one is compared with 2M + 1. The
+  // field goes to the compare as it is, and a zero M, which stands for 1, is
+  // covered by the second test against 3. This keeps the ratio field two
+  // gates from the event output.
+  loss_t since;
   logic  loss_reached;
 
-  assign loss_reached = (since_q >= loss_t'({cfg_i.ratio_m, 1'b1})) && (since_q >= loss_t'(3));
-  assign loss = run_i && accept_i && !lost_q && loss_reached;
+  assign loss_reached = (since >= loss_t'({cfg_i.ratio_m, 1'b1})) && (since >= loss_t'(3));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      since_q <= '0;
-      lost_q  <= 1'b0;
-    end else if (!run_i || in_valid_i) begin
-      since_q <= '0;
-      lost_q  <= 1'b0;
-    end else if (accept_i && !lost_q) begin
-      since_q <= since_q + loss_t'(1);
-      lost_q  <= loss;
-    end
-  end
+  frc_input_loss #(
+      .CountBits(LossBits)
+  ) u_input_loss (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .run_i     (run_i),
+      .accept_i  (accept_i),
+      .in_valid_i(in_valid_i),
+      .reached_i (loss_reached),
+      .starts_o  (since),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .lost_o    (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .loss_o    (loss)
+  );
 
   // ==========================================================================
   // Position of each source in the output frame

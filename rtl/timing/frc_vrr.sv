@@ -92,24 +92,26 @@ module frc_vrr
   // ==========================================================================
   // Input loss
   // ==========================================================================
-  loss_t since_q;
-  logic  lost_q;
+  loss_t since;
+  logic  loss_reached;
+  logic  lost;
   logic  loss;
 
-  assign loss = run_i && accept_i && !lost_q && (since_q + loss_t'(1) >= loss_t'(VrrLossFrames));
+  assign loss_reached = since + loss_t'(1) >= loss_t'(VrrLossFrames);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      since_q <= '0;
-      lost_q  <= 1'b0;
-    end else if (!run_i || in_valid_i) begin
-      since_q <= '0;
-      lost_q  <= 1'b0;
-    end else if (accept_i && !lost_q) begin
-      since_q <= since_q + loss_t'(1);
-      lost_q  <= loss;
-    end
-  end
+  frc_input_loss #(
+      .CountBits(LossBits)
+  ) u_input_loss (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .run_i     (run_i),
+      .accept_i  (accept_i),
+      .in_valid_i(in_valid_i),
+      .reached_i (loss_reached),
+      .starts_o  (since),
+      .lost_o    (lost),
+      .loss_o    (loss)
+  );
 
   // ==========================================================================
   // Target queue
@@ -369,7 +371,7 @@ module frc_vrr
   end
   assign total_valid_o  = run_i;
   assign total_o        = result_valid_q ? result_total_q : v_max_i;
-  assign insert_event_o = use_result && result_insert_q && !lost_q && !loss;
+  assign insert_event_o = use_result && result_insert_q && !lost && !loss;
   assign loss_event_o   = loss;
 
   // ==========================================================================

@@ -25,6 +25,7 @@ sources=(
   "$rtl/common/frc_async_fifo.sv"
   "$rtl/timing/frc_raster.sv"
   "$rtl/timing/frc_frame_timer.sv"
+  "$rtl/timing/frc_input_loss.sv"
   "$rtl/timing/frc_lock_servo.sv"
   "$rtl/timing/frc_vrr.sv"
   "$rtl/timing/frc_output.sv"

@@ -23,6 +23,7 @@ rtl=(
   "${RTL_ROOT:-$root/rtl}/common/frc_async_fifo.sv"
   "${RTL_ROOT:-$root/rtl}/timing/frc_raster.sv"
   "${RTL_ROOT:-$root/rtl}/timing/frc_frame_timer.sv"
+  "${RTL_ROOT:-$root/rtl}/timing/frc_input_loss.sv"
   "${RTL_ROOT:-$root/rtl}/timing/frc_lock_servo.sv"
   "${RTL_ROOT:-$root/rtl}/timing/frc_vrr.sv"
   "${RTL_ROOT:-$root/rtl}/timing/frc_output.sv"
