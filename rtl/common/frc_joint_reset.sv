@@ -15,8 +15,7 @@ module frc_joint_reset (
 );
 
   // Either reset holds both halves, and each half is released on its own
-  // clock.
-  // The joint reset is also sampled by the assertions.
+  // clock. The joint reset is also sampled by the assertions.
   /* verilator lint_off SYNCASYNCNET */
   logic both_rst_n;
   /* verilator lint_on SYNCASYNCNET */

@@ -18,7 +18,8 @@ module frc_pulse_sync (
   // ==========================================================================
   // Joint reset
   // ==========================================================================
-  // Both nets are sampled by the assertions too.
+  // A one-sided reset flushes both halves, so it leaves no toggle edge
+  // behind. Both nets are sampled by the assertions too.
   /* verilator lint_off SYNCASYNCNET */
   logic src_rst_n;
   logic dst_rst_n;
