@@ -13,6 +13,7 @@ refine/frc_refine_pkg.sv
 timing/frc_timing_pkg.sv
 common/frc_async_fifo.sv
 common/frc_fifo.sv
+common/frc_joint_reset.sv
 common/frc_pulse_sync.sv
 common/frc_ram_1p.sv
 common/frc_ram_1r1w.sv
@@ -88,6 +89,7 @@ seq/frc_seq_list.sv
 seq/frc_seq_sched.sv
 seq/frc_sequencer.sv
 timing/frc_frame_timer.sv
+timing/frc_input_loss.sv
 timing/frc_lock_servo.sv
 timing/frc_vrr.sv
 timing/frc_output.sv
