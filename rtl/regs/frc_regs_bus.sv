@@ -147,23 +147,115 @@ module frc_regs_bus
   };
 
   // ==========================================================================
+  // Read decode
+  // ==========================================================================
+  logic stat_hit;
+
+  assign stat_hit = (addr_i[RegAddrBits-1-:3] == StatPage) && (addr_i[1:0] == 2'd0) &&
+      (32'(addr_i[8:2]) < NumEvents);
+
+  always_comb begin
+    read_word_o = '0;
+    mapped_o    = 1'b1;
+    read_only_o = 1'b0;
+    unique case (addr_i)
+      FRC_REG_ID: begin
+        read_word_o = {IdMagic, IdVersion, 3'd0, IsGaming};
+        read_only_o = 1'b1;
+      end
+      FRC_REG_CTRL:           read_word_o = ctrl_word;
+      FRC_REG_STATUS: begin
+        read_word_o = {30'd0, status_i.running, status_i.mem_idle};
+        read_only_o = 1'b1;
+      end
+      FRC_REG_IRQ_RAW:        read_word_o = 32'(irq_raw_i);
+      FRC_REG_IRQ_ENABLE:     read_word_o = 32'(irq_enable_i);
+      FRC_REG_IRQ_STATUS: begin
+        read_word_o = 32'(irq_raw_i & irq_enable_i);
+        read_only_o = 1'b1;
+      end
+      FRC_REG_STAT_CLEAR:     read_word_o = '0;
+      FRC_REG_PIC_SIZE:       read_word_o = pic_size_word;
+      FRC_REG_NUM_BUF:        read_word_o = 32'(shadow_i.num_buffers);
+      FRC_REG_FB_BASE:        read_word_o = 32'(shadow_i.fb_base);
+      FRC_REG_FB_STRIDE:      read_word_o = 32'(shadow_i.fb_stride);
+      FRC_REG_QTR_BASE:       read_word_o = 32'(shadow_i.qtr_base);
+      FRC_REG_QTR_STRIDE:     read_word_o = 32'(shadow_i.qtr_stride);
+      FRC_REG_FIELD_BASE:     read_word_o = 32'(shadow_i.field_base);
+      FRC_REG_SEQ_LATENCY:    read_word_o = shadow_i.latency;
+      FRC_REG_SEQ_CTRL:       read_word_o = 32'(shadow_i.phase_step);
+      FRC_REG_CUT_THRESH:     read_word_o = shadow_i.cut_threshold;
+      FRC_REG_H_TOTAL:        read_word_o = 32'(shadow_i.h_total);
+      FRC_REG_H_SYNC:         read_word_o = h_sync_word;
+      FRC_REG_V_TOTAL:        read_word_o = 32'(shadow_i.v_total);
+      FRC_REG_V_SYNC:         read_word_o = v_sync_word;
+      FRC_REG_SYNC_POL:       read_word_o = sync_pol_word;
+      FRC_REG_SERVO_CTRL:     read_word_o = servo_ctrl_word;
+      FRC_REG_SERVO_GAIN:     read_word_o = servo_gain_word;
+      FRC_REG_SERVO_OFFSET:   read_word_o = shadow_i.servo.offset;
+      FRC_REG_LOCK_THRESH:    read_word_o = lock_thresh_word;
+      FRC_REG_VRR_LIMITS:     read_word_o = vrr_limits_word;
+      FRC_REG_RESCUE:         read_word_o = 32'(shadow_i.rescue_mark);
+      FRC_REG_MEM_QOS:        read_word_o = mem_qos_word;
+      FRC_REG_MEM_LIMIT:      read_word_o = mem_limit_word;
+      FRC_REG_SEARCH:         read_word_o = search_word;
+      FRC_REG_COARSE_CTRL:    read_word_o = coarse_ctrl_word;
+      FRC_REG_COARSE_SEED:    read_word_o = shadow_i.coarse.seed;
+      FRC_REG_REFINE_CTRL:    read_word_o = refine_ctrl_word;
+      FRC_REG_OCC_CTRL:       read_word_o = occ_ctrl_word;
+      FRC_REG_FADE_CTRL:      read_word_o = fade_ctrl_word;
+      FRC_REG_CAD_CTRL:       read_word_o = cad_ctrl_word;
+      FRC_REG_CAD_THRESH:     read_word_o = shadow_i.cadence.repeat_thresh;
+      FRC_REG_COARSE_PENALTY: read_word_o = coarse_penalty_word;
+      default: begin
+        read_only_o = 1'b1;
+        unique case (addr_i)
+          FRC_REG_GLOBAL_VEC:  read_word_o = global_vec_word;
+          FRC_REG_CAD_STATUS:  read_word_o = cad_status_word;
+          FRC_REG_LOCK_STATUS: read_word_o = 32'(status_i.lock.locked);
+          FRC_REG_LOCK_ERROR:  read_word_o = status_i.lock.error;
+          FRC_REG_FRAME_UNREL: read_word_o = frame_unrel_i;
+          FRC_REG_FRAME_PREV:  read_word_o = frame_prev_i;
+          FRC_REG_FRAME_NEXT:  read_word_o = frame_next_i;
+          FRC_REG_FRAME_FADE:  read_word_o = frame_fade_i;
+          FRC_REG_DESC_SEQ:    read_word_o = desc_i.seq;
+          FRC_REG_DESC_FLAGS:  read_word_o = desc_flags_word;
+          FRC_REG_DESC_FRAMES: read_word_o = {desc_i.frame_b, desc_i.frame_a};
+          FRC_REG_DESC_S_LO:   read_word_o = desc_i.start[31:0];
+          FRC_REG_DESC_S_HI:   read_word_o = 32'(desc_i.start[TimeBits-1:32]);
+          FRC_REG_DESC_E_LO:   read_word_o = desc_i.length[31:0];
+          FRC_REG_DESC_E_HI:   read_word_o = 32'(desc_i.length[TimeBits-1:32]);
+          FRC_REG_DESC_T_LO:   read_word_o = desc_i.t[31:0];
+          FRC_REG_DESC_T_HI:   read_word_o = 32'(desc_i.t[TimeBits-1:32]);
+          FRC_REG_DESC_TA_LO:  read_word_o = desc_i.t_a[31:0];
+          FRC_REG_DESC_TA_HI:  read_word_o = 32'(desc_i.t_a[TimeBits-1:32]);
+          FRC_REG_DESC_TB_LO:  read_word_o = desc_i.t_b[31:0];
+          FRC_REG_DESC_TB_HI:  read_word_o = 32'(desc_i.t_b[TimeBits-1:32]);
+          FRC_REG_DESC_NUM_LO: read_word_o = desc_i.num[31:0];
+          FRC_REG_DESC_NUM_HI: read_word_o = 32'(desc_i.num[TimeBits-1:32]);
+          FRC_REG_DESC_DEN_LO: read_word_o = desc_i.den[31:0];
+          FRC_REG_DESC_DEN_HI: read_word_o = 32'(desc_i.den[TimeBits-1:32]);
+          default: begin
+            read_word_o = stat_hit ? stat_count_i : '0;
+            mapped_o    = stat_hit;
+          end
+        endcase
+      end
+    endcase
+  end
+
+  // ==========================================================================
   // Write merge
   // ==========================================================================
   // Writable words only, so the counters and descriptor stay off this path.
-  // IRQ_RAW and STAT_CLEAR take zero here, so their words are the strobed
-  // write data. The read decode starts from this word too.
+  // IRQ_RAW takes zero here, so its word is the strobed write data.
   word_t write_base;
   word_t strobe_mask;
-  logic  writable;
 
   always_comb begin
-    write_base = '0;
-    writable   = 1'b1;
     unique case (addr_i)
       FRC_REG_CTRL:           write_base = ctrl_word;
-      FRC_REG_IRQ_RAW:        write_base = '0;
       FRC_REG_IRQ_ENABLE:     write_base = 32'(irq_enable_i);
-      FRC_REG_STAT_CLEAR:     write_base = '0;
       FRC_REG_PIC_SIZE:       write_base = pic_size_word;
       FRC_REG_NUM_BUF:        write_base = 32'(shadow_i.num_buffers);
       FRC_REG_FB_BASE:        write_base = 32'(shadow_i.fb_base);
@@ -196,7 +288,7 @@ module frc_regs_bus
       FRC_REG_CAD_CTRL:       write_base = cad_ctrl_word;
       FRC_REG_CAD_THRESH:     write_base = shadow_i.cadence.repeat_thresh;
       FRC_REG_COARSE_PENALTY: write_base = coarse_penalty_word;
-      default:                writable = 1'b0;
+      default:                write_base = '0;
     endcase
   end
 
@@ -205,58 +297,6 @@ module frc_regs_bus
   end
 
   assign write_word_o = (write_base & ~strobe_mask) | (wdata_i & strobe_mask);
-
-  // ==========================================================================
-  // Read decode
-  // ==========================================================================
-  // Read-only words and the counters are added to the writable words.
-  logic stat_hit;
-
-  assign stat_hit = (addr_i[RegAddrBits-1-:3] == StatPage) && (addr_i[1:0] == 2'd0) &&
-      (32'(addr_i[8:2]) < NumEvents);
-
-  always_comb begin
-    read_word_o = write_base;
-    mapped_o    = 1'b1;
-    read_only_o = !writable;
-    unique case (addr_i)
-      FRC_REG_ID:          read_word_o = {IdMagic, IdVersion, 3'd0, IsGaming};
-      FRC_REG_STATUS:      read_word_o = {30'd0, status_i.running, status_i.mem_idle};
-      FRC_REG_IRQ_RAW:     read_word_o = 32'(irq_raw_i);
-      FRC_REG_IRQ_STATUS:  read_word_o = 32'(irq_raw_i & irq_enable_i);
-      FRC_REG_GLOBAL_VEC:  read_word_o = global_vec_word;
-      FRC_REG_CAD_STATUS:  read_word_o = cad_status_word;
-      FRC_REG_LOCK_STATUS: read_word_o = 32'(status_i.lock.locked);
-      FRC_REG_LOCK_ERROR:  read_word_o = status_i.lock.error;
-      FRC_REG_FRAME_UNREL: read_word_o = frame_unrel_i;
-      FRC_REG_FRAME_PREV:  read_word_o = frame_prev_i;
-      FRC_REG_FRAME_NEXT:  read_word_o = frame_next_i;
-      FRC_REG_FRAME_FADE:  read_word_o = frame_fade_i;
-      FRC_REG_DESC_SEQ:    read_word_o = desc_i.seq;
-      FRC_REG_DESC_FLAGS:  read_word_o = desc_flags_word;
-      FRC_REG_DESC_FRAMES: read_word_o = {desc_i.frame_b, desc_i.frame_a};
-      FRC_REG_DESC_S_LO:   read_word_o = desc_i.start[31:0];
-      FRC_REG_DESC_S_HI:   read_word_o = 32'(desc_i.start[TimeBits-1:32]);
-      FRC_REG_DESC_E_LO:   read_word_o = desc_i.length[31:0];
-      FRC_REG_DESC_E_HI:   read_word_o = 32'(desc_i.length[TimeBits-1:32]);
-      FRC_REG_DESC_T_LO:   read_word_o = desc_i.t[31:0];
-      FRC_REG_DESC_T_HI:   read_word_o = 32'(desc_i.t[TimeBits-1:32]);
-      FRC_REG_DESC_TA_LO:  read_word_o = desc_i.t_a[31:0];
-      FRC_REG_DESC_TA_HI:  read_word_o = 32'(desc_i.t_a[TimeBits-1:32]);
-      FRC_REG_DESC_TB_LO:  read_word_o = desc_i.t_b[31:0];
-      FRC_REG_DESC_TB_HI:  read_word_o = 32'(desc_i.t_b[TimeBits-1:32]);
-      FRC_REG_DESC_NUM_LO: read_word_o = desc_i.num[31:0];
-      FRC_REG_DESC_NUM_HI: read_word_o = 32'(desc_i.num[TimeBits-1:32]);
-      FRC_REG_DESC_DEN_LO: read_word_o = desc_i.den[31:0];
-      FRC_REG_DESC_DEN_HI: read_word_o = 32'(desc_i.den[TimeBits-1:32]);
-      default: begin
-        if (!writable) begin
-          read_word_o = stat_hit ? stat_count_i : '0;
-          mapped_o    = stat_hit;
-        end
-      end
-    endcase
-  end
 
   // ==========================================================================
   // Assertions
