@@ -200,8 +200,9 @@ The following table covers the units of the picture path in build order.
    * - Output line buffer of six tagged slots, drain, co-sited rescue,
        underflow and hard underflow counts, late writes dropped
      - Output line buffer and underflow, Rescue reads, Miss-burst bound
-     - ``unit_interp`` (lead_ok, lead_over, rescue_stall, wide_stall),
-       ``top_rresp_error``, ``top_interp_fill_rresp``
+     - ``unit_interp`` (lead_ok, lead_over, rescue_stall, wide_stall, and
+       hole_queue for ``frc_outbuf.HoleQueueFull``), ``top_rresp_error``,
+       ``top_interp_fill_rresp``
      - ``frc_drain.Underflow``, ``frc_drain.HardUnderflow``,
        ``frc_drain.GiveUp``, ``frc_drain.UrgentFromSoon``,
        ``frc_outbuf.HoleQueueFull``, ``frc_outbuf.RescueBlocksWrite``,

@@ -1304,6 +1304,29 @@ module frc_interp_tb;
     check_counts();
   endtask
 
+  // Every tile of the first tile row of buffer 0 is bad, so each segment of
+  // the first lines of frame 0 leaves a hole request before active_soon.
+  // Four requests wait and the holes of later ones stay empty, so frame 0
+  // drains black groups. Frame 1 reads no bad tile.
+  task automatic scenario_hole_queue();
+    allow_cosited_bad_only = 1'b1;
+    allow_black_bad_only   = 1'b1;
+    raster_frames(3);
+    run_raster();
+    for (int i = 0; i < num_frames; i++) check_frame(i, 1'b0);
+    check(results[0].black > 0, $sformatf(
+          "holes past the queue drain black (%0d co-sited, %0d black)",
+          results[0].cosited,
+          results[0].black
+          ));
+    check(results[1].interp == group_count * height, "frame without bad tiles fully interpolated");
+    for (int frame = 0; frame < num_frames; frame++) begin
+      check(raster_aligned[frame] && !raster_missed[frame], $sformatf(
+            "raster frame %0d shown whole", frame));
+    end
+    check_counts();
+  endtask
+
   // Mixed frames on the raster with random bursts, errors and latencies
   task automatic scenario_random();
     frc_frame_spec spec;
@@ -1363,7 +1386,7 @@ module frc_interp_tb;
     if (test_name == "lead_ok" || test_name == "lead_over" || test_name == "rescue_stall" ||
         test_name == "rescue_err" || test_name == "rescue_err_partial" ||
         test_name == "cache_err_raster" || test_name == "random" || test_name == "soon_late" ||
-        test_name == "soon_missed" || test_name == "rescue_soon") begin
+        test_name == "soon_missed" || test_name == "rescue_soon" || test_name == "hole_queue") begin
       setup_raster();
     end
     if (test_name == "perpixel") begin
@@ -1407,6 +1430,9 @@ module frc_interp_tb;
     if (test_name == "cache_err" || test_name == "cache_err_raster") begin
       bad_tile[0][1*256+1] = 1'b1;
       bad_tile[3][2*256+3] = 1'b1;
+    end
+    if (test_name == "hole_queue") begin
+      for (int tx = 0; tx < width / 32; tx++) bad_tile[0][tx] = 1'b1;
     end
     build_memory();
 
@@ -1513,6 +1539,7 @@ module frc_interp_tb;
         check(ev_total[FRC_EV_HARD_UNDERFLOW] == 0, "every hole rescued before the drain");
       end
       "random":      scenario_random();
+      "hole_queue":  scenario_hole_queue();
       "soon_late":   scenario_soon_late();
       "soon_missed": scenario_soon_missed();
       "rescue_soon": scenario_rescue_soon();
