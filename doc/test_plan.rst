@@ -180,7 +180,8 @@ The following table covers the units of the picture path in build order.
        by AXI ID in any order, allocation rule, prefetch along coarse vectors,
        invalidation
      - Reference Cache
-     - ``unit_cache``, ``cache_fill``, ``cache_alloc`` and ``cache_set``
+     - ``unit_cache`` (tile_clash for ``frc_cache_tags.TileClash``),
+       ``unit_cache_touch``, ``cache_fill``, ``cache_alloc`` and ``cache_set``
        proofs, every top-level motion case
      - every ``frc_cache*`` point of section 7, ``frc_tb_cover.CacheRefetch``
    * - Touch walker ahead of the window fill, next-frame walk across the frame

@@ -1987,6 +1987,37 @@ module frc_cache_tb;
     check_tile_counters();
   endtask
 
+  // Reads of the old A stay outstanding across a frame start into a pair
+  // whose B shares A's old bank bit. Their lookups after each fill meet
+  // port 1's lookups of the new B on one tag bank, and both ports must
+  // still be answered with the right tiles.
+  task automatic test_tile_clash();
+    tile_setup(512, 64, 150);
+    slow_latency = 1200;
+    plan_frame(1'b1, 1'b1, 8, 0, 1);
+    plan_frame(1'b1, 1'b1, 8, 1, 2);
+    start_frame(1'b1, 1'b1, 8, 0, 1);
+    check(buf_bank[0] == buf_bank[2] && buf_bank[1] != buf_bank[2],
+          "old A and new B share a bank bit");
+    for (int i = 0; i < 12; i++) begin
+      slow_tiles[tile_addr(layout, 0, 2 * (i % 8), 2 * (i / 8) + 4)] = 1'b1;
+      push_tile(0, 0, 2 * (i % 8), 2 * (i / 8) + 4);
+    end
+    while (tile_accepts[0] < 12) @(posedge clk);
+    start_frame(1'b1, 1'b1, 8, 1, 2);
+    check(tile_open[0].size() == 12, "reads of the old A outstanding at the frame start");
+
+    for (int i = 0; i < 1600; i++) begin
+      push_tile(1, 2, 2 * (i % 4), 2 * ((i / 4) % 2));
+    end
+    wait_tiles(20000);
+    check(tile_answers[0] == 12 && tile_answers[1] == 1600, $sformatf(
+          "both ports answered (%0d and %0d)", tile_answers[0], tile_answers[1]));
+    check(fills_of(2, 0, 0) == 1 && fills_of(2, 6, 2) == 1, "tiles of the new B filled once");
+    wait_memory(100, 20000);
+    check_tile_counters();
+  endtask
+
   // Reset with tiles in flight, and a request presented in the first cycle
   // after it, which must wait for ready.
   task automatic test_tile_reset();
@@ -3107,6 +3138,7 @@ module frc_cache_tb;
       "tile_rresp":   test_tile_rresp();
       "tile_frame":   test_tile_frame();
       "tile_reset":   test_tile_reset();
+      "tile_clash":   test_tile_clash();
       "tile_random":  test_tile_random();
       "tile_reach":   test_tile_reach(5, 40, 24);
       "tile_reach_k15": test_tile_reach(15, -128, -64);
