@@ -229,7 +229,8 @@ The following table covers the units of the picture path in build order.
    * - Vector fields in memory, read only after their write responses, field
        abandoned at a frame start
      - Vector fields, Estimation schedule
-     - ``unit_coarse`` (abandon, late), ``unit_memport``,
+     - ``unit_coarse`` (abandon, late, and abandon_write for
+       ``frc_coarse_field.WriteAbandoned``), ``unit_memport``,
        ``top_motion_backpressure``, ``top_motion_field_wresp``
      - ``frc_coarse.FieldAbandoned``, ``frc_coarse_field.WriteAbandoned``,
        ``frc_memport_rd.CoarseWaitsForWrite``,

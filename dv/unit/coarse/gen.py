@@ -197,6 +197,13 @@ def cases():
                               frames=[frame(6, 0, 1, WAIT_FIXED, 500),
                                       frame(6, 0, 1, WAIT_FIXED, 600), frame(9, 1, 2)],
                               mem=SLOW)
+    # Writes are accepted slowly, so a row burst lasts long enough for the
+    # frame start of the second frame to meet it.
+    c["abandon_write"] = dict(width=256, height=144, scene=("pan", -9, 5), seed=38,
+                              frames=[frame(7, 0, 1), frame(9, 1, 2, WAIT_FIXED, 4800),
+                                      frame(5, 2, 3)],
+                              mem=dict(rd_lat=(4, 40), wr_lat=(4, 40), rd_ready=70,
+                                       wr_ready=10, data_ready=5))
     c["late"] = dict(width=320, height=128, scene=("pan", 6, 2), seed=22,
                      frames=[frame(5, 0, 1), frame(8, 1, 2, WAIT_FIXED, 11000),
                              frame(8, 1, 2, WAIT_FIXED, 60000), frame(10, 2, 3)],
