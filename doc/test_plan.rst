@@ -180,15 +180,18 @@ The following table covers the units of the picture path in build order.
        by AXI ID in any order, allocation rule, prefetch along coarse vectors,
        invalidation
      - Reference Cache
-     - ``unit_cache`` (tile_clash for ``frc_cache_tags.TileClash``),
+     - ``unit_cache`` (tile_clash for ``frc_cache_tags.TileClash``,
+       tile_pending for ``frc_cache_alloc.DemandWaitsPending``),
        ``unit_cache_touch``, ``cache_fill``, ``cache_alloc`` and ``cache_set``
        proofs, every top-level motion case
      - every ``frc_cache*`` point of section 7, ``frc_tb_cover.CacheRefetch``
    * - Touch walker ahead of the window fill, next-frame walk across the frame
        start, several tiles in assembly per tile port
      - Reference Cache, Prefetch
-     - ``unit_cache_touch``, ``unit_cache_rate``, ``unit_refine`` (miss_*),
-       ``top_walk_after_copy``, ``top_throughput``, ``top_throughput_long``
+     - ``unit_cache_touch`` (touch_claimed for
+       ``frc_cache_tport.ReadClaimed``), ``unit_cache_rate``, ``unit_refine``
+       (miss_*), ``top_walk_after_copy``, ``top_throughput``,
+       ``top_throughput_long``
      - ``frc_cache_assembly.RowsOverCycles``, ``frc_cache_tport.HitBehindMiss``
    * - Bilinear 1/8-pixel fetch from A and B, phase and mode weighting,
        chroma on the luma vector, so that an odd vector at half phase

@@ -2018,6 +2018,26 @@ module frc_cache_tb;
     check_tile_counters();
   endtask
 
+  // Five reads of one set leave the last to find every way pending. It is
+  // handed over again until a fill lands and is then filled once.
+  task automatic test_tile_pending();
+    int mate_tx[$];
+    int mate_ty[$];
+
+    tile_setup(512, 768, 400);
+    set_mates(0, 2, 2, 5, mate_tx, mate_ty);
+    check(mate_tx.size() == 5, "five tiles share a set");
+    for (int m = 0; m < 5; m++) begin
+      push_tile(0, 0, mate_tx[m], mate_ty[m]);
+    end
+    wait_tiles(20000);
+    wait_memory(100, 20000);
+    check(tile_answers[0] == 5, $sformatf("every read answered (%0d)", tile_answers[0]));
+    check(fills_of(0, mate_tx[4], mate_ty[4]) == 1, "the read behind four fills filled once");
+    check_tile_counters();
+    check_counters(0);
+  endtask
+
   // Reset with tiles in flight, and a request presented in the first cycle
   // after it, which must wait for ready.
   task automatic test_tile_reset();
@@ -3002,6 +3022,62 @@ module frc_cache_tb;
     check_tile_counters();
   endtask
 
+  // Three lines of a set are pinned and a read of the fourth is held in
+  // assembly, because port 1's windows keep the banks of its rows 0 and 1.
+  // A read miss of a fifth tile of the set, right behind it, takes that line,
+  // so the held read is looked up again, misses and is filled again before
+  // it is answered. A window of the fifth tile would share the tag lookups
+  // of port 1's side and halve its windows, which frees the banks.
+  task automatic test_touch_claimed();
+    int mate_tx[$];
+    int mate_ty[$];
+    int block_tx;
+    int block_ty;
+    longint answers;
+
+    touch_setup(512, 768, 250);
+    auto_take = 1'b0;
+    set_mates(0, 2, 2, 5, mate_tx, mate_ty);
+    check(mate_tx.size() == 5, "five tiles share a set");
+    for (int m = 0; m < MaxPinnedLines; m++) begin
+      push_touch(0, 0, mate_tx[m], mate_ty[m], 0);
+    end
+    while (touch_answers[0] < MaxPinnedLines && cycle < 20000) @(posedge clk);
+    push_tile(0, 0, mate_tx[3], mate_ty[3]);
+    block_tx = mate_tx[3] ^ 2;
+    block_ty = mate_ty[3];
+    push_window(1, 0, block_tx * 32 + 4, block_ty * 8);
+    wait_tiles(20000);
+    wait_ports(20000);
+    wait_memory(50, 20000);
+    check(fills_of(0, mate_tx[3], mate_ty[3]) == 1, "fourth line filled");
+
+    // windows on rows 0 and 1 of the same side and column parity
+    for (int i = 0; i < 600; i++) begin
+      push_window(1, 0, block_tx * 32 + 4, block_ty * 8);
+    end
+    wait_cycles(20);
+    answers = tile_answers[0];
+    push_tile(0, 0, mate_tx[3], mate_ty[3]);
+    push_tile(0, 0, mate_tx[4], mate_ty[4]);
+
+    // The pins go once the fifth tile has its line, so the read that lost
+    // its line finds a way of its own.
+    while (fills_of(0, mate_tx[4], mate_ty[4]) == 0 && cycle < 20000) @(posedge clk);
+    auto_take = 1'b1;
+    wait_ports(20000);
+    wait_tiles(20000);
+    wait_memory(50, 20000);
+    check(tile_answers[0] - take_answers[0] == answers + 2, "both reads answered");
+    check(take_answers[0] == MaxPinnedLines, "every pin taken");
+    check(fills_of(0, mate_tx[3], mate_ty[3]) >= 2, $sformatf(
+          "claimed line read again for the held read (%0d fills)",
+          fills_of(0, mate_tx[3], mate_ty[3])));
+    wait_memory(50, 20000);
+    check_tile_counters();
+    check_counters(port_accepts[0] + port_accepts[1]);
+  endtask
+
   // A core reset with a touch waiting on pinned lines and fills in flight.
   // No old touch is answered, and a touch presented in the first cycle after
   // the reset waits for ready and is then served.
@@ -3139,6 +3215,7 @@ module frc_cache_tb;
       "tile_frame":   test_tile_frame();
       "tile_reset":   test_tile_reset();
       "tile_clash":   test_tile_clash();
+      "tile_pending": test_tile_pending();
       "tile_random":  test_tile_random();
       "tile_reach":   test_tile_reach(5, 40, 24);
       "tile_reach_k15": test_tile_reach(15, -128, -64);
@@ -3159,6 +3236,7 @@ module frc_cache_tb;
       "touch_replay": test_touch_frame(1'b1);
       "touch_walk":   test_touch_walk();
       "touch_inval":  test_touch_inval();
+      "touch_claimed": test_touch_claimed();
       "touch_reset":  test_touch_reset();
       default:        check(1'b0, $sformatf("unknown test %s", test));
     endcase
