@@ -180,14 +180,18 @@ The following table covers the units of the picture path in build order.
        by AXI ID in any order, allocation rule, prefetch along coarse vectors,
        invalidation
      - Reference Cache
-     - ``unit_cache``, ``cache_fill``, ``cache_alloc`` and ``cache_set``
+     - ``unit_cache`` (tile_clash for ``frc_cache_tags.TileClash``,
+       tile_pending for ``frc_cache_alloc.DemandWaitsPending``),
+       ``unit_cache_touch``, ``cache_fill``, ``cache_alloc`` and ``cache_set``
        proofs, every top-level motion case
      - every ``frc_cache*`` point of section 7, ``frc_tb_cover.CacheRefetch``
    * - Touch walker ahead of the window fill, next-frame walk across the frame
        start, several tiles in assembly per tile port
      - Reference Cache, Prefetch
-     - ``unit_cache_touch``, ``unit_cache_rate``, ``unit_refine`` (miss_*),
-       ``top_walk_after_copy``, ``top_throughput``, ``top_throughput_long``
+     - ``unit_cache_touch`` (touch_claimed for
+       ``frc_cache_tport.ReadClaimed``), ``unit_cache_rate``, ``unit_refine``
+       (miss_*), ``top_walk_after_copy``, ``top_throughput``,
+       ``top_throughput_long``
      - ``frc_cache_assembly.RowsOverCycles``, ``frc_cache_tport.HitBehindMiss``
    * - Bilinear 1/8-pixel fetch from A and B, phase and mode weighting,
        chroma on the luma vector, so that an odd vector at half phase
@@ -200,8 +204,9 @@ The following table covers the units of the picture path in build order.
    * - Output line buffer of six tagged slots, drain, co-sited rescue,
        underflow and hard underflow counts, late writes dropped
      - Output line buffer and underflow, Rescue reads, Miss-burst bound
-     - ``unit_interp`` (lead_ok, lead_over, rescue_stall, wide_stall),
-       ``top_rresp_error``, ``top_interp_fill_rresp``
+     - ``unit_interp`` (lead_ok, lead_over, rescue_stall, wide_stall, and
+       hole_queue for ``frc_outbuf.HoleQueueFull``), ``top_rresp_error``,
+       ``top_interp_fill_rresp``
      - ``frc_drain.Underflow``, ``frc_drain.HardUnderflow``,
        ``frc_drain.GiveUp``, ``frc_drain.UrgentFromSoon``,
        ``frc_outbuf.HoleQueueFull``, ``frc_outbuf.RescueBlocksWrite``,
@@ -227,7 +232,8 @@ The following table covers the units of the picture path in build order.
    * - Vector fields in memory, read only after their write responses, field
        abandoned at a frame start
      - Vector fields, Estimation schedule
-     - ``unit_coarse`` (abandon, late), ``unit_memport``,
+     - ``unit_coarse`` (abandon, late, and abandon_write for
+       ``frc_coarse_field.WriteAbandoned``), ``unit_memport``,
        ``top_motion_backpressure``, ``top_motion_field_wresp``
      - ``frc_coarse.FieldAbandoned``, ``frc_coarse_field.WriteAbandoned``,
        ``frc_memport_rd.CoarseWaitsForWrite``,
