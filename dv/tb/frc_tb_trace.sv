@@ -24,6 +24,7 @@ module frc_tb_trace
   // ==========================================================================
   localparam int unsigned Sides = 2;
   localparam int unsigned Entries = 2 * TilePinCredit;
+  localparam int unsigned EntryBits = $clog2(Entries);
   localparam int unsigned Locs = NumTagBanks * NumSets * Ways;
   localparam int unsigned MaxLines = 4096;
   localparam int unsigned MaxRuns = 6;
@@ -113,6 +114,9 @@ module frc_tb_trace
     $fdisplay(fd, "# touches lead_ask lead_take touches issued, touch to fill request and to take");
     $fdisplay(fd, "#                            (min/p10/median)");
     $fdisplay(fd, "# touch_rsp                  touch to touch answer (min/median/p90/max)");
+    $fdisplay(fd, "# hold_tags hold_pins hold_bucket hold_port  walker cycles with a tile to touch and");
+    $fdisplay(fd, "#                            no touch tag, no pin credit, a full bucket, a busy port");
+    $fdisplay(fd, "# pins_max ahead_full        most pins of one port, cycles with the record queue full");
     $fdisplay(fd, "# late_asks late_wait        fill requests before the touch answer, their wait");
     $fdisplay(fd, "# miss_lat                   fill issue to line valid (min/median/p90/max)");
     $fdisplay(fd, "# miss_win miss_tile_touch miss_tile_read  first-lookup misses per port kind");
@@ -154,6 +158,7 @@ module frc_tb_trace
   longint ref_busy, ref_wait, ref_starve, ref_full, ref_start, ref_end;
   longint wait_late, wait_untouched, wait_take;
   longint touches, late_asks;
+  longint hold_tags, hold_pins, hold_bucket, hold_port, pins_max, ahead_full;
   longint lead_ask[$], lead_take[$], touch_rsp[$], late_wait[$], miss_lat[$];
   longint miss_win, miss_tile_touch, miss_tile_read, rescue_reads;
   longint alloc_count[NumReq];
@@ -191,6 +196,7 @@ module frc_tb_trace
     ref_busy = 0; ref_wait = 0; ref_starve = 0; ref_full = 0; ref_start = -1; ref_end = -1;
     wait_late = 0; wait_untouched = 0; wait_take = 0;
     touches = 0; late_asks = 0;
+    hold_tags = 0; hold_pins = 0; hold_bucket = 0; hold_port = 0; pins_max = 0; ahead_full = 0;
     lead_ask.delete(); lead_take.delete(); touch_rsp.delete(); late_wait.delete();
     miss_lat.delete();
     miss_win = 0; miss_tile_touch = 0; miss_tile_read = 0; rescue_reads = 0;
@@ -270,6 +276,9 @@ module frc_tb_trace
                             wait_untouched, wait_take)};
     line = {line, $sformatf(" touches=%0d lead_ask=%s lead_take=%s touch_rsp=%s", touches,
                             spread(lead_ask, 0), spread(lead_take, 0), spread(touch_rsp, 1))};
+    line = {line, $sformatf(" hold_tags=%0d hold_pins=%0d hold_bucket=%0d hold_port=%0d", hold_tags,
+                            hold_pins, hold_bucket, hold_port)};
+    line = {line, $sformatf(" pins_max=%0d ahead_full=%0d", pins_max, ahead_full)};
     line = {line, $sformatf(" late_asks=%0d late_wait=%s miss_lat=%s", late_asks,
                             spread(late_wait, 1), spread(miss_lat, 1))};
     line = {line, $sformatf(" miss_win=%0d miss_tile_touch=%0d miss_tile_read=%0d", miss_win,
@@ -387,6 +396,8 @@ module frc_tb_trace
     if ((`TRACE_DUT.win_req_valid & ~`TRACE_DUT.win_req_ready) != '0) win_stall++;
     if (`TRACE_DUT.win_req_valid != '0 && t_winreq < 0) t_winreq = rel;
 
+    if (`TRACE_REFINE.u_ahead.rec_valid_q && !`TRACE_REFINE.u_ahead.queue_ready) ahead_full++;
+
     if (`TRACE_DUT.refine_busy) begin
       ref_busy++;
       if (`TRACE_REFINE.issue && ref_start < 0) ref_start = rel;
@@ -427,8 +438,10 @@ module frc_tb_trace
   // gets its own copy of the probes.
   task automatic sample_touch(int side);
     logic touch, share, touch_rsp_now, ask, take;
-    logic [6:0] wr, rsp_pin, next, take_pin;
+    logic [EntryBits-1:0] wr, rsp_pin, next, take_pin;
     logic done_next, shared_take;
+    logic open, share_hit, tag_any, port_busy;
+    longint pins, bucket_pins;
     logic [Entries-1:0] asked, shared;
     if (side == 0) begin
       touch = `TRACE_REFINE.gen_touch[0].u_touch.touch;
@@ -436,29 +449,54 @@ module frc_tb_trace
       touch_rsp_now = `TRACE_REFINE.gen_touch[0].u_touch.touch_rsp;
       ask = `TRACE_REFINE.gen_touch[0].u_touch.ask;
       take = `TRACE_REFINE.gen_touch[0].u_touch.take;
-      wr = 7'(`TRACE_REFINE.gen_touch[0].u_touch.wr_q);
-      rsp_pin = 7'(`TRACE_REFINE.gen_touch[0].u_touch.rsp_pin);
-      next = 7'(`TRACE_REFINE.gen_touch[0].u_touch.next_q);
-      take_pin = 7'(`TRACE_REFINE.gen_touch[0].u_touch.take_pin);
+      wr = EntryBits'(`TRACE_REFINE.gen_touch[0].u_touch.wr_q);
+      rsp_pin = EntryBits'(`TRACE_REFINE.gen_touch[0].u_touch.rsp_pin);
+      next = EntryBits'(`TRACE_REFINE.gen_touch[0].u_touch.next_q);
+      take_pin = EntryBits'(`TRACE_REFINE.gen_touch[0].u_touch.take_pin);
       asked = `TRACE_REFINE.gen_touch[0].u_touch.asked_q;
       shared = `TRACE_REFINE.gen_touch[0].u_touch.shared_q;
       done_next = `TRACE_REFINE.gen_touch[0].u_touch.done_q[`TRACE_REFINE.gen_touch[0].u_touch.next_q];
+      open = `TRACE_REFINE.gen_touch[0].u_touch.slot_open;
+      share_hit = `TRACE_REFINE.gen_touch[0].u_touch.share_hit;
+      tag_any = `TRACE_REFINE.gen_touch[0].u_touch.touch_tag_any;
+      port_busy = `TRACE_REFINE.gen_touch[0].u_touch.queue_valid != '0
+                  || `TRACE_REFINE.gen_touch[0].u_touch.held_valid_q;
+      pins = longint'(`TRACE_REFINE.gen_touch[0].u_touch.pins_q);
+      bucket_pins = longint'(`TRACE_REFINE.gen_touch[0].u_touch.bucket_q[
+          `TRACE_REFINE.gen_touch[0].u_touch.touch_bucket]);
     end else begin
       touch = `TRACE_REFINE.gen_touch[1].u_touch.touch;
       share = `TRACE_REFINE.gen_touch[1].u_touch.share;
       touch_rsp_now = `TRACE_REFINE.gen_touch[1].u_touch.touch_rsp;
       ask = `TRACE_REFINE.gen_touch[1].u_touch.ask;
       take = `TRACE_REFINE.gen_touch[1].u_touch.take;
-      wr = 7'(`TRACE_REFINE.gen_touch[1].u_touch.wr_q);
-      rsp_pin = 7'(`TRACE_REFINE.gen_touch[1].u_touch.rsp_pin);
-      next = 7'(`TRACE_REFINE.gen_touch[1].u_touch.next_q);
-      take_pin = 7'(`TRACE_REFINE.gen_touch[1].u_touch.take_pin);
+      wr = EntryBits'(`TRACE_REFINE.gen_touch[1].u_touch.wr_q);
+      rsp_pin = EntryBits'(`TRACE_REFINE.gen_touch[1].u_touch.rsp_pin);
+      next = EntryBits'(`TRACE_REFINE.gen_touch[1].u_touch.next_q);
+      take_pin = EntryBits'(`TRACE_REFINE.gen_touch[1].u_touch.take_pin);
       asked = `TRACE_REFINE.gen_touch[1].u_touch.asked_q;
       shared = `TRACE_REFINE.gen_touch[1].u_touch.shared_q;
       done_next = `TRACE_REFINE.gen_touch[1].u_touch.done_q[`TRACE_REFINE.gen_touch[1].u_touch.next_q];
+      open = `TRACE_REFINE.gen_touch[1].u_touch.slot_open;
+      share_hit = `TRACE_REFINE.gen_touch[1].u_touch.share_hit;
+      tag_any = `TRACE_REFINE.gen_touch[1].u_touch.touch_tag_any;
+      port_busy = `TRACE_REFINE.gen_touch[1].u_touch.queue_valid != '0
+                  || `TRACE_REFINE.gen_touch[1].u_touch.held_valid_q;
+      pins = longint'(`TRACE_REFINE.gen_touch[1].u_touch.pins_q);
+      bucket_pins = longint'(`TRACE_REFINE.gen_touch[1].u_touch.bucket_q[
+          `TRACE_REFINE.gen_touch[1].u_touch.touch_bucket]);
     end
     if (`TRACE_REFINE.flush) begin
       return;
+    end
+
+    // Walker holds, first reason only
+    if (pins > pins_max) pins_max = pins;
+    if (open && !share_hit && !touch) begin
+      if (port_busy) hold_port++;
+      else if (!tag_any) hold_tags++;
+      else if (pins >= longint'(TilePinCredit)) hold_pins++;
+      else if (bucket_pins >= 7) hold_bucket++;
     end
 
     if (touch) begin
