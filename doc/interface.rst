@@ -1863,7 +1863,7 @@ line ``y mod 32`` and column ``p mod 32``. It is filled through the cache
 tile ports so that it holds the reach of its block (section "Window fills").
 Up to four steps are held in the unit, from the last coarse vector of the
 step until its last pixel has read the windows. The block records of up to
-D = 8 further steps wait in a queue ahead of them, and the tiles that those
+D = 16 further steps wait in a queue ahead of them, and the tiles that those
 steps will read are touched in the cache while they wait (section
 "Touches").
 
@@ -2038,11 +2038,13 @@ not touched again, and the fill's later read of it goes out as a read
 without a pin (a shared read). The line is then held by the earlier pin
 until at least the fill's earlier request, so the read hits unless the
 line is replaced in between. The block records wait
-in a queue of D = 8 steps (32 records) before the search takes them, and
+in a queue of D = 16 steps (64 records) before the search takes them, and
 the touches of a step can go out as soon as its records have entered that
-queue. A miss at 250-cycle memory costs about 300 cycles, which is 8 steps
-at the target rate of 3.2 pixels per cycle, and the four steps held in the
-unit add to that distance.
+queue. A miss at 250-cycle memory costs about 300 cycles on an idle memory,
+but the fills of the full-range pan share a busy read data channel and take
+about 540 cycles at the median and 650 at the 90th percentile from their
+read to a valid line. D = 16 is 640 cycles at the target rate of 3.2 pixels
+per cycle, and the four steps held in the unit add to that distance.
 
 Every touch carries as rank the block row of its step (``g / 2`` for lane
 group g). The cache answers a touch with the way of the line once the line
@@ -2054,9 +2056,9 @@ limits per port.
 ===================================  =======  =========================================
 Limit                                Value    Held while
 ===================================  =======  =========================================
-Pins (touches issued, not taken)     64       From the issue of a touch to the issue
+Pins (touches issued, not taken)     128      From the issue of a touch to the issue
                                               of its take
-Tiles planned, not yet read          128      From the touch or the decision to share
+Tiles planned, not yet read          256      From the touch or the decision to share
                                               to the issue of the take or read
 Unanswered touches                   32       Tags 0 to 31
 Unanswered takes and reads           32       Tags 32 to 63, enough for the 32 tiles
@@ -2175,11 +2177,11 @@ Every tile that the fill reads costs the tile port a touch and a take, or a
 touch of an earlier entry and a shared read, so the port carries up to two
 requests per tile. Takes go first and touches use the other cycles. A miss
 is hidden when its touch leaves at least the miss latency before the fill
-asks for the tile. The lead is bounded by the 8 steps of the record queue
-and the four steps in the unit, and by the 64 pins, which last 64 takes.
+asks for the tile. The lead is bounded by the 16 steps of the record queue
+and the four steps in the unit, and by the 128 pins, which last 128 takes.
 In the full-range pan about one tile read in four is a take and the others
 are shared reads (3,404 takes of 14,340 lookups on port A in
-miss_tall_pan4k), and at most 48 pins were held, so the pins did not limit
+miss_tall_pan4k), and at most 70 pins were held, so the pins did not limit
 the lead there.
 
 The rates measured in the unit test with 6-cycle hits, where every touch
@@ -2215,11 +2217,11 @@ Case                 Picture       k   Field                             Pixels/
 miss_pan4k           3840 x 32     8   Uniform pan (128, 64)             3.86           119, 119
 miss_pan4k_k15       3840 x 32     15  Uniform pan (128, 64)             3.74           117, 480
 miss_tall_pan4k      3840 x 64     8   Uniform pan (128, 64)             3.71           595, 595
-miss_tall_pan4k_k15  3840 x 64     15  Uniform pan (128, 64)             3.69           234, 960
-miss_vary_k1         3840 x 32     1   As perf_vary_k1                   2.93           480, 3478
-miss_vary_k15        3840 x 32     15  As perf_vary_k15                  3.14           3478, 480
-miss_tall_vary_k1    3840 x 64     1   As perf_vary_k1                   2.56           960, 6892
-miss_tall_vary_k15   3840 x 64     15  As perf_vary_k15                  2.65           7247, 960
+miss_tall_pan4k_k15  3840 x 64     15  Uniform pan (128, 64)             3.71           234, 960
+miss_vary_k1         3840 x 32     1   As perf_vary_k1                   2.94           480, 3477
+miss_vary_k15        3840 x 32     15  As perf_vary_k15                  3.19           3477, 480
+miss_tall_vary_k1    3840 x 64     1   As perf_vary_k1                   2.62           960, 6824
+miss_tall_vary_k15   3840 x 64     15  As perf_vary_k15                  2.71           7066, 960
 ===================  ============  ==  ================================  =============  ===========
 
 On the field that changes on every block, the port of the frame that the
@@ -3007,7 +3009,7 @@ Pins and credits
 
 Every line counts its pins exactly, from 0 to 7, and at most three lines of a
 set are pinned. A pinned line is never chosen as a victim by any request.
-The requester holds at most 64 pins per port (``TilePinCredit``), counted from
+The requester holds at most 128 pins per port (``TilePinCredit``), counted from
 the issue of a touch until the issue of its take, and never more than 7 pins
 of one port on one tile. The two ports never touch the same tile, because
 port 0 names tiles of A and port 1 tiles of B. A take for a line with no pin,

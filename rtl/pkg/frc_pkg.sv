@@ -272,7 +272,7 @@ package frc_pkg;
   localparam int unsigned TileTagBits   = 6;
   localparam int unsigned TileTags      = 1 << TileTagBits;
   localparam int unsigned TileWayBits   = 2;
-  localparam int unsigned TilePinCredit = 64;
+  localparam int unsigned TilePinCredit = 128;
 
   typedef logic [TileTagBits-1:0] frc_tile_tag_t;
   typedef logic [TileWayBits-1:0] frc_tile_way_t;

@@ -9,7 +9,7 @@ module frc_refine
   import frc_reg_pkg::*;
   import frc_refine_pkg::*;
 #(
-    parameter int unsigned TouchSteps = 8
+    parameter int unsigned TouchSteps = 16
 ) (
     input logic      clk_i,
     // Assertions sample the reset in their disable condition.

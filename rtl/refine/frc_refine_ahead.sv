@@ -8,7 +8,7 @@ module frc_refine_ahead
   import frc_pkg::*;
   import frc_refine_pkg::*;
 #(
-    parameter int unsigned TouchSteps = 8
+    parameter int unsigned TouchSteps = 16
 ) (
     input logic             clk_i,
     // Assertions sample the reset in their disable condition.
