@@ -2063,8 +2063,8 @@ Tiles planned, not yet read          256      From the touch or the decision to 
 Unanswered touches                   32       Tags 0 to 31
 Unanswered takes and reads           32       Tags 32 to 63, enough for the 32 tiles
                                               of a step
-Pins on tiles of one bucket          7        Tiles whose tile row and tile column
-                                              agree in their three low bits
+Pins on tiles of one bucket          7        Tiles (tx, ty) with the same bucket
+                                              ``{ty[2:0], tx[4:0] ^ {tx[6:5], 3'b000}}``
 ===================================  =======  =========================================
 
 The bucket limit keeps the pins on any one tile at 7 or fewer, because a

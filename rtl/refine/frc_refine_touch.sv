@@ -51,8 +51,8 @@ module frc_refine_touch
   localparam int unsigned TakeTagBits = $clog2(TakeTags);
   localparam int unsigned TouchTags = TileTags - TakeTags;
   localparam int unsigned TouchTagBits = $clog2(TouchTags);
-  localparam int unsigned Buckets = 64;
-  localparam int unsigned BucketBits = 6;
+  localparam int unsigned Buckets = 256;
+  localparam int unsigned BucketBits = 8;
   localparam int unsigned TilePins = 7;
   localparam int unsigned TilePinBits = 3;
 
@@ -60,10 +60,12 @@ module frc_refine_touch
   typedef logic [BucketBits-1:0] bucket_t;
 
   // Neighbouring tiles fall in different buckets. Tiles that share a bucket
-  // only make the limit stricter.
+  // only make the limit stricter. Column bits 5 and 6 are folded into bits 3
+  // and 4, because the four segments of a 3840-wide picture lie 30 tile
+  // columns apart and the low column bits alone would lay them on each other.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic bucket_t bucket(frc_tile_row_t row, frc_tile_col_t col);
-    return {row[2:0], col[2:0]};
+    return {row[2:0], col[4:0] ^ {col[6:5], 3'b000}};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
