@@ -126,8 +126,9 @@ module frc_tb_trace
     $fdisplay(fd, "# parked_cycles              cycles with a walk request parked");
     $fdisplay(fd, "# ev_<req>_<class>           evictions of valid lines by requester and victim class");
     $fdisplay(fd, "# touch_between touch_after  touch victims at or before its rank, after its rank");
-    $fdisplay(fd, "# order_viol not_oldest      touch victims at or before its rank while a line after");
-    $fdisplay(fd, "#                            it was free, while an older such line was free");
+    $fdisplay(fd, "# order_viol not_oldest      touch victims at or before its rank while an empty line,");
+    $fdisplay(fd, "#                            one of another frame, a consumed row or a row after the");
+    $fdisplay(fd, "#                            rank was free, while an older unread line was free");
     $fdisplay(fd, "# refetch_<req>              fills of a tile filled before in the frame");
     $fdisplay(fd, "# refetch_evictor            requester:evictor pairs of the refetches");
     $fdisplay(fd, "# lead_min lead_first        median line minus interpolator line, minimum and at the");
@@ -584,28 +585,37 @@ module frc_tb_trace
         evicted_by[tag.tile] = req;
       end
 
-      // Touch victims against the touch's own rank
+      // Touch victims against the touch's own rank, from the raw tags. A
+      // victim the interpolator has yet to read breaks the order when an
+      // empty line, a line of another frame, of a consumed row or of a row
+      // after the rank was free.
       if (`TRACE_ALLOC.a1_touch_q && !`TRACE_ALLOC.a1_prefetch_q
           && (vic == VicLater || vic == VicCurrent)) begin
-        frc_tile_row_t rank;
-        bit victim_after, any_after, older;
+        frc_tile_row_t rank, row;
+        frc_cache_frame_t frame;
+        bit victim_after, earlier, older;
         rank = `TRACE_ALLOC.a1_row_q;
-        victim_after = `TRACE_ALLOC.ahead[victim] || tag.use_row > rank;
-        any_after = 0;
+        row = `TRACE_ALLOC.cur_row_i;
+        frame = `TRACE_ALLOC.cur_frame_i;
+        victim_after = tag.frame != frame || tag.use_row > rank;
+        earlier = 0;
         older = 0;
         for (int w = 0; w < Ways; w++) begin
           frc_cache_tag_t other;
           other = `TRACE_ALLOC.tag_i[w];
-          if ((`TRACE_ALLOC.later[w] || `TRACE_ALLOC.current[w])) begin
-            if (`TRACE_ALLOC.ahead[w] || other.use_row > rank) any_after = 1;
-            else if (!`TRACE_ALLOC.ahead[victim] && other.use_row < tag.use_row) older = 1;
+          if (`TRACE_ALLOC.held[w] || `TRACE_ALLOC.pending_i[w]) continue;
+          if (!`TRACE_ALLOC.valid_i[w] || other.frame != frame || other.use_row < row
+              || other.use_row > rank) begin
+            earlier = 1;
+          end else if (other.use_row < tag.use_row) begin
+            older = 1;
           end
         end
         if (victim_after) begin
           touch_after++;
         end else begin
           touch_between++;
-          if (any_after) order_viol++;
+          if (earlier) order_viol++;
           else if (older) not_oldest++;
         end
       end
