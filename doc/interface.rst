@@ -2043,8 +2043,10 @@ the touches of a step can go out as soon as its records have entered that
 queue. A miss at 250-cycle memory costs about 300 cycles on an idle memory,
 but the fills of the full-range pan share a busy read data channel and take
 about 540 cycles at the median and 650 at the 90th percentile from their
-read to a valid line. D = 16 is 640 cycles at the target rate of 3.2 pixels
-per cycle, and the four steps held in the unit add to that distance.
+read to a valid line (``miss_lat`` in the trace of
+``dv/tb/run.sh top_throughput_short +TRACE=1``). D = 16 is 640 cycles at
+the target rate of 3.2 pixels per cycle, and the four steps held in the
+unit add to that distance.
 
 Every touch carries as rank the block row of its step (``g / 2`` for lane
 group g). The cache answers a touch with the way of the line once the line
