@@ -2182,8 +2182,8 @@ is hidden when its touch leaves at least the miss latency before the fill
 asks for the tile. The lead is bounded by the 16 steps of the record queue
 and the four steps in the unit, and by the 128 pins, which last 128 takes.
 In the full-range pan about one tile read in four is a take and the others
-are shared reads (3,404 takes of 14,340 lookups on port A in
-miss_tall_pan4k), and at most 70 pins were held, so the pins did not limit
+are shared reads (3,250 takes of 14,340 lookups on port A in
+miss_tall_pan4k), and at most 66 pins were held, so the pins did not limit
 the lead there.
 
 The rates measured in the unit test with 6-cycle hits, where every touch
@@ -2217,13 +2217,13 @@ port.
 Case                 Picture       k   Field                             Pixels/cycle   Misses
 ===================  ============  ==  ================================  =============  ===========
 miss_pan4k           3840 x 32     8   Uniform pan (128, 64)             3.86           119, 119
-miss_pan4k_k15       3840 x 32     15  Uniform pan (128, 64)             3.74           117, 480
-miss_tall_pan4k      3840 x 64     8   Uniform pan (128, 64)             3.71           595, 595
-miss_tall_pan4k_k15  3840 x 64     15  Uniform pan (128, 64)             3.71           234, 960
-miss_vary_k1         3840 x 32     1   As perf_vary_k1                   2.94           480, 3477
-miss_vary_k15        3840 x 32     15  As perf_vary_k15                  3.19           3477, 480
-miss_tall_vary_k1    3840 x 64     1   As perf_vary_k1                   2.62           960, 6824
-miss_tall_vary_k15   3840 x 64     15  As perf_vary_k15                  2.71           7066, 960
+miss_pan4k_k15       3840 x 32     15  Uniform pan (128, 64)             3.78           117, 480
+miss_tall_pan4k      3840 x 64     8   Uniform pan (128, 64)             3.73           595, 595
+miss_tall_pan4k_k15  3840 x 64     15  Uniform pan (128, 64)             3.76           234, 960
+miss_vary_k1         3840 x 32     1   As perf_vary_k1                   3.35           480, 3430
+miss_vary_k15        3840 x 32     15  As perf_vary_k15                  3.43           3425, 480
+miss_tall_vary_k1    3840 x 64     1   As perf_vary_k1                   2.67           960, 6808
+miss_tall_vary_k15   3840 x 64     15  As perf_vary_k15                  2.76           6988, 960
 ===================  ============  ==  ================================  =============  ===========
 
 On the field that changes on every block, the port of the frame that the
