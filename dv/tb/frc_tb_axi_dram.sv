@@ -289,6 +289,22 @@ module frc_tb_axi_dram
     return count;
   endfunction
 
+  // Read beats not yet sent, over every outstanding read
+  function automatic int unsigned beats_outstanding();
+    int unsigned count;
+    count = (r_current != null) ? r_current.beats - r_current.sent : 0;
+    foreach (r_q[i]) count += r_q[i].beats - r_q[i].sent;
+    return count;
+  endfunction
+
+  // Outstanding reads whose latency has passed
+  function automatic int unsigned reads_ready();
+    int unsigned count;
+    count = (r_current != null);
+    foreach (r_q[i]) count += (r_q[i].ready_cycle <= cycle_q);
+    return count;
+  endfunction
+
   function automatic bit idle();
     return aw_q.size() == 0 && b_q.size() == 0 && r_q.size() == 0 && r_current == null &&
         b_current == null && early_w_data.size() == 0;

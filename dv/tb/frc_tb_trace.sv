@@ -48,6 +48,7 @@ module frc_tb_trace
 
   bit    on;
   int    fd;
+  int    rescue_fd;
   string out_dir;
 
   initial begin
@@ -65,6 +66,11 @@ module frc_tb_trace
         $fatal(1, "trace: cannot write %s/trace.log", out_dir);
       end
       write_header();
+      rescue_fd = $fopen({out_dir, "/rescue.log"}, "w");
+      if (rescue_fd == 0) begin
+        $fatal(1, "trace: cannot write %s/rescue.log", out_dir);
+      end
+      write_rescue_header();
     end
   end
 
@@ -141,6 +147,148 @@ module frc_tb_trace
     $fdisplay(fd, "# t_cvec t_issue t_refout t_median t_motion t_winreq  first event of each stage");
     $fdisplay(fd, "# holder                     stage without its first output at the first black group");
     $fflush(fd);
+  endtask
+
+  task automatic write_rescue_header();
+    $fdisplay(rescue_fd, "# one line per rescue read of lines 0 to %0d, times in core cycles from the frame start",
+              RescueLines - 1);
+    $fdisplay(rescue_fd, "# frame tag line col rows beats  read and the rows it covers");
+    $fdisplay(rescue_fd, "# offered granted               request offered to the memory port, granted");
+    $fdisplay(rescue_fd, "# port_cache port_rescue port_coarse  reads outstanding at the port at the grant");
+    $fdisplay(rescue_fd, "# dram_reads dram_ready dram_beats  reads in the DRAM model at the grant, of them past");
+    $fdisplay(rescue_fd, "#                            their latency, and beats still to send");
+    $fdisplay(rescue_fd, "# first_beat row_done last_beat  first beat, last beat of the first row, last beat");
+    $fdisplay(rescue_fd, "# drained                     drain sent the first group of the column in the first line");
+    $fdisplay(rescue_fd, "# kind                        state of that group when sent (interp, cosited, black)");
+    $fflush(rescue_fd);
+  endtask
+
+  // ==========================================================================
+  // Rescue reads
+  // ==========================================================================
+  localparam int unsigned RescueLines = 8;
+  localparam int unsigned RescueCols = 128;
+  localparam int unsigned MaxRescue = 4096;
+
+  typedef struct {
+    int     tag;
+    int     line;
+    int     col;
+    int     rows;
+    int     beats;
+    longint offered;
+    longint granted;
+    int     port[3];
+    int     dram_reads;
+    int     dram_ready;
+    int     dram_beats;
+    int     row_beats;
+    int     seen;
+    longint first_beat;
+    longint row_done;
+    longint last_beat;
+  } rescue_rec_t;
+
+  rescue_rec_t rescue_rec[$];
+  int          rescue_by_tag[RescueTags];
+  longint      rescue_offered;
+  longint      col_drained[RescueLines][RescueCols];
+  string       col_kind[RescueLines][RescueCols];
+
+  task automatic clear_rescue();
+    rescue_rec.delete();
+    for (int t = 0; t < RescueTags; t++) rescue_by_tag[t] = -1;
+    for (int l = 0; l < RescueLines; l++) begin
+      for (int c = 0; c < RescueCols; c++) begin
+        col_drained[l][c] = -1;
+        col_kind[l][c] = "-";
+      end
+    end
+  endtask
+
+  task automatic write_rescue();
+    foreach (rescue_rec[i]) begin
+      rescue_rec_t r;
+      r = rescue_rec[i];
+      $fdisplay(rescue_fd,
+                "frame=%0d tag=%0d line=%0d col=%0d rows=%0d beats=%0d offered=%0d granted=%0d port_cache=%0d port_rescue=%0d port_coarse=%0d dram_reads=%0d dram_ready=%0d dram_beats=%0d first_beat=%s row_done=%s last_beat=%s drained=%s kind=%s",
+                frame_count, r.tag, r.line, r.col, r.rows, r.beats, r.offered, r.granted,
+                r.port[FRC_RD_CACHE], r.port[FRC_RD_RESCUE], r.port[FRC_RD_COARSE], r.dram_reads,
+                r.dram_ready, r.dram_beats, at(r.first_beat), at(r.row_done), at(r.last_beat),
+                at(col_drained[r.line][r.col]), col_kind[r.line][r.col]);
+    end
+    $fflush(rescue_fd);
+  endtask
+
+  // Beats of tile row r are 80 r / 32 to (80 r + 79) / 32.
+  function automatic int row_last_beat(int row);
+    return (80 * row + 79) / 32;
+  endfunction
+
+  function automatic int row_first_beat(int row);
+    return (80 * row) / 32;
+  endfunction
+
+  task automatic sample_rescue();
+    frc_mem_req_t req;
+    frc_rd_rsp_t  rsp;
+    req = `TRACE_DUT.rd_req[FRC_RD_RESCUE];
+    if (`TRACE_DUT.rd_req_valid[FRC_RD_RESCUE] && rescue_offered < 0) begin
+      rescue_offered = rel;
+    end
+    if (`TRACE_DUT.rd_req_valid[FRC_RD_RESCUE] && `TRACE_DUT.rd_req_ready[FRC_RD_RESCUE]) begin
+      rescue_rec_t r;
+      int row;
+      r.tag = int'(req.tag);
+      r.line = int'(`TRACE_RESCUE.info_q[req.tag].line);
+      r.col = int'(`TRACE_RESCUE.info_q[req.tag].col);
+      r.rows = int'(`TRACE_RESCUE.info_q[req.tag].rows);
+      r.beats = int'(req.len) + 1;
+      r.offered = rescue_offered;
+      r.granted = rel;
+      for (int c = 0; c < 3; c++) r.port[c] = int'(`TRACE_DUT.u_memport.u_rd.count_q[c]);
+      r.dram_reads = int'(frc_tb.u_dram.reads_outstanding());
+      r.dram_ready = int'(frc_tb.u_dram.reads_ready());
+      r.dram_beats = int'(frc_tb.u_dram.beats_outstanding());
+      row = r.line % 8;
+      r.row_beats = row_last_beat(row) - row_first_beat(row) + 1;
+      r.seen = 0;
+      r.first_beat = -1;
+      r.row_done = -1;
+      r.last_beat = -1;
+      rescue_offered = -1;
+      if (r.line < RescueLines && r.col < RescueCols && rescue_rec.size() < MaxRescue) begin
+        rescue_by_tag[r.tag] = rescue_rec.size();
+        rescue_rec.push_back(r);
+      end else begin
+        rescue_by_tag[r.tag] = -1;
+      end
+    end
+    if (`TRACE_DUT.rd_rsp_valid[FRC_RD_RESCUE]) begin
+      int index;
+      rsp = `TRACE_DUT.rd_rsp;
+      index = rescue_by_tag[int'(rsp.tag[RescueTagBits-1:0])];
+      if (index >= 0) begin
+        rescue_rec[index].seen++;
+        if (rescue_rec[index].first_beat < 0) rescue_rec[index].first_beat = rel;
+        if (rescue_rec[index].seen == rescue_rec[index].row_beats) rescue_rec[index].row_done = rel;
+        if (rsp.last) begin
+          rescue_rec[index].last_beat = rel;
+          rescue_by_tag[int'(rsp.tag[RescueTagBits-1:0])] = -1;
+        end
+      end
+    end
+    if (`TRACE_DRAIN.send && !`TRACE_DRAIN.black_i) begin
+      int line;
+      int group;
+      line  = int'(`TRACE_DRAIN.pos_o.line);
+      group = int'(`TRACE_DRAIN.pos_o.group);
+      if (line < RescueLines && group % 8 == 0 && group / 8 < RescueCols) begin
+        col_drained[line][group/8] = rel;
+        col_kind[line][group/8] = `TRACE_DRAIN.kind == FRC_GK_INTERP ? "interp" :
+            `TRACE_DRAIN.kind == FRC_GK_COSITED ? "cosited" : "black";
+      end
+    end
   endtask
 
   // ==========================================================================
@@ -311,7 +459,9 @@ module frc_tb_trace
   final begin
     if (on && frame_count > 0) begin
       write_frame();
+      write_rescue();
       $fclose(fd);
+      $fclose(rescue_fd);
     end
   end
 
@@ -340,7 +490,10 @@ module frc_tb_trace
       if (`TRACE_DUT.frame_start) begin
         if (frame_count > 0) begin
           write_frame();
+          write_rescue();
         end
+        clear_rescue();
+        rescue_offered = -1;
         frame_count++;
         frame_begin = now;
         rel = 0;
@@ -360,6 +513,7 @@ module frc_tb_trace
       sample_cache();
       sample_alloc();
       sample_output();
+      sample_rescue();
     end
   end
 
