@@ -2729,6 +2729,17 @@ every column arrives in time, so an interpolator that delivers nothing for
 any number of lines shows every group co-sited and none black. A limit of
 8 reads falls about one column short at the end of each band.
 
+The latency lambda is that of the rescue reads alone. The memory returns the
+beats of every read alike, so a rescue read that follows a full cache limit
+of fills also waits for their beats. At a frame start the cache fills the
+first rows of the frame at its limit just when line 0 is due. The reader
+therefore marks the first band of each frame. Its ``rescue_first`` level is
+high from the start of that band's sweep until the last read of the band has
+returned, and the memory port then holds the cache to 4 reads outstanding
+(section "Reads" of the memory port). Hole reads are never marked. The first
+band has at most ``WIDTH / 32`` reads, so the cache gives up at most one band
+of read data per frame.
+
 Miss-burst bound
 ----------------
 
@@ -3516,8 +3527,15 @@ apply.
 * No more than 32 reads are outstanding in total.
 * No client has more reads outstanding than its limit in ``MEM_LIMIT``. A limit
   of 0 stops the client.
-* A client at its limit, or any client while 32 reads are outstanding, waits
-  with ``rd_req_ready_o`` low.
+* While ``rescue_first_i`` is high, a cache read is granted only while the
+  cache has fewer than 4 reads outstanding. Cache reads granted before the
+  level rose stay outstanding.
+* A client at its limit, the cache held in this way, or any client while 32
+  reads are outstanding, waits with ``rd_req_ready_o`` low.
+
+``rescue_first_i`` comes from the rescue reader, which holds it high while a
+read of the first band of its frame waits or is outstanding (section "Rescue
+reads"). The port uses the level in the cycle in which it is seen.
 
 The port registers ``MEM_QOS`` and ``MEM_LIMIT`` on entry, so a new QoS value
 or limit is applied from the second cycle after its register write completes,
@@ -3572,6 +3590,8 @@ following table.
 Case                                                 Outcome
 ===================================================  =============================================
 Read requests of several clients in one cycle        One grant, by QoS and then round robin
+Cache reads while ``rescue_first_i`` is high          The cache waits at 4 reads outstanding,
+                                                     whatever its QoS
 Complete write bursts of both clients in one cycle   One AW, by QoS and then round robin
 Coarse write, then coarse read of the same page      The read waits for the write's B response
 Coarse write and coarse read of the same page        The read is not ordered after the write

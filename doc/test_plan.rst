@@ -279,6 +279,11 @@ and the resets.
      - ``unit_memport``, ``memport_rd`` proof, ``top_backpressure``,
        DRAM model checks in every top-level case
      - ``frc_memport_rd.ReadsAtLimit``, ``frc_memport_rd.ClientAtLimit``
+   * - Cache held to 4 reads while a first-band rescue read is on its way
+     - Reads, Rescue reads
+     - ``unit_memport``, ``memport_rd`` proof, ``unit_interp`` (wide_stall),
+       ``top_throughput_short``
+     - ``frc_memport_rd.CacheWaitsForRescue``
    * - Stop bit and idle status
      - Stop and idle
      - ``unit_memport``, ``top_stop_idle``, ``top_quiesce``
@@ -911,6 +916,8 @@ are listed in the following table.
      - A coarse read waits for the write responses of its page
    * - ``frc_memport_rd.StoppedWithRequest``
      - A read is requested while the stop bit is set
+   * - ``frc_memport_rd.CacheWaitsForRescue``
+     - A cache read waits while the rescue reader reads its first band
    * - ``frc_regs.WriteReadOnly``
      - A write reaches a read-only register
    * - ``frc_regs_shadow.ApplyWhileHeld``

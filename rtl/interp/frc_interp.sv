@@ -41,6 +41,7 @@ module frc_interp
     output frc_mem_req_t rd_req_o,
     input  logic         rd_rsp_valid_i,
     input  frc_rd_rsp_t  rd_rsp_i,
+    output logic         rescue_first_o,
 
     // output words
     output logic          out_valid_o,
@@ -490,6 +491,7 @@ module frc_interp
       .row_o         (rescue_row),
       .read_o        (rescue_read),
       .rresp_err_o   (rescue_err),
+      .first_band_o  (rescue_first_o),
       .idle_o        (rescue_idle)
   );
 

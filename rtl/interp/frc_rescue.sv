@@ -45,6 +45,7 @@ module frc_rescue
 
     output logic read_o,
     output logic rresp_err_o,
+    output logic first_band_o,
     output logic idle_o
 );
 
@@ -406,6 +407,7 @@ module frc_rescue
   logic                       req_valid_q;
   tag_info_t                  info_q      [RescueTags];
   logic      [RescueTags-1:0] busy_q;
+  logic      [RescueTags-1:0] first_q;
   logic                       tag_free;
   rtag_t                      free_tag;
 
@@ -447,6 +449,24 @@ module frc_rescue
   assign row_first  = gen_q.line[2:0];
   assign row_last   = row_first + 3'(gen_q.rows - rows_t'(1));
   assign beat_first = first_beat(row_first);
+
+  // Sweep jobs of the first band
+  logic gen_first_q;
+  logic addr_first_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_first_q  <= 1'b0;
+      addr_first_q <= 1'b0;
+    end else begin
+      if (gen_free && emit) begin
+        gen_first_q <= !hole_take && !first_done_q;
+      end
+      if (addr_load) begin
+        addr_first_q <= gen_first_q;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (gen_free && emit) begin
@@ -538,16 +558,38 @@ module frc_rescue
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q <= '0;
+      busy_q  <= '0;
+      first_q <= '0;
     end else begin
       if (req_load) begin
-        busy_q[free_tag] <= 1'b1;
+        busy_q[free_tag]  <= 1'b1;
+        first_q[free_tag] <= addr_first_q;
       end
       if (rd_rsp_valid_i && rd_rsp_i.last) begin
-        busy_q[rsp_tag] <= 1'b0;
+        busy_q[rsp_tag]  <= 1'b0;
+        first_q[rsp_tag] <= 1'b0;
       end
     end
   end
+
+  // ==========================================================================
+  // First band
+  // ==========================================================================
+  // The memory port holds back cache fills while a read of the first band
+  // is on its way, because at a frame start the fills of the first rows
+  // fill the read data channel and line 0 is drained from active_near on.
+  logic first_band_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_band_q <= 1'b0;
+    end else begin
+      first_band_q <= (sweep_q && !first_done_q) || (gen_valid_q && gen_first_q) ||
+          (addr_valid_q && addr_first_q) || ((busy_q & first_q) != '0);
+    end
+  end
+
+  assign first_band_o = first_band_q;
 
   always_ff @(posedge clk_i) begin
     if (req_load) begin

@@ -23,6 +23,7 @@ module frc_memport
     input  frc_mem_req_t [NumRdClients-1:0] rd_req_i,
     output logic         [NumRdClients-1:0] rd_rsp_valid_o,
     output frc_rd_rsp_t                     rd_rsp_o,
+    input  logic                            rescue_first_i,
 
     input  logic         [NumWrClients-1:0] wr_req_valid_i,
     output logic         [NumWrClients-1:0] wr_req_ready_o,
@@ -98,6 +99,7 @@ module frc_memport
       .stop_i         (cfg_i.stop),
       .qos_i          (rd_qos_q),
       .limit_i        (rd_limit_q),
+      .rescue_first_i (rescue_first_i),
       .page_valid_i   (page_valid),
       .page_i         (page),
       .page_add_i     (page_add),

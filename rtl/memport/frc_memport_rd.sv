@@ -19,6 +19,7 @@ module frc_memport_rd
     input logic                                   stop_i,
     input logic [NumRdClients-1:0][          3:0] qos_i,
     input logic [NumRdClients-1:0][CountBits-1:0] limit_i,
+    input logic                                   rescue_first_i,
 
     // coarse writes awaiting their response, by tag
     input logic [  OtherTags-1:0]                  page_valid_i,
@@ -111,6 +112,14 @@ module frc_memport_rd
 
   assign slot_free = !ar_valid_q || ar_ready_i;
 
+  // While the rescue reader has a read of its first band on the way, the
+  // cache keeps only a few reads in flight. The memory returns beats of all
+  // clients alike, and a full window of fills ahead of the rescue reads
+  // would leave line 0 black at a frame start.
+  logic cache_held;
+
+  assign cache_held = rescue_first_i && (count_q[FRC_RD_CACHE] >= count_t'(RescueCacheReads));
+
   // ARREADY and the stop bit arrive late in the cycle, so they only enable
   // the arbiter's grant and stay out of the eligibility and priority logic.
   always_comb begin
@@ -119,6 +128,7 @@ module frc_memport_rd
           (count_q[c] < limit_i[c]) && (total_q < count_t'(MaxReadsOut));
     end
     eligible[FRC_RD_COARSE] = eligible[FRC_RD_COARSE] && coarse_clear;
+    eligible[FRC_RD_CACHE]  = eligible[FRC_RD_CACHE] && !cache_held;
   end
 
   frc_memport_arb #(
@@ -270,12 +280,14 @@ module frc_memport_rd
   `FRC_ASSERT(TotalSum, 32'(total_q) == 32'(count_q[0]) + 32'(count_q[1]) + 32'(count_q[2]))
   `FRC_ASSERT(NoGrantWhenStopped, stop_i |-> grant == '0)
   `FRC_ASSERT(CoarseAfterWrite, grant[FRC_RD_COARSE] |-> !table_match)
+  `FRC_ASSERT(CacheHeldForRescue, grant[FRC_RD_CACHE] |-> !cache_held)
   `FRC_ASSERT_STABLE(ArStable, ar_valid_o, ar_ready_i, ar_o)
 
   `FRC_COVER(ReadsAtLimit, total_q == count_t'(MaxReadsOut))
   `FRC_COVER(CoarseWaitsForWrite,
              rd_req_valid_i[FRC_RD_COARSE] && coarse_checked_q && coarse_hazard_q)
   `FRC_COVER(StoppedWithRequest, stop_i && rd_req_valid_i != '0)
+  `FRC_COVER(CacheWaitsForRescue, rd_req_valid_i[FRC_RD_CACHE] && cache_held)
 
 `ifdef FRC_ASSERT_ON
   // Interface check on the slave: every R beat belongs to a read whose

@@ -82,6 +82,9 @@ package frc_mem_pkg;
   localparam int unsigned CacheTags     = 32;
   localparam int unsigned OtherTags     = 16;
 
+  // Cache reads in flight while a first-band rescue read is on its way
+  localparam int unsigned RescueCacheReads = 4;
+
   typedef logic [TagBits-1:0] frc_tag_t;
 
   // A burst of len + 1 full beats, INCR, never across a 4 KiB page

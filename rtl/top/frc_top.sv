@@ -224,6 +224,7 @@ module frc_top
   logic [NumRdClients-1:0] rd_req_valid;
   frc_mem_req_t [NumRdClients-1:0] rd_req;
   frc_rd_rsp_t rd_rsp;
+  logic rescue_first;
   logic [NumWrClients-1:0] wr_req_valid;
   frc_mem_req_t [NumWrClients-1:0] wr_req;
   logic [NumWrClients-1:0] wr_data_valid;
@@ -524,6 +525,7 @@ module frc_top
       .rd_req_o       (rd_req[FRC_RD_RESCUE]),
       .rd_rsp_valid_i (rd_rsp_valid[FRC_RD_RESCUE]),
       .rd_rsp_i       (rd_rsp),
+      .rescue_first_o (rescue_first),
       .out_valid_o    (out_valid),
       .out_ready_i    (out_ready),
       .out_low_i      (out_low),
@@ -555,6 +557,7 @@ module frc_top
       .rd_req_i       (rd_req),
       .rd_rsp_valid_o (rd_rsp_valid),
       .rd_rsp_o       (rd_rsp),
+      .rescue_first_i (rescue_first),
       .wr_req_valid_i (wr_req_valid),
       .wr_req_ready_o (wr_req_ready),
       .wr_req_i       (wr_req),

@@ -44,6 +44,7 @@ module frc_memport_rd_fv
     logic                                   stop;
     logic [NumRdClients-1:0][3:0]           qos;
     logic [NumRdClients-1:0][CountBits-1:0] limit;
+    logic                                   rescue_first;
     logic [OtherTags-1:0]                   page_valid;
     logic [1:0][PageNumBits-1:0]            page;
     logic                                   page_add;
@@ -185,6 +186,7 @@ module frc_memport_rd_fv
       .stop_i         (pick.stop),
       .qos_i          (pick.qos),
       .limit_i        (limit_q),
+      .rescue_first_i (pick.rescue_first),
       .page_valid_i   (pick.page_valid),
       .page_i         ({(OtherTags / 2) {pick.page}}),
       .page_add_i     (pick.page_add),
@@ -275,6 +277,7 @@ module frc_memport_rd_fv
   logic total_ok;
   logic rsp_ok;
   logic ar_ok;
+  logic held_ok;
 
   always_comb begin
     int unsigned total;
@@ -302,6 +305,9 @@ module frc_memport_rd_fv
                      && rsp.last == rsp_last_q)
                   : rsp_valid == '0;
 
+  assign held_ok = !(req_valid[FRC_RD_CACHE] && req_ready[FRC_RD_CACHE] && pick.rescue_first
+                     && granted_q[FRC_RD_CACHE] >= count_t'(RescueCacheReads));
+
   assign ar_ok = (!ar_expect_q || (ar_valid && ar.id == ar_id_q))
                  && (!ar_stable_q || (ar_valid && ar == ar_last_q));
 
@@ -324,6 +330,9 @@ module frc_memport_rd_fv
   ModelCounts :
   assert property (@(posedge clk_i) !rst_ni || counts_ok);
 
+  CacheHeldForRescue :
+  assert property (@(posedge clk_i) !rst_ni || held_ok);
+
   CoverAllOut :
   cover property (@(posedge clk_i) u_rd.total_q == count_t'(MaxReadsOut));
 `else
@@ -333,6 +342,7 @@ module frc_memport_rd_fv
   `FRC_ASSERT(IdOfGrant, ar_ok)
   `FRC_ASSERT(NoGrantStopped, pick.stop |-> req_ready == '0)
   `FRC_ASSERT(ModelCounts, counts_ok)
+  `FRC_ASSERT(CacheHeldForRescue, held_ok)
 `endif
 
 endmodule

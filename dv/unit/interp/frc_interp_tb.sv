@@ -45,6 +45,7 @@ module frc_interp_tb;
   frc_win_rsp_t      [            1:0] win_rsp;
   logic              [TileRowBits-1:0] consume_row;
   logic                                rd_req_valid;
+  logic                                rescue_first;
   logic                                rd_req_ready = 1'b0;
   frc_mem_req_t                        rd_req;
   logic                                rd_rsp_valid = 1'b0;
@@ -79,6 +80,7 @@ module frc_interp_tb;
       .rd_req_o       (rd_req),
       .rd_rsp_valid_i (rd_rsp_valid),
       .rd_rsp_i       (rd_rsp),
+      .rescue_first_o (rescue_first),
       .out_valid_o    (out_valid),
       .out_ready_i    (out_ready),
       .out_low_i      (out_low),
@@ -657,6 +659,27 @@ module frc_interp_tb;
     req_waiting = rd_req_valid && !rd_req_ready;
   end
 
+  // Only the first band is read before active_soon, so every early read is
+  // marked for the memory port. The mark falls soon after the band's last
+  // read has returned, at most one sweep of the columns later.
+  localparam int FirstIdleLimit = 160;
+
+  int first_unmarked = 0;
+  int first_idle = 0;
+  int first_idle_bad = 0;
+  int first_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rd_req_valid && soon_low_cycles > 4 && !rescue_first) first_unmarked++;
+    if (rescue_first) first_cycles++;
+    if (rescue_first && mem_reads.size() == 0 && !rd_req_valid) begin
+      first_idle++;
+      if (first_idle == FirstIdleLimit) first_idle_bad++;
+    end else begin
+      first_idle = 0;
+    end
+  end
+
   // ==========================================================================
   // Word checker
   // ==========================================================================
@@ -973,6 +996,11 @@ module frc_interp_tb;
           "every frame but the last retired (%0d of %0d)", retired, started));
     check(raster_underruns == expected_misses, $sformatf(
           "raster misses %0d, expected %0d", raster_underruns, expected_misses));
+    check(first_unmarked == 0, $sformatf(
+          "%0d cycles with an early rescue read not marked as first band", first_unmarked));
+    check(first_idle_bad == 0, $sformatf(
+          "first-band mark held %0d times for %0d cycles with no rescue read", first_idle_bad,
+          FirstIdleLimit));
     check(early_bad == 0 && early_cycles.size() == 0, $sformatf(
           "%0d rescue reads offered before active_soon, %0d of them outside the early window",
           early_rescue_reads,
@@ -1633,6 +1661,7 @@ module frc_interp_tb;
               ev_total[FRC_EV_HARD_UNDERFLOW]
               ));
         check(results[1].interp == group_count * height, "copy frame after the stall whole");
+        check(first_cycles > 0, "first band of the stall marked for the memory port");
         for (int frame = 0; frame < num_frames; frame++) begin
           check(raster_aligned[frame] && !raster_missed[frame], $sformatf(
                 "raster frame %0d shown whole", frame));

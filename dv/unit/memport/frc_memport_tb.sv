@@ -109,6 +109,7 @@ module frc_memport_tb;
   frc_mem_req_t [NumRdClients-1:0] rd_req = '0;
   logic         [NumRdClients-1:0] rd_rsp_valid;
   frc_rd_rsp_t                     rd_rsp;
+  logic                            rescue_first = 1'b0;
   logic         [NumWrClients-1:0] wr_req_valid = '0;
   logic         [NumWrClients-1:0] wr_req_ready;
   frc_mem_req_t [NumWrClients-1:0] wr_req = '0;
@@ -144,6 +145,7 @@ module frc_memport_tb;
       .rd_req_i       (rd_req),
       .rd_rsp_valid_o (rd_rsp_valid),
       .rd_rsp_o       (rd_rsp),
+      .rescue_first_i (rescue_first),
       .wr_req_valid_i (wr_req_valid),
       .wr_req_ready_o (wr_req_ready),
       .wr_req_i       (wr_req),
@@ -205,6 +207,8 @@ module frc_memport_tb;
   int max_count[NumRdClients];
   int max_total = 0;
   bit coarse_waited = 1'b0;
+  int first_holds = 0;
+  int first_grants = 0;
 
   // write clients
   wr_burst wr_req_q[NumWrClients][$];
@@ -760,6 +764,13 @@ module frc_memport_tb;
       eligible[c] = rd_req_valid[c] && rd_count[c] < int'(limit[c]) && rd_total < MaxReadsOut &&
           !cfg.stop && since_reset > 2;
     end
+    // a first-band rescue read on its way holds the cache to a few reads
+    if (rescue_first && rd_count[Cache] >= int'(RescueCacheReads)) begin
+      eligible[Cache] = 1'b0;
+      if (rd_req_valid[Cache]) begin
+        first_holds++;
+      end
+    end
     if (rd_cur[Coarse] != null) begin
       eligible[Coarse] = eligible[Coarse] && coarse_waited && !coarse_maybe_blocked(rd_cur[Coarse]);
       if (rd_req_valid[Coarse] && coarse_maybe_blocked(rd_cur[Coarse])) begin
@@ -785,6 +796,12 @@ module frc_memport_tb;
     `TB_CHECK(rd_count[g] < int'(limit[g]), $sformatf("client %0d above its limit %0d", g,
                                                       limit[g]))
     `TB_CHECK(rd_total < MaxReadsOut, "more than 32 reads outstanding")
+    if (g == Cache && rescue_first) begin
+      `TB_CHECK(rd_count[Cache] < int'(RescueCacheReads), $sformatf(
+                "cache granted with %0d reads outstanding during a first-band rescue read",
+                rd_count[Cache]))
+      first_grants++;
+    end
 
     // priority and round robin
     for (int o = 0; o < NumRdClients; o++) begin
@@ -1371,6 +1388,30 @@ module frc_memport_tb;
               max_count[Coarse]
               ))
 
+    // first-band rescue reads, the cache held to its few reads
+    set_default_cfg();
+    latency = 250;
+    rd_rate = '{100, 100, 100};
+    coarse_wr_rate = 0;
+    cfg.limit_rescue = 6'd16;
+    wait_cycles(2000);
+    rescue_first = 1'b1;
+    wait_cycles(1500);
+    clear_max();
+    wait_cycles(3000);
+    `TB_CHECK(max_count[Cache] == int'(RescueCacheReads) && max_count[Rescue] == 16, $sformatf(
+              "cache and rescue reached %0d and %0d during first-band reads, expected %0d and 16",
+              max_count[Cache],
+              max_count[Rescue],
+              RescueCacheReads
+              ))
+    rescue_first = 1'b0;
+    wait_cycles(1500);
+    clear_max();
+    wait_cycles(2000);
+    `TB_CHECK(max_count[Cache] > int'(RescueCacheReads), $sformatf(
+              "cache held to %0d reads after the first band", max_count[Cache]))
+
     // stop in mid-traffic, then go on
     set_default_cfg();
     rd_rate = '{60, 40, 30};
@@ -1475,6 +1516,8 @@ module frc_memport_tb;
     `TB_CHECK(stop_drains > 10, $sformatf("%0d write bursts drained while stopped", stop_drains))
     `TB_CHECK(interleaves > 100, "R bursts never interleaved")
     `TB_CHECK(after_reset_grants > 0, "no read granted right after a reset")
+    `TB_CHECK(first_holds > 100 && first_grants > 10, $sformatf(
+              "cache holds %0d and grants %0d during first-band reads", first_holds, first_grants))
     `TB_CHECK(rd_beats_checked > 10000 && w_beats_checked > 10000, $sformatf(
               "data beats checked %0d read, %0d write", rd_beats_checked, w_beats_checked))
 
