@@ -2638,7 +2638,8 @@ works through a band of lines. A band starts at the first line the
 interpolator has not finished, or at the drain's line if that is later, or
 after the previous band. It ends at the last line of the same tile row, at the
 drain's line plus five or at the last line of the picture, whichever comes
-first. A band is started only when the last line of its half tile row (lines
+first. The first band of a frame ends at the latest at the last line of its
+half tile row, because line 0 waits for its reads. A band is started only when the last line of its half tile row (lines
 ``4j`` to ``4j + 3``) is at most the drain's line plus five, so that a read
 covers the rest of a half tile row in one burst of up to ten beats. Every
 read costs a whole memory latency however short it is, and this rule keeps
@@ -2655,7 +2656,7 @@ except in the early window of the first band given below. This leaves the
 memory to the cache fills of the first rows while the frame starts. From
 ``active_soon`` on the rules above apply, and because the lead may still be
 short then, the reader may read the first band of the frame until the
-interpolator is ``RESCUE.MARK`` lines ahead (at most 120 reads of 15 beats at
+interpolator is ``RESCUE.MARK`` lines ahead (at most 120 reads of 10 beats at
 3840 wide). Holes found before ``active_soon`` wait in their queue.
 
 A read issued at ``active_soon`` returns after line 0 has been drained when

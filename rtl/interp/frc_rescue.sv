@@ -222,6 +222,12 @@ module frc_rescue
       start_half_last = height_i - frc_line_t'(1);
     end
     start_ok = (start_line < height_i) && (start_half_last <= buffer_last);
+
+    // The first band stops at its half tile row. Its reads are then at most
+    // ten beats, and the sweep reaches the last column before the drain.
+    if (!first_done_q && (start_last > start_half_last)) begin
+      start_last = start_half_last;
+    end
   end
 
   // Rows of the current column
