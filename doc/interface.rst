@@ -2639,9 +2639,10 @@ interpolator has not finished, or at the drain's line if that is later, or
 after the previous band. It ends at the last line of the same tile row, at the
 drain's line plus five or at the last line of the picture, whichever comes
 first. The first band of a frame ends at the latest at the last line of its
-half tile row, because line 0 waits for its reads. A band is started only when the last line of its half tile row (lines
-``4j`` to ``4j + 3``) is at most the drain's line plus five, so that a read
-covers the rest of a half tile row in one burst of up to ten beats. Every
+half tile row, because line 0 waits for its reads. A band is started only
+when the last line of its half tile row (lines ``4j`` to ``4j + 3``) is at
+most the drain's line plus five, so that a read covers the rest of a half
+tile row in one burst of up to ten beats. Every
 read costs a whole memory latency however short it is, and this rule keeps
 the rows per read high. A band that waits starts two line periods or more
 before the drain reaches its first line. The reader makes one read per tile
