@@ -581,9 +581,9 @@ module frc_rescue
   // ==========================================================================
   // First band
   // ==========================================================================
-  // The memory port holds back cache fills while a read of the first band
-  // is on its way, because at a frame start the fills of the first rows
-  // fill the read data channel and line 0 is drained from active_near on.
+  // The memory port holds back cache reads while a read of the first band
+  // is on its way. At a frame start the fills of the first rows take the
+  // read data channel, and line 0 is drained from active_near on.
   logic first_band_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
