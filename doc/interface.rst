@@ -2677,9 +2677,11 @@ works through a band of lines. A band starts at the first line the
 interpolator has not finished, or at the drain's line if that is later, or
 after the previous band. It ends at the last line of the same tile row, at the
 drain's line plus five or at the last line of the picture, whichever comes
-first. A band is started only when the last line of its half tile row (lines
-``4j`` to ``4j + 3``) is at most the drain's line plus five, so that a read
-covers the rest of a half tile row in one burst of up to ten beats. Every
+first. The first band of a frame ends at the latest at the last line of its
+half tile row, because line 0 waits for its reads. A band is started only
+when the last line of its half tile row (lines ``4j`` to ``4j + 3``) is at
+most the drain's line plus five, so that a read covers the rest of a half
+tile row in one burst of up to ten beats. Every
 read costs a whole memory latency however short it is, and this rule keeps
 the rows per read high. A band that waits starts two line periods or more
 before the drain reaches its first line. The reader makes one read per tile
@@ -2694,7 +2696,7 @@ except in the early window of the first band given below. This leaves the
 memory to the cache fills of the first rows while the frame starts. From
 ``active_soon`` on the rules above apply, and because the lead may still be
 short then, the reader may read the first band of the frame until the
-interpolator is ``RESCUE.MARK`` lines ahead (at most 120 reads of 15 beats at
+interpolator is ``RESCUE.MARK`` lines ahead (at most 120 reads of 10 beats at
 3840 wide). Holes found before ``active_soon`` wait in their queue.
 
 A read issued at ``active_soon`` returns after line 0 has been drained when
@@ -2767,6 +2769,17 @@ limit of 16 reads, a latency of 250 to 290 cycles and the default mark of 2,
 every column arrives in time, so an interpolator that delivers nothing for
 any number of lines shows every group co-sited and none black. A limit of
 8 reads falls about one column short at the end of each band.
+
+The latency lambda is that of the rescue reads alone. The memory returns the
+beats of every read alike, so a rescue read that follows a full cache limit
+of fills also waits for their beats. At a frame start the cache fills the
+first rows of the frame at its limit just when line 0 is due. The reader
+therefore marks the first band of each frame. Its ``rescue_first`` level is
+high from the start of that band's sweep until the last read of the band has
+returned, and the memory port then holds the cache to 4 reads outstanding
+(section "Reads" of the memory port). Hole reads are never marked. The first
+band has at most ``WIDTH / 32`` reads, so the cache gives up at most one band
+of read data per frame.
 
 Miss-burst bound
 ----------------
@@ -3556,8 +3569,15 @@ apply.
 * No more than 32 reads are outstanding in total.
 * No client has more reads outstanding than its limit in ``MEM_LIMIT``. A limit
   of 0 stops the client.
-* A client at its limit, or any client while 32 reads are outstanding, waits
-  with ``rd_req_ready_o`` low.
+* While ``rescue_first_i`` is high, a cache read is granted only while the
+  cache has fewer than 4 reads outstanding. Cache reads granted before the
+  level rose stay outstanding.
+* A client at its limit, the cache held in this way, or any client while 32
+  reads are outstanding, waits with ``rd_req_ready_o`` low.
+
+``rescue_first_i`` comes from the rescue reader, which holds it high while a
+read of the first band of its frame waits or is outstanding (section "Rescue
+reads"). The port uses the level in the cycle in which it is seen.
 
 The port registers ``MEM_QOS`` and ``MEM_LIMIT`` on entry, so a new QoS value
 or limit is applied from the second cycle after its register write completes,
@@ -3612,6 +3632,8 @@ following table.
 Case                                                 Outcome
 ===================================================  =============================================
 Read requests of several clients in one cycle        One grant, by QoS and then round robin
+Cache reads while ``rescue_first_i`` is high          The cache waits at 4 reads outstanding,
+                                                     whatever its QoS
 Complete write bursts of both clients in one cycle   One AW, by QoS and then round robin
 Coarse write, then coarse read of the same page      The read waits for the write's B response
 Coarse write and coarse read of the same page        The read is not ordered after the write
