@@ -6,6 +6,7 @@
 
 module frc_cap_frame
   import frc_pkg::*;
+  import frc_mem_pkg::*;
   import frc_reg_pkg::*;
   import frc_cap_pkg::*;
 (
@@ -30,6 +31,11 @@ module frc_cap_frame
     input  logic        src_ready_i,
     output logic        src_discard_o,
     output frc_source_t src_o,
+
+    // pages of each taken buffer
+    output logic           pages_valid_o,
+    output frc_buf_t       pages_buf_o,
+    output frc_buf_pages_t pages_o,
 
     // beats of taken frames
     output logic          beat_valid_o,
@@ -344,8 +350,17 @@ module frc_cap_frame
     end
   end
 
-  assign line_one_done = is_beat && owned_q && entry_q.eol && line_q == '0;
-  assign first_cols    = frc_tile_col_t'((11'(beat_q) + 11'd1) >> 3);
+  frc_buf_pages_t pages;
+
+  assign pages.fb_page  = fb_base_q + frc_page_t'(fb_product_q);
+  assign pages.qtr_page = qtr_base_q + frc_page_t'(qtr_product_q);
+
+  assign pages_valid_o  = page_valid_q;
+  assign pages_buf_o    = buf_q[page_slot_q];
+  assign pages_o        = pages;
+
+  assign line_one_done  = is_beat && owned_q && entry_q.eol && line_q == '0;
+  assign first_cols     = frc_tile_col_t'((11'(beat_q) + 11'd1) >> 3);
 
   // ==========================================================================
   // Slot updates
@@ -432,8 +447,8 @@ module frc_cap_frame
       diff_q[diff_valid_i.slot] <= diff_i;
     end
     if (page_valid_q) begin
-      layout_q[page_slot_q].fb_page  <= fb_base_q + frc_page_t'(fb_product_q);
-      layout_q[page_slot_q].qtr_page <= qtr_base_q + frc_page_t'(qtr_product_q);
+      layout_q[page_slot_q].fb_page  <= pages.fb_page;
+      layout_q[page_slot_q].qtr_page <= pages.qtr_page;
     end
     if (end_good && owned_q) begin
       rows_q[cur_slot_q] <= frc_tile_row_t'((13'(line_q) + 13'd1) >> TileSubRowBits);
@@ -528,6 +543,7 @@ module frc_cap_frame
   end
 
   `FRC_ASSERT(TakeOnlyOffered, free_take_o |-> free_valid_i)
+  `FRC_ASSERT(PagesOfBusySlot, pages_valid_o |-> busy_q[page_slot_q])
   `FRC_ASSERT_STABLE(SrcStable, src_valid_o, src_ready_i, {src_o, src_discard_o})
   `FRC_ASSERT(HandOffDrained,
               src_valid_o |-> busy_q[head_q] && closed_q[head_q] && work_q[head_q] == '0)

@@ -34,10 +34,8 @@ package frc_cap_pkg;
   // Stream position
   // ==========================================================================
   localparam int unsigned BeatIdxBits = 10;
-  localparam int unsigned PageNumBits = AxiAddrBits - PageBits;
 
   typedef logic [BeatIdxBits-1:0] frc_cap_beat_idx_t;
-  typedef logic [PageNumBits-1:0] frc_page_t;
 
   // ==========================================================================
   // Band buffer

@@ -39,6 +39,11 @@ module frc_capture
     output logic        src_discard_o,
     output frc_source_t src_o,
 
+    // pages of each taken buffer
+    output logic           pages_valid_o,
+    output frc_buf_t       pages_buf_o,
+    output frc_buf_pages_t pages_o,
+
     // memory port write client
     output logic         wr_req_valid_o,
     input  logic         wr_req_ready_i,
@@ -181,6 +186,9 @@ module frc_capture
       .src_ready_i    (src_ready_i),
       .src_discard_o  (src_discard_o),
       .src_o          (src_o),
+      .pages_valid_o  (pages_valid_o),
+      .pages_buf_o    (pages_buf_o),
+      .pages_o        (pages_o),
       .beat_valid_o   (beat_valid),
       .beat_o         (beat),
       .layout_o       (layout),

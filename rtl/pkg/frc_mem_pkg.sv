@@ -20,6 +20,7 @@ package frc_mem_pkg;
   localparam int unsigned MaxReadsOut   = 32;
 
   typedef logic [AxiAddrBits-1:0] frc_addr_t;
+  typedef logic [AxiAddrBits-frc_pkg::PageBits-1:0] frc_page_t;
   typedef logic [AxiDataBits-1:0] frc_data_t;
   typedef logic [AxiIdBits-1:0] frc_axi_id_t;
 
@@ -108,6 +109,15 @@ package frc_mem_pkg;
     frc_tag_t  tag;
     frc_resp_e resp;
   } frc_wr_rsp_t;
+
+  // ==========================================================================
+  // Frame buffer pages
+  // ==========================================================================
+  // First tile page and first quarter-line page of a buffer, as captured
+  typedef struct packed {
+    frc_page_t fb_page;
+    frc_page_t qtr_page;
+  } frc_buf_pages_t;
 
   /* verilator lint_on UNUSEDPARAM */
 

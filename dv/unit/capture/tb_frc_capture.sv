@@ -109,29 +109,32 @@ module tb_frc_capture;
   // ==========================================================================
   // Device under test
   // ==========================================================================
-  frc_cfg_t     cfg;
-  logic         tvalid = 1'b0;
-  logic         tready;
-  frc_group_t   tdata = '0;
-  logic         tuser = 1'b0;
-  logic         tlast = 1'b0;
-  logic         free_valid;
-  frc_buf_t     free_buf;
-  logic         free_take;
-  logic         src_valid;
-  logic         src_ready;
-  logic         src_discard;
-  frc_source_t  src;
-  logic         wr_req_valid;
-  logic         wr_req_ready;
-  frc_mem_req_t wr_req;
-  logic         wr_data_valid;
-  logic         wr_data_ready;
-  frc_wr_data_t wr_data;
-  logic         wr_rsp_valid;
-  frc_wr_rsp_t  wr_rsp;
-  frc_events_t  events;
-  logic         idle;
+  frc_cfg_t       cfg;
+  logic           tvalid = 1'b0;
+  logic           tready;
+  frc_group_t     tdata = '0;
+  logic           tuser = 1'b0;
+  logic           tlast = 1'b0;
+  logic           free_valid;
+  frc_buf_t       free_buf;
+  logic           free_take;
+  logic           src_valid;
+  logic           src_ready;
+  logic           src_discard;
+  frc_source_t    src;
+  logic           wr_req_valid;
+  logic           wr_req_ready;
+  frc_mem_req_t   wr_req;
+  logic           wr_data_valid;
+  logic           wr_data_ready;
+  frc_wr_data_t   wr_data;
+  logic           wr_rsp_valid;
+  frc_wr_rsp_t    wr_rsp;
+  frc_events_t    events;
+  logic           idle;
+  logic           pages_valid;
+  frc_buf_t       pages_buf;
+  frc_buf_pages_t pages;
 
   frc_capture u_dut (
       .clk_in_i       (clk_in),
@@ -152,6 +155,9 @@ module tb_frc_capture;
       .src_ready_i    (src_ready),
       .src_discard_o  (src_discard),
       .src_o          (src),
+      .pages_valid_o  (pages_valid),
+      .pages_buf_o    (pages_buf),
+      .pages_o        (pages),
       .wr_req_valid_o (wr_req_valid),
       .wr_req_ready_i (wr_req_ready),
       .wr_req_o       (wr_req),
@@ -552,6 +558,7 @@ module tb_frc_capture;
   endfunction
 
   int unsigned src_ready_pct = 80;
+  int          last_taken = -1;
   int unsigned handoffs_at_mark;
 
   always @(posedge clk_core) begin
@@ -571,6 +578,14 @@ module tb_frc_capture;
         buf_state[taken] = BufWriting;
         sessions[taken]  = open_session(taken);
         take_order.push_back(int'(free_buf));
+        last_taken = taken;
+      end
+      if (pages_valid) begin
+        check(int'(pages_buf) == last_taken, "pages published for the buffer just taken");
+        check(longint'(pages.fb_page) == tile_addr(int'(pages_buf), 64, 0, 0) >> 12, $sformatf(
+              "tile page 0x%0h of buffer %0d", pages.fb_page, pages_buf));
+        check(longint'(pages.qtr_page) == qtr_addr(int'(pages_buf), 0) >> 12, $sformatf(
+              "quarter page 0x%0h of buffer %0d", pages.qtr_page, pages_buf));
       end
       if (src_valid && src_ready) hand_off(src, src_discard);
       lowest = -1;
