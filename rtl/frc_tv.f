@@ -92,4 +92,5 @@ timing/frc_lock_servo.sv
 timing/frc_vrr.sv
 timing/frc_output.sv
 timing/frc_raster.sv
+top/frc_buf_pages.sv
 top/frc_top.sv

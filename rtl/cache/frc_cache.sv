@@ -12,20 +12,21 @@ module frc_cache
 #(
     parameter int unsigned NumPorts = 2
 ) (
-    input logic                       clk_i,
-    input logic                       rst_ni,
+    input logic                            clk_i,
+    input logic                            rst_ni,
     /* verilator lint_off UNUSEDSIGNAL */
     // The configuration and the descriptor are shared by every unit. The cache
-    // reads the picture, the frame buffer layout, the pair and the phase.
-    input frc_cfg_t                   cfg_i,
-    input logic                       frame_start_i,
-    input frc_desc_t                  desc_i,
-    input frc_desc_t                  next_desc_i,
+    // reads the picture, the pair and the phase.
+    input frc_cfg_t                        cfg_i,
+    input logic                            frame_start_i,
+    input frc_desc_t                       desc_i,
+    input frc_desc_t                       next_desc_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                       next_desc_valid_i,
-    input logic      [MaxBuffers-1:0] buf_bank_i,
-    input logic                       motion_start_i,
-    input logic                       refine_busy_i,
+    input logic                            next_desc_valid_i,
+    input logic           [MaxBuffers-1:0] buf_bank_i,
+    input frc_buf_pages_t [MaxBuffers-1:0] buf_pages_i,
+    input logic                            motion_start_i,
+    input logic                            refine_busy_i,
 
     // window ports: 0 for A, 1 for B
     input  logic         [NumPorts-1:0] win_req_valid_i,
@@ -522,8 +523,7 @@ module frc_cache
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .width_i         (cfg_i.width),
-      .fb_base_i       (cfg_i.fb_base),
-      .fb_stride_i     (cfg_i.fb_stride),
+      .buf_pages_i     (buf_pages_i),
       .free_count_o    (free_count),
       .free_tag_o      (free_tag),
       .alloc_valid_i   (fill_valid),

@@ -12,11 +12,13 @@ module frc_cache_fill
     // Fill tags in use. Fewer than CacheTags only in the formal harness.
     parameter int unsigned Tags = CacheTags
 ) (
-    input logic              clk_i,
-    input logic              rst_ni,
-    input frc_coord_t        width_i,
-    input logic       [27:0] fb_base_i,
-    input logic       [19:0] fb_stride_i,
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input frc_coord_t                      width_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the tile pages are read.
+    input frc_buf_pages_t [MaxBuffers-1:0] buf_pages_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // allocation
     output logic            [     TagBits:0] free_count_o,
@@ -67,7 +69,6 @@ module frc_cache_fill
   typedef logic [StageBits-1:0] stage_addr_t;
   typedef logic [PageBits-1:0] page_offset_t;
   typedef logic [27:0] page_t;
-  typedef logic [BufBits+19:0] stride_t;
   typedef logic [TileRowBits+4:0] row_page_t;
 
   typedef struct packed {
@@ -167,13 +168,13 @@ module frc_cache_fill
   // ==========================================================================
   // Read address
   // ==========================================================================
-  // tile(i, tx, ty) = (FB_BASE + i * FB_STRIDE + ty * RP + tx / 6) * 4096
-  //                 + (tx mod 6) * 640, formed in two stages.
+  // The buffer's first tile page comes from the layout it was captured with.
+  // The row and column pages are added to it in the second stage.
   logic                  addr_valid_q;
   frc_cache_fill_t       addr_fill_q;
   logic                  page_valid_q;
   frc_cache_fill_t       page_fill_q;
-  stride_t               stride_page_q;
+  page_t                 buf_page_q;
   row_page_t             row_page_q;
   logic            [2:0] slot_q;
 
@@ -193,7 +194,7 @@ module frc_cache_fill
     end
     if (addr_valid_q) begin
       page_fill_q <= addr_fill_q;
-      stride_page_q <= stride_t'(addr_fill_q.tile.buf_idx) * stride_t'(fb_stride_i);
+      buf_page_q <= buf_pages_i[BufSelBits'(addr_fill_q.tile.buf_idx)].fb_page;
       row_page_q <= row_page_t'(addr_fill_q.tile.row) * row_page_t'(frc_row_pages(
           width_i
       )) + row_page_t'(frc_col_page(
@@ -209,7 +210,7 @@ module frc_cache_fill
   assign slot_offset = page_offset_t'(slot_q) * page_offset_t'(TileBytes);
 
   always_comb begin
-    issue_new.req.addr = {fb_base_i + page_t'(stride_page_q) + page_t'(row_page_q), slot_offset};
+    issue_new.req.addr = {buf_page_q + page_t'(row_page_q), slot_offset};
     issue_new.req.len  = AxiLenBits'(TileBeats - 1);
     issue_new.req.tag  = page_fill_q.tag;
     issue_new.prefetch = page_fill_q.prefetch;

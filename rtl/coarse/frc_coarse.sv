@@ -10,18 +10,22 @@ module frc_coarse
   import frc_reg_pkg::*;
   import frc_coarse_pkg::*;
 (
-    input  logic      clk_i,
-    input  logic      rst_ni,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
     /* verilator lint_off UNUSEDSIGNAL */
     // The configuration is shared by every unit. The estimator reads the
-    // picture, the quarter and field bases, the search settings and the enable.
-    input  frc_cfg_t  cfg_i,
-    input  logic      frame_start_i,
-    input  frc_desc_t next_desc_i,
+    // picture, the field base, the search settings and the enable.
+    input  frc_cfg_t                        cfg_i,
+    input  logic                            frame_start_i,
+    input  frc_desc_t                       next_desc_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic      next_desc_valid_i,
-    output logic      field_ready_o,
-    output frc_vec_t  global_vec_o,
+    input  logic                            next_desc_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the quarter pages are read.
+    input  frc_buf_pages_t [MaxBuffers-1:0] buf_pages_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                            field_ready_o,
+    output frc_vec_t                        global_vec_o,
 
     // prefetcher's coarse vectors
     input  logic           pf_req_valid_i,
@@ -57,6 +61,8 @@ module frc_coarse
 
     output frc_events_t events_o
 );
+
+  localparam int unsigned BufSelBits = $clog2(MaxBuffers);
 
   typedef logic [PageBits+17:0] page_t;
 
@@ -95,8 +101,8 @@ module frc_coarse
   logic                                desc_valid_q;
   logic                                pending_q;
   frc_phase_t                          desc_k_q;
-  frc_buf_t                            desc_a_q;
-  frc_buf_t                            desc_b_q;
+  logic               [BufSelBits-1:0] desc_a_q;
+  logic               [BufSelBits-1:0] desc_b_q;
   logic                                setup_q;
   logic                                start_q;
   logic                                run_q;
@@ -162,8 +168,8 @@ module frc_coarse
       end else if (next_desc_valid_i && !desc_valid_q && estimated) begin
         pending_q <= 1'b1;
         desc_k_q  <= next_desc_i.k;
-        desc_a_q  <= next_desc_i.buf_a;
-        desc_b_q  <= next_desc_i.buf_b;
+        desc_a_q  <= BufSelBits'(next_desc_i.buf_a);
+        desc_b_q  <= BufSelBits'(next_desc_i.buf_b);
       end else if (pending_q && quiet) begin
         pending_q <= 1'b0;
         setup_q   <= 1'b1;
@@ -208,18 +214,17 @@ module frc_coarse
   // ==========================================================================
   logic  [7:0] search_x;
   logic  [6:0] search_y;
-  page_t       offset_a_q;
-  page_t       offset_b_q;
+  page_t       qtr_page_a_q;
+  page_t       qtr_page_b_q;
 
   assign search_x = cfg_i.search.x > 8'd128 ? 8'd128 : cfg_i.search.x;
   assign search_y = cfg_i.search.y > 7'd64 ? 7'd64 : cfg_i.search.y;
 
-  // The buffer offsets are formed a cycle ahead of setup, while the field
-  // is pending, so the stride multiply and the base add of a late port do
-  // not fall in one cycle.
+  // The quarter pages of A and B are looked up a cycle ahead of setup, while
+  // the field is pending, and come from the layout each was captured with.
   always_ff @(posedge clk_i) begin
-    offset_a_q <= page_t'(desc_a_q) * page_t'(cfg_i.qtr_stride);
-    offset_b_q <= page_t'(desc_b_q) * page_t'(cfg_i.qtr_stride);
+    qtr_page_a_q <= page_t'(buf_pages_i[desc_a_q].qtr_page);
+    qtr_page_b_q <= page_t'(buf_pages_i[desc_b_q].qtr_page);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -267,8 +272,8 @@ module frc_coarse
       seed_q <= cfg_i.coarse.seed;
       len_q <= AxiLenBits'((cfg_i.width >> 6) - 1'b1);
       words_q <= (RowWordBits + 1)'((cfg_i.width + 12'd127) >> 7);
-      page_a_q <= page_t'(cfg_i.qtr_base) + offset_a_q;
-      page_b_q <= page_t'(cfg_i.qtr_base) + offset_b_q;
+      page_a_q <= qtr_page_a_q;
+      page_b_q <= qtr_page_b_q;
       pass1_page_q <= page_t'(cfg_i.field_base);
       final_page_q <= page_t'(cfg_i.field_base)
           + page_t'(prev_valid_q && prev_slot_q == 2'd1 ? 2 * FieldSlotPages : FieldSlotPages);

@@ -15,11 +15,12 @@ module frc_interp
 
     /* verilator lint_off UNUSEDSIGNAL */
     // The configuration and the descriptor are shared by every unit. The
-    // interpolator reads the picture, the buffer layout, the rescue mark, the
-    // pair and the phase.
-    input frc_cfg_t  cfg_i,
-    input logic      frame_start_i,
-    input frc_desc_t desc_i,
+    // interpolator reads the picture, the rescue mark, the pair and the
+    // phase. Only the tile pages of the buffers are read.
+    input frc_cfg_t                        cfg_i,
+    input logic                            frame_start_i,
+    input frc_desc_t                       desc_i,
+    input frc_buf_pages_t [MaxBuffers-1:0] buf_pages_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // motion in raster order
@@ -56,6 +57,7 @@ module frc_interp
     output frc_events_t events_o
 );
 
+  localparam int unsigned BufSelBits = $clog2(MaxBuffers);
   localparam int unsigned RspDepth = 16;
   localparam int unsigned DescDepth = 16;
   localparam int unsigned WrDepth = 12;
@@ -111,9 +113,6 @@ module frc_interp
   frc_coord_t                     height_q;
   frc_group_idx_t                 line_groups_q;
   logic            [         2:0] mark_q;
-  logic            [        27:0] fb_base_q;
-  logic            [        19:0] fb_stride_q;
-  logic            [        23:0] buf_offset_q;
   logic            [        27:0] base_page_q;
   logic            [         4:0] row_pages_q;
   frc_frame_mode_e                mode_d;
@@ -230,18 +229,10 @@ module frc_interp
     end
   end
 
-  // The buffer offset multiply takes the first setup cycle and the base sum
-  // the second.
+  // The rescue reader starts from the tile page that A was captured with.
   always_ff @(posedge clk_i) begin
-    if (start_frame) begin
-      fb_base_q   <= cfg_i.fb_base;
-      fb_stride_q <= cfg_i.fb_stride;
-    end
     if (state_q == ST_SETUP && !setup_step_q) begin
-      buf_offset_q <= 24'(buf_a_q) * 24'(fb_stride_q);
-    end
-    if (state_q == ST_SETUP && setup_step_q) begin
-      base_page_q <= fb_base_q + 28'(buf_offset_q);
+      base_page_q <= buf_pages_i[BufSelBits'(buf_a_q)].fb_page;
     end
   end
 

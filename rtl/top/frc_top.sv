@@ -2,6 +2,8 @@
 // frc_top.sv : Bingol-FRC frame-rate converter top level
 // ============================================================================
 
+`include "frc_assert.svh"
+
 module frc_top
   import frc_pkg::*;
   import frc_mem_pkg::*;
@@ -153,6 +155,14 @@ module frc_top
   frc_buf_t inval_buf;
   logic [MaxBuffers-1:0] buf_bank;
 
+  // captured layout of each buffer
+  localparam int unsigned BufSelBits = $clog2(MaxBuffers);
+  logic pages_valid;
+  frc_buf_t pages_buf;
+  frc_buf_pages_t pages_new;
+  frc_buf_pages_t [MaxBuffers-1:0] buf_pages;
+  logic [MaxBuffers-1:0] pages_written;
+
   // descriptors
   frc_desc_t desc;
 
@@ -252,6 +262,9 @@ module frc_top
       .src_ready_i    (cap_ready),
       .src_discard_o  (cap_discard),
       .src_o          (cap_src),
+      .pages_valid_o  (pages_valid),
+      .pages_buf_o    (pages_buf),
+      .pages_o        (pages_new),
       .wr_req_valid_o (wr_req_valid[FRC_WR_CAPTURE]),
       .wr_req_ready_i (wr_req_ready[FRC_WR_CAPTURE]),
       .wr_req_o       (wr_req[FRC_WR_CAPTURE]),
@@ -326,6 +339,17 @@ module frc_top
       .events_o         (ev_sequencer)
   );
 
+  // Every reader addresses a buffer through the pages it was captured with.
+  frc_buf_pages u_buf_pages (
+      .clk_i        (clk_core_i),
+      .rst_ni       (rst_core_n),
+      .write_i      (pages_valid),
+      .write_buf_i  (pages_buf),
+      .write_pages_i(pages_new),
+      .pages_o      (buf_pages),
+      .written_o    (pages_written)
+  );
+
   // ==========================================================================
   // Output timing
   // ==========================================================================
@@ -372,6 +396,7 @@ module frc_top
       .next_desc_i      (next_desc),
       .next_desc_valid_i(next_desc_valid),
       .buf_bank_i       (buf_bank),
+      .buf_pages_i      (buf_pages),
       .motion_start_i   (motion_start),
       .refine_busy_i    (refine_busy),
       .win_req_valid_i  (win_req_valid),
@@ -412,6 +437,7 @@ module frc_top
       .frame_start_i    (frame_start),
       .next_desc_i      (next_desc),
       .next_desc_valid_i(next_desc_valid),
+      .buf_pages_i      (buf_pages),
       .field_ready_o    (field_ready),
       .global_vec_o     (global_vec),
       .pf_req_valid_i   (cvec_req_valid),
@@ -509,6 +535,7 @@ module frc_top
       .cfg_i          (cfg),
       .frame_start_i  (frame_start),
       .desc_i         (desc),
+      .buf_pages_i    (buf_pages),
       .motion_valid_i (motion_valid),
       .motion_ready_o (motion_ready),
       .motion_i       (motion),
@@ -639,5 +666,21 @@ module frc_top
       .cfg_o        (cfg),
       .irq_o        (irq_o)
   );
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  logic shown_pages_known;
+  logic scheduled_pages_known;
+
+  assign shown_pages_known = (!desc.has_a || pages_written[BufSelBits'(desc.buf_a)]) &&
+      (!desc.has_b || pages_written[BufSelBits'(desc.buf_b)]);
+  assign scheduled_pages_known =
+      (!next_desc.has_a || pages_written[BufSelBits'(next_desc.buf_a)]) &&
+      (!next_desc.has_b || pages_written[BufSelBits'(next_desc.buf_b)]);
+
+  `FRC_ASSERT_CLK(ShownBuffersHavePages, shown_pages_known, clk_core_i, rst_core_n)
+  `FRC_ASSERT_CLK(ScheduledBuffersHavePages, !next_desc_valid || scheduled_pages_known, clk_core_i,
+                  rst_core_n)
 
 endmodule

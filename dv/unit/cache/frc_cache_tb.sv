@@ -53,6 +53,7 @@ module frc_cache_tb;
   frc_desc_t                        next_desc;
   logic                             next_desc_valid;
   logic           [ MaxBuffers-1:0] buf_bank;
+  frc_buf_pages_t [ MaxBuffers-1:0] buf_pages;
   logic           [   NumPorts-1:0] win_req_valid;
   logic           [   NumPorts-1:0] win_req_ready;
   frc_win_req_t   [   NumPorts-1:0] win_req;
@@ -93,6 +94,7 @@ module frc_cache_tb;
       .next_desc_i      (next_desc),
       .next_desc_valid_i(next_desc_valid),
       .buf_bank_i       (buf_bank),
+      .buf_pages_i      (buf_pages),
       .motion_start_i   (motion_start),
       .refine_busy_i    (refine_busy),
       .win_req_valid_i  (win_req_valid),
@@ -1067,9 +1069,13 @@ module frc_cache_tb;
     cfg.width        = frc_coord_t'(width);
     cfg.height       = frc_coord_t'(height);
     cfg.num_buffers  = 5'd4;
-    cfg.fb_base      = 28'(layout.fb_base);
-    cfg.fb_stride    = 20'(layout.fb_stride);
     cfg.limit_cache  = 6'd20;
+
+    // Pages of each buffer from the test's own layout
+    buf_pages        = '0;
+    for (int b = 0; b < MaxBuffers; b++) begin
+      buf_pages[b].fb_page = frc_page_t'(tile_addr(layout, b, 0, 0) >> 12);
+    end
   endfunction
 
   function automatic void set_memory(int latency, int jitter, int limit, int ready_pct,

@@ -72,6 +72,7 @@ module frc_coarse_tb;
   logic           wr_rsp_valid = 1'b0;
   frc_wr_rsp_t    wr_rsp = '0;
   frc_events_t    events;
+  frc_buf_pages_t [MaxBuffers-1:0] buf_pages = '0;
 
   frc_coarse u_dut (
       .clk_i            (clk),
@@ -80,6 +81,7 @@ module frc_coarse_tb;
       .frame_start_i    (frame_start),
       .next_desc_i      (next_desc),
       .next_desc_valid_i(next_desc_valid),
+      .buf_pages_i      (buf_pages),
       .field_ready_o    (field_ready),
       .global_vec_o     (global_vec),
       .pf_req_valid_i   (pf_req_valid),
@@ -805,8 +807,6 @@ module frc_coarse_tb;
     cfg.enable         = enable;
     cfg.width          = frc_coord_t'(width);
     cfg.height         = frc_coord_t'(height);
-    cfg.qtr_base       = 28'(qtr_base);
-    cfg.qtr_stride     = 20'(qtr_stride);
     cfg.field_base     = 28'(field_base);
     cfg.limit_coarse   = rd_limit == 0 ? 6'd63 : 6'(rd_limit);
     cfg.search.x       = 8'(search_x);
@@ -820,6 +820,11 @@ module frc_coarse_tb;
     cfg.coarse.temporal_penalty = 8'(temporal_penalty);
     cfg.coarse.zero_penalty     = 8'(zero_penalty);
     cfg.coarse.global_penalty   = 8'(global_penalty);
+
+    // Quarter pages of each buffer from the stimulus layout
+    for (int b = 0; b < MaxBuffers; b++) begin
+      buf_pages[b].qtr_page = frc_page_t'(qtr_base + longint'(b) * qtr_stride);
+    end
   endtask
 
   task automatic do_reset();

@@ -58,6 +58,7 @@ module frc_interp_tb;
   logic                                active_near = 1'b0;
   logic                                retire;
   frc_events_t                         events;
+  frc_buf_pages_t    [ MaxBuffers-1:0] buf_pages = '0;
 
   frc_interp dut (
       .clk_i          (clk),
@@ -65,6 +66,7 @@ module frc_interp_tb;
       .cfg_i          (cfg),
       .frame_start_i  (frame_start),
       .desc_i         (desc),
+      .buf_pages_i    (buf_pages),
       .motion_valid_i (motion_valid),
       .motion_ready_o (motion_ready),
       .motion_i       (motion),
@@ -1414,10 +1416,13 @@ module frc_interp_tb;
     cfg.enable      = 1'b1;
     cfg.width       = frc_coord_t'(width);
     cfg.height      = frc_coord_t'(height);
-    cfg.fb_base     = 28'(FbBase);
-    cfg.fb_stride   = 20'(fb_stride);
     cfg.rescue_mark = 3'(mark);
     desc            = '0;
+
+    // Tile pages of each buffer from the test's own layout
+    for (int b = 0; b < MaxBuffers; b++) begin
+      buf_pages[b].fb_page = frc_page_t'(tile_address(FbBase, fb_stride, b, width, 0, 0) >> 12);
+    end
 
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
