@@ -307,10 +307,11 @@ and the resets.
      - ``unit_regs``, ``top_shadow_midframe``, ``top_shadow_hold``,
        ``top_shadow_frame_start``, ``top_shadow_random``,
        ``top_shadow_random_all``, ``top_shadow_raster``,
-       ``top_shadow_servo``, ``top_shadow_layout`` (listed),
+       ``top_shadow_servo``, ``top_shadow_layout``,
        ``top_enable_restart``, ``top_enable_restart_layout``, with every
        field and pixel compared under the registers active in its frame
-     - ``frc_regs_shadow.ApplyWhileHeld``
+     - ``frc_regs_shadow.ApplyWhileHeld``,
+       ``frc_top.ScheduledBuffersHavePages``
    * - Counters, per-frame statistics and interrupts
      - Interrupts and counters
      - ``unit_regs``, ``check_status`` in every top-level case

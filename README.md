@@ -273,7 +273,6 @@ target and every weakness found so far.
 | Interpolator throughput at the top level | Missed. In the full-range pan (128, 64) at 3840x128 with 250-cycle memory at the start-time blanking (`top_throughput`, run with `dv/tb/run.sh top_throughput +TRACE=1`) the interpolator reaches 1.755, 2.152 and 1.792 pixels per clock over active lines of the three measured frames (1.901 over the three) against 3.2, with 8.02 GB/s of memory traffic scaled to 3840x2160 at 120 Hz against 7.3 and 1,553 hard underflows. The trace monitor (`dv/tb/frc_tb_trace.sv`, `+TRACE=1`) gives per frame where the time goes. (1) Every full-range frame starts late. The next-frame walk gets only 84 to 471 of its tiles in before the frame start (5,900 to 9,400 park decisions), the read data channel is fully busy for the first 8,000 cycles, 826 to 940 touches miss, the refinement issues its first pixel at 1,900 to 2,200 cycles against about 400 with a warm cache, and the first motion group comes at 14,600 to 16,800 cycles against the start time of 10,300. (2) Fills take 535 to 552 cycles at the median (650 at the 90th percentile) under the pan's load, while the touch walker leads the window fill by 311 to 352 cycles at the median, so the refinement waits 17,500 to 30,300 cycles per frame on touched tiles. (3) It waits another 16,000 to 22,000 cycles per frame on take answers with the line present (30,000 to 37,000 in warm frames with almost no misses), because a window bank is filled only after the search two steps back has released it. (4) The median-to-interpolator lead falls to zero lines in every frame, so the interpolator is held by the motion path, not by its own cache misses (9 to 31 window misses per frame). The allocator's touch order was not a cause in this run (no touch took an unread line while a line after its rank was free). Of the fixes that follow from the trace, a limit of 8 prefetch fills while a window or tile fill is outstanding was tried on `top_throughput_short` (`dv/tb/run.sh top_throughput_short +TRACE=1`) and left out. In the measured frame it lowered the median fill latency from 538 to 486 cycles, but the prefetches it held back came back as touch misses (904 to 1,245), and the frame reached 1.880 pixels per clock against 1.917, with 503 groups black against 520. A next-frame walk that also opens once a tile port presents a touch ranked for the last block row was measured on the same case with the estimator-late changes in place and left out, because it gained little: 2.002 pixels per clock against 1.965, with 328 groups black in both. A touch distance of about 16 steps with 128 pin credits, a third window bank per side, and a limit on the cache's reads in flight as a whole were not tried. `top_throughput_short` in `make test` gave 1.917 pixels per clock in this release's `.ci/run`, with 520 black groups, and is listed with `top_throughput`. `top_throughput_long` at 3840x256 was not run. |
 | Estimator-late frames | `top_motion_late` and `top_late_reset_out` match the model with no co-sited or black group. Their slow windows (`DRAM_COARSE_SLOW`) delay only the estimator's own reads, because the start time of the specification counts the refinement's field-row reads among the stalls in L, and a 15,000-cycle stall on them is outside what the specification guarantees. The estimator's own reads leave one read of the coarse limit to the coarse-vector ports, which raised the shared estimation time of `unit_coarse` (perf4k_shared) from 2.43 M to 2.75 M cycles at 3840x2160, and requests left from an ended frame are answered with the zero vector without a row read. The rescue reader may start the first band of a frame 512 core cycles before `active_soon` is expected. On the 256-wide test rasters this reads one band (8 reads) in most interpolated frames, because the interpolator has not reached line 2 by then, and at 3840 wide it can add up to 120 reads per frame. Opening that window only while the interpolator has written nothing was not tried. |
 | Start-time blanking | `top_below_start_256` and `top_below_start_3840` run below the start time of the specification's section "Start time" and check its rule for such rasters (every group interpolated or co-sited, never black, `UNDERFLOW` equal to the co-sited groups). `top_below_start_3840` passes. `top_below_start_256` sent 11 groups black after the touch walker, because the drain sent the words of line 0 urgently from `active_soon`, before a rescue read could return. It passes now that every word after the first waits for `active_near`, 32 core cycles before the first active line is expected. Eight motion cases on 256x128 rasters (`top_motion_crossing`, `top_motion_registers`, `top_motion_thin_line`, `top_motion_field_wresp`, `top_motion_half_phase`, `top_film_still`, `top_quality_pan`, `top_quality_cross`) still ran with 5 blanking lines, below that limit. They matched the model before the touch walker, because the motion path was fast enough at the frame start, and with a touch and a take per tile at the frame start some of them sent 49 to 312 groups co-sited and `top_quality_pan` 2 groups black. They now run at the 8 blanking lines that the start time needs, with every check kept. In the full-range pan the motion path starts later than the start time (see the first row), and with the drain change the rescue reader has most of a line period for line 0's first rows. In the full-range pan this is not enough. `top_throughput_short` still sends 520 groups black in its measured frame in this release's `.ci/run`, because its motion path starts 4,000 to 6,000 cycles after the start time and the rescue reader, at about 590 cycles per read under that load, covers only part of line 0 in time. |
-| Buffer layout in mid-run | `top_shadow_layout` (seed 83, listed) moves each base and stride of the frame buffers and quarter copies in the active lines, under `CTRL.HOLD`, in the copy cycle, one cycle before and after it and in the blanking. The specification's section "Layout and size changes" keeps every frame at the layout it was captured with. Capture writes each frame at the layout active at its take (`check_capture` passes), but frames captured before a change are read at the new layout. Source frame 2 was written to buffer 2 with its quarter line 0 at 0x1080000 (`QTR_BASE` 0x1000, `QTR_STRIDE` 0x40). After the layout written in the frame before S(10) became active, the coarse estimator read that line at 0x5020000 (`QTR_BASE` 0x1020, `QTR_STRIDE` 0x2000) at core cycle 298,681, where nothing had been written. The cache and the rescue reader read tiles of earlier frames at the new `FB_BASE` and `FB_STRIDE` in the same way (`check_ownership` fails 3,736 reads, 2,432 of them quarter lines). The fields from seq 11 on, the pixels of the frames that read such frames and `GLOBAL_VEC` then differ from the model (845 checks passed and 3,847 failed in `dv/tb/run.sh top_shadow_layout`). |
 | Allocator proof | `cache_alloc` is a bounded check at depth 4 only. With the touches, pins and waiting walk requests the unbounded proof with abc pdr decided 11 of its 16 properties in 1,800 s and left the others open, and bounded checks with yices and with abc took minutes per step from the fourth step on. Its cover and its 200,000-cycle simulation twin pass. `cache_set` is bounded at depth 8, and its invalidation property is reached only by its simulation twin, because a sweep takes 68 cycles. |
 | Checks with slack | `CAD_STATUS` is judged with timing slack rather than at a defined instant. `check_fill_errors` bounds `UNDERFLOW` and `HARD_UNDERFLOW` from the raster on its own, while `check_pixels` matches them exactly against the drain monitor's log. A flagged group within 8 core cycles of the counters' read or restart fails the check as ambiguous, because the specification gives no latency from a drained group to its count. |
 | Refinement with slow tile answers | A window bank is filled only after the search of the step two before it has released it, so every step waits for at least one take answer. Tile answers about 105 cycles late, takes included, limit the refinement to 0.93 pixels per clock (`tile_slow`). The cache answers a take of a valid line 5 cycles after it is taken. |
@@ -287,6 +286,6 @@ target and every weakness found so far.
 | Full-size synthesis | The figures of `make synth` on this release were taken from runs of the same sources made at several points of the work and reused by the flow's hash, on a machine shared with the test suite, so the run times in the reports are not those of a run alone. The gaming build's refinement is synthesized again although its sources equal the television build's. |
 | Coverage | `make coverage` checks each build over its own file list against 90% of lines and branches and the cover points named in `doc/test_plan.rst`, and allows each test 7,200 s. It is outside CI because an instrumented top-level case runs about four times as long as a plain one (`top_conv_24_120` 394 s against 96 s, `top_below_start_3840` 1,521 s against 367 s, with identical outputs), which puts an instrumented `make test` past the 120-minute limit of a CI run. Over 13 unit tests and those two cases the television build reached 97.8% of 7,738 lines and 96.9% of 2,328 branches, the gaming build 98.9% and 98.5% over the files that the unit tests reached, and 91 of the 160 planned cover points were hit. A whole instrumented run has not been made. |
 | CI time | `.ci/run` on a clean clone with an empty HOME, alone on the 8-core machine, took 2,650 s. Its targets took: lint 119 and 128 s, elab 372 and 387 s, formal 411 s, `make test` 2,650 s (91 passed, 5 listed) and `make mutants` 1,378 s beside it. That run failed only on mutant M34, whose line the touch walker's timing change had rewritten. The row was then taken out of the table and `make mutants` was run again alone on a clean clone. The whole `.ci/run` was not repeated after that. The run is above the half hour it aims at, and its long poles are `top_throughput_short`, `top_film_32_break` and `top_film_32_repeat`. |
-| Register shadowing at the top level | The `top_shadow_*` cases and `top_enable_restart` run at the start-time blanking with no underflow allowed and compare every field and pixel with the registers active in each frame. `top_shadow_random_all` (seed 73) also writes `NUM_BUF`, `FIELD_BASE`, `H_TOTAL`, `V_TOTAL` and `SERVO_CTRL` at random instants. It found that the coarse estimator read the previous and current fields from the active `FIELD_BASE` rather than from the base each field was written at, which the specification's section "Vector fields" requires. The estimator now keeps the page of each field. The model also follows writes of `FB_BASE`, `FB_STRIDE`, `QTR_BASE` and `QTR_STRIDE` (see the buffer layout row), and `top_enable_restart_layout` (seed 59) passes with all four moved while the block is stopped, after which every frame is written and read at the new layout. A new picture size is allowed only while the block is stopped (the specification's section "Layout and size changes"), and the testbench's logs hold one picture size, so the checkers refuse a run that writes another `PIC_SIZE` and no case changes it. Of the lock servo the checkers follow only the bound of `TRIM` lines on each frame's total, and no checker compares the panel's measured vertical total with the model. A write between an enable and the first frame start, which the core ignores and which makes no shadow copy, cannot be placed by the testbench, so that rule is not tested. |
+| Register shadowing at the top level | The `top_shadow_*` cases and `top_enable_restart` run at the start-time blanking with no underflow allowed and compare every field and pixel with the registers active in each frame. `top_shadow_random_all` (seed 73) also writes `NUM_BUF`, `FIELD_BASE`, `H_TOTAL`, `V_TOTAL` and `SERVO_CTRL` at random instants. It found that the coarse estimator read the previous and current fields from the active `FIELD_BASE` rather than from the base each field was written at, which the specification's section "Vector fields" requires. The estimator now keeps the page of each field. The model also follows writes of `FB_BASE`, `FB_STRIDE`, `QTR_BASE` and `QTR_STRIDE`. `top_shadow_layout` (seed 83) moves each of them in the active lines, under `CTRL.HOLD`, in the copy cycle, one cycle before and after it and in the blanking, and `top_enable_restart_layout` (seed 59) moves all four while the block is stopped. Both pass, with every frame written and read at the layout it was captured with. Capture writes the tile page and quarter page of each buffer it takes into a page table (`frc_buf_pages`), and the cache, the coarse estimator and the rescue reader address a buffer through that table. A new picture size is allowed only while the block is stopped (the specification's section "Layout and size changes"), and the testbench's logs hold one picture size, so the checkers refuse a run that writes another `PIC_SIZE` and no case changes it. Of the lock servo the checkers follow only the bound of `TRIM` lines on each frame's total, and no checker compares the panel's measured vertical total with the model. A write between an enable and the first frame start, which the core ignores and which makes no shadow copy, cannot be placed by the testbench, so that rule is not tested. |
 | Level synchronizer | `frc_sync_2ff` takes its destination reset only and is used for static configuration levels. |
 | Idle under stop | A start of frame that reaches the input domain before `CTRL.STOP` does, within 16 clk_in plus 24 core cycles of the write, is still taken and holds `STATUS.IDLE` low until its frame is written. Software reads IDLE after that time. `top_quiesce` sets `CTRL.STOP` with a coarse burst held in the memory port, waits for IDLE within the specified bound and resets the core in mid-run. |
