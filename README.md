@@ -45,33 +45,34 @@ cadence detector, sequencer, output timing with the frame-lock servo and
 variable refresh, reference cache, coarse estimator, refinement, vector
 median, occlusion, interpolator, memory port and registers. The refinement
 searches a patch around the clamped left result in 32x32 register windows that
-the cache fills a tile at a time. It touches the tiles of up to eight steps
+the cache fills a tile at a time. It touches the tiles of up to sixteen steps
 ahead, so that the cache fills a miss before the window fill reads the tile by
-its way, and it reaches 3.40 to 3.90 pixels per clock in its unit test with
-every touch a hit, and 3.69 to 3.86 in the full-range pan behind a cache
+its way, and it reaches 3.38 to 3.99 pixels per clock in its unit test with
+every touch a hit, and 3.73 to 3.86 in the full-range pan behind a cache
 model with 300-cycle misses. At the top level every motion case at the
 specified start-time blanking matches the model in every vector field and
-output pixel, except the full-range pan, whose motion path starts later than
-the start time. The
-interpolator's throughput target is missed in that pan (1.8 to 2.2 pixels
-per clock against 3.2), the frame lock misses its target at 24 to 120 with uniform
-jitter, the quality targets are missed on some clips, and only one unit has
-been through layout (see the known issues).
+output pixel, and every frame is read at the buffer layout it was captured
+with. The full-range pan sends no black group, but its motion path starts
+later than the start time, so the first lines of each frame go out
+co-sited. The interpolator's throughput target is missed in that pan (about
+2.2 pixels per clock against 3.2), the frame lock misses its target at 24
+to 120 with uniform jitter, the quality targets are missed on some clips,
+and two units have been through layout (see the known issues).
 
 ## Features
 
 | Feature | Unit | Checked by |
 |---|---|---|
-| AXI4-Stream capture into 32x8 tiles, quarter-resolution copy, tile signatures and frame difference, stream format errors | capture | `unit_capture`, `top_format_errors`, every `top_*` run through `check_capture` |
+| AXI4-Stream capture into 32x8 tiles, quarter-resolution copy, tile signatures and frame difference, stream format errors, a page table that keeps each buffer's tile and quarter pages from its take, so every frame is read at the layout it was captured with | capture, buffer pages | `unit_capture`, `top_format_errors`, `top_shadow_layout`, `top_enable_restart_layout`, every `top_*` run through `check_capture` and `check_ownership` |
 | 3:2 and 2:2 lock from frame differences, film times, repeats freed at once, release within one frame (television build) | cadence detector | `unit_cadence`, `top_film_*` |
 | Source list, exact rational phase by sequential divider, step 1/2 to 1/16, special cases, estimator-late rule, buffer ownership with reference counts and bank bits | sequencer | `unit_seq_*`, `check_phase`, `check_ownership` |
 | Programmable raster, frame-start stamps, per-frame release of the vertical total, PI lock servo measured at every input frame with a gain schedule and fractional line accumulator (television build), variable refresh between panel limits (gaming build) | output timing | `unit_output`, `unit_lock`, `model_lock`, `top_lock_*`, `top_vrr_*`, `check_vrr` in every `top_vrr_*` run |
 | 2,048-tile cache with two window ports and two tile ports, out-of-order fills by tag, a demand miss of the current row that may take a way reserved for a later row and never the reverse, a touch victim order that takes lines of rows after the touch's rank before unread lines and the oldest unread line last, touches that pin a line until its take (at most three pinned lines per set), six tiles in assembly per tile port, invalidation, prefetch along coarse vectors and the refinement's reach, a next-frame walk that survives the frame start | reference cache | `unit_cache`, `unit_cache_touch`, `unit_cache_rate`, `cache_alloc` and `cache_set` proofs, `top_walk_after_copy` (`check_start_window`) |
 | Two-pass 3D recursive search on 4x4 quarter-resolution blocks, eight candidates with a programmed penalty per kind, symmetric about the phase, fields in memory, global median | coarse estimator | `unit_coarse`, `check_fields` in every `top_motion_*` run |
-| Per-pixel search of the reference paper, four lanes of four segments, 32x32 register windows filled a tile at a time with reuse, touches eight steps ahead of the fill with pins and takes by way, patch reads around the clamped left result, C, H and V scored from bands, flat all-pairs compare | refinement | `unit_refine`, `unit_refine_fill` |
+| Per-pixel search of the reference paper, four lanes of four segments, 32x32 register windows filled a tile at a time with reuse, touches sixteen steps ahead of the fill with 128 pins per port and takes by way, patch reads around the clamped left result, C, H and V scored from bands, flat all-pairs compare | refinement | `unit_refine`, `unit_refine_fill` |
 | 3x3 componentwise vector median, divergence and residual occlusion decision, fade | median, occlusion | `unit_median` |
-| Bilinear 1/8-pixel interpolation with chroma on the chroma grid, six-slot output line buffer, drain, rescue reader, replay after an output reset | interpolator | `unit_interp`, `check_pixels` |
-| AXI4 master with QoS, per-client limits, 32 reads, read-after-write ordering, stop with drain of accepted work, and idle, which `STATUS.IDLE` combines with capture's, beat counters | memory port | `unit_memport`, `top_stop_idle`, `top_quiesce`, DRAM model in every `top_*` run |
+| Bilinear 1/8-pixel interpolation with chroma on the chroma grid, six-slot output line buffer, drain, rescue reader whose first band of a frame ends at its half tile row, replay after an output reset | interpolator | `unit_interp`, `check_pixels` |
+| AXI4 master with QoS, per-client limits, 32 reads, read-after-write ordering, cache held to four reads while a rescue read of a frame's first band waits, stop with drain of accepted work, and idle, which `STATUS.IDLE` combines with capture's, beat counters | memory port | `unit_memport`, `top_stop_idle`, `top_quiesce`, DRAM model in every `top_*` run |
 | APB4 registers with shadow and active copies, 47 counters, per-frame statistics, 13 interrupts, C header checked against the specification's tables | registers | `unit_regs*`, `top_registers`, `top_shadow_*` (among them `top_shadow_random`), `top_enable_restart` |
 | Crossings that flush both halves on a one-sided reset, a reset synchronizer per clock domain | common wrappers in capture and output timing, synchronizers in the top level | `unit_common`, `top_reset_*` |
 | Television and gaming builds from one source (gaming: 2560x1440, 16 buffers, no cadence detector, variable refresh) | top level | `make lint`, `make elab`, `unit_regs_gaming`, `top_gaming_240`, `top_vrr_*` |
@@ -270,19 +271,19 @@ target and every weakness found so far.
 
 | Issue | Reason or state |
 |---|---|
-| Interpolator throughput at the top level | Missed. In the full-range pan (128, 64) at 3840x128 with 250-cycle memory at the start-time blanking (`top_throughput`, run with `dv/tb/run.sh top_throughput +TRACE=1`) the interpolator reaches 1.755, 2.152 and 1.792 pixels per clock over active lines of the three measured frames (1.901 over the three) against 3.2, with 8.02 GB/s of memory traffic scaled to 3840x2160 at 120 Hz against 7.3 and 1,553 hard underflows. The trace monitor (`dv/tb/frc_tb_trace.sv`, `+TRACE=1`) gives per frame where the time goes. (1) Every full-range frame starts late. The next-frame walk gets only 84 to 471 of its tiles in before the frame start (5,900 to 9,400 park decisions), the read data channel is fully busy for the first 8,000 cycles, 826 to 940 touches miss, the refinement issues its first pixel at 1,900 to 2,200 cycles against about 400 with a warm cache, and the first motion group comes at 14,600 to 16,800 cycles against the start time of 10,300. (2) Fills take 535 to 552 cycles at the median (650 at the 90th percentile) under the pan's load, while the touch walker leads the window fill by 311 to 352 cycles at the median, so the refinement waits 17,500 to 30,300 cycles per frame on touched tiles. (3) It waits another 16,000 to 22,000 cycles per frame on take answers with the line present (30,000 to 37,000 in warm frames with almost no misses), because a window bank is filled only after the search two steps back has released it. (4) The median-to-interpolator lead falls to zero lines in every frame, so the interpolator is held by the motion path, not by its own cache misses (9 to 31 window misses per frame). The allocator's touch order was not a cause in this run (no touch took an unread line while a line after its rank was free). Of the fixes that follow from the trace, a limit of 8 prefetch fills while a window or tile fill is outstanding was tried on `top_throughput_short` (`dv/tb/run.sh top_throughput_short +TRACE=1`) and left out. In the measured frame it lowered the median fill latency from 538 to 486 cycles, but the prefetches it held back came back as touch misses (904 to 1,245), and the frame reached 1.880 pixels per clock against 1.917, with 503 groups black against 520. A next-frame walk that also opens once a tile port presents a touch ranked for the last block row was measured on the same case with the estimator-late changes in place and left out, because it gained little: 2.002 pixels per clock against 1.965, with 328 groups black in both. A touch distance of about 16 steps with 128 pin credits, a third window bank per side, and a limit on the cache's reads in flight as a whole were not tried. `top_throughput_short` in `make test` gave 1.917 pixels per clock in this release's `.ci/run`, with 520 black groups, and is listed with `top_throughput`. `top_throughput_long` at 3840x256 was not run. |
+| Interpolator throughput at the top level | Missed. In the full-range pan (128, 64) at 3840x128 with 250-cycle memory at the start-time blanking, `top_throughput_short` (`dv/tb/run.sh top_throughput_short +TRACE=1`) reaches 2.159 pixels per clock over the active lines of its measured frame (k = 15) against 3.2, with 43,796 groups co-sited, none black, and 7.96 GB/s of memory traffic scaled to 3840x2160 at 120 Hz against 7.3. The trace monitor (`dv/tb/frc_tb_trace.sv`, `+TRACE=1`) gives per frame where the time goes. On the RTL before this release's changes the measured frame gave 1.965 pixels per clock and 328 black groups. The refinement was busy for 180,219 cycles of the frame and waited 50,556 of them, 28,436 on touches not yet answered, because the touch walker led the window fill by 324 cycles at the median while a fill took 535 (650 at the 90th percentile) under the pan's load, and 22,104 on take answers with the line present, because a window bank is filled only after the search two steps back has released it. The tile ports missed on 920 touches and 153 reads and the window ports on 13 lookups. 70 prefetches were dropped in full sets and the next-frame walk parked 9,462 times. Touches evicted 585 consumed lines, 28 of later rows and 49 of the current row, prefetches and the walk only consumed lines, and 395 tiles were fetched twice in the frame (242 of them prefetches). The median led the interpolator by 0 lines at its lowest, the first motion group came at 15,391 cycles against the start time of 10,300, and no touch took a line that the interpolator had yet to read while a line that section "Touches" of the specification orders before it was free. Three changes followed from the trace, each measured on the same case. (1) A touch distance of 16 steps with 128 pin credits per port, and pin buckets that fold tile-column bits 5 and 6 into bits 3 and 4 so that the four segments of a 3840-wide picture no longer share buckets, raised the frame to 2.248 pixels per clock. The walker's median lead rose to 664 cycles against a fill latency of 524, and the wait on unanswered touches fell to 12,782 cycles. (2) The hold of the cache at four reads while a first-band rescue read waits, with the first band ending at its half tile row, removed every black group (0 in every frame, 304 to 336 per full-range frame before) at the cost of a first motion group about 1,200 cycles later. Both are in this release, which gives the 2.159 above. (3) A third window bank per segment, so that a fill runs two steps ahead of the search, cut the take waits from 22,104 to 2,189 cycles alone and REFINE_WAIT to 12,312 with (1), but the frame reached only 2.090 pixels per clock alone and 2.229 with (1), against 2.248, because the refinement then waited on output room downstream. It adds 65,536 flops and was left out. A cap of 12 prefetch fills while a demand fill is outstanding was measured on top of (1) and left out (2.188). What remains is the frame start. The next-frame walk gets few of its tiles in before the frame start, because the sets are full of the current frame's last rows until they are consumed, so about 900 touches miss in the first block row and the first motion group comes 5,000 to 6,000 cycles after the start time. The interpolator can take a group only when its motion has arrived, so it stays behind the drain until about 34,000 cycles into the frame, and 43,796 groups, about 45 lines' worth, go out co-sited. `top_throughput` at 3840x128 and `top_throughput_long` at 3840x256 (`make throughput`) were not run on this release's RTL. With change (2) alone `top_throughput` gave 1.973, 2.281 and 1.954 pixels per clock in its three measured frames with no black group. |
 | Estimator-late frames | `top_motion_late` and `top_late_reset_out` match the model with no co-sited or black group. Their slow windows (`DRAM_COARSE_SLOW`) delay only the estimator's own reads, because the start time of the specification counts the refinement's field-row reads among the stalls in L, and a 15,000-cycle stall on them is outside what the specification guarantees. The estimator's own reads leave one read of the coarse limit to the coarse-vector ports, which raised the shared estimation time of `unit_coarse` (perf4k_shared) from 2.43 M to 2.75 M cycles at 3840x2160, and requests left from an ended frame are answered with the zero vector without a row read. The rescue reader may start the first band of a frame 512 core cycles before `active_soon` is expected. On the 256-wide test rasters this reads one band (8 reads) in most interpolated frames, because the interpolator has not reached line 2 by then, and at 3840 wide it can add up to 120 reads per frame. Opening that window only while the interpolator has written nothing was not tried. |
-| Start-time blanking | `top_below_start_256` and `top_below_start_3840` run below the start time of the specification's section "Start time" and check its rule for such rasters (every group interpolated or co-sited, never black, `UNDERFLOW` equal to the co-sited groups). `top_below_start_3840` passes. `top_below_start_256` sent 11 groups black after the touch walker, because the drain sent the words of line 0 urgently from `active_soon`, before a rescue read could return. It passes now that every word after the first waits for `active_near`, 32 core cycles before the first active line is expected. Eight motion cases on 256x128 rasters (`top_motion_crossing`, `top_motion_registers`, `top_motion_thin_line`, `top_motion_field_wresp`, `top_motion_half_phase`, `top_film_still`, `top_quality_pan`, `top_quality_cross`) still ran with 5 blanking lines, below that limit. They matched the model before the touch walker, because the motion path was fast enough at the frame start, and with a touch and a take per tile at the frame start some of them sent 49 to 312 groups co-sited and `top_quality_pan` 2 groups black. They now run at the 8 blanking lines that the start time needs, with every check kept. In the full-range pan the motion path starts later than the start time (see the first row), and with the drain change the rescue reader has most of a line period for line 0's first rows. In the full-range pan this is not enough. `top_throughput_short` still sends 520 groups black in its measured frame in this release's `.ci/run`, because its motion path starts 4,000 to 6,000 cycles after the start time and the rescue reader, at about 590 cycles per read under that load, covers only part of line 0 in time. |
+| Start-time blanking | `top_below_start_256` and `top_below_start_3840` run below the start time of the specification's section "Start time" and check its rule for such rasters (every group interpolated or co-sited, never black, `UNDERFLOW` equal to the co-sited groups), and both pass. Every word after the first waits for `active_near`, 32 core cycles before the first active line is expected, so the rescue reader has most of a line period for line 0. In the full-range pan the rescue reads of line 0 waited behind the cache's fills of the first rows, and the last third of line 0 went black. The rescue reader now ends the first band of a frame at its half tile row (10-beat reads) and marks its reads, and the memory port grants a cache read only while the cache has fewer than four reads outstanding while such a read waits or is in flight (sections "Rescue reads" and "Reads"). `top_throughput_short` then sends no black group. The last row of line 0 lands 102 to 232 cycles before the drain needs it, and the hold works only because the port limits the cache's reads in flight, since the DRAM model returns every read's beats alike. A band that starts mid-frame as a frame's first band holds the cache as well. |
 | Allocator proof | `cache_alloc` is a bounded check at depth 4 only. With the touches, pins and waiting walk requests the unbounded proof with abc pdr decided 11 of its 16 properties in 1,800 s and left the others open, and bounded checks with yices and with abc took minutes per step from the fourth step on. Its cover and its 200,000-cycle simulation twin pass. `cache_set` is bounded at depth 8, and its invalidation property is reached only by its simulation twin, because a sweep takes 68 cycles. |
 | Checks with slack | `CAD_STATUS` is judged with timing slack rather than at a defined instant. `check_fill_errors` bounds `UNDERFLOW` and `HARD_UNDERFLOW` from the raster on its own, while `check_pixels` matches them exactly against the drain monitor's log. A flagged group within 8 core cycles of the counters' read or restart fails the check as ambiguous, because the specification gives no latency from a drained group to its count. |
-| Refinement with slow tile answers | A window bank is filled only after the search of the step two before it has released it, so every step waits for at least one take answer. Tile answers about 105 cycles late, takes included, limit the refinement to 0.93 pixels per clock (`tile_slow`). The cache answers a take of a valid line 5 cycles after it is taken. |
+| Refinement with slow tile answers | A window bank is filled only after the search of the step two before it has released it, so every step waits for at least one take answer. Tile answers about 105 cycles late, takes included, limit the refinement to 0.93 pixels per clock (`tile_slow`). A third bank per segment raised this to 1.33 but was left out (see the first row). The cache answers a take of a valid line 5 cycles after it is taken. A take releases its pin when it is accepted, so its line can be chosen as a victim while its rows are still being read, and the take is then read again (`unit_cache` case `touch_claimed`, with correct data). The specification's section "Takes" describes this only for pins dropped at a frame start. |
 | Refinement behind a small cache | On the field that changes on every block, the testbench's cache model of 360 or 600 lines per port refetches most tiles of the frame whose reach alternates between two regions, and the refinement reaches 2.56 to 3.14 pixels per clock (`miss_vary_*`, `miss_tall_vary_*`, no target). Whether the cache's own sets hold this working set is shown only at the top level. |
 | Quality targets missed | With `COARSE_PENALTY` at its reset value 0x00C01804, chosen on tuning clips of its own (`doc/quality.rst`), `make quality` misses 97% true vectors on 1 of 11 point-rendered clips (90.76% on `quality_cross_pan`) and 2 of 11 camera-like clips (60.52% on `quality_camera_pan_m12_6`, 95.13% on `quality_camera_cross_pan`), and misses 38 dB on 8 of 11 point-rendered and 9 of 11 camera-like clips. Every clip is within 1 dB of minterpolate. The bilinear sum along the true vectors reaches only 26.9 to 36.4 dB on clips with half-sample ends, and on camera-like frames a half-pixel shift shows detail that the input samples do not hold, so the PSNR target cannot be met there with the specified interpolator. `quality_short` fails on PSNR and is listed. |
 | Lock jitter | Missed after two gain schedules. With one input line of uniform jitter at 24 to 120 the worst output frame start is 1.422 (+100 ppm) and 1.098 (-100 ppm) lines from its ideal instant in `make lock`, and the loop model meets the target in only 11 to 13 of 200 seeds (`model_lock`, listed). By input frame 16 only about 14 measurements exist, and their least-squares phase error at 24 to 120 is about 0.7 lines RMS before the half-line quantization of frame starts. Uniform jitter at the other conversions also misses in 4% to 38% of the loop model's seeds, although every `make lock` run of them passes. |
 | Lock after a rate change | `make lock` (loss) settles to 1.123 lines after a +500 ppm rate change under one input line of jitter, against 1 line. The schedule returns to a high gain only when an error passes the lock threshold, and its integral steps then overshoot the new rate. This rate change is outside the requirement's 100 ppm. |
 | Variable refresh alignment | `make lock` (vrr) has 2 of 9,801 aligned frames at 0.87 and 0.79 lines from their source against 0.75. The line period P64 has a resolution of one core cycle, and the commanded length and its prediction can round it in the same direction. A finer line period is the fix, not made. |
-| Timing after the touch change | `make synth` was not run again after the touch change of the refinement and the cache, so the synthesis figures above are those of the previous RTL of both units. `frc_refine_touch` registers its answers to the fill and keeps the frame start off its ready outputs. Synthesized alone with `FRC_UNIT` under the unit SDC's port budgets, it meets setup at the slow corner before placement in both builds with +67.9 ps (a plan slot register to `step_ready_o`, no failing endpoint, -221.8 ps before), and its hold at the fast corner is +25.2 ps. `frc_refine_plan`, synthesized alone, has -505.6 ps from `height_i` to `done_count_o`, because the unit SDC gives the frame height a 40% input delay. The plan is timed only within the fill and the touch walker, and `frc_refine_fill` was not synthesized again. A synthesis of `frc_cache` alone stopped in ABC after 46 minutes. Before placement hold at the fast corner is -12.0 ps on 2,521 endpoints of the television chip, most on flop-to-macro write data. |
-| Layout | `make pnr` ran to the end only for `frc_cadence` (+258.4 ps setup at the slow corner, +24.8 ps and +14.2 ps hold at the fast and slow corners, no router DRC violation, utilization 0.441, 414 um2). `frc_memport` and `frc_occlusion` pass clock-tree synthesis and hold repair (7,383 and 2,021 hold buffers) and reach global route with +2.0 and +358.4 ps setup and +2.2 and +0.7 ps hold, each the worst over both corners. `frc_memport`'s worst path runs straight from `wr_req_i` to `wr_req_ready_o`. Detailed routing of `frc_memport` on two threads fitted in memory (8.7 GB peak) but left 7,867 violations after its first iteration of 62 minutes, mostly M2 end-of-line and short violations, and was stopped in the second. This was its second attempt. The router's memory follows the die area rather than its thread count. The router of `frc_occlusion` ran out of memory at 8.3 GB on a shared machine. `frc_regs` reached global route in an earlier run with +268.9 ps setup and +19.0 ps hold. `frc_refine_patch`, `frc_sequencer`, `frc_median`, `frc_output` and `frc_capture` were synthesized (19,038, 22,261, 26,549, 44,191 and 50,372 cells, `frc_regs` 17,846) but not laid out. `frc_refine`, `frc_cache`, `frc_interp`, `frc_coarse` and the chip are beyond this machine's flow capacity and have synthesis figures only. The SDC now bounds every crossing by the faster clock's period instead of cutting it, and `make synth` was not run again after that change. The gate-level reset check passes on the synthesized netlists of the units with a reset. A gate-level test of the whole chip in Icarus is not feasible at 2.6 million cells and was not run. |
+| Timing after the touch change | `make synth` was not run again after the touch change of the refinement and the cache, so the synthesis figures above are those of the earlier RTL of both units. With 16 touch steps, 128 pins and 256 pin buckets, `frc_refine_touch` synthesized alone with `FRC_UNIT` under the unit SDC's port budgets (`FRC_UNIT=frc_refine_touch syn/synth.sh tv`) has 77,527 cells and 14,573 flops and misses setup at the slow corner before placement by -278.8 ps on one endpoint, a plan slot register to the output `step_ready_o` through the walker's bucket and ring selects (+67.9 ps with 8 steps and 64 buckets). Its hold at the fast corner is +26.2 ps. The path ends at a port whose budget the unit SDC sets, and it was not fixed. `frc_refine_plan`, synthesized alone, has -505.6 ps from `height_i` to `done_count_o`, because the unit SDC gives the frame height a 40% input delay. `frc_refine_fill`, `frc_cache` and the buffer page table were not synthesized again. Before placement hold at the fast corner is -12.0 ps on 2,521 endpoints of the television chip, most on flop-to-macro write data. |
+| Layout | `make pnr` ran to the end for `frc_cadence` in an earlier release (+258.4 ps setup at the slow corner, +24.8 ps and +14.2 ps hold at the fast and slow corners, no router DRC violation, utilization 0.441, 414 um2). `frc_memport` and `frc_occlusion` pass clock-tree synthesis and hold repair (7,383 and 2,021 hold buffers) and reach global route with +2.0 and +358.4 ps setup and +2.2 and +0.7 ps hold, each the worst over both corners. `frc_memport`'s worst path runs straight from `wr_req_i` to `wr_req_ready_o`. Detailed routing of `frc_memport` on two threads fitted in memory (8.7 GB peak) but left 7,867 violations after its first iteration of 62 minutes, mostly M2 end-of-line and short violations, and was stopped in the second. This was its second attempt. The router's memory follows the die area rather than its thread count. The router of `frc_occlusion` ran out of memory at 8.3 GB on a shared machine. `make pnr` also ran to the end for `frc_regs` (`PNR_UNITS=frc_regs`, +264.2 ps setup at the slow corner, +29.3 ps hold at the fast corner, no router DRC violation, utilization 0.455, 2,930 um2, 23,299 cells after repair, 97 minutes at 6.8 GB peak), and its netlist passes the gate-level reset check. The register layout is of the register bus as it stands in this release. `frc_refine_patch` stopped at pin placement in its first run, because its 10,602 ports did not fit the die perimeter on two layers, and its pins now go on four layers a track apart (`syn/config.mk`). PATCH_RESULT `frc_sequencer`, `frc_median`, `frc_output` and `frc_capture` were synthesized (22,261, 26,549, 44,191 and 50,372 cells) but not laid out. `frc_refine`, `frc_cache`, `frc_interp`, `frc_coarse` and the chip are beyond this machine's flow capacity and have synthesis figures only. The SDC now bounds every crossing by the faster clock's period instead of cutting it, and `make synth` was not run again after that change. The gate-level reset check passes on the synthesized netlists of the units with a reset. A gate-level test of the whole chip in Icarus is not feasible at 2.6 million cells and was not run. |
 | Full-size synthesis | The figures of `make synth` on this release were taken from runs of the same sources made at several points of the work and reused by the flow's hash, on a machine shared with the test suite, so the run times in the reports are not those of a run alone. The gaming build's refinement is synthesized again although its sources equal the television build's. |
 | Coverage | `make coverage` checks each build over its own file list against 90% of lines and branches and the cover points named in `doc/test_plan.rst`, and allows each test 7,200 s. It is outside CI because an instrumented top-level case runs about four times as long as a plain one (`top_conv_24_120` 394 s against 96 s, `top_below_start_3840` 1,521 s against 367 s, with identical outputs), which puts an instrumented `make test` past the 120-minute limit of a CI run. Over 13 unit tests and those two cases the television build reached 97.8% of 7,738 lines and 96.9% of 2,328 branches, the gaming build 98.9% and 98.5% over the files that the unit tests reached, and 91 of the 160 planned cover points were hit. A whole instrumented run has not been made. |
 | CI time | `.ci/run` on a clean clone with an empty HOME, alone on the 8-core machine, took 2,650 s. Its targets took: lint 119 and 128 s, elab 372 and 387 s, formal 411 s, `make test` 2,650 s (91 passed, 5 listed) and `make mutants` 1,378 s beside it. That run failed only on mutant M34, whose line the touch walker's timing change had rewritten. The row was then taken out of the table and `make mutants` was run again alone on a clean clone. The whole `.ci/run` was not repeated after that. The run is above the half hour it aims at, and its long poles are `top_throughput_short`, `top_film_32_break` and `top_film_32_repeat`. |
