@@ -85,8 +85,10 @@ export MACRO_PLACE_HALO  = 2 2
 
 # The patch cut takes a whole window and its bands as ports, about 10,600
 # pins, which do not fit the die perimeter of its cell area on two layers
-# at two tracks apart. Its pins go on four layers, a track apart.
+# at two tracks apart. Its pins go on four layers, a track apart, and its
+# die is made larger than its cells need, so that the perimeter holds them.
 ifeq ($(FRC_UNIT),frc_refine_patch)
+export CORE_UTILIZATION = 32
 export IO_PLACER_H     = M4 M6
 export IO_PLACER_V     = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
