@@ -11,32 +11,43 @@ per second with variable refresh comes from the same source.
 ## Block diagram
 
 ```
-     clk_in                          clk_core                                     clk_out
+     clk_in                          clk_core                                      clk_out
                 ┌────────── free buffers ◄─────────┐
                 ▼                                  │
 AXI4-Stream ─► capture ─► cadence detector ─► sequencer ─► descriptors to the cache,
-               │  │       (television build)       ▲       estimators, motion path, registers
-               │  │                   frame starts │
-               │  └─ input frames, stamps ─► output timing ──────────────────► DE/HS/VS/data
-               │                             frame timer, lock servo or         ▲
-               │ tiles,                      variable refresh, output     words │
-               │ quarter copy                FIFO, raster                       │
-               │      coarse estimator ─► refinement ─► median ─► occlusion ─► interpolator
-               │        │ fields             ▲ tile ports               motion │  line buffer,
-               │        │                    ▼                                 │  drain, rescue
-               │        │              reference cache ◄───── window ports ────┤  reader
-               ▼        ▼                    ▼ fills                           │
-            memory port, AXI4 master ◄─────────────────────── rescue reads ────┘
-                                                             registers (APB4), irq_o
+               │ │ │      (television build)       ▲       estimators, motion path,
+               │ │ │                  frame starts │       interpolator, registers
+               │ │ └─ input frames, stamps ─► output timing ──────────────────────► DE/HS/VS/data
+               │ │                            frame timer, lock servo or       ▲
+               │ │                            variable refresh, output   words │
+               │ │                            FIFO, raster                     │
+               │ └─ pages ─► buffer pages ─► cache, coarse estimator,          │
+               │ tiles, quarter copy         rescue reader                     │
+               │     coarse estimator ─► refinement ─► median ─► occlusion ─► interpolator
+               │       │ fields             ▲ tile ports                motion │  line buffer,
+               │       │                    ▼                                  │  drain, rescue
+               │       ├─ vectors ─────► reference cache ◄──── window ports ───┤  reader
+               ▼       ▼                    ▼ fills                            │
+            memory port, AXI4 master ◄───────────────────── rescue reads ──────┘
+                                                           registers (APB4), irq_o
 ```
 
 The lock servo is built in the television build and variable refresh in the
-gaming build, whose capture feeds the sequencer directly. The sequencer also
-sends invalidations and bank bits to the cache, and it takes field-ready from
-the coarse estimator and retirements from the interpolator. Output timing
-gives capture its core time and sends frame starts to the cache, the coarse
-estimator, the motion path and the interpolator. The registers configure
-every unit and collect their events and status.
+gaming build, whose capture feeds the sequencer directly. Capture writes the
+tile and quarter pages of each buffer it takes into the buffer page table,
+and the cache, the coarse estimator and the rescue reader address a buffer
+through that table. The sequencer also sends invalidations and bank bits to
+the cache, and it takes field-ready from the coarse estimator and
+retirements from the interpolator. Output timing gives capture its core time
+and sends frame starts to the sequencer, the cache, the coarse estimator and
+the interpolator. The motion path starts a frame at the frame start or when
+the interpolator replays a frame after an output reset. The cache's prefetch
+asks the coarse estimator for coarse vectors, and the cache also takes the
+interpolator's consumed row and the refinement's busy state. The rescue
+reader tells the memory port while a first-band read is on its way, so that
+the port holds the cache's reads. The registers configure every unit and
+collect their events and status. A reset synchronizer is placed in the top
+level for each clock domain.
 
 ## Status
 
