@@ -12,10 +12,11 @@ requirements and the plan, and a second reading of the plan added the cases
 marked R2. Each row gives the failing case, its severity, the change made,
 the test or run that covers it and the state of that test on this release.
 A test named in ``dv/known_failures.txt`` is listed, which means that it fails
-and is among the README's known issues. Pass means that a test of
-``make test`` is not listed there, so ``make test`` requires it to pass. The
-proofs run in ``make formal``, and ``make lock``, ``make throughput`` and
-``make synth`` run outside CI.
+and is among the README's known issues. Pass means that no test of the row is
+listed, so ``make test`` and ``make formal`` require them to pass.
+``make lock``, ``make throughput`` and ``make synth`` run outside CI, and a
+row that rests on one of them says so when that target was not run in this
+release.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -38,10 +39,10 @@ proofs run in ``make formal``, and ``make lock``, ``make throughput`` and
      - ``unit_cache`` (pan4k, hit rate and refetches at unit level), and the
        fills, refetches and hit rate of a full-range pan at 3840x128 in
        ``top_throughput`` (``make throughput``) and its short version
-       ``top_throughput_short`` (``make test``). Both top-level cases miss the
-       interpolator's rate target.
-     - ``top_throughput`` and ``top_throughput_short`` listed, ``unit_cache``
-       passes
+       ``top_throughput_short`` (``make test``). ``top_throughput_short``
+       misses the interpolator's rate target.
+     - ``top_throughput_short`` listed, ``top_throughput`` listed and not run
+       in this release, ``unit_cache`` passes
    * - DR-02
      - Prefetch reservations for row r+1 fill every way of a set while row r
        still misses. The demand miss waits for row r to finish, which it
@@ -60,8 +61,9 @@ proofs run in ``make formal``, and ``make lock``, ``make throughput`` and
      - High
      - Bank from row index, tile-column parity and the buffer's bank bit.
      - ``unit_cache`` (perf4k, pan4k), ``unit_refine`` (perf_pan4k) and
-       ``top_throughput`` (``make throughput``), which misses its rate target.
-     - ``top_throughput`` listed, unit tests pass
+       ``top_throughput`` (``make throughput``), which missed its rate target
+       on earlier RTL.
+     - ``top_throughput`` listed and not run in this release, unit tests pass
    * - DR-04
      - The DRAM budget averaged copy frames in, and fetching co-sited pixels for
        every frame needed 13.3 GB/s against a 12.8 GB/s port.
@@ -70,10 +72,11 @@ proofs run in ``make formal``, and ``make lock``, ``make throughput`` and
        interpolated frame.
      - Beat counters in ``unit_memport``, and the per-client beats of
        ``top_throughput`` (``make throughput``) and ``top_throughput_short``
-       scaled to a 4K frame, which are above the 7.3 GB/s budget. The 24 to
-       120 and 3:2 film cases do not report the traffic per stream.
-     - ``top_throughput`` and ``top_throughput_short`` listed,
-       ``unit_memport`` passes
+       scaled to a 4K frame. Those of ``top_throughput_short`` are above the
+       7.3 GB/s budget. The 24 to 120 and 3:2 film cases do not report the
+       traffic per stream.
+     - ``top_throughput_short`` listed, ``top_throughput`` listed and not run
+       in this release, ``unit_memport`` passes
    * - DR-05
      - The refinement's left-neighbour loop adds to about 12 ns against four
        cycles.
@@ -88,7 +91,7 @@ proofs run in ``make formal``, and ``make lock``, ``make throughput`` and
        registered window select through the patch cut and the sample
        differences to stage 3, at +194.9 ps. The left-neighbour recurrence is
        not among the 20 worst endpoints.
-     - ``unit_refine`` passes, synthesis of earlier RTL
+     - ``unit_refine`` passes, ``make synth`` not run in this release
    * - DR-06
      - A core-only reset in mid-burst leaves the interconnect with half a write
        burst and outstanding reads that land in reused IDs.
@@ -164,9 +167,10 @@ proofs run in ``make formal``, and ``make lock``, ``make throughput`` and
      - The gaming build runs clk_in at 297 MHz.
      - Gaming-build ``make lint elab``, ``top_gaming_240`` and
        ``top_vrr_240``. The whole gaming build of ``make synth``, on the RTL
-       before the touch change, meets 297 MHz on clk_in with +1,703.2 ps of
+       before the touch change, met 297 MHz on clk_in with +1,703.2 ps of
        setup slack at the slow corner before placement.
-     - Pass
+     - ``top_gaming_240`` and ``top_vrr_240`` pass, ``make synth`` not run in
+       this release
    * - R2-1
      - A late interpolator misses on a tile of a buffer that was freed when
        the frame's last group drained, refetches it, and the stale line later
@@ -262,8 +266,11 @@ and the findings below were fixed in the plan before the RTL followed it.
      - The servo measures every input frame with equal weight against the
        position that its accumulator expects.
      - ``unit_lock`` and ``make lock`` with the alternating pattern at 50 to
-       75 and 24 to 60, and ``top_lock_extremes``.
-     - Pass
+       75 and 24 to 60, and ``top_lock_extremes``. ``make lock`` met the
+       target with that pattern on the servo before its input-loss count
+       moved into a module of its own.
+     - ``unit_lock`` and ``top_lock_extremes`` pass, ``make lock`` not run in
+       this release
    * - R3-3
      - One input line of uniform jitter at 24 to 120 is 2.5 output lines
        either way. A gain that locks within 16 input frames passes too much of
@@ -271,9 +278,9 @@ and the findings below were fixed in the plan before the RTL followed it.
      - Medium
      - A gain schedule shown on a bit-true loop model against both patterns
        before the RTL followed it.
-     - ``model_lock`` and ``make lock``. Both miss the one-line target at 24
+     - ``model_lock`` and ``make lock``. Both missed the one-line target at 24
        to 120 with uniform jitter after two schedules (README, known issues).
-     - ``model_lock`` listed, ``make lock`` misses the target
+     - ``model_lock`` listed, ``make lock`` not run in this release
    * - R3-4
      - At a block boundary the left result L can lie outside the new block's
        box (C' = (0, 0), L = (-7, 0), new C = (-16, 0), box [-24, -8]). All nine
@@ -298,7 +305,7 @@ and the findings below were fixed in the plan before the RTL followed it.
        (perf_vary_k1 and perf_vary_k15 on a field that changes on every block,
        with their tile requests per step and window waits), and the tile hit
        rate and window waits of ``top_throughput`` (``make throughput``).
-     - ``top_throughput`` listed, unit tests pass
+     - ``top_throughput`` listed and not run in this release, unit tests pass
 
 Review of the throughput change
 ===============================
@@ -335,8 +342,10 @@ were fixed in the plan before the RTL followed it.
      - ``unit_cache_touch`` (touch_unread, touch_later, touch_oldest,
        touch_ahead, touch_pinned), and the ``cache_alloc`` and ``cache_set``
        proofs, bounded at depth 4 and 8. The top-level pan ``top_throughput``
-       runs to its end with the trace monitor but misses its rate target.
-     - ``top_throughput`` listed, the others pass
+       ran to its end with the trace monitor on earlier RTL and missed its
+       rate target.
+     - ``top_throughput`` listed and not run in this release, the others
+       pass
    * - R4-2
      - 24 to 120 film. A touch of frame n is parked at S(n+1), A goes FREE
        and is written by capture, and the touch then fills a line with torn
@@ -366,7 +375,8 @@ were fixed in the plan before the RTL followed it.
        raises the line to that rank.
      - ``unit_refine`` (rank checked by the tile-port model) and the refetch
        count of ``top_throughput``.
-     - ``top_throughput`` listed, ``unit_refine`` passes
+     - ``top_throughput`` listed and not run in this release, ``unit_refine``
+       passes
    * - R4-5
      - A waiting next-frame walk request and a touch of the new frame
        allocate the same tile in two ways.
