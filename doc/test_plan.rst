@@ -12,9 +12,9 @@ their own under ``dv/unit``, and the whole block runs in one top-level
 testbench (``dv/tb``) with a stream source, a panel model, an AXI4 DRAM model
 and an APB4 driver. Expected values come from the NumPy model of the whole
 pipeline in ``dv/model``, which is written from the interface specification.
-After every top-level run the model's checkers compare the captured frames,
-the descriptors, the vector fields, every output pixel, buffer ownership and
-the status registers bit for bit. Every RTL assertion is on in every run.
+After a top-level run the checkers that its case names compare the captured
+frames, the descriptors, the vector fields, every output pixel, buffer
+ownership and the status registers with the model bit for bit. Every RTL assertion is on in every run.
 A monitor in the testbench (``frc_tb_drain_log``) logs every group that the
 drain sends co-sited or black to ``drain.log`` in the run folder.
 ``check_pixels`` holds each such group to the co-sited pixels of A or to black,
@@ -83,7 +83,8 @@ The following table covers the units of the picture path in build order.
    * - AXI4-Stream input, four pixels a beat, TUSER start of frame, TLAST end
        of line, no backpressure in a frame
      - Video Formats, Capture
-     - ``unit_capture``, ``check_capture`` in every top-level case,
+     - ``unit_capture``, ``check_capture`` in every top-level case except
+       ``top_registers``, ``top_stop_idle`` and the throughput cases,
        ``top_backpressure``
      - ``frc_cap_writer.BothRequest``, ``frc_cap_band.BothHalvesBusy``
    * - Stream format errors (early start of frame, wrong line length or
@@ -114,11 +115,13 @@ The following table covers the units of the picture path in build order.
        sequential divider
      - Frame Schedule and Phase, Pair and phase rules
      - ``unit_seq_divider``, ``unit_seq_phase``, ``check_phase`` in every
-       top-level case
+       top-level case except ``top_registers``, the core reset and stop
+       cases and the throughput cases
      - ``frc_seq_divider.FullQuotient``, ``frc_seq_sched.ShiftToB``,
        ``frc_seq_sched.Held``, ``frc_seq_sched.Clamped``,
-       ``frc_seq_list.Full``, ``frc_seq_list.Wrapped``,
-       ``frc_tb_cover.InterpolatedFrame``
+       ``frc_seq_sched.Abandoned``, ``frc_seq_sched.Restarted``,
+       ``frc_sequencer.RestartScheduled``, ``frc_seq_list.Full``,
+       ``frc_seq_list.Wrapped``, ``frc_tb_cover.InterpolatedFrame``
    * - Phase quantized to a step of 1/2, 1/4, 1/8 or 1/16
      - Pair and phase
      - ``unit_seq_phase``, ``top_conv_50_75`` (1/2), ``top_conv_60_120``,
@@ -139,8 +142,9 @@ The following table covers the units of the picture path in build order.
    * - Buffer table with reference counts and bank bits, invalidation on
        return to FREE
      - Buffer Ownership, Buffer table
-     - ``unit_seq_bufmgr``, ``check_ownership`` in every top-level case,
-       ``seq_ownership`` proof
+     - ``unit_seq_bufmgr``, ``check_ownership`` in every top-level case
+       except ``top_registers``, ``top_throughput`` and
+       ``top_throughput_short``, ``seq_ownership`` proof
      - ``frc_seq_bufmgr.Referenced``, ``frc_seq_bufmgr.RetireQueueFull``,
        ``frc_seq_bufmgr.InvalWait``
    * - Programmable raster with sync polarity, frame start at the end of the
@@ -156,7 +160,7 @@ The following table covers the units of the picture path in build order.
    * - Frame timer, expected frame length and start window
      - Expected frame length, Schedule timing
      - ``unit_output``, ``unit_lock``, ``check_phase``
-     - ``frc_frame_timer.SoonAtStart``,
+     - ``frc_frame_timer.SoonAtStart``, ``frc_frame_timer.NearAfterSoon``,
        ``frc_frame_timer.FrameDroppedInFlight``,
        ``frc_frame_timer.WindowDone``, ``frc_frame_timer.WindowSaturated``
    * - PI lock servo measured at every input frame, gain schedule,
@@ -167,7 +171,7 @@ The following table covers the units of the picture path in build order.
      - ``frc_lock_servo.Locked``, ``frc_lock_servo.Unlocked``,
        ``frc_lock_servo.Lost``, ``frc_lock_servo.IntegratorHeld``,
        ``frc_lock_servo.Slewing``, ``frc_lock_servo.LateTarget``,
-       ``frc_tb_cover.ServoLock``
+       ``frc_input_loss.LossDeclared``, ``frc_tb_cover.ServoLock``
    * - Variable refresh between the panel limits, inserted frames below the
        minimum (gaming build)
      - Variable Refresh
@@ -197,8 +201,9 @@ The following table covers the units of the picture path in build order.
        chroma on the luma vector, so that an odd vector at half phase
        averages two, four or eight pixels
      - Pixel arithmetic
-     - ``unit_interp``, ``check_pixels`` in every top-level case,
-       ``top_motion_pan_odd`` (odd vector at phases 0 and 1/2)
+     - ``unit_interp``, ``check_pixels`` in every top-level case except
+       ``top_registers``, ``top_motion_pan_odd`` (odd vector at phases 0 and
+       1/2)
      - ``frc_interp_fetch.SplitGroup``, ``frc_interp_fetch.CositedWindow``,
        ``frc_interp_gather.MultiWindow``, ``frc_interp_gather.HoleGroup``
    * - Output line buffer of six tagged slots, drain, co-sited rescue,
@@ -209,6 +214,7 @@ The following table covers the units of the picture path in build order.
        ``top_interp_fill_rresp``
      - ``frc_drain.Underflow``, ``frc_drain.HardUnderflow``,
        ``frc_drain.GiveUp``, ``frc_drain.UrgentFromSoon``,
+       ``frc_drain.UrgentFromNear``,
        ``frc_outbuf.HoleQueueFull``, ``frc_outbuf.RescueBlocksWrite``,
        ``frc_outbuf.HoleSkipped``, ``frc_rescue.SweepWraps``,
        ``frc_rescue.AllTagsBusy``, ``frc_rescue.ReadError``,
@@ -320,12 +326,14 @@ and the resets.
        ``top_shadow_random_all``, ``top_shadow_raster``,
        ``top_shadow_servo``, ``top_shadow_layout``,
        ``top_enable_restart``, ``top_enable_restart_layout``, with every
-       field and pixel compared under the registers active in its frame
-     - ``frc_regs_shadow.ApplyWhileHeld``,
-       ``frc_top.ScheduledBuffersHavePages``
+       field and pixel compared under the registers active in its frame, and
+       the ``ScheduledBuffersHavePages`` assertion of ``frc_top`` in every
+       top-level case
+     - ``frc_regs_shadow.ApplyWhileHeld``
    * - Counters, per-frame statistics and interrupts
      - Interrupts and counters
-     - ``unit_regs``, ``check_status`` in every top-level case
+     - ``unit_regs``, ``check_status`` in 46 of the 77 top-level cases,
+       among them the film, lock, quality and shadow cases
      - ``frc_regs_stat.CounterWraps``, ``frc_regs_stat.FrameEventAtApply``,
        ``frc_regs_irq.ClearAndSetTogether``
    * - Crossings that flush both halves on a one-sided reset
@@ -333,6 +341,7 @@ and the resets.
      - ``unit_common``
      - ``frc_async_fifo.WrFull``, ``frc_pulse_sync.PulseSent``,
        ``frc_pulse_sync.PulseSeen``, ``frc_reqack_sync.Transfer``,
+       ``frc_joint_reset.SrcAloneReset``, ``frc_joint_reset.DstAloneReset``,
        ``frc_fifo.Full``
    * - Reset of each domain alone in mid-traffic
      - Reset of one domain, Capture resets, Memory port reset, Cache reset
@@ -436,13 +445,14 @@ places.
      - Checks
    * - No buffer is overwritten while an in-flight frame names it or reads it
      - ``seq_ownership`` proof, ``unit_seq_bufmgr``, and ``check_ownership``
-       after every top-level case, which finds from the recorded AXI traffic
-       that no buffer is written while a frame in flight names it
+       after the top-level cases named in section 2, which finds from the
+       recorded AXI traffic that no buffer is written while a frame in flight
+       names it
    * - Each frame's phase is the exact rational, quantized as specified
      - ``unit_seq_divider`` against an integer model at every step,
-       ``unit_seq_phase``, and ``check_phase`` after every top-level case,
-       which recomputes each phase from the recorded stamps in exact integer
-       arithmetic
+       ``unit_seq_phase``, and ``check_phase`` after the top-level cases
+       named in section 2, which recomputes each phase from the recorded
+       stamps in exact integer arithmetic
    * - An even-vector pan at half phase reproduces the shifted original
        exactly, away from the borders
      - ``top_motion_half_phase``, which compares the output with the shifted
@@ -498,7 +508,8 @@ Design Review
 
 Every row of the design review is covered by the tests below. A test named
 in ``dv/known_failures.txt`` is listed, and Pass means that no test of the row
-is listed.
+is listed. A row that rests on ``make throughput``, ``make lock`` or
+``make synth`` says so when that target was not run in this release.
 
 
 .. list-table:: Design review rows
@@ -511,7 +522,8 @@ is listed.
    * - DR-01
      - ``unit_cache`` (pan4k), ``top_throughput_short``, ``top_throughput``
        (``make throughput``)
-     - ``top_throughput`` and ``top_throughput_short`` listed
+     - ``top_throughput_short`` listed, ``top_throughput`` listed and not run
+       in this release
    * - DR-02
      - ``unit_cache`` (dr02_valid, dr02_pending, dr02_current),
        ``cache_alloc`` proof (bounded, depth 4)
@@ -519,14 +531,15 @@ is listed.
    * - DR-03
      - ``unit_cache`` (perf4k, pan4k), ``unit_refine`` (perf_pan4k),
        ``top_throughput`` (``make throughput``)
-     - ``top_throughput`` listed
+     - ``top_throughput`` listed and not run in this release
    * - DR-04
      - ``unit_memport`` beat counters, per-client beats of
        ``top_throughput_short`` and ``top_throughput``
-     - ``top_throughput`` and ``top_throughput_short`` listed
+     - ``top_throughput_short`` listed, ``top_throughput`` listed and not run
+       in this release
    * - DR-05
      - ``unit_refine`` bit for bit, ``make synth`` timing of the loop
-     - ``unit_refine`` passes, ``make synth`` not run on this release
+     - ``unit_refine`` passes, ``make synth`` not run in this release
    * - DR-06
      - ``unit_memport``, ``top_reset_core``, ``top_motion_reset_core``,
        ``top_stop_idle``, ``top_quiesce``
@@ -553,8 +566,8 @@ is listed.
      - Pass
    * - DR-13
      - ``make lint`` and ``make elab`` of the gaming build,
-       ``top_gaming_240``, ``top_vrr_240``
-     - Pass
+       ``top_gaming_240``, ``top_vrr_240``, ``make synth`` of the gaming build
+     - Pass, ``make synth`` not run in this release
    * - R2-1
      - ``unit_interp`` (retire checks), ``unit_seq_bufmgr``
      - Pass
@@ -575,11 +588,10 @@ is listed.
      - Pass
    * - R3-2
      - ``unit_lock``, ``make lock``, ``top_lock_extremes``
-     - Pass
+     - Pass, ``make lock`` not run in this release
    * - R3-3
      - ``model_lock``, ``make lock``
-     - ``model_lock`` listed, ``make lock`` misses the target at 24 to 120
-       with uniform jitter
+     - ``model_lock`` listed, ``make lock`` not run in this release
    * - R3-4
      - ``unit_refine`` (clamp_boundary_k7, clamp_boundary_k8,
        clamp_boundary_y, clamp_boundary_xy, clamp_limit_x, clamp_limit_y,
@@ -588,13 +600,13 @@ is listed.
    * - R3-5
      - ``unit_cache`` (tile_pressure, tile_pressure_80), ``unit_refine``
        (perf_vary_k1, perf_vary_k15), ``top_throughput`` (``make throughput``)
-     - ``top_throughput`` listed
+     - ``top_throughput`` listed and not run in this release
    * - R4-1
      - ``unit_cache_touch`` (touch_unread, touch_later, touch_oldest,
        touch_ahead, touch_pinned), ``cache_alloc`` and ``cache_set`` proofs
        (bounded, at most three pinned lines per set), ``top_throughput`` at
        3840x128 completing with its figures
-     - ``top_throughput`` listed, it misses the rate target
+     - ``top_throughput`` listed and not run in this release
    * - R4-2
      - ``unit_cache_touch`` (touch_frame, touch_replay, touch_reset,
        touch_inval), ``cache_set`` proof (no fill or line of a buffer after
@@ -609,7 +621,7 @@ is listed.
      - ``unit_refine`` (rank checked by its tile-port model), refetch count
        (``frc_tb_cover.CacheRefetch``) in ``top_throughput`` and
        ``top_throughput_long``
-     - ``top_throughput`` listed
+     - ``top_throughput`` listed and not run in this release
    * - R4-5
      - ``unit_cache_touch`` (touch_window, touch_prefetch, touch_walk),
        ``cache_set`` proof (a tile never valid in two ways of a set)
@@ -770,6 +782,8 @@ following table.
    * - ``frc_lock_servo.LateTarget``
      - A target arrives late (``unit_output``, servo offset short of the
        listing delay)
+   * - ``frc_input_loss.LossDeclared``
+     - The lock servo or variable refresh declares the input lost
    * - ``frc_vrr.DivideDone``
      - A commanded length is divided out
    * - ``frc_vrr.Inserted``
@@ -972,6 +986,10 @@ are listed in the following table.
      - A pulse arrives across a crossing
    * - ``frc_reqack_sync.Transfer``
      - A bundle is sent across a crossing
+   * - ``frc_joint_reset.SrcAloneReset``
+     - The source side of a crossing is in reset while the destination is not
+   * - ``frc_joint_reset.DstAloneReset``
+     - The destination side of a crossing is in reset while the source is not
 
 Top level
 ---------
