@@ -74,10 +74,10 @@ and two units have been through layout (see the known issues).
 
 | Feature | Unit | Checked by |
 |---|---|---|
-| AXI4-Stream capture into 32x8 tiles, quarter-resolution copy, tile signatures and frame difference, stream format errors, a page table that keeps each buffer's tile and quarter pages from its take, so every frame is read at the layout it was captured with | capture, buffer pages | `unit_capture`, `top_format_errors`, `top_shadow_layout`, `top_enable_restart_layout`, every `top_*` run through `check_capture` and `check_ownership` |
+| AXI4-Stream capture into 32x8 tiles, quarter-resolution copy, tile signatures and frame difference, stream format errors, a page table that keeps each buffer's tile and quarter pages from its take, so every frame is read at the layout it was captured with | capture, buffer pages | `unit_capture`, `top_format_errors`, `top_shadow_layout`, `top_enable_restart_layout`, `check_capture` and `check_ownership` in the top-level cases named in the test plan's section "Features" |
 | 3:2 and 2:2 lock from frame differences, film times, repeats freed at once, release within one frame (television build) | cadence detector | `unit_cadence`, `top_film_*` |
 | Source list, exact rational phase by sequential divider, step 1/2 to 1/16, special cases, estimator-late rule, buffer ownership with reference counts and bank bits | sequencer | `unit_seq_*`, `check_phase`, `check_ownership` |
-| Programmable raster, frame-start stamps, per-frame release of the vertical total, PI lock servo measured at every input frame with a gain schedule and fractional line accumulator (television build), variable refresh between panel limits (gaming build) | output timing | `unit_output`, `unit_lock`, `model_lock`, `top_lock_*`, `top_vrr_*`, `check_vrr` in every `top_vrr_*` run |
+| Programmable raster, frame-start stamps, per-frame release of the vertical total, PI lock servo measured at every input frame with a gain schedule and fractional line accumulator (television build), variable refresh between panel limits (gaming build) | output timing | `unit_output`, `unit_lock`, `model_lock`, `top_lock_*`, `top_vrr_*`, `check_vrr` in every `top_vrr_*` run but `top_vrr_rule` |
 | 2,048-tile cache with two window ports and two tile ports, out-of-order fills by tag, a demand miss of the current row that may take a way reserved for a later row and never the reverse, a touch victim order that takes lines of rows after the touch's rank before unread lines and the oldest unread line last, touches that pin a line until its take (at most three pinned lines per set), six tiles in assembly per tile port, invalidation, prefetch along coarse vectors and the refinement's reach, a next-frame walk that survives the frame start | reference cache | `unit_cache`, `unit_cache_touch`, `unit_cache_rate`, `cache_alloc` and `cache_set` proofs, `top_walk_after_copy` (`check_start_window`) |
 | Two-pass 3D recursive search on 4x4 quarter-resolution blocks, eight candidates with a programmed penalty per kind, symmetric about the phase, fields in memory, global median | coarse estimator | `unit_coarse`, `check_fields` in every `top_motion_*` run |
 | Per-pixel search of the reference paper, four lanes of four segments, 32x32 register windows filled a tile at a time with reuse, touches sixteen steps ahead of the fill with 128 pins per port and takes by way, patch reads around the clamped left result, C, H and V scored from bands, flat all-pairs compare | refinement | `unit_refine`, `unit_refine_fill` |
@@ -124,11 +124,12 @@ test build compiles with `VERILATOR_JOBS` threads (2 by default), and
 | `make pnr` | The stock OpenROAD flow on single core-domain units, `PNR_UNITS` naming them (outside CI) |
 
 Top-level cases live in `dv/tests/cases/` and run alone with
-`dv/tb/run.sh NAME`. The testbench checks the ports on the fly, and the NumPy
-model in `dv/model/` checks the captured frames, the descriptors, the vector
-fields, every output pixel, buffer ownership and the status registers after
-the run. `make test` runs short versions of the lock, quality and throughput
-measurements (`unit_lock`, `quality_short`, `top_throughput_short`).
+`dv/tb/run.sh NAME`. The testbench checks the ports on the fly. After the
+run the checkers that the case names compare the captured frames, the
+descriptors, the vector fields, every output pixel, buffer ownership and the
+status registers with the NumPy model in `dv/model/`. `make test` runs
+short versions of the lock, quality and throughput measurements
+(`unit_lock`, `quality_short`, `top_throughput_short`).
 A top-level case run with `+TRACE=1` (`dv/tb/run.sh NAME +TRACE=1`) also
 writes `trace.log`, one line per output frame with the refinement's busy and
 wait cycles, the touch walker's lead against the fill latency, misses,
@@ -287,7 +288,7 @@ target and every weakness found so far.
 | Start-time blanking | `top_below_start_256` and `top_below_start_3840` run below the start time of the specification's section "Start time" and check its rule for such rasters (every group interpolated or co-sited, never black, `UNDERFLOW` equal to the co-sited groups), and both pass. Every word after the first waits for `active_near`, 32 core cycles before the first active line is expected, so the rescue reader has most of a line period for line 0. In the full-range pan the rescue reads of line 0 waited behind the cache's fills of the first rows, and the last third of line 0 went black. The rescue reader now ends the first band of a frame at its half tile row (10-beat reads) and marks its reads, and the memory port grants a cache read only while the cache has fewer than four reads outstanding while such a read waits or is in flight (sections "Rescue reads" and "Reads"). `top_throughput_short` then sends no black group. The last row of line 0 lands 102 to 232 cycles before the drain needs it, and the hold works only because the port limits the cache's reads in flight, since the DRAM model returns every read's beats alike. A band that starts mid-frame as a frame's first band holds the cache as well. |
 | Allocator proof | `cache_alloc` is a bounded check at depth 4 only. With the touches, pins and waiting walk requests the unbounded proof with abc pdr decided 11 of its 16 properties in 1,800 s and left the others open, and bounded checks with yices and with abc took minutes per step from the fourth step on. Its cover and its 200,000-cycle simulation twin pass. `cache_set` is bounded at depth 8, and its invalidation property is reached only by its simulation twin, because a sweep takes 68 cycles. |
 | Checks with slack | `CAD_STATUS` is judged with timing slack rather than at a defined instant. `check_fill_errors` bounds `UNDERFLOW` and `HARD_UNDERFLOW` from the raster on its own, while `check_pixels` matches them exactly against the drain monitor's log. A flagged group within 8 core cycles of the counters' read or restart fails the check as ambiguous, because the specification gives no latency from a drained group to its count. |
-| Refinement with slow tile answers | A window bank is filled only after the search of the step two before it has released it, so every step waits for at least one take answer. Tile answers about 105 cycles late, takes included, limit the refinement to 0.93 pixels per clock (`tile_slow`). A third bank per segment raised this to 1.33 but was left out (see the first row). The cache answers a take of a valid line 5 cycles after it is taken. A take releases its pin when it is accepted, so its line can be chosen as a victim while its rows are still being read, and the take is then read again (`unit_cache` case `touch_claimed`, with correct data). The specification's section "Takes" describes this only for pins dropped at a frame start. |
+| Refinement with slow tile answers | A window bank is filled only after the search of the step two before it has released it, so every step waits for at least one take answer. Tile answers about 105 cycles late, takes included, limit the refinement to 0.93 pixels per clock (`tile_slow`). A third bank per segment raised this to 1.33 but was left out (see the first row). The cache answers a take of a valid line 5 cycles after it is taken. A take releases its pin when it is accepted, so its line can be chosen as a victim while its rows are still being read, and the take is then read again (`unit_cache_touch` case `touch_claimed`, with correct data). The specification's section "Takes" describes this only for pins dropped at a frame start. |
 | Refinement behind a small cache | On the field that changes on every block, the testbench's cache model of 360 or 600 lines per port refetches most tiles of the frame whose reach alternates between two regions, and the refinement reaches 2.56 to 3.14 pixels per clock (`miss_vary_*`, `miss_tall_vary_*`, no target). Whether the cache's own sets hold this working set is shown only at the top level. |
 | Quality targets missed | With `COARSE_PENALTY` at its reset value 0x00C01804, chosen on tuning clips of its own (`doc/quality.rst`), `make quality` misses 97% true vectors on 1 of 11 point-rendered clips (90.76% on `quality_cross_pan`) and 2 of 11 camera-like clips (60.52% on `quality_camera_pan_m12_6`, 95.13% on `quality_camera_cross_pan`), and misses 38 dB on 8 of 11 point-rendered and 9 of 11 camera-like clips. Every clip is within 1 dB of minterpolate. The bilinear sum along the true vectors reaches only 26.9 to 36.4 dB on clips with half-sample ends, and on camera-like frames a half-pixel shift shows detail that the input samples do not hold, so the PSNR target cannot be met there with the specified interpolator. `quality_short` fails on PSNR and is listed. |
 | Lock jitter | Missed after two gain schedules. With one input line of uniform jitter at 24 to 120 the worst output frame start is 1.422 (+100 ppm) and 1.098 (-100 ppm) lines from its ideal instant in `make lock`, and the loop model meets the target in only 11 to 13 of 200 seeds (`model_lock`, listed). By input frame 16 only about 14 measurements exist, and their least-squares phase error at 24 to 120 is about 0.7 lines RMS before the half-line quantization of frame starts. Uniform jitter at the other conversions also misses in 4% to 38% of the loop model's seeds, although every `make lock` run of them passes. |
