@@ -160,7 +160,7 @@ the make target that ran it.
 |---|---|---|---|
 | Coarse estimator, both passes of a field, 250-cycle memory | 2.17 M cycles for 3840x2160 (128,421 at 3840x128, scaled), 0.97 M for 2560x1440 | 3.0 M, 1.5 M | `make test`, `unit_coarse` (perf4k, perf_gaming) |
 | Coarse estimator, 250-cycle memory shared as at the top level (three own reads of a coarse limit of four, 20 other bursts on the read data) | 2.75 M cycles for 3840x2160 (325,906 at 3840x256, scaled) | 3.0 M | `make test`, `unit_coarse` (perf4k_shared) |
-| Coarse estimator at the top level, first quarter-line or field-row read to last field write, full-range pan | 2.50 M cycles for 3840x2160 (148,251 at 3840x128, scaled) | 3.0 M | `make throughput`, `top_throughput` |
+| Coarse estimator at the top level, first quarter-line or field-row read to last field write, full-range pan | 2.50 M cycles for 3840x2160 (148,251 at 3840x128, scaled) | 3.0 M | `make throughput`, `top_throughput`, on earlier RTL and not run in this release |
 | Coarse estimator at the top level, same pan, 22 fields of the short run | 2.38 M cycles for 3840x2160 (140,874 at 3840x128, scaled) | 3.0 M | `make test`, `top_throughput_short` |
 | Refinement rate, full-range pan (128, 64), 3840x32, 6-cycle hits | 3.897 pixels per clock at k = 8, 3.816 at k = 15 | 3.2 | `make test`, `unit_refine` (perf_pan4k, perf_pan4k_k15) |
 | Refinement rate, same pan at k = 7 with 37% of the coarse vectors small and random, 6-cycle hits | 3.755 pixels per clock | 3.2 | `make test`, `unit_refine` (perf_pan4k_mixed) |
@@ -177,20 +177,20 @@ the make target that ran it.
 | Top level, cases that match the model in every vector field and output pixel | every top-level case of `make test` except the two listed in `dv/known_failures.txt` (`top_throughput_short`, and `top_throughput` of `make throughput`), among them the estimator-late cases `top_motion_late` and `top_late_reset_out`, the two-object example of the reference paper, 50 to 75 at half step, the 3:2 break, the thin line, ends leaving the picture, every `top_film_*` case, the variable-refresh cases with interpolated inserted frames and eight random motion cases. | bit-exact | `make test` |
 | Median and occlusion rate | 4.000 pixels per clock each | 4 | `make test`, `unit_median` |
 | Interpolator rate, uniform vectors, 6-cycle cache hit | 3.908 pixels per clock | 3.2 | `make test`, `unit_interp` (throughput) |
-| Interpolator rate at the top level, full-range pan (128, 64) at 3840x128, 250-cycle memory, 7 blanking lines (the start time) | 1.755, 2.152 and 1.792 pixels per clock over active lines of the three measured frames (k = 15, 7, 15), REFINE_WAIT 43,614, 26,574 and 44,757 cycles, 669, 549 and 634 tile misses, 429, 98 and 476 refetches, 2,013, 1,891 and 2,160 rescue reads, 533, 486 and 480 black groups | 3.2 | `make throughput`, `top_throughput` (run alone with `dv/tb/run.sh top_throughput +TRACE=1`) |
+| Interpolator rate at the top level, full-range pan (128, 64) at 3840x128, 250-cycle memory, 7 blanking lines (the start time) | 1.755, 2.152 and 1.792 pixels per clock over active lines of the three measured frames (k = 15, 7, 15), REFINE_WAIT 43,614, 26,574 and 44,757 cycles, 669, 549 and 634 tile misses, 429, 98 and 476 refetches, 2,013, 1,891 and 2,160 rescue reads, 533, 486 and 480 black groups | 3.2 | `make throughput`, `top_throughput` (run alone with `dv/tb/run.sh top_throughput +TRACE=1`), on earlier RTL and not run in this release |
 | Interpolator rate at the top level, same pan, one measured frame (k = 15, source frames 8 and 9) | 1.917 pixels per clock over active lines, REFINE_WAIT 42,326 cycles, 679 tile misses, 397 refetches, 1,962 rescue reads, 48,978 groups co-sited and 520 black in the measured frame, 8.08 GB/s (cache 4.75, rescue 1.28, coarse read 0.62, capture 1.37, coarse write 0.06) | 3.2 | `make test`, `top_throughput_short` (this release's `.ci/run`) |
-| Memory traffic at the top level, same pan, scaled to 3840x2160 at 120 Hz | 8.02 GB/s (cache 4.66, rescue 1.30, coarse read 0.62, capture 1.37, coarse write 0.06) | 7.3 GB/s | `make throughput`, `top_throughput` (as above) |
+| Memory traffic at the top level, same pan, scaled to 3840x2160 at 120 Hz | 8.02 GB/s (cache 4.66, rescue 1.30, coarse read 0.62, capture 1.37, coarse write 0.06) | 7.3 GB/s | `make throughput`, `top_throughput` (as above), on earlier RTL and not run in this release |
 | Interpolator rate in 3:2 film at the top level | 2.921 pixels per clock over active lines of 40 interpolated frames, 2.908 over the 14 whose pair skips source frames | 3.2 | `make test`, `top_film_32` |
 | Interpolator fill read errors at the top level, SLVERR on every fill of three tiles, every frame a copy | holes drained co-sited (4,500 groups) or black (1,368), no other group differs, counters and interrupts as specified | | `make test`, `top_interp_fill_rresp` |
 | Rescue reads, 3840 wide, interpolator stalled for 72 lines, 250-cycle memory | 0 black groups, every group co-sited | 0 black | `make test`, `unit_interp` (wide_stall) |
-| Lock, one input line of jitter (starts displaced up to half an input line either way, uniform and alternating), +100 and -100 ppm, 2,000 output frames | 60 to 120, 50 to 100, 50 to 75 and 24 to 60 in both patterns, and 24 to 120 alternating: lock in 14 or 15 input frames, worst start 0.548 to 0.948 output lines, no slip. 24 to 120 uniform: worst start 1.422 (+100 ppm) and 1.098 (-100 ppm) lines | 16 frames, 1 line | `make lock` |
-| Lock after input loss, and after a +500 ppm rate change | relock in 14 input frames, worst start 1.123 lines after the rate change | 16 frames, 1 line | `make lock` (loss) |
-| Lock servo loop model, 200 seeds per conversion, pattern and ppm | 60 to 120 uniform: 164 to 170 of 200 seeds meet the target, 24 to 120 uniform: 11 to 13, alternating: 175 to 200 | 200 | `model_lock` (long mode) |
+| Lock, one input line of jitter (starts displaced up to half an input line either way, uniform and alternating), +100 and -100 ppm, 2,000 output frames | 60 to 120, 50 to 100, 50 to 75 and 24 to 60 in both patterns, and 24 to 120 alternating: lock in 14 or 15 input frames, worst start 0.548 to 0.948 output lines, no slip. 24 to 120 uniform: worst start 1.422 (+100 ppm) and 1.098 (-100 ppm) lines | 16 frames, 1 line | `make lock`, on earlier RTL and not run in this release |
+| Lock after input loss, and after a +500 ppm rate change | relock in 14 input frames, worst start 1.123 lines after the rate change | 16 frames, 1 line | `make lock` (loss), on earlier RTL and not run in this release |
+| Lock servo loop model, 200 seeds per conversion, pattern and ppm | 60 to 120 uniform: 164 to 170 of 200 seeds meet the target, 24 to 120 uniform: 11 to 13, alternating: 175 to 200 | 200 | `python3 dv/unit/lock/loop_model.py --long`, which no make target runs (`model_lock` of `make test` runs 4 seeds) |
 | Lock at the top level, starts displaced up to half an input line either way | 15 input frames, starts within 0.89 (+100 ppm), 0.95 (-100 ppm) and 0.62 (alternating) output lines of their ideal instants, no slip | 16, 1 line | `make test`, `top_lock_plus100`, `top_lock_minus100`, `top_lock_extremes` |
 | True vectors after the median, model, with `COARSE_PENALTY` at reset | point-rendered clips 90.76% to 100%, 1 of 11 below target (`quality_cross_pan`); camera-like clips 60.52% to 100%, 2 of 11 below (`quality_camera_pan_m12_6`, `quality_camera_cross_pan`) | 97% | `make quality` |
 | PSNR of interpolated frames against rendered truth, model | point-rendered 26.74 to 63.08 dB worst frame, 8 of 11 clips below target; camera-like 27.37 to 68.54 dB, 9 of 11 below | 38 dB | `make quality` |
 | PSNR against minterpolate | within 1 dB or better on all 22 clips | within 1 dB | `make quality` |
-| Mutants killed, proved equivalent or waived | 31 in the table: 27 killed, 2 proved equivalent by eqy (M06, M14), 2 waived (M19 only adds field-row reads, M31 only adds row-store reads), in the `make mutants` of this release's `.ci/run`. M05 and M30 left the table earlier when their lines were rewritten, and M34 left it when the touch walker's fill handshake was rewritten for timing. M06, M07 and M35 point at the files that the cache's tile port and prefetcher were split into | 30 | `make mutants` |
+| Mutants killed, proved equivalent or waived | 31 in the table: 27 killed, 2 proved equivalent by eqy (M06, M14), 2 waived (M19 only adds field-row reads, M31 only adds row-store reads), in `make mutants` run alone on a clean clone after M34 left the table. Rows have since been moved to the lines their text moved to, and `make mutants` was not run on the current table. M05, M21 and M30 left the table earlier when their lines were rewritten, and M34 left it when the touch walker's fill handshake was rewritten for timing. M06, M07 and M35 point at the files that the cache's tile port and prefetcher were split into | 30 | `make mutants` |
 | Proofs: cache fill lands only in the set and way recorded for its tag, memory port limits and routing, raster counters in bounds, sequencer ownership and monotonic displayed instant | passed, unbounded (k-induction), in the run of `.ci/run` on this release | | `make formal` |
 | Proofs of the cache allocator with touches, pins and the waiting walk (`cache_alloc`) | bounded, depth 4 (abc bmc3), with its cover at depth 6 and the 200,000-cycle simulation twin (see the known issues) | | `make formal` |
 | Proofs of the allocator and the tag store together (`cache_set`): a tile in at most one way of a set, every fill into the set of its tile and the only fill of that tile in flight, no pinned way claimed, at most three pinned lines per set, no fill or line of a buffer after its invalidation until it is requested again | bounded, depth 8 (yices, 369 s), passed, and its cover of a shared set, a waiting walk request and one that finds its tile passed at depth 8; the twin passes 200,000 cycles with 17,783 full sets probed, 2,474 invalidations and 47 waiting walk requests that found their tile on their own compare. A sweep takes 68 cycles, so the last property is reached only by the twin | | `make formal` |
