@@ -58,7 +58,7 @@ median, occlusion, interpolator, memory port and registers. The refinement
 searches a patch around the clamped left result in 32x32 register windows that
 the cache fills a tile at a time. It touches the tiles of up to sixteen steps
 ahead, so that the cache fills a miss before the window fill reads the tile by
-its way, and it reaches 3.38 to 3.99 pixels per clock in its unit test with
+its way, and it reaches 3.40 to 3.90 pixels per clock in its unit test with
 every touch a hit, and 3.73 to 3.86 in the full-range pan behind a cache
 model with 300-cycle misses. At the top level every motion case at the
 specified start-time blanking matches the model in every vector field and
@@ -165,11 +165,11 @@ the make target that ran it.
 | Refinement rate, full-range pan (128, 64), 3840x32, 6-cycle hits | 3.897 pixels per clock at k = 8, 3.816 at k = 15 | 3.2 | `make test`, `unit_refine` (perf_pan4k, perf_pan4k_k15) |
 | Refinement rate, same pan at k = 7 with 37% of the coarse vectors small and random, 6-cycle hits | 3.755 pixels per clock | 3.2 | `make test`, `unit_refine` (perf_pan4k_mixed) |
 | Refinement rate, coarse vector changing on every block, 3840x32, 6-cycle hits | 3.566 pixels per clock at k = 1, 3.578 at k = 15 | 3.2 | `make test`, `unit_refine` (perf_vary_k1, perf_vary_k15) |
-| Refinement rate, small pan (6, 2), k = 1, 3840x16 | 3.479 pixels per clock | 3.2 | `make test`, `unit_refine` (perf_small_k1) |
-| Refinement rate, odd pan with coarse vectors rounding either way per block, and random fields, 256 wide | 3.479 (perf_jitter), 3.399 (random_a), 3.465 (random_b) pixels per clock | 3.2 | `make test`, `unit_refine` |
+| Refinement rate, small pan (6, 2), k = 1, 3840x16 | 3.480 pixels per clock | 3.2 | `make test`, `unit_refine` (perf_small_k1) |
+| Refinement rate, odd pan with coarse vectors rounding either way per block at 256x32, and random fields at 128x32 | 3.486 (perf_jitter), 3.396 (random_a), 3.468 (random_b) pixels per clock | 3.2 | `make test`, `unit_refine` |
 | Refinement lookups (touches and reads) per step and frame, 6-cycle hits, no port stall | 4.98 in the full-range pan, 7.8 to 12.2 on a field changing on every block at k = 1 and 15, 16.4 on B in the small pan at k = 1 | | `make test`, `unit_refine` |
-| Refinement rate, full-range pan behind the testbench's cache model (300-cycle misses, 360 lines per port at 3840x32, 600 at 3840x64) | 3.860 and 3.737 pixels per clock at k = 8 and 15 on 3840x32, 3.714 and 3.691 on 3840x64, with 119 to 960 misses per port | 3.2 | `make test`, `unit_refine` (miss_pan4k, miss_pan4k_k15, miss_tall_pan4k, miss_tall_pan4k_k15) |
-| Refinement rate, field changing on every block behind the same cache model | 2.928 and 3.137 pixels per clock at k = 1 and 15 on 3840x32, 2.564 and 2.653 on 3840x64, with up to 7,247 misses on one port | | `make test`, `unit_refine` (miss_vary_k1, miss_vary_k15, miss_tall_vary_*) |
+| Refinement rate, full-range pan behind the testbench's cache model (300-cycle misses, 360 lines per port at 3840x32, 600 at 3840x64) | 3.860 and 3.778 pixels per clock at k = 8 and 15 on 3840x32, 3.733 and 3.760 on 3840x64, with 117 to 960 misses per port | 3.2 | `make test`, `unit_refine` (miss_pan4k, miss_pan4k_k15, miss_tall_pan4k, miss_tall_pan4k_k15) |
+| Refinement rate, field changing on every block behind the same cache model | 3.348 and 3.427 pixels per clock at k = 1 and 15 on 3840x32, 2.666 and 2.755 on 3840x64, with up to 6,988 misses on one port | | `make test`, `unit_refine` (miss_vary_k1, miss_vary_k15, miss_tall_vary_*) |
 | Refinement rate with tile answers about 105 cycles late | 0.931 pixels per clock | | `make test`, `unit_refine` (tile_slow) |
 | Refinement, median and occlusion on a pair of each short quality clip | 32,768 vectors and 8,192 median and motion groups per clip match the model, refinement at 3.510 (pan) and 3.645 (crossing) pixels per clock | bit-exact | `make test`, `unit_refine` and `unit_median` (clip_pan, clip_cross) |
 | Tile port of the cache | a hit is answered 5 cycles after acceptance, one tile per cycle; 0.966 tiles per cycle with the interpolator's windows on the same side in 80% of cycles, 0.870 with windows in every cycle | 0.8 | `make test`, `unit_cache` (tile_hits, tile_pressure_80, tile_pressure) |
@@ -289,7 +289,7 @@ target and every weakness found so far.
 | Allocator proof | `cache_alloc` is a bounded check at depth 4 only. With the touches, pins and waiting walk requests the unbounded proof with abc pdr decided 11 of its 16 properties in 1,800 s and left the others open, and bounded checks with yices and with abc took minutes per step from the fourth step on. Its cover and its 200,000-cycle simulation twin pass. `cache_set` is bounded at depth 8, and its invalidation property is reached only by its simulation twin, because a sweep takes 68 cycles. |
 | Checks with slack | `CAD_STATUS` is judged with timing slack rather than at a defined instant. `check_fill_errors` bounds `UNDERFLOW` and `HARD_UNDERFLOW` from the raster on its own, while `check_pixels` matches them exactly against the drain monitor's log. A flagged group within 8 core cycles of the counters' read or restart fails the check as ambiguous, because the specification gives no latency from a drained group to its count. |
 | Refinement with slow tile answers | A window bank is filled only after the search of the step two before it has released it, so every step waits for at least one take answer. Tile answers about 105 cycles late, takes included, limit the refinement to 0.93 pixels per clock (`tile_slow`). A third bank per segment raised this to 1.33 but was left out (see the first row). The cache answers a take of a valid line 5 cycles after it is taken. A take releases its pin when it is accepted, so its line can be chosen as a victim while its rows are still being read, and the take is then read again (`unit_cache_touch` case `touch_claimed`, with correct data). The specification's section "Takes" describes this only for pins dropped at a frame start. |
-| Refinement behind a small cache | On the field that changes on every block, the testbench's cache model of 360 or 600 lines per port refetches most tiles of the frame whose reach alternates between two regions, and the refinement reaches 2.56 to 3.14 pixels per clock (`miss_vary_*`, `miss_tall_vary_*`, no target). Whether the cache's own sets hold this working set is shown only at the top level. |
+| Refinement behind a small cache | On the field that changes on every block, the testbench's cache model of 360 or 600 lines per port refetches most tiles of the frame whose reach alternates between two regions, and the refinement reaches 2.67 to 3.43 pixels per clock (`miss_vary_*`, `miss_tall_vary_*`, no target). Whether the cache's own sets hold this working set is shown only at the top level. |
 | Quality targets missed | With `COARSE_PENALTY` at its reset value 0x00C01804, chosen on tuning clips of its own (`doc/quality.rst`), `make quality` misses 97% true vectors on 1 of 11 point-rendered clips (90.76% on `quality_cross_pan`) and 2 of 11 camera-like clips (60.52% on `quality_camera_pan_m12_6`, 95.13% on `quality_camera_cross_pan`), and misses 38 dB on 8 of 11 point-rendered and 9 of 11 camera-like clips. Every clip is within 1 dB of minterpolate. The bilinear sum along the true vectors reaches only 26.9 to 36.4 dB on clips with half-sample ends, and on camera-like frames a half-pixel shift shows detail that the input samples do not hold, so the PSNR target cannot be met there with the specified interpolator. `quality_short` fails on PSNR and is listed. |
 | Lock jitter | Missed after two gain schedules. With one input line of uniform jitter at 24 to 120 the worst output frame start is 1.422 (+100 ppm) and 1.098 (-100 ppm) lines from its ideal instant in `make lock`, and the loop model meets the target in only 11 to 13 of 200 seeds (`model_lock`, listed). By input frame 16 only about 14 measurements exist, and their least-squares phase error at 24 to 120 is about 0.7 lines RMS before the half-line quantization of frame starts. Uniform jitter at the other conversions also misses in 4% to 38% of the loop model's seeds, although every `make lock` run of them passes. |
 | Lock after a rate change | `make lock` (loss) settles to 1.123 lines after a +500 ppm rate change under one input line of jitter, against 1 line. The schedule returns to a high gain only when an error passes the lock threshold, and its integral steps then overshoot the new rate. This rate change is outside the requirement's 100 ppm. |
