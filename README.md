@@ -174,7 +174,7 @@ the make target that ran it.
 | Refinement, median and occlusion on a pair of each short quality clip | 32,768 vectors and 8,192 median and motion groups per clip match the model, refinement at 3.510 (pan) and 3.645 (crossing) pixels per clock | bit-exact | `make test`, `unit_refine` and `unit_median` (clip_pan, clip_cross) |
 | Tile port of the cache | a hit is answered 5 cycles after acceptance, one tile per cycle; 0.966 tiles per cycle with the interpolator's windows on the same side in 80% of cycles, 0.870 with windows in every cycle | 0.8 | `make test`, `unit_cache` (tile_hits, tile_pressure_80, tile_pressure) |
 | Tile port touches | a touch of a valid line that raises no reservation is answered 4 cycles after acceptance, and its take within 5 cycles | | `make test`, `unit_cache_touch` (touch_hit) |
-| Top level, cases that match the model in every vector field and output pixel | every top-level case of `make test` except the two listed in `dv/known_failures.txt` (`top_throughput_short`, and `top_throughput` of `make throughput`), among them the estimator-late cases `top_motion_late` and `top_late_reset_out`, the two-object example of the reference paper, 50 to 75 at half step, the 3:2 break, the thin line, ends leaving the picture, every `top_film_*` case, the variable-refresh cases with interpolated inserted frames and eight random motion cases. | bit-exact | `make test` |
+| Top level, cases that match the model in every vector field and output pixel | every top-level case of `make test` except `top_throughput_short`, the only one listed in `dv/known_failures.txt`, among them the estimator-late cases `top_motion_late` and `top_late_reset_out`, the two-object example of the reference paper, 50 to 75 at half step, the 3:2 break, the thin line, ends leaving the picture, every `top_film_*` case, the variable-refresh cases with interpolated inserted frames and eight random motion cases. | bit-exact | `make test` |
 | Median and occlusion rate | 4.000 pixels per clock each | 4 | `make test`, `unit_median` |
 | Interpolator rate, uniform vectors, 6-cycle cache hit | 3.908 pixels per clock | 3.2 | `make test`, `unit_interp` (throughput) |
 | Interpolator rate at the top level, full-range pan (128, 64) at 3840x128, 250-cycle memory, 7 blanking lines (the start time) | 1.755, 2.152 and 1.792 pixels per clock over active lines of the three measured frames (k = 15, 7, 15), REFINE_WAIT 43,614, 26,574 and 44,757 cycles, 669, 549 and 634 tile misses, 429, 98 and 476 refetches, 2,013, 1,891 and 2,160 rescue reads, 533, 486 and 480 black groups | 3.2 | `make throughput`, `top_throughput` (run alone with `dv/tb/run.sh top_throughput +TRACE=1`), on earlier RTL and not run in this release |
