@@ -14,7 +14,8 @@ and an APB4 driver. Expected values come from the NumPy model of the whole
 pipeline in ``dv/model``, which is written from the interface specification.
 After a top-level run the checkers that its case names compare the captured
 frames, the descriptors, the vector fields, every output pixel, buffer
-ownership and the status registers with the model bit for bit. Every RTL assertion is on in every run.
+ownership and the status registers with the model bit for bit. Every RTL
+assertion is on in every run.
 A monitor in the testbench (``frc_tb_drain_log``) logs every group that the
 drain sends co-sited or black to ``drain.log`` in the run folder.
 ``check_pixels`` holds each such group to the co-sited pixels of A or to black,
@@ -201,9 +202,9 @@ The following table covers the units of the picture path in build order.
        chroma on the luma vector, so that an odd vector at half phase
        averages two, four or eight pixels
      - Pixel arithmetic
-     - ``unit_interp``, ``check_pixels`` in every top-level case except
-       ``top_registers``, ``top_motion_pan_odd`` (odd vector at phases 0 and
-       1/2)
+     - ``unit_interp``, ``top_motion_pan_odd`` (odd vector at phases 0 and
+       1/2), ``check_pixels`` in every top-level case except
+       ``top_registers``
      - ``frc_interp_fetch.SplitGroup``, ``frc_interp_fetch.CositedWindow``,
        ``frc_interp_gather.MultiWindow``, ``frc_interp_gather.HoleGroup``
    * - Output line buffer of six tagged slots, drain, co-sited rescue,
