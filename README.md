@@ -11,32 +11,43 @@ per second with variable refresh comes from the same source.
 ## Block diagram
 
 ```
-     clk_in                          clk_core                                     clk_out
+     clk_in                          clk_core                                      clk_out
                 ┌────────── free buffers ◄─────────┐
                 ▼                                  │
 AXI4-Stream ─► capture ─► cadence detector ─► sequencer ─► descriptors to the cache,
-               │  │       (television build)       ▲       estimators, motion path, registers
-               │  │                   frame starts │
-               │  └─ input frames, stamps ─► output timing ──────────────────► DE/HS/VS/data
-               │                             frame timer, lock servo or         ▲
-               │ tiles,                      variable refresh, output     words │
-               │ quarter copy                FIFO, raster                       │
-               │      coarse estimator ─► refinement ─► median ─► occlusion ─► interpolator
-               │        │ fields             ▲ tile ports               motion │  line buffer,
-               │        │                    ▼                                 │  drain, rescue
-               │        │              reference cache ◄───── window ports ────┤  reader
-               ▼        ▼                    ▼ fills                           │
-            memory port, AXI4 master ◄─────────────────────── rescue reads ────┘
-                                                             registers (APB4), irq_o
+               │ │ │      (television build)       ▲       estimators, motion path,
+               │ │ │                  frame starts │       interpolator, registers
+               │ │ └─ input frames, stamps ─► output timing ──────────────────────► DE/HS/VS/data
+               │ │                            frame timer, lock servo or       ▲
+               │ │                            variable refresh, output   words │
+               │ │                            FIFO, raster                     │
+               │ └─ pages ─► buffer pages ─► cache, coarse estimator,          │
+               │ tiles, quarter copy         rescue reader                     │
+               │     coarse estimator ─► refinement ─► median ─► occlusion ─► interpolator
+               │       │ fields             ▲ tile ports                motion │  line buffer,
+               │       │                    ▼                                  │  drain, rescue
+               │       ├─ vectors ─────► reference cache ◄──── window ports ───┤  reader
+               ▼       ▼                    ▼ fills                            │
+            memory port, AXI4 master ◄───────────────────── rescue reads ──────┘
+                                                           registers (APB4), irq_o
 ```
 
 The lock servo is built in the television build and variable refresh in the
-gaming build, whose capture feeds the sequencer directly. The sequencer also
-sends invalidations and bank bits to the cache, and it takes field-ready from
-the coarse estimator and retirements from the interpolator. Output timing
-gives capture its core time and sends frame starts to the cache, the coarse
-estimator, the motion path and the interpolator. The registers configure
-every unit and collect their events and status.
+gaming build, whose capture feeds the sequencer directly. Capture writes the
+tile and quarter pages of each buffer it takes into the buffer page table,
+and the cache, the coarse estimator and the rescue reader address a buffer
+through that table. The sequencer also sends invalidations and bank bits to
+the cache, and it takes field-ready from the coarse estimator and
+retirements from the interpolator. Output timing gives capture its core time
+and sends frame starts to the sequencer, the cache, the coarse estimator and
+the interpolator. The motion path starts a frame at the frame start or when
+the interpolator replays a frame after an output reset. The cache's prefetch
+asks the coarse estimator for coarse vectors, and the cache also takes the
+interpolator's consumed row and the refinement's busy state. The rescue
+reader tells the memory port while a first-band read is on its way, so that
+the port holds the cache's reads. The registers configure every unit and
+collect their events and status. A reset synchronizer is placed in the top
+level for each clock domain.
 
 ## Status
 
@@ -47,7 +58,7 @@ median, occlusion, interpolator, memory port and registers. The refinement
 searches a patch around the clamped left result in 32x32 register windows that
 the cache fills a tile at a time. It touches the tiles of up to sixteen steps
 ahead, so that the cache fills a miss before the window fill reads the tile by
-its way, and it reaches 3.38 to 3.99 pixels per clock in its unit test with
+its way, and it reaches 3.40 to 3.90 pixels per clock in its unit test with
 every touch a hit, and 3.73 to 3.86 in the full-range pan behind a cache
 model with 300-cycle misses. At the top level every motion case at the
 specified start-time blanking matches the model in every vector field and
@@ -63,10 +74,10 @@ and two units have been through layout (see the known issues).
 
 | Feature | Unit | Checked by |
 |---|---|---|
-| AXI4-Stream capture into 32x8 tiles, quarter-resolution copy, tile signatures and frame difference, stream format errors, a page table that keeps each buffer's tile and quarter pages from its take, so every frame is read at the layout it was captured with | capture, buffer pages | `unit_capture`, `top_format_errors`, `top_shadow_layout`, `top_enable_restart_layout`, every `top_*` run through `check_capture` and `check_ownership` |
+| AXI4-Stream capture into 32x8 tiles, quarter-resolution copy, tile signatures and frame difference, stream format errors, a page table that keeps each buffer's tile and quarter pages from its take, so every frame is read at the layout it was captured with | capture, buffer pages | `unit_capture`, `top_format_errors`, `top_shadow_layout`, `top_enable_restart_layout`, `check_capture` and `check_ownership` in the top-level cases named in the test plan's section "Features" |
 | 3:2 and 2:2 lock from frame differences, film times, repeats freed at once, release within one frame (television build) | cadence detector | `unit_cadence`, `top_film_*` |
 | Source list, exact rational phase by sequential divider, step 1/2 to 1/16, special cases, estimator-late rule, buffer ownership with reference counts and bank bits | sequencer | `unit_seq_*`, `check_phase`, `check_ownership` |
-| Programmable raster, frame-start stamps, per-frame release of the vertical total, PI lock servo measured at every input frame with a gain schedule and fractional line accumulator (television build), variable refresh between panel limits (gaming build) | output timing | `unit_output`, `unit_lock`, `model_lock`, `top_lock_*`, `top_vrr_*`, `check_vrr` in every `top_vrr_*` run |
+| Programmable raster, frame-start stamps, per-frame release of the vertical total, PI lock servo measured at every input frame with a gain schedule and fractional line accumulator (television build), variable refresh between panel limits (gaming build) | output timing | `unit_output`, `unit_lock`, `model_lock`, `top_lock_*`, `top_vrr_*`, `check_vrr` in every `top_vrr_*` run but `top_vrr_rule` |
 | 2,048-tile cache with two window ports and two tile ports, out-of-order fills by tag, a demand miss of the current row that may take a way reserved for a later row and never the reverse, a touch victim order that takes lines of rows after the touch's rank before unread lines and the oldest unread line last, touches that pin a line until its take (at most three pinned lines per set), six tiles in assembly per tile port, invalidation, prefetch along coarse vectors and the refinement's reach, a next-frame walk that survives the frame start | reference cache | `unit_cache`, `unit_cache_touch`, `unit_cache_rate`, `cache_alloc` and `cache_set` proofs, `top_walk_after_copy` (`check_start_window`) |
 | Two-pass 3D recursive search on 4x4 quarter-resolution blocks, eight candidates with a programmed penalty per kind, symmetric about the phase, fields in memory, global median | coarse estimator | `unit_coarse`, `check_fields` in every `top_motion_*` run |
 | Per-pixel search of the reference paper, four lanes of four segments, 32x32 register windows filled a tile at a time with reuse, touches sixteen steps ahead of the fill with 128 pins per port and takes by way, patch reads around the clamped left result, C, H and V scored from bands, flat all-pairs compare | refinement | `unit_refine`, `unit_refine_fill` |
@@ -113,11 +124,12 @@ test build compiles with `VERILATOR_JOBS` threads (2 by default), and
 | `make pnr` | The stock OpenROAD flow on single core-domain units, `PNR_UNITS` naming them (outside CI) |
 
 Top-level cases live in `dv/tests/cases/` and run alone with
-`dv/tb/run.sh NAME`. The testbench checks the ports on the fly, and the NumPy
-model in `dv/model/` checks the captured frames, the descriptors, the vector
-fields, every output pixel, buffer ownership and the status registers after
-the run. `make test` runs short versions of the lock, quality and throughput
-measurements (`unit_lock`, `quality_short`, `top_throughput_short`).
+`dv/tb/run.sh NAME`. The testbench checks the ports on the fly. After the
+run the checkers that the case names compare the captured frames, the
+descriptors, the vector fields, every output pixel, buffer ownership and the
+status registers with the NumPy model in `dv/model/`. `make test` runs
+short versions of the lock, quality and throughput measurements
+(`unit_lock`, `quality_short`, `top_throughput_short`).
 A top-level case run with `+TRACE=1` (`dv/tb/run.sh NAME +TRACE=1`) also
 writes `trace.log`, one line per output frame with the refinement's busy and
 wait cycles, the touch walker's lead against the fill latency, misses,
@@ -148,37 +160,37 @@ the make target that ran it.
 |---|---|---|---|
 | Coarse estimator, both passes of a field, 250-cycle memory | 2.17 M cycles for 3840x2160 (128,421 at 3840x128, scaled), 0.97 M for 2560x1440 | 3.0 M, 1.5 M | `make test`, `unit_coarse` (perf4k, perf_gaming) |
 | Coarse estimator, 250-cycle memory shared as at the top level (three own reads of a coarse limit of four, 20 other bursts on the read data) | 2.75 M cycles for 3840x2160 (325,906 at 3840x256, scaled) | 3.0 M | `make test`, `unit_coarse` (perf4k_shared) |
-| Coarse estimator at the top level, first quarter-line or field-row read to last field write, full-range pan | 2.50 M cycles for 3840x2160 (148,251 at 3840x128, scaled) | 3.0 M | `make throughput`, `top_throughput` |
+| Coarse estimator at the top level, first quarter-line or field-row read to last field write, full-range pan | 2.50 M cycles for 3840x2160 (148,251 at 3840x128, scaled) | 3.0 M | `make throughput`, `top_throughput`, on earlier RTL and not run in this release |
 | Coarse estimator at the top level, same pan, 22 fields of the short run | 2.38 M cycles for 3840x2160 (140,874 at 3840x128, scaled) | 3.0 M | `make test`, `top_throughput_short` |
 | Refinement rate, full-range pan (128, 64), 3840x32, 6-cycle hits | 3.897 pixels per clock at k = 8, 3.816 at k = 15 | 3.2 | `make test`, `unit_refine` (perf_pan4k, perf_pan4k_k15) |
 | Refinement rate, same pan at k = 7 with 37% of the coarse vectors small and random, 6-cycle hits | 3.755 pixels per clock | 3.2 | `make test`, `unit_refine` (perf_pan4k_mixed) |
 | Refinement rate, coarse vector changing on every block, 3840x32, 6-cycle hits | 3.566 pixels per clock at k = 1, 3.578 at k = 15 | 3.2 | `make test`, `unit_refine` (perf_vary_k1, perf_vary_k15) |
-| Refinement rate, small pan (6, 2), k = 1, 3840x16 | 3.479 pixels per clock | 3.2 | `make test`, `unit_refine` (perf_small_k1) |
-| Refinement rate, odd pan with coarse vectors rounding either way per block, and random fields, 256 wide | 3.479 (perf_jitter), 3.399 (random_a), 3.465 (random_b) pixels per clock | 3.2 | `make test`, `unit_refine` |
+| Refinement rate, small pan (6, 2), k = 1, 3840x16 | 3.480 pixels per clock | 3.2 | `make test`, `unit_refine` (perf_small_k1) |
+| Refinement rate, odd pan with coarse vectors rounding either way per block at 256x32, and random fields at 128x32 | 3.486 (perf_jitter), 3.396 (random_a), 3.468 (random_b) pixels per clock | 3.2 | `make test`, `unit_refine` |
 | Refinement lookups (touches and reads) per step and frame, 6-cycle hits, no port stall | 4.98 in the full-range pan, 7.8 to 12.2 on a field changing on every block at k = 1 and 15, 16.4 on B in the small pan at k = 1 | | `make test`, `unit_refine` |
-| Refinement rate, full-range pan behind the testbench's cache model (300-cycle misses, 360 lines per port at 3840x32, 600 at 3840x64) | 3.860 and 3.737 pixels per clock at k = 8 and 15 on 3840x32, 3.714 and 3.691 on 3840x64, with 119 to 960 misses per port | 3.2 | `make test`, `unit_refine` (miss_pan4k, miss_pan4k_k15, miss_tall_pan4k, miss_tall_pan4k_k15) |
-| Refinement rate, field changing on every block behind the same cache model | 2.928 and 3.137 pixels per clock at k = 1 and 15 on 3840x32, 2.564 and 2.653 on 3840x64, with up to 7,247 misses on one port | | `make test`, `unit_refine` (miss_vary_k1, miss_vary_k15, miss_tall_vary_*) |
+| Refinement rate, full-range pan behind the testbench's cache model (300-cycle misses, 360 lines per port at 3840x32, 600 at 3840x64) | 3.860 and 3.778 pixels per clock at k = 8 and 15 on 3840x32, 3.733 and 3.760 on 3840x64, with 117 to 960 misses per port | 3.2 | `make test`, `unit_refine` (miss_pan4k, miss_pan4k_k15, miss_tall_pan4k, miss_tall_pan4k_k15) |
+| Refinement rate, field changing on every block behind the same cache model | 3.348 and 3.427 pixels per clock at k = 1 and 15 on 3840x32, 2.666 and 2.755 on 3840x64, with up to 6,988 misses on one port | | `make test`, `unit_refine` (miss_vary_k1, miss_vary_k15, miss_tall_vary_*) |
 | Refinement rate with tile answers about 105 cycles late | 0.931 pixels per clock | | `make test`, `unit_refine` (tile_slow) |
 | Refinement, median and occlusion on a pair of each short quality clip | 32,768 vectors and 8,192 median and motion groups per clip match the model, refinement at 3.510 (pan) and 3.645 (crossing) pixels per clock | bit-exact | `make test`, `unit_refine` and `unit_median` (clip_pan, clip_cross) |
 | Tile port of the cache | a hit is answered 5 cycles after acceptance, one tile per cycle; 0.966 tiles per cycle with the interpolator's windows on the same side in 80% of cycles, 0.870 with windows in every cycle | 0.8 | `make test`, `unit_cache` (tile_hits, tile_pressure_80, tile_pressure) |
 | Tile port touches | a touch of a valid line that raises no reservation is answered 4 cycles after acceptance, and its take within 5 cycles | | `make test`, `unit_cache_touch` (touch_hit) |
-| Top level, cases that match the model in every vector field and output pixel | every top-level case of `make test` except the two listed in `dv/known_failures.txt` (`top_throughput_short`, and `top_throughput` of `make throughput`), among them the estimator-late cases `top_motion_late` and `top_late_reset_out`, the two-object example of the reference paper, 50 to 75 at half step, the 3:2 break, the thin line, ends leaving the picture, every `top_film_*` case, the variable-refresh cases with interpolated inserted frames and eight random motion cases. | bit-exact | `make test` |
+| Top level, cases that match the model in every vector field and output pixel | every top-level case of `make test` except `top_throughput_short`, the only one listed in `dv/known_failures.txt`, among them the estimator-late cases `top_motion_late` and `top_late_reset_out`, the two-object example of the reference paper, 50 to 75 at half step, the 3:2 break, the thin line, ends leaving the picture, every `top_film_*` case, the variable-refresh cases with interpolated inserted frames and eight random motion cases. | bit-exact | `make test` |
 | Median and occlusion rate | 4.000 pixels per clock each | 4 | `make test`, `unit_median` |
 | Interpolator rate, uniform vectors, 6-cycle cache hit | 3.908 pixels per clock | 3.2 | `make test`, `unit_interp` (throughput) |
-| Interpolator rate at the top level, full-range pan (128, 64) at 3840x128, 250-cycle memory, 7 blanking lines (the start time) | 1.755, 2.152 and 1.792 pixels per clock over active lines of the three measured frames (k = 15, 7, 15), REFINE_WAIT 43,614, 26,574 and 44,757 cycles, 669, 549 and 634 tile misses, 429, 98 and 476 refetches, 2,013, 1,891 and 2,160 rescue reads, 533, 486 and 480 black groups | 3.2 | `make throughput`, `top_throughput` (run alone with `dv/tb/run.sh top_throughput +TRACE=1`) |
+| Interpolator rate at the top level, full-range pan (128, 64) at 3840x128, 250-cycle memory, 7 blanking lines (the start time) | 1.755, 2.152 and 1.792 pixels per clock over active lines of the three measured frames (k = 15, 7, 15), REFINE_WAIT 43,614, 26,574 and 44,757 cycles, 669, 549 and 634 tile misses, 429, 98 and 476 refetches, 2,013, 1,891 and 2,160 rescue reads, 533, 486 and 480 black groups | 3.2 | `make throughput`, `top_throughput` (run alone with `dv/tb/run.sh top_throughput +TRACE=1`), on earlier RTL and not run in this release |
 | Interpolator rate at the top level, same pan, one measured frame (k = 15, source frames 8 and 9) | 1.917 pixels per clock over active lines, REFINE_WAIT 42,326 cycles, 679 tile misses, 397 refetches, 1,962 rescue reads, 48,978 groups co-sited and 520 black in the measured frame, 8.08 GB/s (cache 4.75, rescue 1.28, coarse read 0.62, capture 1.37, coarse write 0.06) | 3.2 | `make test`, `top_throughput_short` (this release's `.ci/run`) |
-| Memory traffic at the top level, same pan, scaled to 3840x2160 at 120 Hz | 8.02 GB/s (cache 4.66, rescue 1.30, coarse read 0.62, capture 1.37, coarse write 0.06) | 7.3 GB/s | `make throughput`, `top_throughput` (as above) |
+| Memory traffic at the top level, same pan, scaled to 3840x2160 at 120 Hz | 8.02 GB/s (cache 4.66, rescue 1.30, coarse read 0.62, capture 1.37, coarse write 0.06) | 7.3 GB/s | `make throughput`, `top_throughput` (as above), on earlier RTL and not run in this release |
 | Interpolator rate in 3:2 film at the top level | 2.921 pixels per clock over active lines of 40 interpolated frames, 2.908 over the 14 whose pair skips source frames | 3.2 | `make test`, `top_film_32` |
 | Interpolator fill read errors at the top level, SLVERR on every fill of three tiles, every frame a copy | holes drained co-sited (4,500 groups) or black (1,368), no other group differs, counters and interrupts as specified | | `make test`, `top_interp_fill_rresp` |
 | Rescue reads, 3840 wide, interpolator stalled for 72 lines, 250-cycle memory | 0 black groups, every group co-sited | 0 black | `make test`, `unit_interp` (wide_stall) |
-| Lock, one input line of jitter (starts displaced up to half an input line either way, uniform and alternating), +100 and -100 ppm, 2,000 output frames | 60 to 120, 50 to 100, 50 to 75 and 24 to 60 in both patterns, and 24 to 120 alternating: lock in 14 or 15 input frames, worst start 0.548 to 0.948 output lines, no slip. 24 to 120 uniform: worst start 1.422 (+100 ppm) and 1.098 (-100 ppm) lines | 16 frames, 1 line | `make lock` |
-| Lock after input loss, and after a +500 ppm rate change | relock in 14 input frames, worst start 1.123 lines after the rate change | 16 frames, 1 line | `make lock` (loss) |
-| Lock servo loop model, 200 seeds per conversion, pattern and ppm | 60 to 120 uniform: 164 to 170 of 200 seeds meet the target, 24 to 120 uniform: 11 to 13, alternating: 175 to 200 | 200 | `model_lock` (long mode) |
+| Lock, one input line of jitter (starts displaced up to half an input line either way, uniform and alternating), +100 and -100 ppm, 2,000 output frames | 60 to 120, 50 to 100, 50 to 75 and 24 to 60 in both patterns, and 24 to 120 alternating: lock in 14 or 15 input frames, worst start 0.548 to 0.948 output lines, no slip. 24 to 120 uniform: worst start 1.422 (+100 ppm) and 1.098 (-100 ppm) lines | 16 frames, 1 line | `make lock`, on earlier RTL and not run in this release |
+| Lock after input loss, and after a +500 ppm rate change | relock in 14 input frames, worst start 1.123 lines after the rate change | 16 frames, 1 line | `make lock` (loss), on earlier RTL and not run in this release |
+| Lock servo loop model, 200 seeds per conversion, pattern and ppm | 60 to 120 uniform: 164 to 170 of 200 seeds meet the target, 24 to 120 uniform: 11 to 13, alternating: 175 to 200 | 200 | `python3 dv/unit/lock/loop_model.py --long`, which no make target runs (`model_lock` of `make test` runs 4 seeds) |
 | Lock at the top level, starts displaced up to half an input line either way | 15 input frames, starts within 0.89 (+100 ppm), 0.95 (-100 ppm) and 0.62 (alternating) output lines of their ideal instants, no slip | 16, 1 line | `make test`, `top_lock_plus100`, `top_lock_minus100`, `top_lock_extremes` |
 | True vectors after the median, model, with `COARSE_PENALTY` at reset | point-rendered clips 90.76% to 100%, 1 of 11 below target (`quality_cross_pan`); camera-like clips 60.52% to 100%, 2 of 11 below (`quality_camera_pan_m12_6`, `quality_camera_cross_pan`) | 97% | `make quality` |
 | PSNR of interpolated frames against rendered truth, model | point-rendered 26.74 to 63.08 dB worst frame, 8 of 11 clips below target; camera-like 27.37 to 68.54 dB, 9 of 11 below | 38 dB | `make quality` |
 | PSNR against minterpolate | within 1 dB or better on all 22 clips | within 1 dB | `make quality` |
-| Mutants killed, proved equivalent or waived | 31 in the table: 27 killed, 2 proved equivalent by eqy (M06, M14), 2 waived (M19 only adds field-row reads, M31 only adds row-store reads), in the `make mutants` of this release's `.ci/run`. M05 and M30 left the table earlier when their lines were rewritten, and M34 left it when the touch walker's fill handshake was rewritten for timing. M06, M07 and M35 point at the files that the cache's tile port and prefetcher were split into | 30 | `make mutants` |
+| Mutants killed, proved equivalent or waived | 31 in the table: 27 killed, 2 proved equivalent by eqy (M06, M14), 2 waived (M19 only adds field-row reads, M31 only adds row-store reads), in `make mutants` run alone on a clean clone after M34 left the table. Rows have since been moved to the lines their text moved to, and `make mutants` was not run on the current table. M05, M21 and M30 left the table earlier when their lines were rewritten, and M34 left it when the touch walker's fill handshake was rewritten for timing. M06, M07 and M35 point at the files that the cache's tile port and prefetcher were split into | 30 | `make mutants` |
 | Proofs: cache fill lands only in the set and way recorded for its tag, memory port limits and routing, raster counters in bounds, sequencer ownership and monotonic displayed instant | passed, unbounded (k-induction), in the run of `.ci/run` on this release | | `make formal` |
 | Proofs of the cache allocator with touches, pins and the waiting walk (`cache_alloc`) | bounded, depth 4 (abc bmc3), with its cover at depth 6 and the 200,000-cycle simulation twin (see the known issues) | | `make formal` |
 | Proofs of the allocator and the tag store together (`cache_set`): a tile in at most one way of a set, every fill into the set of its tile and the only fill of that tile in flight, no pinned way claimed, at most three pinned lines per set, no fill or line of a buffer after its invalidation until it is requested again | bounded, depth 8 (yices, 369 s), passed, and its cover of a shared set, a waiting walk request and one that finds its tile passed at depth 8; the twin passes 200,000 cycles with 17,783 full sets probed, 2,474 invalidations and 47 waiting walk requests that found their tile on their own compare. A sweep takes 68 cycles, so the last property is reached only by the twin | | `make formal` |
@@ -276,8 +288,8 @@ target and every weakness found so far.
 | Start-time blanking | `top_below_start_256` and `top_below_start_3840` run below the start time of the specification's section "Start time" and check its rule for such rasters (every group interpolated or co-sited, never black, `UNDERFLOW` equal to the co-sited groups), and both pass. Every word after the first waits for `active_near`, 32 core cycles before the first active line is expected, so the rescue reader has most of a line period for line 0. In the full-range pan the rescue reads of line 0 waited behind the cache's fills of the first rows, and the last third of line 0 went black. The rescue reader now ends the first band of a frame at its half tile row (10-beat reads) and marks its reads, and the memory port grants a cache read only while the cache has fewer than four reads outstanding while such a read waits or is in flight (sections "Rescue reads" and "Reads"). `top_throughput_short` then sends no black group. The last row of line 0 lands 102 to 232 cycles before the drain needs it, and the hold works only because the port limits the cache's reads in flight, since the DRAM model returns every read's beats alike. A band that starts mid-frame as a frame's first band holds the cache as well. |
 | Allocator proof | `cache_alloc` is a bounded check at depth 4 only. With the touches, pins and waiting walk requests the unbounded proof with abc pdr decided 11 of its 16 properties in 1,800 s and left the others open, and bounded checks with yices and with abc took minutes per step from the fourth step on. Its cover and its 200,000-cycle simulation twin pass. `cache_set` is bounded at depth 8, and its invalidation property is reached only by its simulation twin, because a sweep takes 68 cycles. |
 | Checks with slack | `CAD_STATUS` is judged with timing slack rather than at a defined instant. `check_fill_errors` bounds `UNDERFLOW` and `HARD_UNDERFLOW` from the raster on its own, while `check_pixels` matches them exactly against the drain monitor's log. A flagged group within 8 core cycles of the counters' read or restart fails the check as ambiguous, because the specification gives no latency from a drained group to its count. |
-| Refinement with slow tile answers | A window bank is filled only after the search of the step two before it has released it, so every step waits for at least one take answer. Tile answers about 105 cycles late, takes included, limit the refinement to 0.93 pixels per clock (`tile_slow`). A third bank per segment raised this to 1.33 but was left out (see the first row). The cache answers a take of a valid line 5 cycles after it is taken. A take releases its pin when it is accepted, so its line can be chosen as a victim while its rows are still being read, and the take is then read again (`unit_cache` case `touch_claimed`, with correct data). The specification's section "Takes" describes this only for pins dropped at a frame start. |
-| Refinement behind a small cache | On the field that changes on every block, the testbench's cache model of 360 or 600 lines per port refetches most tiles of the frame whose reach alternates between two regions, and the refinement reaches 2.56 to 3.14 pixels per clock (`miss_vary_*`, `miss_tall_vary_*`, no target). Whether the cache's own sets hold this working set is shown only at the top level. |
+| Refinement with slow tile answers | A window bank is filled only after the search of the step two before it has released it, so every step waits for at least one take answer. Tile answers about 105 cycles late, takes included, limit the refinement to 0.93 pixels per clock (`tile_slow`). A third bank per segment raised this to 1.33 but was left out (see the first row). The cache answers a take of a valid line 5 cycles after it is taken. A take releases its pin when it is accepted, so its line can be chosen as a victim while its rows are still being read, and the take is then read again (`unit_cache_touch` case `touch_claimed`, with correct data). The specification's section "Takes" describes this only for pins dropped at a frame start. |
+| Refinement behind a small cache | On the field that changes on every block, the testbench's cache model of 360 or 600 lines per port refetches most tiles of the frame whose reach alternates between two regions, and the refinement reaches 2.67 to 3.43 pixels per clock (`miss_vary_*`, `miss_tall_vary_*`, no target). Whether the cache's own sets hold this working set is shown only at the top level. |
 | Quality targets missed | With `COARSE_PENALTY` at its reset value 0x00C01804, chosen on tuning clips of its own (`doc/quality.rst`), `make quality` misses 97% true vectors on 1 of 11 point-rendered clips (90.76% on `quality_cross_pan`) and 2 of 11 camera-like clips (60.52% on `quality_camera_pan_m12_6`, 95.13% on `quality_camera_cross_pan`), and misses 38 dB on 8 of 11 point-rendered and 9 of 11 camera-like clips. Every clip is within 1 dB of minterpolate. The bilinear sum along the true vectors reaches only 26.9 to 36.4 dB on clips with half-sample ends, and on camera-like frames a half-pixel shift shows detail that the input samples do not hold, so the PSNR target cannot be met there with the specified interpolator. `quality_short` fails on PSNR and is listed. |
 | Lock jitter | Missed after two gain schedules. With one input line of uniform jitter at 24 to 120 the worst output frame start is 1.422 (+100 ppm) and 1.098 (-100 ppm) lines from its ideal instant in `make lock`, and the loop model meets the target in only 11 to 13 of 200 seeds (`model_lock`, listed). By input frame 16 only about 14 measurements exist, and their least-squares phase error at 24 to 120 is about 0.7 lines RMS before the half-line quantization of frame starts. Uniform jitter at the other conversions also misses in 4% to 38% of the loop model's seeds, although every `make lock` run of them passes. |
 | Lock after a rate change | `make lock` (loss) settles to 1.123 lines after a +500 ppm rate change under one input line of jitter, against 1 line. The schedule returns to a high gain only when an error passes the lock threshold, and its integral steps then overshoot the new rate. This rate change is outside the requirement's 100 ppm. |
