@@ -68,7 +68,7 @@ later than the start time, so the first lines of each frame go out
 co-sited. The interpolator's throughput target is missed in that pan (about
 2.2 pixels per clock against 3.2), the frame lock misses its target at 24
 to 120 with uniform jitter, the quality targets are missed on some clips,
-and two units have been through layout (see the known issues).
+and three units have been through layout (see the known issues).
 
 ## Features
 
