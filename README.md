@@ -179,7 +179,7 @@ the make target that ran it.
 | Median and occlusion rate | 4.000 pixels per clock each | 4 | `make test`, `unit_median` |
 | Interpolator rate, uniform vectors, 6-cycle cache hit | 3.908 pixels per clock | 3.2 | `make test`, `unit_interp` (throughput) |
 | Interpolator rate at the top level, full-range pan (128, 64) at 3840x128, 250-cycle memory, 7 blanking lines (the start time) | 1.755, 2.152 and 1.792 pixels per clock over active lines of the three measured frames (k = 15, 7, 15), REFINE_WAIT 43,614, 26,574 and 44,757 cycles, 669, 549 and 634 tile misses, 429, 98 and 476 refetches, 2,013, 1,891 and 2,160 rescue reads, 533, 486 and 480 black groups | 3.2 | `make throughput`, `top_throughput` (run alone with `dv/tb/run.sh top_throughput +TRACE=1`), on earlier RTL and not run in this release |
-| Interpolator rate at the top level, same pan, one measured frame (k = 15, source frames 8 and 9) | 1.917 pixels per clock over active lines, REFINE_WAIT 42,326 cycles, 679 tile misses, 397 refetches, 1,962 rescue reads, 48,978 groups co-sited and 520 black in the measured frame, 8.08 GB/s (cache 4.75, rescue 1.28, coarse read 0.62, capture 1.37, coarse write 0.06) | 3.2 | `make test`, `top_throughput_short` (this release's `.ci/run`) |
+| Interpolator rate at the top level, same pan, one measured frame (k = 15, source frames 8 and 9) | 2.159 pixels per clock over active lines, REFINE_WAIT 29,025 cycles, 951 tile misses, 368 refetches, 1,890 rescue reads, 43,796 groups co-sited and none black in the measured frame, 7.99 GB/s (cache 4.67, rescue 1.27, coarse read 0.62, capture 1.37, coarse write 0.06) | 3.2 | `make test`, `top_throughput_short` (instrumented, in this release's `.ci/run`) |
 | Memory traffic at the top level, same pan, scaled to 3840x2160 at 120 Hz | 8.02 GB/s (cache 4.66, rescue 1.30, coarse read 0.62, capture 1.37, coarse write 0.06) | 7.3 GB/s | `make throughput`, `top_throughput` (as above), on earlier RTL and not run in this release |
 | Interpolator rate in 3:2 film at the top level | 2.921 pixels per clock over active lines of 40 interpolated frames, 2.908 over the 14 whose pair skips source frames | 3.2 | `make test`, `top_film_32` |
 | Interpolator fill read errors at the top level, SLVERR on every fill of three tiles, every frame a copy | holes drained co-sited (4,500 groups) or black (1,368), no other group differs, counters and interrupts as specified | | `make test`, `top_interp_fill_rresp` |
