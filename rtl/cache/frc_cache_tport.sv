@@ -163,6 +163,7 @@ module frc_cache_tport
   entry_mask_t in_answer;
   entry_mask_t landed;
   entry_mask_t claimed;
+  entry_mask_t read_claimed;
   entry_mask_t waiting;
   entry_mask_t clear;
   entry_mask_t dropped;
@@ -179,6 +180,7 @@ module frc_cache_tport
       in_lookup[entry] = state_q[entry] == EntLookup && !dropped[entry];
       in_alloc[entry] = state_q[entry] == EntAlloc && !dropped[entry];
       in_read[entry] = state_q[entry] == EntRead && !claimed[entry];
+      read_claimed[entry] = state_q[entry] == EntRead && claimed[entry];
       in_answer[entry] = state_q[entry] == EntAnswer && !dropped[entry];
       clear[entry] = !window_near_i[{bank_q[entry][TagBankBits-1], tile_q[entry].col[0]}];
       waiting[entry] = state_q[entry] inside {EntWait, EntAlloc, EntSent, EntPlaced};
@@ -547,7 +549,8 @@ module frc_cache_tport
   `FRC_ASSERT(AllocOwn, alloc_valid_o && !alloc_touch_o |-> state_q[alloc_tag] == EntSent)
   `FRC_ASSERT_KNOWN(RspValidKnown, rsp_valid_o)
   `FRC_COVER(HitBehindMiss, answer_slot && waiting != '0)
-  `FRC_COVER(ReadClaimed, slot_drop != '0 || (in_read & claimed) != '0)
+  `FRC_COVER(SlotDropped, slot_drop != '0)
+  `FRC_COVER(ReadClaimed, read_claimed != '0)
   `FRC_COVER(TouchDropped, motion_start_i && (in_answer != '0 || in_alloc != '0))
 
 `ifdef FRC_ASSERT_ON
