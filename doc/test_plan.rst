@@ -189,7 +189,8 @@ The following table covers the units of the picture path in build order.
        start, several tiles in assembly per tile port
      - Reference Cache, Prefetch
      - ``unit_cache_touch`` (touch_claimed for
-       ``frc_cache_tport.SlotDropped``), ``unit_cache_rate``, ``unit_refine``
+       ``frc_cache_tport.SlotDropped``, read_claimed for
+       ``frc_cache_tport.ReadClaimed``), ``unit_cache_rate``, ``unit_refine``
        (miss_*), ``top_walk_after_copy``, ``top_throughput``,
        ``top_throughput_long``
      - ``frc_cache_assembly.RowsOverCycles``, ``frc_cache_tport.HitBehindMiss``
@@ -816,7 +817,7 @@ own, and its behaviour is shown by the top-level points of section 7.5.
      - A tile is assembled over several cycles
    * - ``frc_cache_tport.ReadClaimed``
      - A tile read that waits for an assembly slot loses its line to a claim
-       of another client
+       of another client (``unit_cache_touch``, read_claimed)
    * - ``frc_cache_tport.SlotDropped``
      - A tile read in assembly loses its line to a claim of another client
        (``unit_cache_touch``, touch_claimed)

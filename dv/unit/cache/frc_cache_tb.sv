@@ -3084,6 +3084,71 @@ module frc_cache_tb;
     check_counters(port_accepts[0] + port_accepts[1]);
   endtask
 
+  // As touch_claimed, but six held reads of other sets fill every assembly
+  // slot first, so the read of the fourth line waits for a slot when the
+  // miss of the fifth tile claims its line.
+  task automatic test_read_claimed();
+    int mate_tx[$];
+    int mate_ty[$];
+    int block_tx[$];
+    int block_ty[$];
+    int window_tx;
+    int window_ty;
+    int key;
+    longint answers;
+
+    touch_setup(512, 768, 250);
+    auto_take = 1'b0;
+    set_mates(0, 2, 2, 5, mate_tx, mate_ty);
+    check(mate_tx.size() == 5, "five tiles share a set");
+    key = set_key(0, mate_tx[0], mate_ty[0]);
+    for (int ty = 0; ty < 8 && block_tx.size() < frc_cache_pkg::AsmSlots; ty++) begin
+      for (int tx = mate_tx[3] % 2; tx < 16 && block_tx.size() < frc_cache_pkg::AsmSlots; tx += 2) begin
+        if (set_key(0, tx, ty) != key) begin
+          block_tx.push_back(tx);
+          block_ty.push_back(ty);
+        end
+      end
+    end
+    for (int m = 0; m < MaxPinnedLines; m++) begin
+      push_touch(0, 0, mate_tx[m], mate_ty[m], 0);
+    end
+    while (touch_answers[0] < MaxPinnedLines && cycle < 20000) @(posedge clk);
+    push_tile(0, 0, mate_tx[3], mate_ty[3]);
+    foreach (block_tx[i]) push_tile(0, 0, block_tx[i], block_ty[i]);
+    window_tx = mate_tx[3] ^ 2;
+    window_ty = mate_ty[3];
+    push_window(1, 0, window_tx * 32 + 4, window_ty * 8);
+    wait_tiles(20000);
+    wait_ports(20000);
+    wait_memory(50, 20000);
+    check(fills_of(0, mate_tx[3], mate_ty[3]) == 1, "fourth line filled");
+
+    // held reads in every slot, then the fourth line and the fifth tile
+    for (int i = 0; i < 600; i++) begin
+      push_window(1, 0, window_tx * 32 + 4, window_ty * 8);
+    end
+    wait_cycles(20);
+    answers = tile_answers[0];
+    foreach (block_tx[i]) push_tile(0, 0, block_tx[i], block_ty[i]);
+    push_tile(0, 0, mate_tx[3], mate_ty[3]);
+    push_tile(0, 0, mate_tx[4], mate_ty[4]);
+
+    while (fills_of(0, mate_tx[4], mate_ty[4]) == 0 && cycle < 20000) @(posedge clk);
+    auto_take = 1'b1;
+    wait_ports(20000);
+    wait_tiles(20000);
+    wait_memory(50, 20000);
+    check(tile_answers[0] - take_answers[0] == answers + frc_cache_pkg::AsmSlots + 2, "every read answered");
+    check(take_answers[0] == MaxPinnedLines, "every pin taken");
+    check(fills_of(0, mate_tx[3], mate_ty[3]) >= 2, $sformatf(
+          "claimed line read again for the waiting read (%0d fills)",
+          fills_of(0, mate_tx[3], mate_ty[3])));
+    wait_memory(50, 20000);
+    check_tile_counters();
+    check_counters(port_accepts[0] + port_accepts[1]);
+  endtask
+
   // A core reset with a touch waiting on pinned lines and fills in flight.
   // No old touch is answered, and a touch presented in the first cycle after
   // the reset waits for ready and is then served.
@@ -3243,6 +3308,7 @@ module frc_cache_tb;
       "touch_walk":   test_touch_walk();
       "touch_inval":  test_touch_inval();
       "touch_claimed": test_touch_claimed();
+      "read_claimed": test_read_claimed();
       "touch_reset":  test_touch_reset();
       default:        check(1'b0, $sformatf("unknown test %s", test));
     endcase

@@ -25,7 +25,7 @@ if [ ${#tests[@]} -eq 0 ]; then
     touch)
       tests=(touch_hit touch_miss touch_window touch_prefetch touch_unread touch_later touch_oldest
         touch_ahead touch_pinned touch_take touch_rresp touch_stop touch_frame touch_replay touch_reset
-        touch_walk touch_inval touch_claimed) ;;
+        touch_walk touch_inval touch_claimed read_claimed) ;;
     rate)
       tests=(tile_rate) ;;
     *)
