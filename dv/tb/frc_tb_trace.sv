@@ -151,6 +151,26 @@ module frc_tb_trace
     $fdisplay(fd, "#                            its motion input empty");
     $fdisplay(fd, "# t_cvec t_issue t_refout t_median t_motion t_winreq  first event of each stage");
     $fdisplay(fd, "# holder                     stage without its first output at the first black group");
+    $fdisplay(fd, "# t_active t_active_end      first active beat, end of the last active line");
+    $fdisplay(fd, "# ib_cycles ib_take ib_skip ib_starve ib_back ib_other  INTERP_CYCLES over active");
+    $fdisplay(fd, "#                            lines: cycles taking a group, skipping one, waiting for");
+    $fdisplay(fd, "#                            motion, held by the window requests, any other");
+    $fdisplay(fd, "# ib_*_behind                the same until the first interpolated group is sent");
+    $fdisplay(fd, "# ref_step_early ref_wait_early ref_full_early  refinement steps, window waits and");
+    $fdisplay(fd, "#                            output stalls before the first motion group");
+    $fdisplay(fd, "# t_ahead walk_ahead         opening of the next frame's walk, its fills before the");
+    $fdisplay(fd, "#                            frame start");
+    $fdisplay(fd, "# lead_ask_wide lead_take_wide  lead_ask and lead_take as min/median/p90/max");
+    $fdisplay(fd, "# miss_pf miss_walk          prefetch and walk decisions without the tile, re-offers");
+    $fdisplay(fd, "#                            of a parked walk request included");
+    $fdisplay(fd, "# tv_empty tv_consumed tv_past tv_unread  touch victims from the raw tags: empty, of a");
+    $fdisplay(fd, "#                            consumed row or another frame, of a row after the rank");
+    $fdisplay(fd, "#                            or the next frame, of a row from the interpolator's to the rank");
+    $fdisplay(fd, "# unread_free_past unread_free_consumed  tv_unread victims taken while a line of the");
+    $fdisplay(fd, "#                            past-rank or consumed class was free in the set");
+    $fdisplay(fd, "# ref_lead_min ref_lead_first  refinement output line minus interpolator line");
+    $fdisplay(fd, "# ref_wait_rows              ref_wait by tile row of the last refinement output, row:cycles");
+    $fdisplay(fd, "# touch_rows                 touch fills by rank, row:fills");
     $fflush(fd);
   endtask
 
@@ -335,6 +355,33 @@ module frc_tb_trace
   longint t_cvec, t_issue, t_refout, t_median, t_motion, t_winreq;
   string  holder;
 
+  // interpolator cycles over active lines
+  localparam int unsigned IbCycles = 0;
+  localparam int unsigned IbTake = 1;
+  localparam int unsigned IbSkip = 2;
+  localparam int unsigned IbStarve = 3;
+  localparam int unsigned IbBack = 4;
+  localparam int unsigned IbOther = 5;
+  localparam int unsigned NumIb = 6;
+  localparam string IbName[NumIb] = '{"cycles", "take", "skip", "starve", "back", "other"};
+
+  bit     active_line;
+  bit     active_seen;
+  longint t_active, t_active_end;
+  longint ib[NumIb];
+  longint ib_behind[NumIb];
+  longint ref_step_early, ref_wait_early, ref_full_early;
+  longint t_ahead, walk_ahead;
+
+  // touch victims and rows
+  longint tv_empty, tv_consumed, tv_past, tv_unread;
+  longint unread_free_past, unread_free_consumed;
+  longint miss_pf, miss_walk;
+  longint ref_lead_min, ref_lead_first;
+  int     refine_line;
+  longint ref_wait_row[MaxTileRows];
+  longint touch_row[MaxTileRows];
+
   longint t_touch[Sides][Entries];
   longint t_ask[Sides][Entries];
   longint t_fill_issue[Locs];
@@ -373,7 +420,33 @@ module frc_tb_trace
     rescue_first = -1; rescue_row0 = -1; rescue_black = 0; black_last_line = -1;
     t_cvec = -1; t_issue = -1; t_refout = -1; t_median = -1; t_motion = -1; t_winreq = -1;
     holder = "-";
+    active_seen = active_line;
+    t_active = -1; t_active_end = -1;
+    for (int i = 0; i < NumIb; i++) begin
+      ib[i] = 0;
+      ib_behind[i] = 0;
+    end
+    ref_step_early = 0; ref_wait_early = 0; ref_full_early = 0;
+    t_ahead = -1; walk_ahead = 0;
+    tv_empty = 0; tv_consumed = 0; tv_past = 0; tv_unread = 0;
+    unread_free_past = 0; unread_free_consumed = 0;
+    miss_pf = 0; miss_walk = 0;
+    ref_lead_min = 1 << 30; ref_lead_first = 1 << 30;
+    refine_line = -1;
+    for (int r = 0; r < MaxTileRows; r++) begin
+      ref_wait_row[r] = 0;
+      touch_row[r] = 0;
+    end
   endtask
+
+  function automatic string row_list(longint counts[MaxTileRows]);
+    string text;
+    text = "";
+    for (int r = 0; r < MaxTileRows; r++) begin
+      if (counts[r] != 0) text = {text, text == "" ? "" : ",", $sformatf("%0d:%0d", r, counts[r])};
+    end
+    return text == "" ? "-" : text;
+  endfunction
 
   task automatic close_run();
     if (run_line >= 0 && run_count < MaxRuns) begin
@@ -462,6 +535,26 @@ module frc_tb_trace
     line = {line, $sformatf(" t_cvec=%s t_issue=%s t_refout=%s t_median=%s t_motion=%s t_winreq=%s holder=%s",
                             at(t_cvec), at(t_issue), at(t_refout), at(t_median), at(t_motion),
                             at(t_winreq), holder)};
+    line = {line, $sformatf(" t_active=%s t_active_end=%s", at(t_active), at(t_active_end))};
+    for (int i = 0; i < NumIb; i++) begin
+      line = {line, $sformatf(" ib_%s=%0d", IbName[i], ib[i])};
+    end
+    for (int i = 0; i < NumIb; i++) begin
+      line = {line, $sformatf(" ib_%s_behind=%0d", IbName[i], ib_behind[i])};
+    end
+    line = {line, $sformatf(" ref_step_early=%0d ref_wait_early=%0d ref_full_early=%0d",
+                            ref_step_early, ref_wait_early, ref_full_early)};
+    line = {line, $sformatf(" t_ahead=%s walk_ahead=%0d", at(t_ahead), walk_ahead)};
+    line = {line, $sformatf(" lead_ask_wide=%s lead_take_wide=%s miss_pf=%0d miss_walk=%0d",
+                            spread(lead_ask, 1), spread(lead_take, 1), miss_pf, miss_walk)};
+    line = {line, $sformatf(" tv_empty=%0d tv_consumed=%0d tv_past=%0d tv_unread=%0d", tv_empty,
+                            tv_consumed, tv_past, tv_unread)};
+    line = {line, $sformatf(" unread_free_past=%0d unread_free_consumed=%0d", unread_free_past,
+                            unread_free_consumed)};
+    line = {line, $sformatf(" ref_lead_min=%s ref_lead_first=%s",
+                            ref_lead_min == (1 << 30) ? "-" : $sformatf("%0d", ref_lead_min),
+                            ref_lead_first == (1 << 30) ? "-" : $sformatf("%0d", ref_lead_first))};
+    line = {line, " ref_wait_rows=", row_list(ref_wait_row), " touch_rows=", row_list(touch_row)};
     $fdisplay(fd, "%s", line);
     $fflush(fd);
   endtask
@@ -490,6 +583,22 @@ module frc_tb_trace
 
   longint rel;
   bit     soon_q;
+
+  // active lines of the raster
+  initial begin
+    active_line = 1'b0;
+    forever begin
+      @(frc_tb.u_panel.active_begin);
+      active_line = 1'b1;
+    end
+  end
+
+  initial begin
+    forever begin
+      @(frc_tb.u_panel.active_end);
+      active_line = 1'b0;
+    end
+  end
 
   always @(posedge clk_i) begin
     if (on && `TRACE_DUT.rst_core_n) begin
@@ -524,14 +633,49 @@ module frc_tb_trace
       sample_alloc();
       sample_output();
       sample_rescue();
+      sample_interp();
     end
   end
+
+  task automatic sample_interp();
+    int kind;
+    if (active_line && !active_seen) begin
+      active_seen = 1'b1;
+      t_active = rel;
+    end
+    if (!active_line && active_seen && t_active >= 0 && t_active_end < 0) begin
+      t_active_end = rel;
+    end
+    if (`TRACE_CACHE.next_open && t_ahead < 0) t_ahead = rel;
+
+    if (!active_line || !`TRACE_INTERP.interp_busy) begin
+      return;
+    end
+    if (`TRACE_INTERP.u_fetch.take) begin
+      kind = `TRACE_INTERP.u_fetch.skip ? IbSkip : IbTake;
+    end else if (`TRACE_INTERP.u_fetch.can_take && `TRACE_INTERP.u_fetch.advance) begin
+      kind = IbStarve;
+    end else if (`TRACE_INTERP.u_fetch.can_take) begin
+      kind = IbBack;
+    end else begin
+      kind = IbOther;
+    end
+    ib[IbCycles]++;
+    ib[kind]++;
+    if (t_drain_interp < 0) begin
+      ib_behind[IbCycles]++;
+      ib_behind[kind]++;
+    end
+  endtask
 
   task automatic sample_refine();
     logic full;
     if (`TRACE_DUT.rf_cvec_rsp_valid && t_cvec < 0) t_cvec = rel;
     if (`TRACE_REFINE.issue && t_issue < 0) t_issue = rel;
-    if (`TRACE_DUT.refine_valid && `TRACE_DUT.refine_ready && t_refout < 0) t_refout = rel;
+    if (`TRACE_DUT.refine_valid && `TRACE_DUT.refine_ready) begin
+      if (t_refout < 0) t_refout = rel;
+      refine_line = int'(`TRACE_DUT.refine_out.y);
+    end
     if (`TRACE_DUT.median_valid && `TRACE_DUT.median_ready) begin
       int y;
       y = int'(`TRACE_DUT.median_out.y);
@@ -553,6 +697,17 @@ module frc_tb_trace
 
     if (`TRACE_REFINE.u_ahead.rec_valid_q && !`TRACE_REFINE.u_ahead.queue_ready) ahead_full++;
 
+    if (`TRACE_DUT.refine_busy && t_motion < 0) begin
+      if (`TRACE_REFINE.full_q[`TRACE_REFINE.cur_step_q] && `TRACE_REFINE.room
+          && `TRACE_REFINE.step_ready && !`TRACE_REFINE.flush) begin
+        ref_step_early++;
+      end else if (`TRACE_REFINE.full_q[`TRACE_REFINE.cur_step_q] && `TRACE_REFINE.room
+                   && !`TRACE_REFINE.flush) begin
+        ref_wait_early++;
+      end else if (`TRACE_REFINE.full_q[`TRACE_REFINE.cur_step_q] && !`TRACE_REFINE.room) begin
+        ref_full_early++;
+      end
+    end
     if (`TRACE_DUT.refine_busy) begin
       ref_busy++;
       if (`TRACE_REFINE.issue && ref_start < 0) ref_start = rel;
@@ -561,6 +716,7 @@ module frc_tb_trace
         bit late;
         bit untouched;
         ref_wait++;
+        ref_wait_row[refine_line < 0 ? 0 : (refine_line / TileHeight) % MaxTileRows]++;
         late = 0;
         untouched = 0;
         for (int side = 0; side < Sides; side++) begin
@@ -718,6 +874,10 @@ module frc_tb_trace
     end
     req = requester();
     if (`TRACE_ALLOC.park) walk_parked++;
+    if (`TRACE_ALLOC.a1_prefetch_q && !`TRACE_ALLOC.present) begin
+      if (req == ReqWalk) miss_walk++;
+      else miss_pf++;
+    end
     if (`TRACE_ALLOC.a1_prefetch_q && !`TRACE_ALLOC.present && !`TRACE_ALLOC.park) begin
       if (!`TRACE_ALLOC.have_victim) pf_drop_full++;
       else if (!`TRACE_ALLOC.tag_ok) pf_drop_tags++;
@@ -728,6 +888,7 @@ module frc_tb_trace
       bit [$bits(frc_tile_t)-1:0] key;
       int vic;
       alloc_count[req]++;
+      if (`TRACE_CACHE.next_open && req == ReqWalk) walk_ahead++;
       victim = `TRACE_ALLOC.victim;
       tag = `TRACE_ALLOC.tag_i[victim];
       if (`TRACE_ALLOC.empty[victim]) vic = VicEmpty;
@@ -738,6 +899,8 @@ module frc_tb_trace
         evict[req][vic]++;
         evicted_by[tag.tile] = req;
       end
+
+      if (`TRACE_ALLOC.a1_touch_q && !`TRACE_ALLOC.a1_prefetch_q) sample_touch_victim(victim);
 
       // Touch victims against the touch's own rank, from the raw tags. A
       // victim the interpolator has yet to read breaks the order when an
@@ -788,6 +951,53 @@ module frc_tb_trace
     end
   endtask
 
+  // Classes of a line for a touch of rank a1_row_q, from the raw tags and
+  // apart from the allocator's own masks.
+  localparam int unsigned LineHeld = 0;
+  localparam int unsigned LineEmpty = 1;
+  localparam int unsigned LineConsumed = 2;
+  localparam int unsigned LinePast = 3;
+  localparam int unsigned LineUnread = 4;
+
+  function automatic int touch_class(int way);
+    frc_cache_tag_t   tag;
+    frc_tile_row_t    rank, row;
+    frc_cache_frame_t frame;
+    bit               next;
+    tag = `TRACE_ALLOC.tag_i[way];
+    rank = `TRACE_ALLOC.a1_row_q;
+    row = `TRACE_ALLOC.cur_row_i;
+    frame = `TRACE_ALLOC.cur_frame_i;
+    next = `TRACE_CACHE.next_open && tag.frame == frc_cache_frame_t'(frame + 1'b1);
+    if (`TRACE_ALLOC.held[way]) return LineHeld;
+    if (!`TRACE_ALLOC.valid_i[way]) return `TRACE_ALLOC.pending_i[way] ? LineHeld : LineEmpty;
+    if (next || (tag.frame == frame && tag.use_row > rank)) return LinePast;
+    if (tag.frame != frame || tag.use_row < row) return LineConsumed;
+    return LineUnread;
+  endfunction
+
+  task automatic sample_touch_victim(frc_cache_way_t victim);
+    bit free_past, free_consumed;
+    touch_row[int'(`TRACE_ALLOC.a1_row_q) % MaxTileRows]++;
+    case (touch_class(int'(victim)))
+      LineEmpty:    tv_empty++;
+      LineConsumed: tv_consumed++;
+      LinePast:     tv_past++;
+      LineUnread: begin
+        tv_unread++;
+        free_past = 0;
+        free_consumed = 0;
+        for (int w = 0; w < Ways; w++) begin
+          if (touch_class(w) == LinePast) free_past = 1;
+          if (touch_class(w) == LineConsumed) free_consumed = 1;
+        end
+        if (free_past) unread_free_past++;
+        if (free_consumed) unread_free_consumed++;
+      end
+      default: ;
+    endcase
+  endtask
+
   task automatic sample_output();
     int line;
     int group;
@@ -810,6 +1020,7 @@ module frc_tb_trace
     if (`TRACE_INTERP.soon_q && !soon_q && t_soon < 0) begin
       t_soon = rel;
       if (median_line >= 0) lead_first = median_line - int'(`TRACE_INTERP.write_pos.line);
+      if (refine_line >= 0) ref_lead_first = refine_line - int'(`TRACE_INTERP.write_pos.line);
     end
     soon_q = `TRACE_INTERP.soon_q;
 
@@ -818,6 +1029,7 @@ module frc_tb_trace
       if (t_write < 0) t_write = rel;
       if (line < MaxLines && write_first[line] < 0) write_first[line] = rel;
       if (median_line >= 0 && median_line - line < lead_min) lead_min = median_line - line;
+      if (refine_line >= 0 && refine_line - line < ref_lead_min) ref_lead_min = refine_line - line;
     end
 
     if (`TRACE_DRAIN.send && !`TRACE_DRAIN.black_i) begin
