@@ -158,8 +158,8 @@ module frc_tb_trace
     $fdisplay(fd, "# ib_*_behind                the same until the first interpolated group is sent");
     $fdisplay(fd, "# ref_step_early ref_wait_early ref_full_early  refinement steps, window waits and");
     $fdisplay(fd, "#                            output stalls before the first motion group");
-    $fdisplay(fd, "# t_ahead walk_ahead         opening of the next frame's walk, its fills before the");
-    $fdisplay(fd, "#                            frame start");
+    $fdisplay(fd, "# t_ahead walk_ahead         rise of the next frame's walk, fills of that frame's");
+    $fdisplay(fd, "#                            tiles allocated before its start");
     $fdisplay(fd, "# lead_ask_wide lead_take_wide  lead_ask and lead_take as min/median/p90/max");
     $fdisplay(fd, "# miss_pf miss_walk          prefetch and walk decisions without the tile, re-offers");
     $fdisplay(fd, "#                            of a parked walk request included");
@@ -372,6 +372,7 @@ module frc_tb_trace
   longint ib_behind[NumIb];
   longint ref_step_early, ref_wait_early, ref_full_early;
   longint t_ahead, walk_ahead;
+  bit     open_q;
 
   // touch victims and rows
   longint tv_empty, tv_consumed, tv_past, tv_unread;
@@ -646,7 +647,8 @@ module frc_tb_trace
     if (!active_line && active_seen && t_active >= 0 && t_active_end < 0) begin
       t_active_end = rel;
     end
-    if (`TRACE_CACHE.next_open && t_ahead < 0) t_ahead = rel;
+    if (`TRACE_CACHE.next_open && !open_q && t_ahead < 0) t_ahead = rel;
+    open_q = `TRACE_CACHE.next_open;
 
     if (!active_line || !`TRACE_INTERP.interp_busy) begin
       return;
@@ -888,7 +890,7 @@ module frc_tb_trace
       bit [$bits(frc_tile_t)-1:0] key;
       int vic;
       alloc_count[req]++;
-      if (`TRACE_CACHE.next_open && req == ReqWalk) walk_ahead++;
+      if (`TRACE_ALLOC.a1_ahead_q) walk_ahead++;
       victim = `TRACE_ALLOC.victim;
       tag = `TRACE_ALLOC.tag_i[victim];
       if (`TRACE_ALLOC.empty[victim]) vic = VicEmpty;
