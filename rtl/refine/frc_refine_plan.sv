@@ -95,11 +95,21 @@ module frc_refine_plan
   // ==========================================================================
   // Picture limits
   // ==========================================================================
-  ext_col_t last_col;
-  ext_row_t last_row;
+  // The limits follow the picture size one cycle late. The size is held for
+  // the frame from the second cycle after a frame start, and the first step
+  // of a frame reaches the second stage several cycles after that.
+  ext_col_t last_col_q;
+  ext_row_t last_row_q;
 
-  assign last_col = ext_col_t'(width_i >> 5) - 1'b1;
-  assign last_row = ext_row_t'(height_i >> 3) - 1'b1;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_col_q <= '0;
+      last_row_q <= '0;
+    end else begin
+      last_col_q <= ext_col_t'(width_i >> 5) - 1'b1;
+      last_row_q <= ext_row_t'(height_i >> 3) - 1'b1;
+    end
+  end
 
   function automatic frc_tile_col_t clamp_col(ext_col_t col, ext_col_t last);
     if (col < 0) return '0;
@@ -325,7 +335,7 @@ module frc_refine_plan
     for (int i = 0; i < Quarters; i++) begin
       row[i]   = plan_q.row_lo + ExtRowBits'(i);
       above[i] = plan_q.row_on[i] && row[i] < 0;
-      below[i] = plan_q.row_on[i] && row[i] > last_row;
+      below[i] = plan_q.row_on[i] && row[i] > last_row_q;
       if (!plan_q.row_on[i]) begin
         need[i] = '0;
       end else if (plan_q.kept[i]) begin
@@ -344,7 +354,7 @@ module frc_refine_plan
     end
 
     // Two tile columns on the same side outside the picture are one read.
-    merge = plan_q.col_tile + ext_col_t'(1) < 0 || plan_q.col_tile > last_col;
+    merge = plan_q.col_tile + ext_col_t'(1) < 0 || plan_q.col_tile > last_col_q;
 
     slots = '0;
     for (int i = 0; i < Quarters; i++) begin
@@ -366,13 +376,13 @@ module frc_refine_plan
         frc_refine_slot_t slot;
         col                  = plan_q.col_tile + ext_col_t'(part);
         slot                 = '0;
-        slot.row             = clamp_row(row[i], last_row);
-        slot.col             = clamp_col(col, last_col);
+        slot.row             = clamp_row(row[i], last_row_q);
+        slot.col             = clamp_col(col, last_col_q);
         slot.target.bank     = plan_q.bank;
         slot.target.seg      = plan_q.seg;
         slot.target.quarters = group_quarters;
-        slot.target.row_edge = row_edge(row[i], last_row);
-        slot.target.col_edge = col_edge(col, last_col);
+        slot.target.row_edge = row_edge(row[i], last_row_q);
+        slot.target.col_edge = col_edge(col, last_col_q);
         if (merge) begin
           slot.valid        = leader && part == 0 && group_need != '0;
           slot.target.parts = group_need;
@@ -527,6 +537,9 @@ module frc_refine_plan
   // Assertions
   // ==========================================================================
   `FRC_ASSERT(TakeValid, slot_take_i |-> slot_valid_o)
+  `FRC_ASSERT(LimitsCurrent,
+              plan_q.valid |-> last_col_q == ext_col_t'(width_i >> 5) - 1'b1
+                               && last_row_q == ext_row_t'(height_i >> 3) - 1'b1)
   `FRC_ASSERT(
       ReachCols,
       p1_go |-> plan.col_cap >= step_reach_q[seg_q].col_hi && step_reach_q[seg_q].col_lo <= step_reach_q[seg_q].col_hi)
