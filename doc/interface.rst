@@ -2075,7 +2075,10 @@ until at least the fill's earlier request, so the read hits unless the
 line is replaced in between. The block records wait
 in a queue of D = 16 steps (64 records) before the search takes them, and
 the touches of a step can go out as soon as its records have entered that
-queue. A miss at 250-cycle memory costs about 300 cycles on an idle memory,
+queue. The walker takes steps through a buffer of two steps, whose ready
+comes from a register, and an idle walker therefore starts the plan of a
+step one cycle after the step is handed to it. A frame start empties the
+buffer. A miss at 250-cycle memory costs about 300 cycles on an idle memory,
 but the fills of the full-range pan share a busy read data channel and take
 about 540 cycles at the median and 650 at the 90th percentile from their
 read to a valid line (``miss_lat`` in the trace of

@@ -70,6 +70,37 @@ module frc_refine_touch
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
+  // Step buffer
+  // ==========================================================================
+  // Steps wait in a buffer of two entries, so that step_ready_o comes from a
+  // register. The plan's ready depends on the bucket and ring selects below,
+  // which leave no room for the port budget.
+  localparam int unsigned BufferBits = $bits(frc_reach_t) * RefineSegs + $bits(frc_tile_row_t);
+
+  logic                           buffer_valid;
+  logic                           buffer_ready;
+  frc_reach_t    [RefineSegs-1:0] buffer_reach;
+  frc_tile_row_t                  buffer_rank;
+
+  frc_fifo #(
+      .Width(BufferBits),
+      .Depth(2)
+  ) u_step_buffer (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (step_valid_i),
+      .in_ready_o (step_ready_o),
+      .in_data_i  ({step_reach_i, step_rank_i}),
+      .out_valid_o(buffer_valid),
+      .out_ready_i(buffer_ready),
+      .out_data_o ({buffer_reach, buffer_rank}),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // ==========================================================================
   // Plan of the touched tiles
   // ==========================================================================
   // The plan is the same as that of the window fill, so the fill asks for
@@ -94,10 +125,10 @@ module frc_refine_touch
       .flush_i        (flush_i),
       .width_i        (width_i),
       .height_i       (height_i),
-      .step_valid_i   (step_valid_i),
-      .step_ready_o   (step_ready_o),
-      .step_reach_i   (step_reach_i),
-      .step_rank_i    (step_rank_i),
+      .step_valid_i   (buffer_valid),
+      .step_ready_o   (buffer_ready),
+      .step_reach_i   (buffer_reach),
+      .step_rank_i    (buffer_rank),
       /* verilator lint_off PINCONNECTEMPTY */
       // Touches need neither banks nor the end of each plan.
       .next_bank_o    (),
@@ -264,7 +295,7 @@ module frc_refine_touch
 
   // A take has the port first, because it frees a pin. A touch is chosen
   // without the port's ready and the fill's request, which keeps both off
-  // the path through the plan to step_ready_o, and waits in the held
+  // the path through the plan to the step buffer, and waits in the held
   // register while a take or a stalled port keeps it off the port.
   assign touch_room = queue_valid == '0 && !held_valid_q && touch_tag_any
                       && pins_q < (PinBits + 1)'(Pins)
@@ -273,9 +304,8 @@ module frc_refine_touch
   assign touch = !flush_i && slot_open && !share_hit && touch_room;
   assign take_pinned = take && !shared_q[take_pin];
 
-  // The plan's take leaves out flush_i, so a frame start reaches
-  // step_ready_o through one gate only. The plan ignores a take in a frame
-  // start cycle.
+  // The plan's take leaves out flush_i to keep a frame start off the path
+  // to the step buffer. The plan ignores a take in a frame start cycle.
   assign slot_take = slot_open && (share_hit || touch_room);
 
   // ==========================================================================
