@@ -2233,14 +2233,14 @@ Case              Picture       k   Field                                 Pixels
 ================  ============  ==  ====================================  =============  ===========
 perf_pan4k        3840 x 32     8   Uniform pan (128, 64)                 3.90           5.0, 5.0
 perf_pan4k_k15    3840 x 32     15  Uniform pan (128, 64)                 3.82           5.0, 8.0
-perf_pan4k_mixed  3840 x 32     7   Pan (128, 64), 37% small vectors      3.76           9.3, 8.8
+perf_pan4k_mixed  3840 x 32     7   Pan (128, 64), 37% small vectors      3.75           9.3, 8.8
 perf_vary_k1      3840 x 32     1   Pan (128, 64) and small vectors,      3.57           7.8, 12.2
                                     alternating block by block
 perf_vary_k15     3840 x 32     15  As perf_vary_k1                       3.58           11.1, 7.9
 perf_small_k1     3840 x 16     1   Uniform pan (6, 2)                    3.48           8.0, 16.4
 perf_jitter       256 x 32      8   Pan (5, 3), C rounding either way     3.48           13.4, 12.4
 random_a          128 x 32      5   Random                                3.40           9.8, 15.3
-random_b          128 x 32      1   Random                                3.47           5.1, 11.8
+random_b          128 x 32      1   Random                                3.46           5.1, 11.8
 ================  ============  ==  ====================================  =============  ===========
 
 The testbench also models a cache behind each port. A touch of a tile that
@@ -2258,7 +2258,7 @@ miss_pan4k           3840 x 32     8   Uniform pan (128, 64)             3.86   
 miss_pan4k_k15       3840 x 32     15  Uniform pan (128, 64)             3.78           117, 480
 miss_tall_pan4k      3840 x 64     8   Uniform pan (128, 64)             3.73           595, 595
 miss_tall_pan4k_k15  3840 x 64     15  Uniform pan (128, 64)             3.76           234, 960
-miss_vary_k1         3840 x 32     1   As perf_vary_k1                   3.35           480, 3430
+miss_vary_k1         3840 x 32     1   As perf_vary_k1                   3.35           480, 3429
 miss_vary_k15        3840 x 32     15  As perf_vary_k15                  3.43           3425, 480
 miss_tall_vary_k1    3840 x 64     1   As perf_vary_k1                   2.67           960, 6808
 miss_tall_vary_k15   3840 x 64     15  As perf_vary_k15                  2.76           6988, 960
