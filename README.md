@@ -163,10 +163,10 @@ the make target that ran it.
 | Coarse estimator at the top level, first quarter-line or field-row read to last field write, full-range pan | 2.50 M cycles for 3840x2160 (148,251 at 3840x128, scaled) | 3.0 M | `make throughput`, `top_throughput`, on earlier RTL and not run in this release |
 | Coarse estimator at the top level, same pan, 22 fields of the short run | 2.38 M cycles for 3840x2160 (140,874 at 3840x128, scaled) | 3.0 M | `make test`, `top_throughput_short` |
 | Refinement rate, full-range pan (128, 64), 3840x32, 6-cycle hits | 3.897 pixels per clock at k = 8, 3.816 at k = 15 | 3.2 | `make test`, `unit_refine` (perf_pan4k, perf_pan4k_k15) |
-| Refinement rate, same pan at k = 7 with 37% of the coarse vectors small and random, 6-cycle hits | 3.755 pixels per clock | 3.2 | `make test`, `unit_refine` (perf_pan4k_mixed) |
+| Refinement rate, same pan at k = 7 with 37% of the coarse vectors small and random, 6-cycle hits | 3.754 pixels per clock | 3.2 | `make test`, `unit_refine` (perf_pan4k_mixed) |
 | Refinement rate, coarse vector changing on every block, 3840x32, 6-cycle hits | 3.566 pixels per clock at k = 1, 3.578 at k = 15 | 3.2 | `make test`, `unit_refine` (perf_vary_k1, perf_vary_k15) |
 | Refinement rate, small pan (6, 2), k = 1, 3840x16 | 3.480 pixels per clock | 3.2 | `make test`, `unit_refine` (perf_small_k1) |
-| Refinement rate, odd pan with coarse vectors rounding either way per block at 256x32, and random fields at 128x32 | 3.486 (perf_jitter), 3.396 (random_a), 3.468 (random_b) pixels per clock | 3.2 | `make test`, `unit_refine` |
+| Refinement rate, odd pan with coarse vectors rounding either way per block at 256x32, and random fields at 128x32 | 3.486 (perf_jitter), 3.396 (random_a), 3.459 (random_b) pixels per clock | 3.2 | `make test`, `unit_refine` |
 | Refinement lookups (touches and reads) per step and frame, 6-cycle hits, no port stall | 4.98 in the full-range pan, 7.8 to 12.2 on a field changing on every block at k = 1 and 15, 16.4 on B in the small pan at k = 1 | | `make test`, `unit_refine` |
 | Refinement rate, full-range pan behind the testbench's cache model (300-cycle misses, 360 lines per port at 3840x32, 600 at 3840x64) | 3.860 and 3.778 pixels per clock at k = 8 and 15 on 3840x32, 3.733 and 3.760 on 3840x64, with 117 to 960 misses per port | 3.2 | `make test`, `unit_refine` (miss_pan4k, miss_pan4k_k15, miss_tall_pan4k, miss_tall_pan4k_k15) |
 | Refinement rate, field changing on every block behind the same cache model | 3.348 and 3.427 pixels per clock at k = 1 and 15 on 3840x32, 2.666 and 2.755 on 3840x64, with up to 6,988 misses on one port | | `make test`, `unit_refine` (miss_vary_k1, miss_vary_k15, miss_tall_vary_*) |
