@@ -66,7 +66,7 @@ output pixel, and every frame is read at the buffer layout it was captured
 with. The full-range pan sends no black group, but its motion path starts
 later than the start time, so the first lines of each frame go out
 co-sited. The interpolator's throughput target is missed in that pan (about
-2.2 pixels per clock against 3.2), the frame lock misses its target at 24
+2.1 pixels per clock against 3.2), the frame lock misses its target at 24
 to 120 with uniform jitter, the quality targets are missed on some clips,
 and three units have been through layout (see the known issues).
 
@@ -179,7 +179,7 @@ the make target that ran it.
 | Median and occlusion rate | 4.000 pixels per clock each | 4 | `make test`, `unit_median` |
 | Interpolator rate, uniform vectors, 6-cycle cache hit | 3.908 pixels per clock | 3.2 | `make test`, `unit_interp` (throughput) |
 | Interpolator rate at the top level, full-range pan (128, 64) at 3840x128, 250-cycle memory, 7 blanking lines (the start time) | 1.755, 2.152 and 1.792 pixels per clock over active lines of the three measured frames (k = 15, 7, 15), REFINE_WAIT 43,614, 26,574 and 44,757 cycles, 669, 549 and 634 tile misses, 429, 98 and 476 refetches, 2,013, 1,891 and 2,160 rescue reads, 533, 486 and 480 black groups | 3.2 | `make throughput`, `top_throughput` (run alone with `dv/tb/run.sh top_throughput +TRACE=1`), on earlier RTL and not run in this release |
-| Interpolator rate at the top level, same pan, one measured frame (k = 15, source frames 8 and 9) | 2.159 pixels per clock over active lines, REFINE_WAIT 29,025 cycles, 951 tile misses, 368 refetches, 1,890 rescue reads, 43,796 groups co-sited and none black in the measured frame, 7.99 GB/s (cache 4.67, rescue 1.27, coarse read 0.62, capture 1.37, coarse write 0.06) | 3.2 | `make test`, `top_throughput_short` (instrumented, in this release's `.ci/run`) |
+| Interpolator rate at the top level, same pan, one measured frame (k = 15, source frames 8 and 9) | 2.094 pixels per clock over active lines, REFINE_WAIT 28,709 cycles, 914 tile misses, 373 refetches, 1,892 rescue reads, 45,802 groups co-sited and none black in the measured frame, 8.00 GB/s (cache 4.68, rescue 1.27, coarse read 0.62, capture 1.37, coarse write 0.06) | 3.2 | `make test`, `top_throughput_short` |
 | Memory traffic at the top level, same pan, scaled to 3840x2160 at 120 Hz | 8.02 GB/s (cache 4.66, rescue 1.30, coarse read 0.62, capture 1.37, coarse write 0.06) | 7.3 GB/s | `make throughput`, `top_throughput` (as above), on earlier RTL and not run in this release |
 | Interpolator rate in 3:2 film at the top level | 2.921 pixels per clock over active lines of 40 interpolated frames, 2.908 over the 14 whose pair skips source frames | 3.2 | `make test`, `top_film_32` |
 | Interpolator fill read errors at the top level, SLVERR on every fill of three tiles, every frame a copy | holes drained co-sited (4,500 groups) or black (1,368), no other group differs, counters and interrupts as specified | | `make test`, `top_interp_fill_rresp` |
@@ -284,7 +284,7 @@ target and every weakness found so far.
 
 | Issue | Reason or state |
 |---|---|
-| Interpolator throughput at the top level | Missed. In the full-range pan (128, 64) at 3840x128 with 250-cycle memory at the start-time blanking, `top_throughput_short` (`dv/tb/run.sh top_throughput_short +TRACE=1`) reaches 2.159 pixels per clock over the active lines of its measured frame (k = 15) against 3.2, with 43,796 groups co-sited, none black, and 7.99 GB/s of memory traffic scaled to 3840x2160 at 120 Hz against 7.3. The trace monitor (`dv/tb/frc_tb_trace.sv`, `+TRACE=1`) gives per frame where the time goes. On the RTL before this release's changes the measured frame gave 1.965 pixels per clock and 328 black groups. The refinement was busy for 180,219 cycles of the frame and waited 50,556 of them, 28,436 on touches not yet answered, because the touch walker led the window fill by 324 cycles at the median while a fill took 535 (650 at the 90th percentile) under the pan's load, and 22,104 on take answers with the line present, because a window bank is filled only after the search two steps back has released it. The tile ports missed on 920 touches and 153 reads and the window ports on 13 lookups. 70 prefetches were dropped in full sets and the next-frame walk parked 9,462 times. Touches evicted 585 consumed lines, 28 of later rows and 49 of the current row, prefetches and the walk only consumed lines, and 395 tiles were fetched twice in the frame (242 of them prefetches). The median led the interpolator by 0 lines at its lowest, the first motion group came at 15,391 cycles against the start time of 10,300, and no touch took a line that the interpolator had yet to read while a line that section "Touches" of the specification orders before it was free. Three changes followed from the trace, each measured on the same case. (1) A touch distance of 16 steps with 128 pin credits per port, and pin buckets that fold tile-column bits 5 and 6 into bits 3 and 4 so that the four segments of a 3840-wide picture no longer share buckets, raised the frame to 2.248 pixels per clock. The walker's median lead rose to 664 cycles against a fill latency of 524, and the wait on unanswered touches fell to 12,782 cycles. (2) The hold of the cache at four reads while a first-band rescue read waits, with the first band ending at its half tile row, removed every black group (0 in every frame, 304 to 336 per full-range frame before) at the cost of a first motion group about 1,200 cycles later. Both are in this release, which gives the 2.159 above. (3) A third window bank per segment, so that a fill runs two steps ahead of the search, cut the take waits from 22,104 to 2,189 cycles alone and REFINE_WAIT to 12,312 with (1), but the frame reached only 2.090 pixels per clock alone and 2.229 with (1), against 2.248, because the refinement then waited on output room downstream. It adds 65,536 flops and was left out. A cap of 12 prefetch fills while a demand fill is outstanding was measured on top of (1) and left out (2.188). The trace of the measured frame on this release's RTL (`dv/tb/run.sh top_throughput_short +TRACE=1`) gives the refinement busy for 180,219 cycles and waiting 36,365 of them: 14,005 on touches not yet answered, 6 on touches not yet issued and 22,354 on take answers. The walker led the window fill by 661 cycles at the median (885 at the 90th percentile) while a fill took 523 (633). The window ports missed on 12 lookups, the touches on 1,270 and the tile reads on 63. 67 prefetches were dropped in full sets. Touches evicted 933 consumed lines, none past their rank and 86 that the interpolator had yet to read, and never took such a line while a consumed line or one past their rank was free in the set. Windows evicted 1 consumed, 9 later and 1 current line, and prefetches and the walk only consumed lines. Refetches were 10 by windows, 87 by touches, 194 by prefetches and none by reads or the walk. The refinement was level with the interpolator at its lowest. Of the wait, 11,218 cycles fall in block row 0 against 1,100 to 2,000 in every other row, and the first motion group came at 16,125 cycles against the start time of 8,888. The next-frame walk filled 433 tiles before the frame start and parked 9,432 times, because the sets are full of the current frame's last rows, which a prefetch may not take until the interpolator has consumed them. Opening the walk when the refinement reaches its last block row instead of when it leaves it was measured on the same case and left out: the walk opened 8,700 cycles earlier but filled 432 tiles, parked 13,680 times, and the frame fell to 2.110 pixels per clock with 45,751 groups co-sited. So the frame start is short of free ways, not of time, and the interpolator, which can take a group only when its motion has arrived, stays behind the drain until about 34,000 cycles into the frame. `top_throughput` at 3840x128 and `top_throughput_long` at 3840x256 (`make throughput`) were not run on this release's RTL. With change (2) alone `top_throughput` gave 1.973, 2.281 and 1.954 pixels per clock in its three measured frames with no black group. |
+| Interpolator throughput at the top level | Missed. In the full-range pan (128, 64) at 3840x128 with 250-cycle memory at the start-time blanking, `top_throughput_short` (`dv/tb/run.sh top_throughput_short +TRACE=1`) reaches 2.094 pixels per clock over the active lines of its measured frame (k = 15) against 3.2, with 45,802 groups co-sited, none black, REFINE_WAIT 28,709 cycles and 8.00 GB/s of memory traffic scaled to 3840x2160 at 120 Hz against 7.3. Before the touch walker's step buffer (see "Timing after the touch change") the same frame gave 2.159 pixels per clock and 43,796 co-sited groups. The buffer starts an idle walker's step a cycle later, and the refinement then ran short of steps for 1,533 cycles of the frame against 896, and the interpolator stayed behind the drain for 35,400 cycles against 30,953. The trace monitor (`dv/tb/frc_tb_trace.sv`, `+TRACE=1`) gives per frame where the time goes. On the RTL before this release's changes the measured frame gave 1.965 pixels per clock and 328 black groups. The refinement was busy for 180,219 cycles of the frame and waited 50,556 of them, 28,436 on touches not yet answered, because the touch walker led the window fill by 324 cycles at the median while a fill took 535 (650 at the 90th percentile) under the pan's load, and 22,104 on take answers with the line present, because a window bank is filled only after the search two steps back has released it. The tile ports missed on 920 touches and 153 reads and the window ports on 13 lookups. 70 prefetches were dropped in full sets and the next-frame walk parked 9,462 times. Touches evicted 585 consumed lines, 28 of later rows and 49 of the current row, prefetches and the walk only consumed lines, and 395 tiles were fetched twice in the frame (242 of them prefetches). The median led the interpolator by 0 lines at its lowest, the first motion group came at 15,391 cycles against the start time of 10,300, and no touch took a line that the interpolator had yet to read while a line that section "Touches" of the specification orders before it was free. Three changes followed from the trace, each measured on the same case. (1) A touch distance of 16 steps with 128 pin credits per port, and pin buckets that fold tile-column bits 5 and 6 into bits 3 and 4 so that the four segments of a 3840-wide picture no longer share buckets, raised the frame to 2.248 pixels per clock. The walker's median lead rose to 664 cycles against a fill latency of 524, and the wait on unanswered touches fell to 12,782 cycles. (2) The hold of the cache at four reads while a first-band rescue read waits, with the first band ending at its half tile row, removed every black group (0 in every frame, 304 to 336 per full-range frame before) at the cost of a first motion group about 1,200 cycles later. Both are in this release, which gives the 2.159 above. (3) A third window bank per segment, so that a fill runs two steps ahead of the search, cut the take waits from 22,104 to 2,189 cycles alone and REFINE_WAIT to 12,312 with (1), but the frame reached only 2.090 pixels per clock alone and 2.229 with (1), against 2.248, because the refinement then waited on output room downstream. It adds 65,536 flops and was left out. A cap of 12 prefetch fills while a demand fill is outstanding was measured on top of (1) and left out (2.188). The trace of the measured frame before the step buffer (`dv/tb/run.sh top_throughput_short +TRACE=1`) gives the refinement busy for 180,219 cycles and waiting 36,365 of them: 14,005 on touches not yet answered, 6 on touches not yet issued and 22,354 on take answers. The walker led the window fill by 661 cycles at the median (885 at the 90th percentile) while a fill took 523 (633). The window ports missed on 12 lookups, the touches on 1,270 and the tile reads on 63. 67 prefetches were dropped in full sets. Touches evicted 933 consumed lines, none past their rank and 86 that the interpolator had yet to read, and never took such a line while a consumed line or one past their rank was free in the set. Windows evicted 1 consumed, 9 later and 1 current line, and prefetches and the walk only consumed lines. Refetches were 10 by windows, 87 by touches, 194 by prefetches and none by reads or the walk. The refinement was level with the interpolator at its lowest. Of the wait, 11,218 cycles fall in block row 0 against 1,100 to 2,000 in every other row, and the first motion group came at 16,125 cycles against the start time of 8,888. The next-frame walk filled 433 tiles before the frame start and parked 9,432 times, because the sets are full of the current frame's last rows, which a prefetch may not take until the interpolator has consumed them. Opening the walk when the refinement reaches its last block row instead of when it leaves it was measured on the same case and left out: the walk opened 8,700 cycles earlier but filled 432 tiles, parked 13,680 times, and the frame fell to 2.110 pixels per clock with 45,751 groups co-sited. So the frame start is short of free ways, not of time, and the interpolator, which can take a group only when its motion has arrived, stays behind the drain until about 34,000 cycles into the frame. `top_throughput` at 3840x128 and `top_throughput_long` at 3840x256 (`make throughput`) were not run on this release's RTL. With change (2) alone `top_throughput` gave 1.973, 2.281 and 1.954 pixels per clock in its three measured frames with no black group. |
 | Estimator-late frames | `top_motion_late` and `top_late_reset_out` match the model with no co-sited or black group. Their slow windows (`DRAM_COARSE_SLOW`) delay only the estimator's own reads, because the start time of the specification counts the refinement's field-row reads among the stalls in L, and a 15,000-cycle stall on them is outside what the specification guarantees. The estimator's own reads leave one read of the coarse limit to the coarse-vector ports, which raised the shared estimation time of `unit_coarse` (perf4k_shared) from 2.43 M to 2.75 M cycles at 3840x2160, and requests left from an ended frame are answered with the zero vector without a row read. The rescue reader may start the first band of a frame 512 core cycles before `active_soon` is expected. On the 256-wide test rasters this reads one band (8 reads) in most interpolated frames, because the interpolator has not reached line 2 by then, and at 3840 wide it can add up to 120 reads per frame. Opening that window only while the interpolator has written nothing was not tried. |
 | Start-time blanking | `top_below_start_256` and `top_below_start_3840` run below the start time of the specification's section "Start time" and check its rule for such rasters (every group interpolated or co-sited, never black, `UNDERFLOW` equal to the co-sited groups), and both pass. Every word after the first waits for `active_near`, 32 core cycles before the first active line is expected, so the rescue reader has most of a line period for line 0. In the full-range pan the rescue reads of line 0 waited behind the cache's fills of the first rows, and the last third of line 0 went black. The rescue reader now ends the first band of a frame at its half tile row (10-beat reads) and marks its reads, and the memory port grants a cache read only while the cache has fewer than four reads outstanding while such a read waits or is in flight (sections "Rescue reads" and "Reads"). `top_throughput_short` then sends no black group. The last row of line 0 lands 102 to 232 cycles before the drain needs it, and the hold works only because the port limits the cache's reads in flight, since the DRAM model returns every read's beats alike. A band that starts mid-frame as a frame's first band holds the cache as well. |
 | Allocator proof | `cache_alloc` is a bounded check at depth 4 only. With the touches, pins and waiting walk requests the unbounded proof with abc pdr decided 11 of its 16 properties in 1,800 s and left the others open, and bounded checks with yices and with abc took minutes per step from the fourth step on. Its cover and its 200,000-cycle simulation twin pass. `cache_set` is bounded at depth 8, and its invalidation property is reached only by its simulation twin, because a sweep takes 68 cycles. |
