@@ -100,12 +100,17 @@ def run_checker(name, directory, *options):
     return result.returncode, well_formed, result.stdout
 
 
-def expect(directory, name, passes, what, *options):
+def expect(directory, name, passes, what, *options, reason=None):
+    """A failure expected with a reason must also print that reason, so a
+    doctored log is caught by the check it was made for."""
     code, well_formed, output = run_checker(name, directory, *options)
     outcome = "passes" if code == 0 else "fails"
     tally.check(well_formed, f"{name} on {what}: no final count line")
     if not tally.check((code == 0) == passes,
                        f"{name} {outcome} on {what}, expected {'pass' if passes else 'fail'}"):
+        print(output[-2000:])
+    elif reason is not None and not tally.check(reason in output,
+                                                f"{name} on {what} does not report '{reason}'"):
         print(output[-2000:])
 
 
@@ -1057,7 +1062,7 @@ def test_vrr(work):
     expect(aligned, "check_vrr", False, "a run whose inserted frames are all copies",
            "--require-inserted")
 
-    # frame starts moved, within and beyond the limits
+    # S(11) moved, so frame 10 is longer or shorter and frame 11 the opposite
     run = Run(clean)
     rows = descriptor_lines(open(os.path.join(clean, "desc.log")).readlines())
     target = next(i for i, record in enumerate(run.descriptors)
@@ -1069,13 +1074,20 @@ def test_vrr(work):
         def change(text):
             row = rows[target]
             words = text[row].split()
-            text[row] = set_field(text[row], 4, f"{int(words[4], 16) + round(lines * line_cycles):x}")
+            start = wrap_time(int(words[5], 16) + round(lines * line_cycles))
+            text[row] = set_field(text[row], 5, f"{start:x}")
             return text
         edit_lines(os.path.join(run_dir, "desc.log"), change)
         return run_dir
 
-    expect(shift("length", 3), "check_vrr", False, "a frame three lines longer than the rules")
-    expect(shift("beyond", 40), "check_vrr", False, "a frame longer than V_MAX")
+    expect(shift("length", 3), "check_vrr", False, "a frame three lines longer than the rules",
+           reason="the rules give")
+    expect(shift("beyond", 40), "check_vrr", False, "a frame longer than V_MAX",
+           reason="outside V_MIN")
+    before = run.descriptors[target].descriptor.start - run.descriptors[target - 1].descriptor.start
+    short = round(before / line_cycles) - 30
+    expect(shift("below", -short), "check_vrr", False, "a frame shorter than V_MIN",
+           reason="outside V_MIN")
 
     # the count
     cycle, shown, counted = (int(word) for word in info_value(clean, "vrr_insert"))
@@ -1090,7 +1102,28 @@ def test_vrr(work):
     run_dir = fresh(clean, os.path.join(work, "vrr_count_lost"))
     edit_lines(os.path.join(run_dir, "run_info.txt"),
                lambda lines: [line for line in lines if not line.startswith("vrr_insert ")])
-    expect(run_dir, "check_vrr", False, "VRR_INSERT not logged")
+    expect(run_dir, "check_vrr", False, "VRR_INSERT not logged", reason="was not read")
+    run_dir = fresh(clean, os.path.join(work, "vrr_count_short"))
+    replace_info(run_dir, "vrr_insert", (cycle, counted))
+    expect(run_dir, "check_vrr", False, "VRR_INSERT logged without its frame",
+           reason="was not read")
+
+    # limits written in mid-run, a core reset, and too few frame starts
+    run_dir = fresh(clean, os.path.join(work, "vrr_limits_written"))
+    edit_lines(os.path.join(run_dir, "run_info.txt"),
+               lambda lines: lines + [f"reg_write {cycle} VRR_LIMITS {36 | 60 << 16:08x}\n"])
+    expect(run_dir, "check_vrr", False, "VRR_LIMITS written in mid-run",
+           reason="do not follow that")
+    run_dir = fresh(clean, os.path.join(work, "vrr_core_reset"))
+    edit_lines(os.path.join(run_dir, "axi_wr.log"), lambda lines: lines + [f"X {cycle}\n"])
+    expect(run_dir, "check_vrr", False, "a variable refresh run with a core reset",
+           reason="core reset")
+    run_dir = fresh(clean, os.path.join(work, "vrr_one_start"))
+    edit_lines(os.path.join(run_dir, "desc.log"),
+               lambda lines: [line for number, line in enumerate(lines)
+                              if number not in descriptor_lines(lines)[2:]])
+    expect(run_dir, "check_vrr", False, "a run with one logged frame start",
+           reason="no frame length could be checked")
 
     # a run without variable refresh or without descriptors
     run_dir = fresh(clean, os.path.join(work, "vrr_off"))
@@ -1159,7 +1192,16 @@ def test_start_window(work):
     tile = run.layout.tile_address(d.buffer_b, 2, 1)
     run_dir = add_reads("again", [(during, tile), (after, tile)])
     expect(run_dir, "check_start_window", False, "a tile of B walked in the copy and filled "
-                                                 "again after the frame start")
+                                                 "again after the frame start",
+           reason="filled again after the frame start")
+    run_dir = add_reads("at_start", [(during, tile), (snapshots[(seq - 1, "end")], tile)])
+    expect(run_dir, "check_start_window", False, "a tile of B walked in the copy and filled "
+                                                 "again in the cycle of the frame start",
+           reason="filled again after the frame start")
+    late = run.layout.tile_address(d.buffer_b, 3, 0)
+    run_dir = add_reads("after_active", [(during, late), (snapshots[(seq, "begin")] + 1, late)])
+    expect(run_dir, "check_start_window", True, "a tile of B walked in the copy and filled "
+                                                "again after the first active beat")
     other = run.layout.tile_address(d.buffer_a, 2, 1)
     run_dir = add_reads("other_buffer", [(during, other), (after, other)])
     expect(run_dir, "check_start_window", True, "a tile of A filled in the copy and again "
@@ -1169,10 +1211,20 @@ def test_start_window(work):
     run_dir = fresh(clean, os.path.join(work, "start_window_unmeasured"))
     edit_lines(os.path.join(run_dir, "active_stats.log"),
                lambda lines: [line for line in lines if " begin " not in line])
-    expect(run_dir, "check_start_window", False, "a run without begin snapshots")
+    expect(run_dir, "check_start_window", False, "a run without begin snapshots",
+           reason="no interpolated frame after a copy frame was measured")
+    run_dir = fresh(clean, os.path.join(work, "start_window_unended"))
+    edit_lines(os.path.join(run_dir, "active_stats.log"),
+               lambda lines: [line for line in lines if " end " not in line])
+    expect(run_dir, "check_start_window", False, "a run without end snapshots",
+           reason="no interpolated frame after a copy frame was measured")
     run_dir = fresh(clean, os.path.join(work, "start_window_missing"))
     os.remove(os.path.join(run_dir, "active_stats.log"))
-    expect(run_dir, "check_start_window", False, "a run without active_stats.log")
+    expect(run_dir, "check_start_window", False, "a run without active_stats.log",
+           reason="cannot run")
+    run_dir = fresh(clean, os.path.join(work, "start_window_no_desc"))
+    os.remove(os.path.join(run_dir, "desc.log"))
+    expect(run_dir, "check_start_window", False, "a run without desc.log", reason="cannot run")
     run_dir = fresh(clean, os.path.join(work, "start_window_copies"))
     def all_copies(lines):
         for row in descriptor_lines(lines):
