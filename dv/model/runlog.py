@@ -8,7 +8,7 @@ from dataclasses import dataclass, field
 from cadence import run_handovers
 from capture import LAYOUT_REGISTERS, RunLayout
 from schedule import Descriptor, wrap_time
-from shadow import ShadowError, ShadowHistory, inert_registers
+from shadow import CTRL_FILM, ShadowError, ShadowHistory, inert_registers
 from video import read_clip
 
 SHADOWED_REGISTERS = ("PIC_SIZE", "NUM_BUF", "FB_BASE", "FB_STRIDE", "QTR_BASE",
@@ -228,6 +228,12 @@ class Run:
             raise RunError(f"PIC_SIZE was written as {resized[0]:08x} during the run; a new "
                            f"picture size is taken only while stopped and the logs hold one "
                            f"size, so the checkers do not follow that")
+        # CTRL.FILM switches the detector's hand-off path at a frame start,
+        # and the checkers run the detector with the value at the enable.
+        film = {value & CTRL_FILM for value in self.values_of("CTRL")}
+        if len(film) > 1:
+            raise RunError("CTRL.FILM was changed during the run; the checkers follow the "
+                           "cadence detector with the value at the enable only")
         servo = self.values_of("SERVO_CTRL")
         if len(servo) > 1 and any(value & 0x2 for value in servo):
             raise RunError("SERVO_CTRL was written in a run with variable refresh; "

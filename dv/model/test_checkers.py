@@ -489,6 +489,15 @@ def test_film(work):
     edit_lines(os.path.join(run_dir, "desc.log"), move)
     expect(run_dir, "check_phase", False, "a film time that is not the midpoint")
 
+    # CTRL.FILM cleared in mid-run is refused, not judged with the detector on
+    run_dir = fresh(clean, os.path.join(work, "film_cleared"))
+    cycle = run.descriptors[len(run.descriptors) // 2].cycle
+    edit_lines(os.path.join(run_dir, "run_info.txt"),
+               lambda lines: lines + [f"reg_write {cycle} CTRL 00000001\n"])
+    for name in CHECKERS:
+        expect(run_dir, name, False, "a film run with CTRL.FILM cleared in mid-run",
+               reason="CTRL.FILM was changed")
+
 
 def test_scene_cuts(work):
     clean = os.path.join(work, "cuts")
