@@ -14,7 +14,7 @@ from shadow import FOLLOWED_REGISTERS
 
 QUEUE_DEPTH = 16
 INPUT_LOSS_STARTS = 8
-VRR_REGISTERS = ("SEQ_LATENCY", "VRR_LIMITS", "SERVO_CTRL", "H_TOTAL")
+RULE_REGISTERS = ("SEQ_LATENCY", "VRR_LIMITS", "SERVO_CTRL", "H_TOTAL")
 
 
 class Target:
@@ -55,7 +55,7 @@ def commanded(queue, predicted, p64, v_min, v_max):
 def check(run, options, tally):
     # The rules are followed with the values at the enable only
     run.require_fixed_registers(tuple(name for name in FOLLOWED_REGISTERS
-                                      if name not in VRR_REGISTERS))
+                                      if name not in RULE_REGISTERS))
     registers = run.registers
     if not registers.get("SERVO_CTRL", 0) & 0x2:
         raise RunError("SERVO_CTRL.VRR is clear, so the run has no variable refresh")

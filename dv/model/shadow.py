@@ -32,7 +32,10 @@ FOLLOWED_REGISTERS = (SCHEDULE_REGISTERS + SYNC_REGISTERS + MOTION_REGISTERS + T
 
 # Registers of a unit that is off for the whole run, which then have no effect
 CADENCE_REGISTERS = ("CAD_CTRL", "CAD_THRESH")
-SERVO_REGISTERS = ("SERVO_GAIN", "SERVO_OFFSET", "LOCK_THRESH", "VRR_LIMITS")
+SERVO_REGISTERS = ("SERVO_GAIN", "SERVO_OFFSET", "LOCK_THRESH")
+VRR_REGISTERS = ("VRR_LIMITS",)
+SERVO_ENABLE = 0x1
+SERVO_VRR = 0x2
 
 
 class ShadowError(Exception):
@@ -58,8 +61,9 @@ class Copy:
 
 def inert_registers(initial, writes):
     """Registers that cannot change the run because their unit stays off.
-    The cadence detector needs CTRL.FILM and the servo or variable refresh
-    needs SERVO_CTRL, in the values before the enable and in every write."""
+    The cadence detector needs CTRL.FILM, the servo SERVO_CTRL.ENABLE and
+    variable refresh SERVO_CTRL.VRR, in the values before the enable and in
+    every write."""
     values = {name: [initial.get(name, 0)] for name in ("CTRL", "SERVO_CTRL")}
     for _, name, value in writes:
         if name in values:
@@ -67,8 +71,10 @@ def inert_registers(initial, writes):
     inert = ()
     if not any(value & CTRL_FILM for value in values["CTRL"]):
         inert += CADENCE_REGISTERS
-    if not any(value & 0x3 for value in values["SERVO_CTRL"]):
+    if not any(value & SERVO_ENABLE for value in values["SERVO_CTRL"]):
         inert += SERVO_REGISTERS
+    if not any(value & SERVO_VRR for value in values["SERVO_CTRL"]):
+        inert += VRR_REGISTERS
     return inert
 
 
