@@ -314,6 +314,20 @@ def test_faults(work):
         edit_lines(os.path.join(run_dir, "run_info.txt"),
                    lambda lines: [line for line in lines if not line.startswith("count_")])
         expect(run_dir, "check_pixels", False, "counters that were not logged")
+        for name in ("UNDERFLOW", "HARD_UNDERFLOW"):
+            run_dir = fresh(os.path.join(work, "underflow"),
+                            os.path.join(work, f"underflow_lost_{name.lower()}"))
+            edit_lines(os.path.join(run_dir, "run_info.txt"),
+                       lambda lines: [line for line in lines
+                                      if not line.startswith(f"count_{name} ")])
+            expect(run_dir, "check_pixels", False, f"{name} alone not logged")
+            run_dir = fresh(os.path.join(work, "underflow"),
+                            os.path.join(work, f"underflow_short_{name.lower()}"))
+            edit_lines(os.path.join(run_dir, "run_info.txt"),
+                       lambda lines: [" ".join(line.split()[:2]) + "\n"
+                                      if line.startswith(f"count_{name} ") else line
+                                      for line in lines])
+            expect(run_dir, "check_pixels", False, f"{name} logged without its value")
         run_dir = fresh(os.path.join(work, "underflow"), os.path.join(work, "underflow_mid"))
         run = Run(run_dir)
         middle = int(run.outputs()[index][0].first_de_ps / run.clk_core_ps) + 10
