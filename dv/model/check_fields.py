@@ -123,12 +123,17 @@ def check(run, options, tally):
                              f"does not show its effect")
 
     tally.check(compared > 0 or options.allow_none, "no field was compared")
+    if options.none_late:
+        tally.check(late == 0, f"{late} frames with the estimator-late flag, on a raster whose "
+                               f"fields fit in a frame")
     tally.note(f"{compared} fields compared, {late} frames with the estimator-late flag")
 
 
 def options(parser):
     parser.add_argument("--allow-none", action="store_true",
                         help="a run without any interpolated frame passes")
+    parser.add_argument("--none-late", action="store_true",
+                        help="fail on any frame with the estimator-late flag")
     parser.add_argument("--registers-matter", nargs="+", metavar="NAME",
                         help="registers whose programmed value must change a field")
 

@@ -91,6 +91,8 @@ def check(run, options, tally):
     queue = []
     waiting = list(targets)
     inserted_interpolated = 0
+    phase_copies = 0
+    held = 0
     checked = 0
     inserts = {}
     entry = run.info.get("vrr_insert")
@@ -142,11 +144,27 @@ def check(run, options, tally):
         checked += 1
         insert_options = {outcome[1] and not gone for outcome in matches for gone in lost}
         inserts[seq] = insert_options
+
         # The frame that starts after an inserted one lies between two
-        # sources and takes the interpolated phase of its own T.
-        if True in insert_options and seq + 1 in records \
-                and interpolated(records[seq + 1].descriptor):
-            inserted_interpolated += 1
+        # sources and takes the interpolated phase of its own T. Its field
+        # is estimated during the V_MAX frame, so it must not be late.
+        following = records.get(seq + 1)
+        if True in insert_options and following is not None:
+            d = following.descriptor
+            if d.estimator_late:
+                tally.check(insert_options != {True},
+                            f"seq {seq + 1}: follows a frame inserted at V_MAX and is "
+                            f"estimator-late (A {d.frame_a}, k {d.k}, copy {int(d.copy)})")
+            elif interpolated(d):
+                inserted_interpolated += 1
+            elif not d.has_b or d.source_late:
+                held += 1
+            elif d.copy:
+                phase_copies += 1
+            else:
+                tally.check(insert_options != {True},
+                            f"seq {seq + 1}: follows a frame inserted at V_MAX and is not "
+                            f"interpolated (A {d.frame_a}, B {d.frame_b}, k {d.k})")
 
         # Queue after the frame, taking the first outcome that matches
         chosen = min(matches, key=lambda outcome: (outcome[1], len(outcome[2])))
@@ -175,7 +193,9 @@ def check(run, options, tally):
                 + (f"{low}" if low == high else f"{low} to {high}"))
     tally.note(f"{checked} frame lengths follow the rules, VRR_INSERT {counted} while frame "
                f"{shown} was shown (rules {low}" + (f" to {high}" if high != low else "")
-               + f"), {inserted_interpolated} frames after an inserted one interpolated")
+               + f"), {inserted_interpolated} frames after an inserted one interpolated, "
+               f"{phase_copies} copies by their phase or a scene cut, {held} without a later "
+               f"source")
     if options.require_inserted:
         tally.check(inserted_interpolated > 0,
                     "no frame after one inserted at V_MAX was interpolated")

@@ -454,6 +454,27 @@ def test_fields(work):
     edit_lines(os.path.join(run_dir, "axi_wr.log"), lose)
     expect(run_dir, "check_fields", False, "a field row never written")
 
+    # the last interpolated frame shown late, its field never written
+    run = Run(clean)
+    expect(clean, "check_fields", True, "a run without a late field", "--none-late")
+    rows = descriptor_lines(open(os.path.join(clean, "desc.log")).readlines())
+    last = max(i for i, record in enumerate(run.descriptors)
+               if record.descriptor.has_b and not record.descriptor.copy)
+    begin, end = run.descriptors[last - 1].cycle - 50, run.descriptors[last].cycle
+    run_dir = fresh(clean, os.path.join(work, "field_late"))
+    def late(lines):
+        row = rows[last]
+        lines[row] = set_field(lines[row], 3, f"{int(lines[row].split()[3], 16) | 1 << 4:x}")
+        return lines
+    edit_lines(os.path.join(run_dir, "desc.log"), late)
+    edit_lines(os.path.join(run_dir, "axi_wr.log"),
+               lambda lines: [line for line in lines if not (
+                   line.startswith(("W", "B")) and int(line.split()[2], 16) >> 4 == 1
+                   and begin <= int(line.split()[1]) <= end)])
+    expect(run_dir, "check_fields", True, "an estimator-late frame whose field was not written")
+    expect(run_dir, "check_fields", False, "an estimator-late frame where none may be late",
+           "--none-late")
+
     # an interpolated frame must show motion, not zero vectors
     run = Run(clean)
     tally.check(any(r.descriptor.has_a and not r.descriptor.copy for r in run.descriptors),
@@ -1087,6 +1108,20 @@ def test_vrr(work):
             return text
         edit_lines(os.path.join(run_dir, "desc.log"), change)
         return run_dir
+
+    # a frame after an inserted one shown as an estimator-late copy of A
+    inserted = {seq for _, seq in result.inserted}
+    late = next(i for i, record in enumerate(run.descriptors)
+                if record.descriptor.seq - 1 in inserted
+                and record.descriptor.k > 0 and not record.descriptor.copy)
+    run_dir = fresh(clean, os.path.join(work, "vrr_late_copy"))
+    def late_copy(text):
+        row = rows[late]
+        flags = (int(text[row].split()[3], 16) | 1 << 2 | 1 << 4) & ~(0xF << 8)
+        text[row] = set_field(text[row], 3, f"{flags:x}")
+        return text
+    edit_lines(os.path.join(run_dir, "desc.log"), late_copy)
+    expect(run_dir, "check_vrr", False, "an estimator-late copy after an inserted frame")
 
     expect(shift("length", 3), "check_vrr", False, "a frame three lines longer than the rules")
     expect(shift("beyond", 40), "check_vrr", False, "a frame longer than V_MAX")
