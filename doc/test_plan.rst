@@ -156,13 +156,15 @@ The following table covers the units of the picture path in build order.
    * - Frame timer, expected frame length and start window
      - Expected frame length, Schedule timing
      - ``unit_output``, ``unit_lock``, ``check_phase``
-     - ``frc_frame_timer.SoonAtStart``,
+     - ``frc_frame_timer.SoonAtStart``, ``frc_frame_timer.NearAfterSoon``,
        ``frc_frame_timer.FrameDroppedInFlight``,
        ``frc_frame_timer.WindowDone``, ``frc_frame_timer.WindowSaturated``
    * - PI lock servo measured at every input frame, gain schedule,
-       fractional line accumulator, bounded trim (television build)
-     - Frame Lock
-     - ``unit_lock``, ``unit_output``, ``model_lock``, ``top_lock_plus100``,
+       fractional line accumulator, bounded trim, input loss and restart
+       (television build)
+     - Frame Lock, Input loss and restart
+     - ``unit_lock`` (loss among its runs), ``unit_output``, ``model_lock``,
+       ``top_lock_plus100``,
        ``top_lock_minus100``, ``top_lock_extremes``, ``make lock``
      - ``frc_lock_servo.Locked``, ``frc_lock_servo.Unlocked``,
        ``frc_lock_servo.Lost``, ``frc_lock_servo.IntegratorHeld``,
@@ -173,7 +175,11 @@ The following table covers the units of the picture path in build order.
      - Variable Refresh
      - ``unit_lock`` (vrr, vrr_burst), ``top_vrr_240``, ``top_vrr_drop``,
        ``top_vrr_below_min``, ``top_vrr_jitter``, ``top_vrr_rule``,
-       ``top_gaming_240``
+       ``top_gaming_240``. Each ``top_vrr_*`` case runs on 592-pixel lines,
+       on which a field fits in the shortest frame, and ``check_vrr`` holds
+       every frame length to the rules, ``VRR_INSERT`` to the inserted
+       frames, and each frame after an inserted one to an interpolated frame
+       that is not estimator-late
      - ``frc_vrr.DivideDone``, ``frc_vrr.Inserted``, ``frc_vrr.Trimmed``,
        ``frc_vrr.Restarted``, ``frc_tb_cover.VrrInsert``
    * - Reference cache of 2,048 tiles in 4 ways, window and tile ports, fills
@@ -214,12 +220,24 @@ The following table covers the units of the picture path in build order.
        ``frc_rescue.AllTagsBusy``, ``frc_rescue.ReadError``,
        ``frc_tb_cover.OutputUnderflow``, ``frc_tb_cover.LateWrite``,
        ``frc_tb_cover.RescueRead``
+   * - Vertical blanking that covers the start time, and on a shorter
+       blanking every group either interpolated or co-sited, never black,
+       with ``UNDERFLOW`` counting exactly the co-sited groups and the fields
+       unchanged
+     - Start time, Drain
+     - every top-level motion case at the blanking of the start time,
+       ``top_below_start_256`` and ``top_below_start_3840`` (5 blanking
+       lines) with ``check_fields`` and ``check_pixels``
+     - ``frc_drain.UrgentFromNear``, ``frc_drain.Underflow``,
+       ``frc_tb_cover.OutputUnderflow``
    * - Frame retirement after the last drained group, replay after an output
        reset
      - Frame retirement, Restart after an output reset
-     - ``unit_interp`` (abort, replay), ``top_reset_out``
+     - ``unit_interp`` (abort, replay), ``unit_seq_phase``,
+       ``top_reset_out``, ``top_late_reset_out``
      - ``frc_interp.AbortRun``, ``frc_interp.Replay``,
-       ``frc_interp.SkipFrame``
+       ``frc_interp.SkipFrame``, ``frc_seq_sched.Abandoned``,
+       ``frc_seq_sched.Restarted``, ``frc_sequencer.RestartScheduled``
    * - Coarse 3D recursive search on 4x4 quarter-resolution blocks, eight
        candidates with a penalty per kind, two passes, symmetric about the
        phase, global candidate
@@ -259,7 +277,8 @@ The following table covers the units of the picture path in build order.
      - ``frc_tb_cover.OcclusionPrevious``, ``frc_tb_cover.OcclusionNext``,
        ``frc_tb_cover.Fade``
    * - Cadence detector: 3:2 and 2:2 lock, unique film frames and their
-       times, release within one frame at an edit (television build)
+       times, repeats freed at once, release within one frame at an edit
+       (television build)
      - Cadence Detector
      - ``unit_cadence``, ``top_film_32``, ``top_film_22_25``,
        ``top_film_22_30``, ``top_film_32_break``, ``top_film_32_repeat``,
@@ -284,11 +303,13 @@ and the resets.
      - Tests
      - Cover points
    * - One AXI4 master, 256-bit data, per-client limits, 32 reads in
-       flight, QoS, write address only when its data is buffered
-     - Memory Port
+       flight, QoS, write address only when its data is buffered,
+       read-after-write ordering
+     - Memory Port, Read-after-write ordering
      - ``unit_memport``, ``memport_rd`` proof, ``top_backpressure``,
        DRAM model checks in every top-level case
-     - ``frc_memport_rd.ReadsAtLimit``, ``frc_memport_rd.ClientAtLimit``
+     - ``frc_memport_rd.ReadsAtLimit``, ``frc_memport_rd.ClientAtLimit``,
+       ``frc_memport_rd.CoarseWaitsForWrite``
    * - Cache held to 4 reads while a first-band rescue read is on its way
      - Reads, Rescue reads
      - ``unit_memport``, ``memport_rd`` proof, ``unit_interp`` (wide_stall),
@@ -328,9 +349,11 @@ and the resets.
      - ``unit_regs``, ``check_status`` in every top-level case
      - ``frc_regs_stat.CounterWraps``, ``frc_regs_stat.FrameEventAtApply``,
        ``frc_regs_irq.ClearAndSetTogether``
-   * - Crossings that flush both halves on a one-sided reset
-     - Clock Domain Crossings
-     - ``unit_common``
+   * - Crossings that flush both halves on a one-sided reset, a reset
+       synchronizer per clock domain
+     - Clock Domain Crossings, Reset synchronizers
+     - ``unit_common``, ``top_reset_in``, ``top_reset_core``,
+       ``top_reset_out``
      - ``frc_async_fifo.WrFull``, ``frc_pulse_sync.PulseSent``,
        ``frc_pulse_sync.PulseSeen``, ``frc_reqack_sync.Transfer``,
        ``frc_fifo.Full``
@@ -390,8 +413,9 @@ target.
 Corner Cases
 ============
 
-The five corner cases that the requirements name are run by the tests in the
-following table.
+The five corner cases that the requirements name, and the odd vectors and
+scene cuts of the pixel arithmetic and the special cases, are run by the tests
+in the following table.
 
 .. list-table:: Corner cases
    :header-rows: 1
@@ -421,12 +445,21 @@ following table.
      - ``unit_refine`` (edges), ``unit_median`` (edges), ``top_motion_edges``,
        ``top_motion_random_pan_leave``
      - Vectors and pixels against the model at every border
+   * - Odd vectors, whose fetch at half phase averages two, four or eight
+       pixels
+     - ``unit_interp``, ``top_motion_pan_odd``, ``top_below_start_256``
+     - Vectors and pixels against the model, at half phase among others
+   * - A scene cut between A and B
+     - ``unit_seq_phase``, ``top_motion_scene_cut``, ``model_checkers``
+       (scene_cuts)
+     - A copy of the nearer frame that counts ``SCENE_CUT`` in
+       ``check_phase``, and its pixels against the model
 
 Invariants
 ==========
 
-The three invariants that the design rests on are checked in the following
-places.
+The three invariants that the design rests on, and the two properties of
+every run that the requirements ask for, are checked in the following places.
 
 .. list-table:: Invariants
    :header-rows: 1
@@ -447,6 +480,20 @@ places.
        exactly, away from the borders
      - ``top_motion_half_phase``, which compares the output with the shifted
        input frame without the model, and ``unit_interp`` (pan)
+   * - Every vector field and every output pixel bit for bit against the
+       model
+     - ``check_pixels`` after every top-level case but ``top_registers``,
+       which shows no picture, holding each group either to the model or to
+       the co-sited or black group that ``drain.log`` names and counts, and
+       ``check_fields`` after every ``top_motion_*``, ``top_quality_*``,
+       ``top_vrr_*`` and ``top_below_start_*`` case
+   * - The output raster locked to the input
+     - In the television build ``unit_lock``, ``model_lock``, ``make lock``
+       and ``top_lock_plus100``, ``top_lock_minus100`` and
+       ``top_lock_extremes``, whose ``check_status`` holds the lock time and
+       every later frame start to within one output line of its ideal
+       instant. In the gaming build ``check_vrr`` in every ``top_vrr_*``
+       case, which holds each frame length to the rules of variable refresh
 
 Proofs
 ======
