@@ -319,6 +319,20 @@ def test_faults(work):
         edit_lines(os.path.join(run_dir, "run_info.txt"),
                    lambda lines: [line for line in lines if not line.startswith("count_")])
         expect(run_dir, "check_pixels", False, "counters that were not logged")
+        for name in ("UNDERFLOW", "HARD_UNDERFLOW"):
+            run_dir = fresh(os.path.join(work, "underflow"),
+                            os.path.join(work, f"underflow_lost_{name.lower()}"))
+            edit_lines(os.path.join(run_dir, "run_info.txt"),
+                       lambda lines: [line for line in lines
+                                      if not line.startswith(f"count_{name} ")])
+            expect(run_dir, "check_pixels", False, f"{name} alone not logged")
+            run_dir = fresh(os.path.join(work, "underflow"),
+                            os.path.join(work, f"underflow_short_{name.lower()}"))
+            edit_lines(os.path.join(run_dir, "run_info.txt"),
+                       lambda lines: [" ".join(line.split()[:2]) + "\n"
+                                      if line.startswith(f"count_{name} ") else line
+                                      for line in lines])
+            expect(run_dir, "check_pixels", False, f"{name} logged without its value")
         run_dir = fresh(os.path.join(work, "underflow"), os.path.join(work, "underflow_mid"))
         run = Run(run_dir)
         middle = int(run.outputs()[index][0].first_de_ps / run.clk_core_ps) + 10
@@ -444,6 +458,27 @@ def test_fields(work):
                                                and int(line.split()[2], 16) >> 4 == 1)]
     edit_lines(os.path.join(run_dir, "axi_wr.log"), lose)
     expect(run_dir, "check_fields", False, "a field row never written")
+
+    # the last interpolated frame shown late, its field never written
+    run = Run(clean)
+    expect(clean, "check_fields", True, "a run without a late field", "--none-late")
+    rows = descriptor_lines(open(os.path.join(clean, "desc.log")).readlines())
+    last = max(i for i, record in enumerate(run.descriptors)
+               if record.descriptor.has_b and not record.descriptor.copy)
+    begin, end = run.descriptors[last - 1].cycle - 50, run.descriptors[last].cycle
+    run_dir = fresh(clean, os.path.join(work, "field_late"))
+    def late(lines):
+        row = rows[last]
+        lines[row] = set_field(lines[row], 3, f"{int(lines[row].split()[3], 16) | 1 << 4:x}")
+        return lines
+    edit_lines(os.path.join(run_dir, "desc.log"), late)
+    edit_lines(os.path.join(run_dir, "axi_wr.log"),
+               lambda lines: [line for line in lines if not (
+                   line.startswith(("W", "B")) and int(line.split()[2], 16) >> 4 == 1
+                   and begin <= int(line.split()[1]) <= end)])
+    expect(run_dir, "check_fields", True, "an estimator-late frame whose field was not written")
+    expect(run_dir, "check_fields", False, "an estimator-late frame where none may be late",
+           "--none-late")
 
     # an interpolated frame must show motion, not zero vectors
     run = Run(clean)
@@ -1088,6 +1123,20 @@ def test_vrr(work):
             return text
         edit_lines(os.path.join(run_dir, "desc.log"), change)
         return run_dir
+
+    # a frame after an inserted one shown as an estimator-late copy of A
+    inserted = {seq for _, seq in result.inserted}
+    late = next(i for i, record in enumerate(run.descriptors)
+                if record.descriptor.seq - 1 in inserted
+                and record.descriptor.k > 0 and not record.descriptor.copy)
+    run_dir = fresh(clean, os.path.join(work, "vrr_late_copy"))
+    def late_copy(text):
+        row = rows[late]
+        flags = (int(text[row].split()[3], 16) | 1 << 2 | 1 << 4) & ~(0xF << 8)
+        text[row] = set_field(text[row], 3, f"{flags:x}")
+        return text
+    edit_lines(os.path.join(run_dir, "desc.log"), late_copy)
+    expect(run_dir, "check_vrr", False, "an estimator-late copy after an inserted frame")
 
     expect(shift("length", 3), "check_vrr", False, "a frame three lines longer than the rules",
            reason="the rules give")
