@@ -296,7 +296,7 @@ target and every weakness found so far.
 | Lock after a rate change | `make lock` (loss) settles to 1.123 lines after a +500 ppm rate change under one input line of jitter, against 1 line. The schedule returns to a high gain only when an error passes the lock threshold, and its integral steps then overshoot the new rate. This rate change is outside the requirement's 100 ppm. |
 | Variable refresh alignment | `make lock` (vrr) has 2 of 9,801 aligned frames at 0.87 and 0.79 lines from their source against 0.75. The line period P64 has a resolution of one core cycle, and the commanded length and its prediction can round it in the same direction. A finer line period is the fix, not made. |
 | Timing after the touch change | `make synth` was not run again after the touch change of the refinement and the cache, so the synthesis figures above are those of the earlier RTL of both units. The touch walker now takes its steps through a two-entry buffer, so that `step_ready_o` comes from a register, and the plan registers its picture limits. Synthesized alone with `FRC_UNIT` under the unit SDC's port budgets (`FRC_UNIT=frc_refine_touch syn/synth.sh tv`), `frc_refine_touch` has 78,273 cells and 14,981 flops and meets setup at the slow corner before placement with +127.6 ps (-278.8 ps before the buffer), with +25.2 ps hold at the fast corner. That run read the source before one constant was renamed for lint, with the same logic. `frc_refine_plan` has 7,137 cells and misses setup by -4.6 ps on one endpoint, the combinational port-to-port path from `slot_take_i` to `done_o`, which the unit SDC gives 450 ps (+26.6 ps before the change, -505.6 ps from `height_i` to `done_count_o`, which now has +398.7 ps). Its hold is +26.2 ps. The miss is a unit-boundary budget and was not fixed. `frc_refine_fill`, `frc_cache` and the buffer page table were not synthesized again. Before placement hold at the fast corner is -12.0 ps on 2,521 endpoints of the television chip, most on flop-to-macro write data. |
-| Layout | `make pnr` ran to the end for `frc_cadence` in an earlier release (+258.4 ps setup at the slow corner, +24.8 ps and +14.2 ps hold at the fast and slow corners, no router DRC violation, utilization 0.441, 414 um2). `frc_memport` and `frc_occlusion` pass clock-tree synthesis and hold repair (7,383 and 2,021 hold buffers) and reach global route with +2.0 and +358.4 ps setup and +2.2 and +0.7 ps hold, each the worst over both corners. `frc_memport`'s worst path runs straight from `wr_req_i` to `wr_req_ready_o`. Detailed routing of `frc_memport` on two threads fitted in memory (8.7 GB peak) but left 7,867 violations after its first iteration of 62 minutes, mostly M2 end-of-line and short violations, and was stopped in the second. This was its second attempt. The router's memory follows the die area rather than its thread count. The router of `frc_occlusion` ran out of memory at 8.3 GB on a shared machine. `make pnr` also ran to the end for `frc_regs` (`PNR_UNITS=frc_regs`, +264.2 ps setup at the slow corner, +29.3 ps hold at the fast corner, no router DRC violation, utilization 0.455, 2,930 um2, 23,299 cells after repair, 97 minutes at 6.8 GB peak), and its netlist passes the gate-level reset check. The register layout is of the register bus as it stands in this release. `frc_refine_patch` stopped at pin placement in its first run, because its 10,602 ports did not fit the die perimeter on two layers, and its pins now go on four layers a track apart (`syn/config.mk`). Its second run stopped at pin placement as well, with more pins than the 10,052 positions of its die perimeter. A third run at a core utilization of 32% with pins on M4 to M7 a track apart reached placement repair at about -154 ps of setup, and was lost with its reports when the machine was shut down. The patch cut is listed after these attempts without layout figures. `make pnr` ran to the end for `frc_sequencer` as well (`PNR_UNITS=frc_sequencer`, +709.4 ps setup at the slow corner, +22.0 ps hold at the fast corner, no router DRC violation, utilization 0.438, 3,358 um2, 25,982 cells after repair, 50 minutes at 7.4 GB peak), and its netlist passes the gate-level reset check. `frc_output` (`PNR_UNITS=frc_output`, 49,127 cells after repair) passed clock-tree synthesis and hold repair and reached global route with +9.8 ps setup at the slow corner and +10.4 ps hold at the fast corner, utilization 0.429 and 6,267 um2, and its netlist passes the gate-level reset check. Its detailed router was killed for lack of memory at 13.3 GB after 45 minutes, when a CI run started beside it, in its first attempt. `frc_median` (`PNR_UNITS=frc_median`) grew to 71,380 cells and 155,746 um2 in repair and reached global route with -445.2 ps setup at the slow corner and -6.6 ps hold at the fast corner, utilization 0.409, at 22.0 GB peak after 96 minutes, where the flow stopped, in its first attempt. `frc_capture` was synthesized (50,372 cells) but not laid out. `frc_refine`, `frc_cache`, `frc_interp`, `frc_coarse` and the chip are beyond this machine's flow capacity and have synthesis figures only. The SDC now bounds every crossing by the faster clock's period instead of cutting it, and `make synth` was not run again after that change. The gate-level reset check passes on the synthesized netlists of the units with a reset. A gate-level test of the whole chip in Icarus is not feasible at 2.6 million cells and was not run. |
+| Layout | `make pnr` ran to the end for `frc_cadence` in an earlier release (+258.4 ps setup at the slow corner, +24.8 ps and +14.2 ps hold at the fast and slow corners, no router DRC violation, utilization 0.441, 414 um2). `frc_memport` and `frc_occlusion` pass clock-tree synthesis and hold repair (7,383 and 2,021 hold buffers) and reach global route with +2.0 and +358.4 ps setup and +2.2 and +0.7 ps hold, each the worst over both corners. `frc_memport`'s worst path runs straight from `wr_req_i` to `wr_req_ready_o`. Detailed routing of `frc_memport` on two threads fitted in memory (8.7 GB peak) but left 7,867 violations after its first iteration of 62 minutes, mostly M2 end-of-line and short violations, and was stopped in the second. This was its second attempt. The router's memory follows the die area rather than its thread count. The router of `frc_occlusion` ran out of memory at 8.3 GB on a shared machine. `make pnr` also ran to the end for `frc_regs` (`PNR_UNITS=frc_regs`, +264.2 ps setup at the slow corner, +29.3 ps hold at the fast corner, no router DRC violation, utilization 0.455, 2,930 um2, 23,299 cells after repair, 97 minutes at 6.8 GB peak), and its netlist passes the gate-level reset check. The register layout is of the register bus as it stands in this release. `frc_refine_patch` stopped at pin placement in its first run, because its 10,602 ports did not fit the die perimeter on two layers, and its pins now go on four layers a track apart (`syn/config.mk`). Its second run stopped at pin placement as well, with more pins than the 10,052 positions of its die perimeter. A third run at a core utilization of 32% with pins on M4 to M7 a track apart reached placement repair at about -154 ps of setup, and was lost with its reports when the machine was shut down. The patch cut is listed after these attempts without layout figures. `make pnr` ran to the end for `frc_sequencer` as well (`PNR_UNITS=frc_sequencer`, +709.4 ps setup at the slow corner, +22.0 ps hold at the fast corner, no router DRC violation, utilization 0.438, 3,358 um2, 25,982 cells after repair, 50 minutes at 7.4 GB peak), and its netlist passes the gate-level reset check. `frc_output` (`PNR_UNITS=frc_output`, 49,127 cells after repair) passed clock-tree synthesis and hold repair and reached global route with +9.8 ps setup at the slow corner and +10.4 ps hold at the fast corner, utilization 0.429 and 6,267 um2, and its netlist passes the gate-level reset check. Its detailed router was killed for lack of memory at 13.3 GB after 45 minutes, when a CI run started beside it, in its first attempt. `frc_median` (`PNR_UNITS=frc_median`) grew to 71,380 cells and 155,746 um2 in repair and reached global route with -445.2 ps setup at the slow corner and -6.6 ps hold at the fast corner, utilization 0.409, and its detailed router was killed for lack of memory at 22.0 GB after 96 minutes, in its first attempt. `frc_capture` was synthesized (50,372 cells) but not laid out. `frc_refine`, `frc_cache`, `frc_interp`, `frc_coarse` and the chip are beyond this machine's flow capacity and have synthesis figures only. The SDC now bounds every crossing by the faster clock's period instead of cutting it, and `make synth` was not run again after that change. The gate-level reset check passes on the synthesized netlists of the units with a reset. A gate-level test of the whole chip in Icarus is not feasible at 2.6 million cells and was not run. |
 | Full-size synthesis | The figures of `make synth` on this release were taken from runs of the same sources made at several points of the work and reused by the flow's hash, on a machine shared with the test suite, so the run times in the reports are not those of a run alone. The gaming build's refinement is synthesized again although its sources equal the television build's. |
 | CI time | `.ci/run` on a clean clone with an empty HOME took 2,473 s with coverage, while a layout run shared the 8-core machine. Its targets took: lint 149 and 157 s, elab 286 and 288 s, formal 271 s, the instrumented `make test` of `make coverage` 2,467 s (98 passed, 3 listed) and `make mutants` 1,040 s beside it (29 passed). Its longest tests were `top_throughput_short` (1,554 s), `top_below_start_3840` (755 s), `top_quality_pan_long_line` (575 s), `unit_cache` (435 s) and `top_film_32_repeat` and `top_film_32_break` (427 and 422 s), so the run cannot end before `top_throughput_short` does. Earlier runs took 2,650 s without coverage, alone, and 3,702 s with coverage beside two layout runs. The half hour is missed after these attempts and is listed. |
 | Register shadowing at the top level | The `top_shadow_*` cases and `top_enable_restart` run at the start-time blanking with no underflow allowed and compare every field and pixel with the registers active in each frame. `top_shadow_random_all` (seed 73) also writes `NUM_BUF`, `FIELD_BASE`, `H_TOTAL`, `V_TOTAL` and `SERVO_CTRL` at random instants. It found that the coarse estimator read the previous and current fields from the active `FIELD_BASE` rather than from the base each field was written at, which the specification's section "Vector fields" requires. The estimator now keeps the page of each field. The model also follows writes of `FB_BASE`, `FB_STRIDE`, `QTR_BASE` and `QTR_STRIDE`. `top_shadow_layout` (seed 83) moves each of them in the active lines, under `CTRL.HOLD`, in the copy cycle, one cycle before and after it and in the blanking, and `top_enable_restart_layout` (seed 59) moves all four while the block is stopped. Both pass, with every frame written and read at the layout it was captured with. Capture writes the tile page and quarter page of each buffer it takes into a page table (`frc_buf_pages`), and the cache, the coarse estimator and the rescue reader address a buffer through that table. A new picture size is allowed only while the block is stopped (the specification's section "Layout and size changes"), and the testbench's logs hold one picture size, so the checkers refuse a run that writes another `PIC_SIZE` and no case changes it. Of the lock servo the checkers follow only the bound of `TRIM` lines on each frame's total, and no checker compares the panel's measured vertical total with the model. A write between an enable and the first frame start, which the core ignores and which makes no shadow copy, cannot be placed by the testbench, so that rule is not tested. |
