@@ -71,9 +71,9 @@ set_load 4.0 [all_outputs]
 # Port delays
 # ----------------------------------------------------------------------------
 # Maximum delays leave 60 % of the cycle inside the block on every port. An
-# input changes no earlier than 5 % of the cycle after the edge, and an
-# output may change right after it, because the neighbour's hold is met on
-# its own side of the clock tree.
+# input changes no earlier than 5 % of the cycle after the edge, and every
+# output is held for that long, so the hold budgets of two units that are
+# timed apart meet at their boundary.
 #
 # Each port is recorded with its clock, so the timing run can show that
 # every port got both delays on exactly one clock.
@@ -86,7 +86,7 @@ proc frc_port_delays {clock period inputs outputs} {
   }
   if {[llength $outputs] > 0} {
     set_output_delay -max [expr {0.40 * $period}] -clock $clock $outputs
-    set_output_delay -min 0.0 -clock $clock $outputs
+    set_output_delay -min [expr {-0.05 * $period}] -clock $clock $outputs
   }
   foreach port [concat $inputs $outputs] {
     dict lappend ::frc_port_clocks [get_full_name $port] $clock
