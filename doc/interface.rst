@@ -917,11 +917,11 @@ slew also count toward the average.
 The servo runs while the active ``CTRL.ENABLE`` and ``SERVO_CTRL.ENABLE`` are
 both set. In the gaming build it never runs and ``LOCK_STATUS`` reads zero.
 
-The servo handles frame start S(n) with the values active in the cycle in
-which S(n) arrives, before the copy that S(n) makes. These are the values
-that the raster uses for frame n, so a new ``SERVO_CTRL``, ``V_TOTAL`` or
-servo field that becomes active at S(n) applies to the release of frame n+1,
-together with the configuration of that frame. A servo that stops there
+The release of frame n is formed at S(n) with the ``V_TOTAL`` and ``TRIM``
+active before the copy that S(n) makes, which are the values that the raster
+uses for frame n. The measurement made at S(n) uses the values made active at
+S(n), so a new ``SERVO_CTRL``, ``V_TOTAL`` or servo field first shapes the
+release of frame n+1. A servo that stops there
 restarts (section "Input loss and restart") and frame n+1 is shown at the
 configured ``V_TOTAL``. A servo that starts there forms the release of frame
 n+1 from its restarted state. A change of N or M while the servo runs
