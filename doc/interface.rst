@@ -1773,6 +1773,8 @@ final field.
 
 While ``CTRL.ENABLE`` is low the estimator abandons its field, forgets the
 previous final field and the current field, and takes no schedule.
+The frame that takes a cleared ``CTRL.ENABLE`` is therefore refined from the
+zero vector, reliable.
 ``GLOBAL_VEC`` keeps its value until the next field begins.
 
 Errors
