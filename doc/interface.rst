@@ -1756,12 +1756,13 @@ burst are presented independently from the cycle in which the burst begins.
 Field start and abandon
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-When ``next_desc_valid`` rises for an interpolated frame, ``GLOBAL_VEC`` takes
-its new value three cycles later and the first read request of the field is
-presented five cycles later. The field waits longer while reads or writes of
-an abandoned field are unanswered, or while the median of the last final
-field is being formed, which ends at most 131 cycles after that field's last
-block. ``GLOBAL_VEC`` is twice the median of the previous final field before
+When ``next_desc_valid`` rises for an interpolated frame, the first read
+request of the field is presented five cycles later. The field waits longer
+while reads or writes of an abandoned field are unanswered, or while the
+median of the last final field is being formed, which ends at most 131 cycles
+after that field's last block. ``GLOBAL_VEC`` takes its new value when the
+field begins, two cycles before its first read request, so it waits with the
+field. ``GLOBAL_VEC`` is twice the median of the previous final field before
 clamping, or zero without one.
 
 A frame start abandons a field whose ``field_ready`` is low in the cycle of
