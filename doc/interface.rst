@@ -1049,7 +1049,7 @@ the integral gain by ``si`` bits.
 .. code-block:: text
 
    sp = clamp(B + 1 - L, 0, B)
-   si = clamp(2 * B + 1 - 2 * L, 0, 2 * B)         (2 * B - 2 for L = 1)
+   si = clamp(2 * B + 1 - 2 * L, 0, 2 * B)         (2 * B - 2 for L = 1, and 0 when B = 0)
    W  = W - ((KP * ec) << sp)
    I' = I + (((KI * ec) << si) >>> 4)              (I' = I for k = 1)
    if |I'| <= TRIM * 2^24 and |ec| <= UNLOCK:  I = I'
