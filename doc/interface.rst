@@ -1089,8 +1089,9 @@ of the one before.
 Lock
 ----
 
-A measurement is near when ``|e| <= LOCK_THRESH.LOCK`` and the frame before
-it was not held at the trim bound. The servo is locked by a near
+A measurement is near when ``|e| <= LOCK_THRESH.LOCK`` and frame n, whose
+release is formed at the frame start that measures, was not held at the trim
+bound. The servo is locked by a near
 measurement that follows a near measurement, once at least 14 source frames
 have been listed since the servo started. While locked, one measurement with
 ``|e| > LOCK_THRESH.UNLOCK`` unlocks it and restarts the count of near
