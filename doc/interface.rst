@@ -1226,6 +1226,9 @@ The oldest target has ``D <= Emax``        ``floor((128 * D + P64) / (2 * P64))`
 Otherwise                                  ``V_MAX``, and ``VRR_INSERT`` is counted
 =========================================  ==================================================
 
+The rules are applied after S(n-1) arrives and again after each later target,
+with the ``P64`` held then, so a frame decided only while ``P64`` was zero
+takes ``V_MAX`` without ``VRR_INSERT``.
 ``VRR_INSERT`` is counted in the cycle in which the release of the inserted
 frame is sent. A read that comes more than 8 core cycles after a frame start
 arrives and before the next one therefore counts every frame up to the one
