@@ -1251,8 +1251,9 @@ interval must then be at least L / 13, about 4.5 ms, so such a game may not
 also run at 240 frames per second.
 
 ``INPUT_LOSS`` is counted once when 8 frame starts that the core does not
-ignore pass without a listed source frame. ``VRR_INSERT`` is not counted from
-then until the next source frame is listed. ``E(n)`` is ``(V(n) * P64) >> 6``
+ignore pass without a listed source frame. ``VRR_INSERT`` is not counted at
+the eighth frame start or after it until the next source frame is listed.
+``E(n)`` is ``(V(n) * P64) >> 6``
 with the commanded ``V(n)``, as in every build.
 
 Sequencer
