@@ -1200,7 +1200,9 @@ following table.
 =====================  ==========  ==================================================
 Field                  Bits        Meaning
 =====================  ==========  ==================================================
-VRR_LIMITS.V_MIN       [11:0]      Shortest frame, ``HEIGHT + 4 <= V_MIN``
+VRR_LIMITS.V_MIN       [11:0]      Shortest frame, ``HEIGHT + 4 <= V_MIN``, and the
+                                   ``V_MIN - HEIGHT`` blanking lines cover the start
+                                   time (section "Start time")
 VRR_LIMITS.V_MAX       [27:16]     Longest frame, ``V_MIN <= V_MAX``
 =====================  ==========  ==================================================
 
@@ -2453,8 +2455,9 @@ The 4400 x 2250 raster at 120 Hz leaves 133,333 core cycles of blanking,
 about 13 times the start time. The reduced test rasters with ``V_TOTAL`` 133 at
 3840 x 128 and 256 x 128 run below the limit. On such a raster the last
 groups of line 1 can be late, and they are sent co-sited and counted in
-``UNDERFLOW`` as any late group is. Every group of such a frame is either the
-interpolated group or the co-sited pixels of A, never black, and
+``UNDERFLOW`` as any late group is. On a raster whose vertical total does not
+change, every group of such a frame is either the interpolated group or the
+co-sited pixels of A, never black, and
 ``UNDERFLOW`` counts exactly the groups sent co-sited. The vector fields and
 every other output follow the same rules as on a raster that meets the limit.
 The rule relies on the drain, which sends no word but the first urgently
