@@ -3824,7 +3824,7 @@ Offset   Name             Type  Fields                                          
 =======  ===============  ====  ==================================================  ===========
 0x000    ID               RO    [31:8] 0x465243, [7:4] version 1, [0] gaming build  0x46524310
 0x004    CTRL             RW    [0] ENABLE (S), [1] STOP, [2] HOLD, [3] FILM (S)    0
-0x008    STATUS           RO    [0] IDLE, [1] RUNNING                               0x1
+0x008    STATUS           RO    [0] IDLE, [1] RUNNING, the active CTRL.ENABLE       0x1
 0x010    IRQ_RAW          W1C   one bit per interrupt                               0
 0x014    IRQ_ENABLE       RW    one bit per interrupt                               0
 0x018    IRQ_STATUS       RO    IRQ_RAW and IRQ_ENABLE                              0
