@@ -96,6 +96,7 @@ A frame is ``HEIGHT`` lines of ``WIDTH / 4`` beats. ``TUSER[0]`` is set on the
 first beat of the frame and ``TLAST`` on the last beat of every line. TVALID
 may drop between beats. The receiver cannot be stalled, so ``TREADY`` is high
 at all times except while the input or core domain is in reset.
+``clk_in_i`` may stop between frames, after the last beat of a frame.
 
 Output raster
 -------------
