@@ -745,12 +745,11 @@ Output frame start
 
 Every frame start S(n) reaches the core through a synchronizer. Three core
 cycles after it arrives, the registers copy their shadow values to the active
-set and S(n) is stamped with the core timebase. The units receive the frame
-start in the cycle after the copy, so the schedule of frame n+1
-(``SEQ_LATENCY``, ``SEQ_CTRL.STEP``, ``CUT_THRESH``), the coarse estimator and
-the motion path of frame n use the values made active at S(n). The stamp is
-therefore offset
+set and S(n) is stamped with the core timebase. The stamp is therefore offset
 from the ``clk_out_i`` edge of S(n) by a constant to within one core cycle.
+The units receive the frame start in the cycle after the copy, so the schedule
+of frame n+1 (``SEQ_LATENCY``, ``SEQ_CTRL.STEP``, ``CUT_THRESH``), the coarse
+estimator and the motion path of frame n use the values made active at S(n).
 The timebase counts core cycles from zero, which it holds in the first core
 cycle after the core reset.
 
