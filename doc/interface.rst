@@ -96,6 +96,7 @@ A frame is ``HEIGHT`` lines of ``WIDTH / 4`` beats. ``TUSER[0]`` is set on the
 first beat of the frame and ``TLAST`` on the last beat of every line. TVALID
 may drop between beats. The receiver cannot be stalled, so ``TREADY`` is high
 at all times except while the input or core domain is in reset.
+``clk_in_i`` may stop between frames, after the last beat of a frame.
 
 Output raster
 -------------
@@ -746,6 +747,9 @@ Every frame start S(n) reaches the core through a synchronizer. Three core
 cycles after it arrives, the registers copy their shadow values to the active
 set and S(n) is stamped with the core timebase. The stamp is therefore offset
 from the ``clk_out_i`` edge of S(n) by a constant to within one core cycle.
+The units receive the frame start in the cycle after the copy, so the schedule
+of frame n+1 (``SEQ_LATENCY``, ``SEQ_CTRL.STEP``, ``CUT_THRESH``), the coarse
+estimator and the motion path of frame n use the values made active at S(n).
 The timebase counts core cycles from zero, which it holds in the first core
 cycle after the core reset.
 
@@ -917,11 +921,11 @@ slew also count toward the average.
 The servo runs while the active ``CTRL.ENABLE`` and ``SERVO_CTRL.ENABLE`` are
 both set. In the gaming build it never runs and ``LOCK_STATUS`` reads zero.
 
-The servo handles frame start S(n) with the values active in the cycle in
-which S(n) arrives, before the copy that S(n) makes. These are the values
-that the raster uses for frame n, so a new ``SERVO_CTRL``, ``V_TOTAL`` or
-servo field that becomes active at S(n) applies to the release of frame n+1,
-together with the configuration of that frame. A servo that stops there
+The release of frame n is formed at S(n) with the ``V_TOTAL`` and ``TRIM``
+active before the copy that S(n) makes, which are the values that the raster
+uses for frame n. The measurement made at S(n) uses the values made active at
+S(n), so a new ``SERVO_CTRL``, ``V_TOTAL`` or servo field first shapes the
+release of frame n+1. A servo that stops there
 restarts (section "Input loss and restart") and frame n+1 is shown at the
 configured ``V_TOTAL``. A servo that starts there forms the release of frame
 n+1 from its restarted state. A change of N or M while the servo runs
@@ -1045,7 +1049,7 @@ the integral gain by ``si`` bits.
 .. code-block:: text
 
    sp = clamp(B + 1 - L, 0, B)
-   si = clamp(2 * B + 1 - 2 * L, 0, 2 * B)         (2 * B - 2 for L = 1)
+   si = clamp(2 * B + 1 - 2 * L, 0, 2 * B)         (2 * B - 2 for L = 1, and 0 when B = 0)
    W  = W - ((KP * ec) << sp)
    I' = I + (((KI * ec) << si) >>> 4)              (I' = I for k = 1)
    if |I'| <= TRIM * 2^24 and |ec| <= UNLOCK:  I = I'
@@ -1085,8 +1089,9 @@ of the one before.
 Lock
 ----
 
-A measurement is near when ``|e| <= LOCK_THRESH.LOCK`` and the frame before
-it was not held at the trim bound. The servo is locked by a near
+A measurement is near when ``|e| <= LOCK_THRESH.LOCK`` and frame n, whose
+release is formed at the frame start that measures, was not held at the trim
+bound. The servo is locked by a near
 measurement that follows a near measurement, once at least 14 source frames
 have been listed since the servo started. While locked, one measurement with
 ``|e| > LOCK_THRESH.UNLOCK`` unlocks it and restarts the count of near
@@ -1195,7 +1200,9 @@ following table.
 =====================  ==========  ==================================================
 Field                  Bits        Meaning
 =====================  ==========  ==================================================
-VRR_LIMITS.V_MIN       [11:0]      Shortest frame, ``HEIGHT + 4 <= V_MIN``
+VRR_LIMITS.V_MIN       [11:0]      Shortest frame, ``HEIGHT + 4 <= V_MIN``, and the
+                                   ``V_MIN - HEIGHT`` blanking lines cover the start
+                                   time (section "Start time")
 VRR_LIMITS.V_MAX       [27:16]     Longest frame, ``V_MIN <= V_MAX``
 =====================  ==========  ==================================================
 
@@ -1221,6 +1228,9 @@ The oldest target has ``D <= Emax``        ``floor((128 * D + P64) / (2 * P64))`
 Otherwise                                  ``V_MAX``, and ``VRR_INSERT`` is counted
 =========================================  ==================================================
 
+The rules are applied after S(n-1) arrives and again after each later target,
+with the ``P64`` held then, so a frame decided only while ``P64`` was zero
+takes ``V_MAX`` without ``VRR_INSERT``.
 ``VRR_INSERT`` is counted in the cycle in which the release of the inserted
 frame is sent. A read that comes more than 8 core cycles after a frame start
 arrives and before the next one therefore counts every frame up to the one
@@ -1243,8 +1253,9 @@ interval must then be at least L / 13, about 4.5 ms, so such a game may not
 also run at 240 frames per second.
 
 ``INPUT_LOSS`` is counted once when 8 frame starts that the core does not
-ignore pass without a listed source frame. ``VRR_INSERT`` is not counted from
-then until the next source frame is listed. ``E(n)`` is ``(V(n) * P64) >> 6``
+ignore pass without a listed source frame. ``VRR_INSERT`` is not counted at
+the eighth frame start or after it until the next source frame is listed.
+``E(n)`` is ``(V(n) * P64) >> 6``
 with the commanded ``V(n)``, as in every build.
 
 Sequencer
@@ -1752,12 +1763,13 @@ burst are presented independently from the cycle in which the burst begins.
 Field start and abandon
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-When ``next_desc_valid`` rises for an interpolated frame, ``GLOBAL_VEC`` takes
-its new value three cycles later and the first read request of the field is
-presented five cycles later. The field waits longer while reads or writes of
-an abandoned field are unanswered, or while the median of the last final
-field is being formed, which ends at most 131 cycles after that field's last
-block. ``GLOBAL_VEC`` is twice the median of the previous final field before
+When ``next_desc_valid`` rises for an interpolated frame, the first read
+request of the field is presented five cycles later. The field waits longer
+while reads or writes of an abandoned field are unanswered, or while the
+median of the last final field is being formed, which ends at most 131 cycles
+after that field's last block. ``GLOBAL_VEC`` takes its new value when the
+field begins, two cycles before its first read request, so it waits with the
+field. ``GLOBAL_VEC`` is twice the median of the previous final field before
 clamping, or zero without one.
 
 A frame start abandons a field whose ``field_ready`` is low in the cycle of
@@ -1769,6 +1781,8 @@ final field.
 
 While ``CTRL.ENABLE`` is low the estimator abandons its field, forgets the
 previous final field and the current field, and takes no schedule.
+The frame that takes a cleared ``CTRL.ENABLE`` is therefore refined from the
+zero vector, reliable.
 ``GLOBAL_VEC`` keeps its value until the next field begins.
 
 Errors
@@ -2441,8 +2455,9 @@ The 4400 x 2250 raster at 120 Hz leaves 133,333 core cycles of blanking,
 about 13 times the start time. The reduced test rasters with ``V_TOTAL`` 133 at
 3840 x 128 and 256 x 128 run below the limit. On such a raster the last
 groups of line 1 can be late, and they are sent co-sited and counted in
-``UNDERFLOW`` as any late group is. Every group of such a frame is either the
-interpolated group or the co-sited pixels of A, never black, and
+``UNDERFLOW`` as any late group is. On a raster whose vertical total does not
+change, every group of such a frame is either the interpolated group or the
+co-sited pixels of A, never black, and
 ``UNDERFLOW`` counts exactly the groups sent co-sited. The vector fields and
 every other output follow the same rules as on a raster that meets the limit.
 The rule relies on the drain, which sends no word but the first urgently
@@ -3809,7 +3824,7 @@ Offset   Name             Type  Fields                                          
 =======  ===============  ====  ==================================================  ===========
 0x000    ID               RO    [31:8] 0x465243, [7:4] version 1, [0] gaming build  0x46524310
 0x004    CTRL             RW    [0] ENABLE (S), [1] STOP, [2] HOLD, [3] FILM (S)    0
-0x008    STATUS           RO    [0] IDLE, [1] RUNNING                               0x1
+0x008    STATUS           RO    [0] IDLE, [1] RUNNING, the active CTRL.ENABLE       0x1
 0x010    IRQ_RAW          W1C   one bit per interrupt                               0
 0x014    IRQ_ENABLE       RW    one bit per interrupt                               0
 0x018    IRQ_STATUS       RO    IRQ_RAW and IRQ_ENABLE                              0
