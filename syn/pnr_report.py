@@ -6,6 +6,7 @@
 import argparse
 import glob
 import json
+import math
 import os
 import re
 import sys
@@ -17,6 +18,8 @@ STAGE_METRICS = {
     '5_1_grt': ('5_1_grt', 'globalroute'),
     '5_route': ('5_2_route', 'detailedroute'),
 }
+CORNERS = (('WC', 'max', 'setup', 'slow'), ('WC', 'min', 'hold', 'slow'),
+           ('BC', 'max', 'setup', 'fast'), ('BC', 'min', 'hold', 'fast'))
 ELAPSED = re.compile(r'Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\..*Peak memory: (\d+)KB')
 
 
@@ -48,10 +51,12 @@ def read_corners(path):
                 slacks[(corner, check)] = float(slack)
             except ValueError:
                 raise ReportError(f'6_corners.rpt line {number} does not parse')
-    for key in (('WC', 'max'), ('BC', 'min')):
-        if key not in slacks:
-            raise ReportError(f'no {key[0]} {key[1]} slack in 6_corners.rpt')
-    return slacks
+            if not math.isfinite(slacks[(corner, check)]):
+                raise ReportError(f'6_corners.rpt line {number} has no finite slack')
+    for corner, check, name, speed in CORNERS:
+        if (corner, check) not in slacks:
+            raise ReportError(f'no {name} slack at the {speed} corner in 6_corners.rpt')
+    return [slacks[(corner, check)] for corner, check, _, _ in CORNERS]
 
 
 def run_cost(logs):
@@ -89,13 +94,12 @@ def unit_figures(work, build, unit):
 
     # A finished run gives each corner's slack from corners.tcl. A run that
     # stopped early gives its last stage's figures, whose slack is the worst
-    # over both corners.
+    # over both corners and is shown under both.
+    missing = []
     if stage == '6_final':
         metrics = read_json(os.path.join(logs, '6_report.json'), True)
         prefix = 'finish'
-        slacks = read_corners(os.path.join(reports, '6_corners.rpt'))
-        figures['setup'] = slacks[('WC', 'max')]
-        figures['hold'] = slacks[('BC', 'min')]
+        figures['slacks'] = read_corners(os.path.join(reports, '6_corners.rpt'))
     elif stage in STAGE_METRICS:
         # Detailed routing writes no timing, so its slack is that of global
         # routing.
@@ -103,10 +107,12 @@ def unit_figures(work, build, unit):
         for step in reversed(reached):
             log, prefix = STAGE_METRICS[step]
             metrics = read_json(os.path.join(logs, log + '.json'), True)
-            figures['setup'] = metrics.get(f'{prefix}__timing__setup__ws')
-            figures['hold'] = metrics.get(f'{prefix}__timing__hold__ws')
-            if figures['setup'] is not None:
+            setup = metrics.get(f'{prefix}__timing__setup__ws')
+            hold = metrics.get(f'{prefix}__timing__hold__ws')
+            if setup is not None:
                 break
+        missing += [name for name, slack in (('setup', setup), ('hold', hold)) if slack is None]
+        figures['slacks'] = [setup if check == 'max' else hold for _, check, _, _ in CORNERS]
         log, prefix = STAGE_METRICS[stage]
         metrics = read_json(os.path.join(logs, log + '.json'), True)
     else:
@@ -118,7 +124,7 @@ def unit_figures(work, build, unit):
     figures['area'] = metrics.get(f'{prefix}__design__instance__area')
     figures['cells'] = metrics.get(f'{prefix}__design__instance__count__stdcell')
 
-    missing = [key for key in ('setup', 'hold', 'util', 'area', 'cells') if figures[key] is None]
+    missing += [key for key in ('util', 'area', 'cells') if figures[key] is None]
     if stage == '6_final' and figures['drc'] is None:
         missing.append('drc')
     if missing:
@@ -130,10 +136,9 @@ def verdict(figures):
     if figures['stage'] != '6_final':
         return f'stopped after {figures["stage"]}'
     faults = []
-    if figures['setup'] < 0:
-        faults.append('negative setup slack')
-    if figures['hold'] < 0:
-        faults.append('negative hold slack')
+    for (_, _, name, speed), slack in zip(CORNERS, figures['slacks']):
+        if slack < 0:
+            faults.append(f'{name} {slack:+.1f} ps at the {speed} corner')
     if figures['drc'] != 0:
         faults.append('router DRC violations')
     return ', '.join(faults)
@@ -153,7 +158,8 @@ def main():
     parser.add_argument('units', nargs='+')
     args = parser.parse_args()
 
-    print(f'{"unit":<18} {"stage":<8} {"setup WC ps":>11} {"hold BC ps":>10} {"DRC":>5} {"util":>6} '
+    slack_heads = ' '.join(f'{name + " " + corner:>9}' for corner, _, name, _ in CORNERS)
+    print(f'{"unit":<18} {"stage":<8} {slack_heads} {"DRC":>5} {"util":>6} '
           f'{"area um2":>9} {"cells":>7} {"run min":>7} {"peak GB":>7}  result')
     failed = 0
     for unit in args.units:
@@ -161,12 +167,14 @@ def main():
             figures = unit_figures(args.work, args.build, unit)
         except ReportError as error:
             failed += 1
-            print(f'{unit:<18} {"-":<8} {"-":>11} {"-":>10} {"-":>5} {"-":>6} {"-":>9} {"-":>7} {"-":>7} {"-":>7}  '
+            blanks = ' '.join(f'{"-":>9}' for _ in CORNERS)
+            print(f'{unit:<18} {"-":<8} {blanks} {"-":>5} {"-":>6} {"-":>9} {"-":>7} {"-":>7} {"-":>7}  '
                   f'FAIL {error}')
             continue
         fault = verdict(figures)
         failed += bool(fault)
-        print(f'{unit:<18} {figures["stage"]:<8} {figures["setup"]:>+11.1f} {figures["hold"]:>+10.1f} '
+        slacks = ' '.join(f'{slack:>+9.1f}' for slack in figures['slacks'])
+        print(f'{unit:<18} {figures["stage"]:<8} {slacks} '
               f'{show(figures["drc"], "d"):>5} {figures["util"]:>6.3f} {figures["area"]:>9,.0f} '
               f'{figures["cells"]:>7,d} {figures["seconds"] / 60:>7.0f} {figures["peak_kb"] / 1048576:>7.1f}  '
               f'{"FAIL " + fault if fault else "PASS"}')
