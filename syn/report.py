@@ -103,6 +103,8 @@ def figure_row(label, figures, extra=''):
 # ----------------------------------------------------------------------------
 PATH_RE = re.compile(r'^FRC_PATH corner=(WC|BC) check=(max|min) clock=(\S+) '
                      r'slack=(none|-?[0-9]+\.[0-9]+)(?: start=(\S+) end=(\S+))?$')
+EDGE_RE = re.compile(r'^FRC_EDGE edge=(inputs|outputs|units) clock=(\S+) '
+                     r'slack=(?:none|(-?[0-9]+\.[0-9]+) failing=(\d+) start=(\S+) end=(\S+))$')
 FAIL_RE = re.compile(r'^FRC_FAILING clock=(\S+) check=(max|min) endpoints=(\d+)$')
 WORST_RE = re.compile(r'^FRC_WORST (slack=-?[0-9.]+ start=\S+ end=\S+)$')
 PORTS_RE = re.compile(r'^FRC_PORTS inputs=(\d+) outputs=(\d+) missing=(\d+)$')
@@ -117,7 +119,7 @@ LIBRARY_WARNINGS = {'1111', '1140', '1212'}
 
 
 def read_sta(path, skipped):
-    log = {'paths': {}, 'failing': {}, 'errors': [], 'library_warnings': 0, 'worst': [],
+    log = {'paths': {}, 'edges': {}, 'failing': {}, 'errors': [], 'library_warnings': 0, 'worst': [],
            'ports': None, 'done': False, 'black_boxes': set(), 'allowed': False,
            'unconstrained': 0}
     if not os.path.exists(path):
@@ -133,6 +135,13 @@ def read_sta(path, skipped):
                     continue
                 corner, check, clock, slack, start, end = match.groups()
                 log['paths'][(corner, check, clock)] = (slack, start, end)
+            elif line.startswith('FRC_EDGE'):
+                match = EDGE_RE.match(line)
+                if not match:
+                    log['errors'].append('unparsed line: ' + line)
+                    continue
+                edge, clock, slack, failing, start, end = match.groups()
+                log['edges'][(edge, clock)] = None if slack is None else (slack, failing, start, end)
             elif line.startswith('FRC_FAILING'):
                 match = FAIL_RE.match(line)
                 if not match:
@@ -197,6 +206,23 @@ def timing_rows(label, log, problems):
                 continue
             rows.append(f'{label:<16} {clock:<8} {name:<5} {corner} {float(slack):>9.1f} '
                         f'{failing:>8}  {start} -> {end}')
+    return rows
+
+
+def edge_rows(label, log, edges, problems):
+    rows = []
+    for clock in dict.fromkeys(clock for (_, _, clock) in log['paths']):
+        for edge in edges:
+            if (edge, clock) not in log['edges']:
+                problems.append(f'{label}: no {edge} hold figure for {clock}')
+                continue
+            entry = log['edges'][(edge, clock)]
+            if entry is None:
+                rows.append(f'{label:<16} {clock:<8} {edge:<7} {"-":>9} {"-":>8}  no timed path')
+                continue
+            slack, failing, start, end = entry
+            rows.append(f'{label:<16} {clock:<8} {edge:<7} {float(slack):>9.1f} '
+                        f'{int(failing):>8}  {start} -> {end}')
     return rows
 
 
@@ -305,6 +331,16 @@ def main():
             problems.append(f'{module}: no port delay check in the timing log')
         elif logs[module]['ports'][2]:
             problems.append(f'{module}: {logs[module]["ports"][2]} ports without both delays')
+
+    # Unit edges
+    print(f'== {args.build}: worst hold per clock (ps) at BC from the input ports, to the '
+          f'output ports and, in the chip, between units, before placement')
+    print(f'{"module":<16} {"clock":<8} {"edge":<7} {"slack":>9} {"failing":>8}  path')
+    for module, log in logs.items():
+        chip = module == 'frc_top'
+        edges = ('inputs', 'outputs', 'units') if chip else ('inputs', 'outputs')
+        for row in edge_rows('frc_top (chip)' if chip else module, log, edges, problems):
+            print(row)
 
     if args.top in logs:
         print(f'== {args.build}: worst clk_core endpoints of {args.top}, WC')

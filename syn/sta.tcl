@@ -112,6 +112,85 @@ foreach {corner check} {WC max BC min} {
 }
 
 # ----------------------------------------------------------------------------
+# Hold at unit edges
+# ----------------------------------------------------------------------------
+# The hold of these paths rests on the port budgets of the unit SDC: from
+# the input ports, to the output ports, and in the chip from one unit into
+# another. Each is searched over all clocks and split by capture clock, and
+# the failing endpoints are counted only when the worst path fails.
+proc frc_edge_hold {edge clocks args} {
+  set worst [dict create]
+  set failing [dict create]
+  if {[lsearch -exact $args {}] < 0} {
+    # A search frees the paths of the one before, so only their figures are kept.
+    foreach path [find_timing_paths -path_delay min -corner BC {*}$args \
+                      -group_path_count 1 -endpoint_path_count 1] {
+      set clock [get_name [get_property $path endpoint_clock]]
+      set slack [get_property $path slack]
+      if {![dict exists $worst $clock] || $slack < [lindex [dict get $worst $clock] 0]} {
+        dict set worst $clock [list $slack [frc_pin_name [get_property $path startpoint]] \
+                                   [frc_pin_name [get_property $path endpoint]]]
+      }
+    }
+    set fails 0
+    dict for {clock figures} $worst {
+      set fails [expr {$fails || [lindex $figures 0] < 0}]
+    }
+    if {$fails} {
+      foreach path [find_timing_paths -path_delay min -corner BC {*}$args \
+                        -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0] {
+        set clock [get_name [get_property $path endpoint_clock]]
+        dict set failing $clock [frc_pin_name [get_property $path endpoint]] 1
+      }
+    }
+  }
+  foreach clock $clocks {
+    if {![dict exists $worst $clock]} {
+      puts "FRC_EDGE edge=$edge clock=$clock slack=none"
+      continue
+    }
+    lassign [dict get $worst $clock] slack start end
+    set count 0
+    if {[dict exists $failing $clock]} {
+      set count [dict size [dict get $failing $clock]]
+    }
+    puts [format "FRC_EDGE edge=%s clock=%s slack=%.1f failing=%d start=%s end=%s" \
+              $edge $clock $slack $count $start $end]
+  }
+}
+
+frc_edge_hold inputs $clocks -from [all_inputs -no_clocks]
+frc_edge_hold outputs $clocks -to [all_outputs]
+
+# A unit input wired straight to a chip input is left to the port figures.
+# The unit output pins cannot be a second -through, because an output and
+# the input it drives sit on one net and the search matches only the first.
+if {$top eq "frc_top"} {
+  set unit_inputs {}
+  foreach cell [get_cells *] {
+    if {![get_property $cell is_hierarchical]} {
+      continue
+    }
+    foreach pin [get_pins -of_objects $cell] {
+      set net [get_nets -quiet -of_objects $pin]
+      if {[get_property $pin direction] ne "input" || $net eq ""} {
+        continue
+      }
+      set from_port 0
+      foreach port [get_ports -quiet -of_objects $net] {
+        if {[get_property $port direction] eq "input"} {
+          set from_port 1
+        }
+      }
+      if {!$from_port} {
+        lappend unit_inputs $pin
+      }
+    }
+  }
+  frc_edge_hold units $clocks -through $unit_inputs
+}
+
+# ----------------------------------------------------------------------------
 # Port delays
 # ----------------------------------------------------------------------------
 set clock_ports {}
