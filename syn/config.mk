@@ -102,6 +102,11 @@ export PRE_CTS_TCL            = $(FRC_ROOT)/syn/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL   = $(FRC_ROOT)/syn/repair.tcl
 export POST_FINAL_REPORT_TCL  = $(FRC_ROOT)/syn/corners.tcl
 
+# Hold is repaired on estimated parasitics, and the extracted wires of the
+# final timing take up to about 12 ps from it, so repair aims 20 ps above
+# the requirement.
+export HOLD_SLACK_MARGIN      = 20
+
 # ----------------------------------------------------------------------------
 # Detailed routing
 # ----------------------------------------------------------------------------
