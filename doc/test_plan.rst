@@ -168,12 +168,13 @@ The following table covers the units of the picture path in build order.
        fractional line accumulator, bounded trim, input loss and restart
        (television build)
      - Frame Lock, Input loss and restart
-     - ``unit_lock`` (loss among its runs), ``unit_output``, ``model_lock``,
-       ``top_lock_plus100``,
+     - ``unit_lock`` (loss, ratio_same and ratio_new among its runs),
+       ``unit_output``, ``model_lock``, ``top_lock_plus100``,
        ``top_lock_minus100``, ``top_lock_extremes``, ``make lock``
      - ``frc_lock_servo.Locked``, ``frc_lock_servo.Unlocked``,
        ``frc_lock_servo.Lost``, ``frc_lock_servo.IntegratorHeld``,
        ``frc_lock_servo.Slewing``, ``frc_lock_servo.LateTarget``,
+       ``frc_lock_servo.RatioRestart``,
        ``frc_input_loss.LossDeclared``, ``frc_tb_cover.ServoLock``
    * - Variable refresh between the panel limits, inserted frames below the
        minimum (gaming build)
@@ -831,6 +832,9 @@ following table.
    * - ``frc_lock_servo.LateTarget``
      - A target arrives late (``unit_output``, servo offset short of the
        listing delay)
+   * - ``frc_lock_servo.RatioRestart``
+     - A new N or M restarts the locked servo (``unit_lock``, ratio_same and
+       ratio_new)
    * - ``frc_input_loss.LossDeclared``
      - The lock servo or variable refresh declares the input lost
    * - ``frc_vrr.DivideDone``

@@ -73,13 +73,33 @@ module frc_lock_servo
   // Restart
   // ==========================================================================
   logic   restart;
+  logic   restart_q;
   logic   loss;
   ratio_t ratio_n;
   ratio_t ratio_m;
+  ratio_t ratio_n_q;
+  ratio_t ratio_m_q;
+  logic   ratio_change_q;
 
   assign ratio_n = (cfg_i.ratio_n == '0) ? ratio_t'(1) : cfg_i.ratio_n;
   assign ratio_m = (cfg_i.ratio_m == '0) ? ratio_t'(1) : cfg_i.ratio_m;
-  assign restart = !run_i || loss;
+  assign restart = !run_i || loss || ratio_change_q;
+
+  // A new N or M arrives in the cycle of the frame start that makes it
+  // active. The compare is registered, so the restart comes one cycle later
+  // and drops the measurement of that start at its first stage. A ratio
+  // that arrives in the cycle after a restart needs no restart of its own.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ratio_n_q      <= ratio_t'(1);
+      ratio_m_q      <= ratio_t'(1);
+      ratio_change_q <= 1'b0;
+    end else begin
+      ratio_n_q      <= ratio_n;
+      ratio_m_q      <= ratio_m;
+      ratio_change_q <= !restart_q && ((ratio_n != ratio_n_q) || (ratio_m != ratio_m_q));
+    end
+  end
 
   // ==========================================================================
   // Input loss
@@ -141,7 +161,6 @@ module frc_lock_servo
   // ==========================================================================
   // Target queue
   // ==========================================================================
-  logic      restart_q;
   logic      push_q;
   frc_time_t push_target_q;
   fraction_t push_fraction_q;
@@ -634,11 +653,14 @@ module frc_lock_servo
   `FRC_ASSERT(PopNeedsEntry, pop |-> queue_count_q != '0)
   `FRC_ASSERT(PhaseReducedAtPush, push_q && !$past(restart_q) |-> $past
                                   (phase_q < phase_t'(ratio_n), 2))
+  `FRC_ASSERT(RatioRestartClears,
+              ratio_change_q |=> !locked_q && (queue_count_q == '0) && (made_q == '0))
   `FRC_COVER(Locked, lock_event_o)
   `FRC_COVER(Unlocked, unlock_event_o)
   `FRC_COVER(Lost, loss_event_o)
   `FRC_COVER(IntegratorHeld, stage_q[11] && !integ_fits)
   `FRC_COVER(Slewing, accept_i && corr_held_q)
   `FRC_COVER(LateTarget, pop && late)
+  `FRC_COVER(RatioRestart, ratio_change_q && locked_q)
 
 endmodule

@@ -64,6 +64,8 @@ if [[ $set_name == full ]]; then
     done
   done
   runs+=("loss tv +MODE=loss +N=1 +M=2 +PPM=100 +FRAMES=200 +SEED=$seed")
+  runs+=("ratio_same tv +MODE=ratio +N=1 +M=2 +NEW_N=2 +NEW_M=4 +TRIM=6 +PPM=2500 +SEED=$((seed + 3))")
+  runs+=("ratio_new tv +MODE=ratio +N=4 +M=5 +NEW_N=5 +NEW_M=6 +TRIM=6 +PPM=2500 +SEED=$((seed + 4))")
   runs+=("vrr gaming +MODE=vrr +PPM=100 +FRAMES=2000 +SEED=$((seed + 1))")
   runs+=("vrr_burst gaming +MODE=vrr +BURST +PPM=100 +FRAMES=600 +SEED=$((seed + 2))")
 else
@@ -71,6 +73,8 @@ else
   runs+=("50_75_alternating_-100 tv +MODE=run +N=2 +M=3 +PPM=-100 +PATTERN=alternating +FRAMES=400 +SEED=4")
   runs+=("24_60_alternating_100 tv +MODE=run +N=2 +M=5 +PPM=100 +PATTERN=alternating +FRAMES=400 +SEED=7")
   runs+=("loss tv +MODE=loss +N=1 +M=2 +PPM=-100 +FRAMES=100 +SEED=5")
+  runs+=("ratio_same tv +MODE=ratio +N=1 +M=2 +NEW_N=2 +NEW_M=4 +TRIM=6 +PPM=2500 +SEED=9")
+  runs+=("ratio_new tv +MODE=ratio +N=4 +M=5 +NEW_N=5 +NEW_M=6 +TRIM=6 +PPM=2500 +SEED=10")
   runs+=("vrr gaming +MODE=vrr +PPM=100 +FRAMES=300 +SEED=6")
   runs+=("vrr_burst gaming +MODE=vrr +BURST +PPM=100 +FRAMES=200 +SEED=8")
 fi

@@ -44,6 +44,9 @@ module tb_frc_lock;
   int    seed;
   real   jitter_lines;
   string pattern;
+  int    new_n;
+  int    new_m;
+  int    servo_trim;
 
   initial begin
     if (!$value$plusargs("MODE=%s", mode)) mode = "run";
@@ -54,6 +57,9 @@ module tb_frc_lock;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("JITTER=%f", jitter_lines)) jitter_lines = 1.0;
     if (!$value$plusargs("PATTERN=%s", pattern)) pattern = "uniform";
+    if (!$value$plusargs("NEW_N=%d", new_n)) new_n = 2;
+    if (!$value$plusargs("NEW_M=%d", new_m)) new_m = 4;
+    if (!$value$plusargs("TRIM=%d", servo_trim)) servo_trim = 14;
   end
 
   // ==========================================================================
@@ -364,6 +370,26 @@ module tb_frc_lock;
   end
 
   // ==========================================================================
+  // Shadow copy
+  // ==========================================================================
+  // A configuration written to the shadow becomes active at the next frame
+  // start, as the register block copies it: on the clock edge that ends the
+  // cycle of frame_apply, so the servo first sees it in the cycle of the
+  // frame start. The copy is made just after that edge.
+  frc_cfg_t shadow_cfg;
+  bit       copy_pending = 1'b0;
+  int       copy_start = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && frame_apply && copy_pending) begin
+      copy_pending = 1'b0;
+      copy_start   = core_starts.size();
+      #0.1;
+      cfg = shadow_cfg;
+    end
+  end
+
+  // ==========================================================================
   // Trace
   // ==========================================================================
 `ifndef FRC_GAMING
@@ -640,6 +666,129 @@ module tb_frc_lock;
   endtask
 
   // ==========================================================================
+  // Change of N and M
+  // ==========================================================================
+  // Recommended gains, thresholds and offset for N and M, with the
+  // thresholds raised by half the jitter
+  function automatic frc_cfg_t servo_cfg(int n, int m);
+    frc_cfg_t value = make_cfg(1'b1);
+    real      frame_ns = real'(VTotal * Groups) * OutNominal;
+    real      period = frame_ns * real'(m) / real'(n);
+    real      spread = 0.5 * jitter_lines * period / real'(VTotal) / CorePeriod;
+    value.servo.enable = 1'b1;
+    value.servo.ratio_n = 4'(n);
+    value.servo.ratio_m = 4'(m);
+    value.servo.trim = 8'(servo_trim);
+    value.servo.boost = 3'd6;
+    value.servo.kp = 16'(longint'($floor(262144.0 / core_line + 0.5)));
+    value.servo.ki = 16'(longint'($floor(65536.0 * real'(n) / (real'(m) * core_line) + 0.5)));
+    value.servo.offset = 32'(longint'($floor((period + 1.5 * frame_ns) / CorePeriod)));
+    value.servo.lock_thresh = 16'(longint'(1.5 * core_line + spread));
+    value.servo.unlock_thresh = 16'(longint'(5.0 * core_line + spread));
+    return value;
+  endfunction
+
+  // The servo locks at N and M, and SERVO_CTRL with NEW_N and NEW_M is
+  // written in mid-frame, with the offset and gains for them. A new ratio
+  // comes with a new input rate at the same output rate. The source is then
+  // kept from listing until its frames follow the new rate, so the first
+  // frame listed after the restart begins the new sequence.
+  task automatic ratio_run();
+    real      frame_ns = real'(VTotal * Groups) * OutNominal;
+    bit       new_rate = (new_n * ratio_m != new_m * ratio_n);
+    int       locks;
+    int       unlocks;
+    int       drawn_at_write;
+    int       anchor;
+    int       relock_inputs;
+    real      restarted_at;
+    real      lines;
+    string    name = $sformatf("%0d_%0d_to_%0d_%0d", ratio_n, ratio_m, new_n, new_m);
+
+    input_period = frame_ns * real'(ratio_m) / real'(ratio_n);
+    list_delay   = input_period + 40.0;
+    next_sof     = $realtime + uniform() * input_period;
+    source_on    = 1'b1;
+    source_run   = 1'b1;
+    @(negedge clk);
+    cfg = servo_cfg(ratio_n, ratio_m);
+    restarted_at = $realtime;
+    while (lock_events == 0 && $realtime < restarted_at + 64.0 * input_period) @(negedge clk);
+    check(lock_events == 1, $sformatf("%s: the servo locks", name));
+    wait_core_frames(20);
+    check(lock_status.locked && unlock_events == 0, $sformatf("%s: locked before the write", name));
+
+    // SERVO_CTRL written in mid-frame
+    wait_core_frames(1);
+    core_cycles(int'(real'(VTotal) * core_line / 2.0));
+    locks          = lock_events;
+    unlocks        = unlock_events;
+    drawn_at_write = drawn;
+    shadow_cfg     = servo_cfg(new_n, new_m);
+    copy_pending   = 1'b1;
+    if (new_rate) begin
+      source_on    = 1'b0;
+      input_period = frame_ns * real'(new_m) / real'(new_n);
+      list_delay   = input_period + 40.0;
+    end
+    ratio_n = new_n;
+    ratio_m = new_m;
+    $display("%0t: SERVO_CTRL written with N %0d and M %0d", $time, new_n, new_m);
+
+    // LOCKED falls with the frame start that makes the values active. It is
+    // read a few cycles after that start, before any measurement of it ends.
+    while (copy_pending || core_starts.size() <= copy_start) @(negedge clk);
+    restarted_at = $realtime;
+    anchor = listed;
+    check(unlock_events == unlocks, $sformatf(
+          "%s: locked until the frame start that makes the new ratio active", name));
+    core_cycles(8);
+    check(!lock_status.locked, $sformatf("%s: LOCKED falls at the frame start", name));
+    check(unlock_events == unlocks + 1, $sformatf(
+          "%s: SERVO_UNLOCK counted %0d times at the frame start", name, unlock_events - unlocks));
+    check(lock_status.error == 0, $sformatf(
+          "%s: LOCK_ERROR reads %0d after the restart", name, signed'(lock_status.error)));
+
+    // frame n + 1 at V_TOTAL, from the stamps of S(n + 1) and S(n + 2)
+    while (core_starts.size() < copy_start + 3) @(negedge clk);
+    lines = real'(core_starts[copy_start+2].stamp - core_starts[copy_start+1].stamp) / core_line;
+    check(lines > real'(VTotal) - 0.5 && lines < real'(VTotal) + 0.5, $sformatf(
+          "%s: frame after the restart of %0.2f lines, V_TOTAL %0d", name, lines, VTotal));
+
+    if (new_rate) begin
+      while (drawn == drawn_at_write) @(negedge clk);
+      anchor    = listed;
+      source_on = 1'b1;
+    end
+
+    // Lock again from scratch, 14 listed frames at the least
+    while (lock_events == locks && $realtime < restarted_at + 64.0 * input_period) @(negedge clk);
+    check(lock_events == locks + 1, $sformatf("%s: the servo locks again", name));
+    relock_inputs = 0;
+    for (int i = anchor; i < sof_listed.size(); i++) begin
+      if (sof_listed[i] < locked_at) relock_inputs++;
+    end
+    check(lock_events == locks + 1 && relock_inputs >= 14, $sformatf(
+          "%s: locked again after %0d listed frames", name, relock_inputs));
+
+    // Positions counted from the first frame listed after the restart
+    begin
+      real after = $realtime;
+      wait_core_frames(101);
+      core_cycles(100);
+      measure_lock(after, anchor, real'(signed'(cfg.servo.offset)), 100);
+    end
+    check(frames_seen == 100, $sformatf("%s: %0d frames measured", name, frames_seen));
+    check(worst_error <= 1.0, $sformatf("%s: worst start error %0.3f lines", name, worst_error));
+    check(slips == 0, $sformatf("%s: %0d slips", name, slips));
+    check(lock_status.locked && unlock_events == unlocks + 1, $sformatf(
+          "%s: stays locked (%0d unlocks since the write)", name, unlock_events - unlocks));
+    check_lengths(1, VTotal - servo_trim, VTotal + servo_trim, name);
+    $display("figure %s: locked again after %0d listed frames, worst start error %0.3f lines",
+             name, relock_inputs, worst_error);
+  endtask
+
+  // ==========================================================================
   // Variable refresh
   // ==========================================================================
   // The expected length of each frame follows the command rule, formed here
@@ -832,6 +981,7 @@ module tb_frc_lock;
           "%0d_%0d_%0s_%0s%0d", ratio_n, ratio_m, pattern, ppm < 0 ? "m" : "p", ppm < 0 ? -ppm : ppm
           ), 1'b0);
       "loss": loss_run();
+      "ratio": ratio_run();
       "vrr": vrr_run();
       default: check(1'b0, {"unknown mode ", mode});
     endcase
