@@ -18,6 +18,7 @@ module frc_drain
     input logic           black_i,
     input frc_group_idx_t line_groups_i,
     input frc_coord_t     height_i,
+    input logic           count_i,
 
     // output words
     output logic          out_valid_o,
@@ -49,6 +50,7 @@ module frc_drain
     output logic            commit_o,
     output logic            line_done_o,
     output logic            done_o,
+    output logic            started_o,
     output logic            idle_o,
 
     output logic                    underflow_o,
@@ -82,12 +84,13 @@ module frc_drain
   assign last_line  = line_q == height_i - frc_line_t'(1);
 
   // ==========================================================================
-  // Given-up frame count
+  // Whole-frame count
   // ==========================================================================
   // A given-up frame sends no word and the raster shows it black, so every
   // one of its groups is counted as a hard underflow, up to the event width
-  // per cycle. The drain stays busy until the count is out, so the frame
-  // retires only after it.
+  // per cycle. The same count is made on count_i for a frame with A that
+  // ended without starting. The drain stays busy until the count is out, so
+  // the frame retires only after it.
   frame_groups_t frame_groups_q;
   frame_groups_t count_left_q;
   frame_groups_t count_step;
@@ -98,15 +101,13 @@ module frc_drain
       count_left_q;
 
   always_ff @(posedge clk_i) begin
-    if (begin_i) begin
-      frame_groups_q <= frame_groups_t'(line_groups_i) * frame_groups_t'(height_i);
-    end
+    frame_groups_q <= frame_groups_t'(line_groups_i) * frame_groups_t'(height_i);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_left_q <= '0;
-    end else if (give_up) begin
+    end else if (give_up || count_i) begin
       count_left_q <= frame_groups_q;
     end else begin
       count_left_q <= count_left_q - count_step;
@@ -153,6 +154,9 @@ module frc_drain
   assign commit_o    = send;
   assign line_done_o = send && last_group;
   assign done_o      = done_q;
+
+  // first word sent or frame given up
+  assign started_o   = (send && !sent_any_q) || give_up;
 
   // ==========================================================================
   // Segment registers
@@ -481,8 +485,9 @@ module frc_drain
   `FRC_ASSERT(ReadAddress, rd_en_o |-> rd_addr_o[0] == (read_cur ? cur_addr : nxt_addr))
   `FRC_ASSERT(NoFirstWordWhenLate, send && !sent_any_q |-> !late_i)
   `FRC_ASSERT(GiveUpBeforeFirstWord, give_up |-> (line_q == '0) && (group_q == '0))
-  `FRC_ASSERT(NoSendWhileCounting, counting |-> !send && !sent_any_q)
-  `FRC_ASSERT(GiveUpCountsFrame, give_up |-> frame_groups_q != '0)
+  `FRC_ASSERT(NoSendWhileCounting, counting |-> !send)
+  `FRC_ASSERT(GiveUpCountsFrame, give_up || count_i |-> frame_groups_q != '0)
+  `FRC_ASSERT(CountOutsideRun, count_i |-> !run_i && !counting)
   `FRC_ASSERT(UnsettledOnlyWhenNear,
               send && sent_any_q && !black_i && !settled |-> armed_q || near_i)
   `FRC_COVER(GiveUp, give_up)

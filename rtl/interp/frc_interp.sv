@@ -76,21 +76,36 @@ module frc_interp
   // descriptor until that start, so an earlier retire could let a stale tile
   // be refilled under a freed buffer.
   //
+  // A frame with A that ends with neither its first word sent nor a give-up
+  // is shown black by the raster, so every one of its groups is owed to
+  // HARD_UNDERFLOW. This holds for a frame retired unstarted, a frame aborted
+  // before its first word and a replay that a frame start cuts off. The
+  // drain counts the owed groups before the retire pulse. The has-A flag of
+  // a waiting start is taken from desc_i in the cycle of the start after it,
+  // the last cycle that still holds its descriptor.
+  //
   // An output reset loses the words in the crossing, and the core ignores
   // the first frame start after the raster restarts, so the descriptor does
   // not change. The frame is then replayed from its first word with the
-  // parameters it already holds, and it retires only once.
-  typedef enum logic [1:0] {
-    ST_IDLE  = 2'd0,
-    ST_SETUP = 2'd1,
-    ST_RUN   = 2'd2,
-    ST_FLUSH = 2'd3
+  // parameters it already holds, and it retires only once. The replay owes
+  // its groups again until it sends its first word.
+  typedef enum logic [2:0] {
+    ST_IDLE  = 3'd0,
+    ST_SETUP = 3'd1,
+    ST_RUN   = 3'd2,
+    ST_FLUSH = 3'd3,
+    ST_SKIP  = 3'd4
   } state_e;
 
   localparam int unsigned PendBits = 4;
+  localparam int unsigned PendMax = (1 << PendBits) - 1;
 
   state_e                         state_q;
   logic            [PendBits-1:0] pending_q;
+  logic            [ PendMax-1:0] waiting_a_q;
+  logic            [ PendMax-1:0] waiting_a_d;
+  logic                           owed_q;
+  logic                           count_q;
   logic                           setup_step_q;
   logic                           begin_q;
   logic                           discard_q;
@@ -100,9 +115,13 @@ module frc_interp
   logic                           link_lost;
   logic                           restart_frame;
   logic                           quiet;
+  logic                           ending;
   logic                           drain_done;
+  logic                           drain_started;
   logic                           start_frame;
   logic                           skip_frame;
+  logic                           skip_owed;
+  logic                           count_frame;
   logic                           finish_frame;
 
   // Frame parameters, latched when the frame begins
@@ -128,13 +147,17 @@ module frc_interp
     end
   end
 
+  assign ending        = quiet && (((state_q == ST_FLUSH) && discard_q) || (state_q == ST_SKIP));
   assign start_frame   = (state_q == ST_IDLE) && (pending_q == PendBits'(1)) && !frame_start_i;
   assign skip_frame    = (state_q == ST_IDLE) && (pending_q > PendBits'(1));
-  assign finish_frame  = (state_q == ST_FLUSH) && quiet && discard_q;
-  assign restart_frame = finish_frame && replay_q && (pending_q == '0) && !frame_start_i;
+  assign skip_owed     = skip_frame && waiting_a_q[0];
+  assign restart_frame = ending && replay_q && (pending_q == '0) && !frame_start_i;
+  assign count_frame   = ending && owed_q && !restart_frame && !link_lost;
+  assign finish_frame  = ending && !owed_q && !restart_frame;
 
   // The word crossing is live only while both of its resets are released.
-  assign link_lost = !out_live_i && !link_down_q && (state_q != ST_IDLE);
+  // A frame skipped unstarted has nothing to replay.
+  assign link_lost     = !out_live_i && !link_down_q && !(state_q inside {ST_IDLE, ST_SKIP});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -144,11 +167,13 @@ module frc_interp
       begin_q      <= 1'b0;
       discard_q    <= 1'b0;
       retire_q     <= 1'b0;
+      count_q      <= 1'b0;
       replay_q     <= 1'b0;
       link_down_q  <= 1'b1;
     end else begin
       begin_q     <= 1'b0;
-      retire_q    <= skip_frame || (finish_frame && !restart_frame);
+      retire_q    <= (skip_frame && !skip_owed) || finish_frame;
+      count_q     <= count_frame;
       link_down_q <= !out_live_i;
 
       if (frame_start_i && !start_frame && !skip_frame && (pending_q != '1)) begin
@@ -163,6 +188,13 @@ module frc_interp
             state_q      <= ST_SETUP;
             setup_step_q <= 1'b0;
             discard_q    <= 1'b0;
+          end else if (skip_owed) begin
+            state_q <= ST_SKIP;
+          end
+        end
+        ST_SKIP: begin
+          if (finish_frame) begin
+            state_q <= ST_IDLE;
           end
         end
         ST_SETUP: begin
@@ -206,27 +238,63 @@ module frc_interp
     end
   end
 
+  // Has-A flags of the waiting starts, oldest first
+  always_comb begin
+    waiting_a_d = waiting_a_q;
+    if (skip_frame) begin
+      waiting_a_d = waiting_a_q >> 1;
+    end
+    if (frame_start_i && (pending_q != '0)) begin
+      waiting_a_d[pending_q-PendBits'(1)-PendBits'(skip_frame)] = desc_i.has_a;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mode_q        <= FRC_FRAME_BLACK;
-      k_q           <= '0;
-      buf_a_q       <= '0;
-      buf_b_q       <= '0;
+      waiting_a_q <= '0;
+      owed_q      <= 1'b0;
+    end else begin
+      waiting_a_q <= waiting_a_d;
+      if (start_frame) begin
+        owed_q <= mode_d != FRC_FRAME_BLACK;
+      end else if (skip_owed) begin
+        owed_q <= 1'b1;
+      end else if (link_lost) begin
+        owed_q <= mode_q != FRC_FRAME_BLACK;
+      end else if (count_frame || drain_started) begin
+        owed_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_q      <= FRC_FRAME_BLACK;
+      k_q         <= '0;
+      buf_a_q     <= '0;
+      buf_b_q     <= '0;
+      mark_q      <= '0;
+      row_pages_q <= '0;
+    end else if (start_frame) begin
+      mode_q      <= mode_d;
+      k_q         <= (mode_d == FRC_FRAME_INTERP) ? desc_i.k : '0;
+      buf_a_q     <= desc_i.buf_a;
+      buf_b_q     <= desc_i.buf_b;
+      mark_q      <= cfg_i.rescue_mark;
+      row_pages_q <= frc_row_pages(cfg_i.width);
+    end
+  end
+
+  // A skipped frame takes the picture size for its count
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       width_q       <= frc_coord_t'(MinWidth);
       height_q      <= frc_coord_t'(MinHeight);
       line_groups_q <= frc_group_idx_t'(MinWidth / GroupPixels);
-      mark_q        <= '0;
-      row_pages_q   <= '0;
-    end else if (start_frame) begin
-      mode_q        <= mode_d;
-      k_q           <= (mode_d == FRC_FRAME_INTERP) ? desc_i.k : '0;
-      buf_a_q       <= desc_i.buf_a;
-      buf_b_q       <= desc_i.buf_b;
+    end else if (start_frame || skip_owed) begin
       width_q       <= cfg_i.width;
       height_q      <= cfg_i.height;
       line_groups_q <= frc_group_idx_t'(cfg_i.width >> 2);
-      mark_q        <= cfg_i.rescue_mark;
-      row_pages_q   <= frc_row_pages(cfg_i.width);
     end
   end
 
@@ -428,6 +496,7 @@ module frc_interp
       .black_i         (black),
       .line_groups_i   (line_groups_q),
       .height_i        (height_q),
+      .count_i         (count_q),
       .out_valid_o     (out_valid_o),
       .out_ready_i     (out_ready_i),
       .out_low_i       (out_low_i),
@@ -451,6 +520,7 @@ module frc_interp
       .commit_o        (drain_commit),
       .line_done_o     (drain_line_done),
       .done_o          (drain_done),
+      .started_o       (drain_started),
       .idle_o          (drain_idle),
       .underflow_o     (underflow),
       .hard_underflow_o(hard_underflow)
@@ -487,7 +557,7 @@ module frc_interp
   );
 
   assign quiet = fetch_idle && gather_idle && outbuf_idle && rescue_idle && drain_idle &&
-      !hole_valid && !begin_q;
+      !hole_valid && !begin_q && !count_q;
 
   // ==========================================================================
   // Events
@@ -538,6 +608,9 @@ module frc_interp
 
   `FRC_ASSERT(RetireAfterStart, retire_o |-> started_q != retired_q)
   `FRC_ASSERT(NoWorkIdle, state_q == ST_IDLE |-> !rd_req_valid_o && (win_req_valid_o == '0))
+  `FRC_ASSERT(NoWorkSkip, state_q == ST_SKIP |-> !rd_req_valid_o && (win_req_valid_o == '0))
+  `FRC_ASSERT(CountAfterFrame, count_q |-> (state_q == ST_FLUSH) || (state_q == ST_SKIP))
+  `FRC_ASSERT(OwedWithA, owed_q && (state_q == ST_RUN) |-> !black)
   `FRC_ASSERT(PendingBound, pending_q != '1)
   `FRC_ASSERT(EmptyAtBegin, begin_q |-> (blending_q == '0) && !group_valid && !taps_valid)
   `FRC_ASSERT(GroupsInFrame, group_valid |-> (state_q == ST_RUN) || (state_q == ST_FLUSH))

@@ -1165,6 +1165,7 @@ module frc_interp_tb;
     end
     // frame 0 completes, frame 1 is cut in the middle, frames 2 and 3 start
     // back to back so that 2 is retired unstarted, then 4 and 5 complete
+    given_up_groups = group_count * height;
     start_frame(0);
     wait_frame_words(0, frames_done_timeout);
     start_frame(1);
@@ -1186,6 +1187,7 @@ module frc_interp_tb;
     check_frame(5, 1'b1);
     check(retire_cycle[2] > start_cycle[3], "skipped frame retires after its successor starts");
     check(retire_cycle[1] > start_cycle[2], "aborted frame retires after the next start");
+    // The skipped frame has A, so every one of its groups is counted black.
     check_counts();
   endtask
 
@@ -1318,6 +1320,53 @@ module frc_interp_tb;
     check_counts();
   endtask
 
+  // The cache and the memory stop answering in the last lines of frame 1
+  // and stay silent until frame 4 has passed its first active line. Frame 1
+  // cannot retire, so frames 2 and 3 retire without starting and frame 4
+  // begins too late and is given up. Frames 2 and 4 have A, so each counts
+  // all of its groups. Frame 3 has none and is black without a count.
+  task automatic scenario_skip_count();
+    frc_frame_spec spec;
+    allow_cosited = 1'b1;
+    allow_black   = 1'b1;
+    for (int i = 0; i < 6; i++) begin
+      if (i == 3) begin
+        void'(add_frame(1'b0, 1'b0, 1'b0, 0, 0, 0));
+      end else begin
+        spec = add_frame(1'b1, 1'b1, 1'b0, 8, i % 2, 2 + i % 2);
+        uniform_field(spec, 6 - i, 1, 0, 0);
+      end
+    end
+    expected_misses = 3;
+    given_up_groups = 2 * group_count * height;
+    fork
+      run_raster();
+      begin
+        while (raster_origin < 0) @(posedge clk);
+        burst_start     = frame_line_cycle(1, 30);
+        burst_end       = frame_line_cycle(4, 2);
+        mem_stall_start = burst_start;
+        mem_stall_end   = burst_end;
+      end
+    join
+    check_frame(0, 1'b1);
+    check_frame(1, 1'b0);
+    for (int frame = 2; frame <= 4; frame++) begin
+      check(results[frame].words == 0, $sformatf(
+            "frame %0d sends no word (%0d)", frame, results[frame].words));
+      check(raster_missed[frame] && !raster_aligned[frame], $sformatf(
+            "raster frame %0d black", frame));
+    end
+    check_frame(5, 1'b1);
+    check(raster_aligned[5] && !raster_missed[5], "raster frame 5 shown whole");
+    check(ev_total[FRC_EV_HARD_UNDERFLOW] == results[1].black + 2 * group_count * height, $sformatf(
+          "HARD_UNDERFLOW %0d: %0d black groups of frame 1 and every group of frames 2 and 4",
+          ev_total[FRC_EV_HARD_UNDERFLOW],
+          results[1].black
+          ));
+    check_counts();
+  endtask
+
   // A slow cache keeps the lead below the mark through the blanking. The
   // rescue reader waits for active_soon and then reads.
   task automatic scenario_rescue_soon();
@@ -1416,7 +1465,8 @@ module frc_interp_tb;
     if (test_name == "lead_ok" || test_name == "lead_over" || test_name == "rescue_stall" ||
         test_name == "rescue_err" || test_name == "rescue_err_partial" ||
         test_name == "cache_err_raster" || test_name == "random" || test_name == "soon_late" ||
-        test_name == "soon_missed" || test_name == "rescue_soon" || test_name == "hole_queue") begin
+        test_name == "soon_missed" || test_name == "rescue_soon" || test_name == "hole_queue" ||
+        test_name == "skip_count") begin
       setup_raster();
     end
     if (test_name == "perpixel") begin
@@ -1576,6 +1626,7 @@ module frc_interp_tb;
       "soon_late":   scenario_soon_late();
       "soon_missed": scenario_soon_missed();
       "rescue_soon": scenario_rescue_soon();
+      "skip_count":  scenario_skip_count();
       "abort_quick", "abort_trickle": begin
         // No rescue reads, so a flush waits only for the interpolator's own
         // pipeline, and frames are cut at many points. Trickling windows

@@ -12,7 +12,7 @@ tests=("$@")
 if [ ${#tests[@]} -eq 0 ]; then
   tests=(zero uniform pan perpixel fade copy_black black abort abort_quick abort_trickle replay cache_err throughput
          lead_ok lead_over rescue_stall rescue_err rescue_err_partial cache_err_raster random
-         wide wide_rescue wide_stall soon_late soon_missed rescue_soon hole_queue)
+         wide wide_rescue wide_stall soon_late soon_missed rescue_soon hole_queue skip_count)
 fi
 
 mkdir -p "$build"
