@@ -2606,8 +2606,9 @@ interpolated data.
 Black is sent without a count only in a black frame, whose descriptor has A
 clear. In a copy or interpolated frame every group that is shown without
 interpolated data is counted: a co-sited group in ``UNDERFLOW`` and a black
-group in ``HARD_UNDERFLOW``. This holds for groups drained urgently and for
-the groups of a frame that is given up.
+group in ``HARD_UNDERFLOW``. This holds for groups drained urgently, for
+the groups of a frame that is given up and for those of a frame that
+retires without starting (section "Frame retirement").
 
 Drain
 ~~~~~
@@ -2838,6 +2839,17 @@ without starting, and the newest begins with the descriptor then on ``desc``.
 The drain and the window requests of a new frame start four core cycles after
 the retire pulse of the frame before.
 
+The raster shows a frame that retires without starting black. When its
+descriptor has A, the drain counts each of its ``WIDTH / 4 * HEIGHT`` groups
+once in ``HARD_UNDERFLOW``, seven per core cycle as for a frame that is given
+up, and the frame retires when the count is complete. The descriptor of a
+waiting frame is the one on ``desc`` in the cycle in which the next frame
+start arrives, and its picture size is taken from the active configuration
+when its count begins. A frame with A that a frame start aborts before the
+drain has sent its first word or given it up is shown black as well and is
+counted in the same way before it retires. A frame without A, such as frame
+0, is black by rule and counts nothing.
+
 An output reset flushes the word crossing, so the words of the running frame
 that were in it are lost, and the core ignores the first frame start after
 the raster restarts, so the descriptor on ``desc`` does not change. The
@@ -2855,7 +2867,10 @@ once it is live again, and the raster, which starts every frame after its
 reset by dropping words up to a first word, discards them. The first word of
 the replay then waits for the first active beat of the restarted raster. When
 a frame start arrives during the replay's flush, the frame retires instead
-and the new frame begins as usual.
+and the new frame begins as usual. The raster frame of the restart has then
+shown it black, and a frame with A counts its groups as a frame that retires
+without starting. A replay that a frame start aborts before its first word is
+sent is counted in the same way.
 
 Interpolator counters
 ---------------------
