@@ -239,10 +239,11 @@ The following table covers the units of the picture path in build order.
      - ``frc_drain.UrgentFromNear``, ``frc_drain.Underflow``,
        ``frc_tb_cover.OutputUnderflow``
    * - Frame retirement after the last drained group, replay after an output
-       reset
+       reset, the groups of a frame with A that retires without starting
+       counted black
      - Frame retirement, Restart after an output reset
-     - ``unit_interp`` (abort, replay), ``unit_seq_phase``,
-       ``top_reset_out``, ``top_late_reset_out``
+     - ``unit_interp`` (abort, replay, replay_cut, skip_count),
+       ``unit_seq_phase``, ``top_reset_out``, ``top_late_reset_out``
      - ``frc_interp.AbortRun``, ``frc_interp.Replay``,
        ``frc_interp.SkipFrame``, ``frc_seq_sched.Abandoned``,
        ``frc_seq_sched.Restarted``, ``frc_sequencer.RestartScheduled``

@@ -1715,6 +1715,39 @@ module frc_interp_tb;
         for (int i = 0; i < num_frames; i++) check_frame(i, 1'b1);
         check_counts();
       end
+      // The cache stops while the link is down, so frame 1 is still
+      // flushing when frame 2 starts. Its replay never begins, and the
+      // restarted raster would have shown it black, so every one of its
+      // groups is counted.
+      "replay_cut": begin
+        frc_frame_spec spec;
+        for (int i = 0; i < 3; i++) begin
+          spec = add_frame(1'b1, 1'b1, i == 2, 4 + 2 * i, i % 2, 2 + i % 2);
+          uniform_field(spec, 2 * i - 3, 1 - i, 0, 0);
+        end
+        given_up_groups = group_count * height;
+        start_frame(0);
+        wait_frame_words(0, frames_done_timeout);
+        start_frame(1);
+        while (results[1].words < group_count * height / 2) @(posedge clk);
+        burst_start = cycle;
+        burst_end   = cycle + 3000;
+        link_down   = 1'b1;
+        repeat (60) @(posedge clk);
+        link_down = 1'b0;
+        repeat (500) @(posedge clk);
+        start_frame(2);
+        wait_frame_words(2, frames_done_timeout);
+        wait_retired(num_frames, 20000);
+        check_frame(0, 1'b1);
+        check(results[1].mismatches == 0 && results[1].words < group_count * height,
+              "frame 1 cut and not replayed");
+        check(retire_cycle[1] > burst_end, "frame 1 retires after its flush");
+        check_frame(2, 1'b1);
+        check(ev_total[FRC_EV_HARD_UNDERFLOW] == group_count * height, $sformatf(
+              "HARD_UNDERFLOW %0d counts every group of frame 1", ev_total[FRC_EV_HARD_UNDERFLOW]));
+        check_counts();
+      end
       "wide_stall": begin
         frc_frame_spec spec;
         int stalled_lines;
