@@ -100,6 +100,7 @@ module frc_cap_frame
     end
   end
 
+  logic           entry_live;
   logic           is_sof;
   logic           is_beat;
   logic           is_abort;
@@ -107,13 +108,17 @@ module frc_cap_frame
   logic           in_drop;
   frc_cap_cause_e end_cause;
 
-  assign is_sof   = entry_valid_q && entry_q.kind == FRC_CAP_SOF;
-  assign is_beat  = entry_valid_q && entry_q.kind == FRC_CAP_BEAT;
-  assign is_abort = entry_valid_q && entry_q.kind == FRC_CAP_ABORT;
-  assign is_extra = entry_valid_q && entry_q.kind == FRC_CAP_EXTRA;
+  // The FIFO's read half enters an input reset a core edge or two after the
+  // input domain is seen to drop out, so entries read from then on are
+  // ignored. They were written before the reset.
+  assign entry_live = entry_valid_q && in_live_i;
+  assign is_sof     = entry_live && entry_q.kind == FRC_CAP_SOF;
+  assign is_beat    = entry_live && entry_q.kind == FRC_CAP_BEAT;
+  assign is_abort   = entry_live && entry_q.kind == FRC_CAP_ABORT;
+  assign is_extra   = entry_live && entry_q.kind == FRC_CAP_EXTRA;
 
   // The input domain went into reset, so the open frame can never end.
-  assign in_drop  = in_live_q && !in_live_i;
+  assign in_drop    = in_live_q && !in_live_i;
 
   always_comb begin
     end_cause = FRC_CAP_FORMAT;

@@ -338,7 +338,8 @@ module frc_capture
 
   assign burst_end = 32'(wr_req_o.addr[PageBits-1:0]) + (32'(wr_req_o.len) + 1) * AxiBeatBytes;
 
-  `FRC_ASSERT_CLK(ReadyOnlyOutOfReset, s_tready_o |-> rst_ni, clk_in_i, rst_in_ni)
+  // The setup crossing takes a core reset into clk_in on the third edge.
+  `FRC_ASSERT_CLK(ReadyOnlyOutOfReset, !rst_ni [* 4] |-> !s_tready_o, clk_in_i, rst_in_ni)
   `FRC_ASSERT_STABLE(WrReqStable, wr_req_valid_o, wr_req_ready_i, wr_req_o)
   `FRC_ASSERT_STABLE(WrDataStable, wr_data_valid_o, wr_data_ready_i, wr_data_o)
   `FRC_ASSERT_STABLE(SrcStable, src_valid_o, src_ready_i, {src_o, src_discard_o})

@@ -52,21 +52,26 @@ module frc_async_fifo #(
   // ==========================================================================
   // Joint reset
   // ==========================================================================
-  // Either reset clears both pointers together, so the read side can never
-  // see entries that a reset write side has forgotten.
-  // Both nets are sampled by the assertions too.
+  // Either reset flushes both halves, each on its own clock unless the reset
+  // is its own. The pointers are emptied by the clears, so the half that is
+  // still running never sees them jump. Both nets are sampled by the
+  // assertions too.
   /* verilator lint_off SYNCASYNCNET */
   logic wr_rst_n;
   logic rd_rst_n;
   /* verilator lint_on SYNCASYNCNET */
+  logic wr_clear;
+  logic rd_clear;
 
   frc_joint_reset u_joint_rst (
-      .src_clk_i (wr_clk_i),
-      .src_rst_ni(wr_rst_ni),
-      .src_rst_no(wr_rst_n),
-      .dst_clk_i (rd_clk_i),
-      .dst_rst_ni(rd_rst_ni),
-      .dst_rst_no(rd_rst_n)
+      .src_clk_i  (wr_clk_i),
+      .src_rst_ni (wr_rst_ni),
+      .src_rst_no (wr_rst_n),
+      .src_clear_o(wr_clear),
+      .dst_clk_i  (rd_clk_i),
+      .dst_rst_ni (rd_rst_ni),
+      .dst_rst_no (rd_rst_n),
+      .dst_clear_o(rd_clear)
   );
 
   // ==========================================================================
@@ -105,8 +110,9 @@ module frc_async_fifo #(
   );
 
   // Entries seen from the write side. Pops reach it two read-side cycles
-  // late, so it may overstate the level but never understates it.
-  assign wr_count_o = wr_bin_q - gray_to_bin(wr_rd_gray);
+  // late, so it may overstate the level but never understates it. The level
+  // reads zero while the half is flushed.
+  assign wr_count_o = wr_live_q ? wr_bin_q - gray_to_bin(wr_rd_gray) : '0;
   assign full       = wr_gray_q == (wr_rd_gray ^ FullMask);
   assign wr_ready_o = wr_live_q && !full;
   assign wr_live_o  = wr_live_q;
@@ -116,10 +122,16 @@ module frc_async_fifo #(
   always_ff @(posedge wr_clk_i or negedge wr_rst_n) begin
     if (!wr_rst_n) begin
       wr_live_q <= 1'b0;
+    end else begin
+      wr_live_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge wr_clk_i) begin
+    if (wr_clear) begin
       wr_bin_q  <= '0;
       wr_gray_q <= '0;
     end else begin
-      wr_live_q <= 1'b1;
       wr_bin_q  <= wr_bin_d;
       wr_gray_q <= bin_to_gray(wr_bin_d);
     end
@@ -151,10 +163,16 @@ module frc_async_fifo #(
   always_ff @(posedge rd_clk_i or negedge rd_rst_n) begin
     if (!rd_rst_n) begin
       rd_live_q <= 1'b0;
+    end else begin
+      rd_live_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge rd_clk_i) begin
+    if (rd_clear) begin
       rd_bin_q  <= '0;
       rd_gray_q <= '0;
     end else begin
-      rd_live_q <= 1'b1;
       rd_bin_q  <= rd_bin_d;
       rd_gray_q <= bin_to_gray(rd_bin_d);
     end
@@ -169,8 +187,11 @@ module frc_async_fifo #(
 
   `FRC_ASSERT_CLK(WrFillBound, wr_count_o <= ptr_t'(Depth), wr_clk_i, wr_rst_n)
   `FRC_ASSERT_CLK(RdFillBound, rd_fill <= ptr_t'(Depth), rd_clk_i, rd_rst_n)
-  `FRC_ASSERT_CLK(WrGrayStep, $countones(wr_gray_q ^ $past(wr_gray_q)) <= 1, wr_clk_i, wr_rst_n)
-  `FRC_ASSERT_CLK(RdGrayStep, $countones(rd_gray_q ^ $past(rd_gray_q)) <= 1, rd_clk_i, rd_rst_n)
+  // The clear may fall on the edge that releases a half, before it is live.
+  `FRC_ASSERT_CLK(WrGrayStep, wr_live_q |-> $countones(wr_gray_q ^ $past(wr_gray_q)) <= 1,
+                  wr_clk_i, wr_rst_n)
+  `FRC_ASSERT_CLK(RdGrayStep, rd_live_q |-> $countones(rd_gray_q ^ $past(rd_gray_q)) <= 1,
+                  rd_clk_i, rd_rst_n)
   `FRC_ASSERT_STABLE_CLK(RdStable, rd_valid_o, rd_ready_i, rd_data_o, rd_clk_i, rd_rst_n)
   `FRC_COVER_CLK(WrFull, wr_live_q && full, wr_clk_i, wr_rst_n)
 

@@ -19,19 +19,24 @@ module frc_pulse_sync (
   // Joint reset
   // ==========================================================================
   // A one-sided reset flushes both halves, so it leaves no toggle edge
-  // behind. Both nets are sampled by the assertions too.
+  // behind. The toggles hold while their half is in reset and are emptied
+  // only by the clears. Both nets are sampled by the assertions too.
   /* verilator lint_off SYNCASYNCNET */
   logic src_rst_n;
   logic dst_rst_n;
   /* verilator lint_on SYNCASYNCNET */
+  logic src_clear;
+  logic dst_clear;
 
   frc_joint_reset u_joint_rst (
-      .src_clk_i (src_clk_i),
-      .src_rst_ni(src_rst_ni),
-      .src_rst_no(src_rst_n),
-      .dst_clk_i (dst_clk_i),
-      .dst_rst_ni(dst_rst_ni),
-      .dst_rst_no(dst_rst_n)
+      .src_clk_i  (src_clk_i),
+      .src_rst_ni (src_rst_ni),
+      .src_rst_no (src_rst_n),
+      .src_clear_o(src_clear),
+      .dst_clk_i  (dst_clk_i),
+      .dst_rst_ni (dst_rst_ni),
+      .dst_rst_no (dst_rst_n),
+      .dst_clear_o(dst_clear)
   );
 
   // ==========================================================================
@@ -44,13 +49,17 @@ module frc_pulse_sync (
 
   always_ff @(posedge src_clk_i or negedge src_rst_n) begin
     if (!src_rst_n) begin
-      src_live_q   <= 1'b0;
-      src_toggle_q <= 1'b0;
+      src_live_q <= 1'b0;
     end else begin
       src_live_q <= 1'b1;
-      if (src_pulse_i && !src_busy_o) begin
-        src_toggle_q <= !src_toggle_q;
-      end
+    end
+  end
+
+  always_ff @(posedge src_clk_i) begin
+    if (src_clear) begin
+      src_toggle_q <= 1'b0;
+    end else if (src_pulse_i && !src_busy_o) begin
+      src_toggle_q <= !src_toggle_q;
     end
   end
 
@@ -66,6 +75,7 @@ module frc_pulse_sync (
   // ==========================================================================
   // Destination
   // ==========================================================================
+  logic dst_live_q;
   logic dst_req;
 
   frc_sync_2ff u_req_sync (
@@ -77,13 +87,21 @@ module frc_pulse_sync (
 
   always_ff @(posedge dst_clk_i or negedge dst_rst_n) begin
     if (!dst_rst_n) begin
-      dst_toggle_q <= 1'b0;
+      dst_live_q <= 1'b0;
     end else begin
+      dst_live_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge dst_clk_i) begin
+    if (dst_clear) begin
+      dst_toggle_q <= 1'b0;
+    end else if (dst_live_q) begin
       dst_toggle_q <= dst_req;
     end
   end
 
-  assign dst_pulse_o = dst_req ^ dst_toggle_q;
+  assign dst_pulse_o = dst_live_q && (dst_req ^ dst_toggle_q);
 
   // ==========================================================================
   // Assertions

@@ -22,19 +22,25 @@ module frc_reqack_sync #(
   // ==========================================================================
   // Joint reset
   // ==========================================================================
-  // Both nets are sampled by the assertions too.
+  // The request, the held word and the acknowledge hold while their half is
+  // in reset and are emptied only by the clears. Both nets are sampled by
+  // the assertions too.
   /* verilator lint_off SYNCASYNCNET */
   logic src_rst_n;
   logic dst_rst_n;
   /* verilator lint_on SYNCASYNCNET */
+  logic src_clear;
+  logic dst_clear;
 
   frc_joint_reset u_joint_rst (
-      .src_clk_i (src_clk_i),
-      .src_rst_ni(src_rst_ni),
-      .src_rst_no(src_rst_n),
-      .dst_clk_i (dst_clk_i),
-      .dst_rst_ni(dst_rst_ni),
-      .dst_rst_no(dst_rst_n)
+      .src_clk_i  (src_clk_i),
+      .src_rst_ni (src_rst_ni),
+      .src_rst_no (src_rst_n),
+      .src_clear_o(src_clear),
+      .dst_clk_i  (dst_clk_i),
+      .dst_rst_ni (dst_rst_ni),
+      .dst_rst_no (dst_rst_n),
+      .dst_clear_o(dst_clear)
   );
 
   // ==========================================================================
@@ -53,16 +59,20 @@ module frc_reqack_sync #(
   always_ff @(posedge src_clk_i or negedge src_rst_n) begin
     if (!src_rst_n) begin
       src_live_q <= 1'b0;
-      src_req_q  <= 1'b0;
-      src_data_q <= '0;
     end else begin
       src_live_q <= 1'b1;
-      if (src_take) begin
-        src_req_q  <= 1'b1;
-        src_data_q <= src_data_i;
-      end else if (src_ack) begin
-        src_req_q <= 1'b0;
-      end
+    end
+  end
+
+  always_ff @(posedge src_clk_i) begin
+    if (src_clear) begin
+      src_req_q  <= 1'b0;
+      src_data_q <= '0;
+    end else if (src_take) begin
+      src_req_q  <= 1'b1;
+      src_data_q <= src_data_i;
+    end else if (src_ack) begin
+      src_req_q <= 1'b0;
     end
   end
 
@@ -78,6 +88,7 @@ module frc_reqack_sync #(
   // ==========================================================================
   // src_data_q is held from before the request rises until the acknowledge
   // returns, so it is captured here without its own synchronizer.
+  logic             dst_live_q;
   logic             dst_req;
   logic             dst_valid_q;
   logic [Width-1:0] dst_data_q;
@@ -89,17 +100,29 @@ module frc_reqack_sync #(
       .q_o   (dst_req)
   );
 
+  logic dst_take;
+
+  assign dst_take = dst_live_q && dst_req && !dst_ack_q;
+
   always_ff @(posedge dst_clk_i or negedge dst_rst_n) begin
     if (!dst_rst_n) begin
-      dst_ack_q   <= 1'b0;
+      dst_live_q  <= 1'b0;
       dst_valid_q <= 1'b0;
       dst_data_q  <= '0;
     end else begin
-      dst_ack_q   <= dst_req;
-      dst_valid_q <= dst_req && !dst_ack_q;
-      if (dst_req && !dst_ack_q) begin
+      dst_live_q  <= 1'b1;
+      dst_valid_q <= dst_take;
+      if (dst_take) begin
         dst_data_q <= src_data_q;
       end
+    end
+  end
+
+  always_ff @(posedge dst_clk_i) begin
+    if (dst_clear) begin
+      dst_ack_q <= 1'b0;
+    end else if (dst_live_q) begin
+      dst_ack_q <= dst_req;
     end
   end
 

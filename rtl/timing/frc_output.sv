@@ -61,23 +61,25 @@ module frc_output
   // Link reset
   // ==========================================================================
   // Either reset flushes the crossings, so the core side of the raster link
-  // restarts with them.
-  logic link_rst_sync_n;
-
-  // The joint reset is ANDed in again, as in the crossings, so the link is
-  // in reset at once even when its synchronizer starts out released, as
-  // from a random initial state in simulation.
+  // restarts with them. It enters reset with their core halves, at once for
+  // a core reset and on a core edge for an output reset.
+  // The link reset is also sampled by the assertions.
   /* verilator lint_off SYNCASYNCNET */
   logic link_rst_n;
   /* verilator lint_on SYNCASYNCNET */
 
-  frc_reset_sync u_link_rst (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni && rst_out_ni),
-      .rst_no(link_rst_sync_n)
+  frc_joint_reset u_link_rst (
+      .src_clk_i  (clk_i),
+      .src_rst_ni (rst_ni),
+      .src_rst_no (link_rst_n),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .src_clear_o(),
+      .dst_clk_i  (clk_out_i),
+      .dst_rst_ni (rst_out_ni),
+      .dst_rst_no (),
+      .dst_clear_o()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
-
-  assign link_rst_n = link_rst_sync_n && rst_ni && rst_out_ni;
 
   // ==========================================================================
   // Crossings
