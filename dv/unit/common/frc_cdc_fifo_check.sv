@@ -4,11 +4,14 @@
 
 `include "frc_tb_check.svh"
 `include "frc_tb_rand.svh"
+`include "frc_cdc_hold.svh"
 
 module frc_cdc_fifo_check #(
     parameter int unsigned Width = 16,
     parameter int unsigned Depth = 8,
-    parameter int unsigned Seed  = 1
+    parameter int unsigned Seed = 1,
+    // write cycles from the release of both resets until the half is live
+    parameter int unsigned LiveCycles = 8
 ) (
     input logic src_clk_i,
     input logic src_rst_ni,
@@ -63,26 +66,65 @@ module frc_cdc_fifo_check #(
   int               full_seen = 0;
   int               flushes = 0;
   int               after_reset_transfers = 0;
+  int               window_reads = 0;
   bit               first_after_reset = 1'b0;
 
-  // Either reset empties both halves at once.
-  always @(negedge src_rst_ni or negedge dst_rst_ni) begin
+  // ==========================================================================
+  // Reset model
+  // ==========================================================================
+  // A half enters reset at once on its own reset, and on the third edge of
+  // its own clock after the other side's reset asserts. It is down from then
+  // until both resets are high again.
+  bit               src_down = 1'b1;
+  bit               dst_down = 1'b1;
+  bit               src_following = 1'b0;
+  bit               dst_following = 1'b0;
+  int               src_follow_edges = 0;
+  int               dst_follow_edges = 0;
+
+  // Until the read half follows a write reset it may still hand out the
+  // entries written before it. A read reset loses them at once.
+  always @(negedge src_rst_ni) begin
+    src_down = 1'b1;
+    dst_following = 1'b1;
+    dst_follow_edges = 0;
+  end
+
+  always @(negedge dst_rst_ni) begin
+    dst_down = 1'b1;
+    src_following = 1'b1;
+    src_follow_edges = 0;
     expected.delete();
     flushes++;
   end
 
   // ==========================================================================
+  // Outputs across a reset of the other side
+  // ==========================================================================
+  // Data is compared only while it is valid, because a write may change the
+  // word at the read pointer of an empty FIFO.
+  logic [$clog2(Depth)+2:0] src_outs;
+  logic [Width:0] dst_outs;
+
+  assign src_outs = {wr_ready, wr_live, wr_count};
+  assign dst_outs = {rd_valid, rd_valid ? rd_data : Width'(0)};
+
+  `TB_CDC_HOLD(src_hold, src_clk_i, src_rst_ni, dst_rst_ni, src_outs)
+  `TB_CDC_HOLD(dst_hold, dst_clk_i, dst_rst_ni, src_rst_ni, dst_outs)
+
+  // ==========================================================================
   // Write side
   // ==========================================================================
   int since_release = 0;
+  int live_wait = 0;
   bit ready_seen = 1'b0;
 
   always @(posedge src_clk_i) begin
     src_settled <= 1'b1;
-    if (!src_rst_ni || !dst_rst_ni) begin
+    if (src_down) begin
       if (src_settled) begin
-        `TB_CHECK(!wr_ready, "wr_ready_o high while a side is in reset")
-        `TB_CHECK(!wr_live, "wr_live_o high while a side is in reset")
+        `TB_CHECK(!wr_ready, "wr_ready_o high while the write half is in reset")
+        `TB_CHECK(!wr_live, "wr_live_o high while the write half is in reset")
       end
       since_release = 0;
       ready_seen = 1'b0;
@@ -94,17 +136,20 @@ module frc_cdc_fifo_check #(
       if (wr_ready) begin
         ready_seen = 1'b1;
       end
-      if (since_release == 8) begin
-        `TB_CHECK(ready_seen, "wr_ready_o still low eight cycles after reset")
+      if (since_release == LiveCycles) begin
+        `TB_CHECK(ready_seen, $sformatf("wr_ready_o still low %0d cycles after reset", LiveCycles))
       end
-      if (since_release >= 8) begin
-        `TB_CHECK(wr_live, "wr_live_o low eight cycles after reset")
+      if (since_release >= LiveCycles) begin
+        `TB_CHECK(wr_live, $sformatf("wr_live_o low %0d cycles after reset", LiveCycles))
+      end
+      if (!wr_live) begin
+        live_wait = since_release > live_wait ? since_release : live_wait;
       end
       `TB_CHECK(!wr_ready || wr_live, "wr_ready_o high with wr_live_o low")
       // The write-side level lags pops but never misses an entry.
       `TB_CHECK(32'(wr_count) >= expected.size() && 32'(wr_count) <= Depth, $sformatf(
                 "wr_count_o %0d with %0d stored", wr_count, expected.size()))
-      if (since_release > 3) begin
+      if (wr_live) begin
         `TB_CHECK(wr_ready == (32'(wr_count) < Depth), "wr_ready_o differs from wr_count_o")
       end
       if (wr_valid && wr_ready) begin
@@ -123,6 +168,19 @@ module frc_cdc_fifo_check #(
         wr_data  <= Width'(rnd());
       end
     end
+
+    // Writes made before the half follows a read reset are lost.
+    if (src_following && ++src_follow_edges == 3) begin
+      src_following = 1'b0;
+      src_down = 1'b1;
+      since_release = 0;
+      ready_seen = 1'b0;
+      first_after_reset = 1'b1;
+      expected.delete();
+    end
+    if (src_down && src_rst_ni && dst_rst_ni) begin
+      src_down = 1'b0;
+    end
   end
 
   // ==========================================================================
@@ -130,9 +188,9 @@ module frc_cdc_fifo_check #(
   // ==========================================================================
   always @(posedge dst_clk_i) begin
     dst_settled <= 1'b1;
-    if (!src_rst_ni || !dst_rst_ni) begin
+    if (dst_down) begin
       if (dst_settled) begin
-        `TB_CHECK(!rd_valid, "rd_valid_o high while a side is in reset")
+        `TB_CHECK(!rd_valid, "rd_valid_o high while the read half is in reset")
       end
     end else if (rd_valid && rd_ready) begin
       if (expected.size() == 0) begin
@@ -141,8 +199,21 @@ module frc_cdc_fifo_check #(
         `TB_CHECK(rd_data == expected[0], $sformatf("data %h, expected %h", rd_data, expected[0]))
         void'(expected.pop_front());
       end
+      if (dst_following) begin
+        window_reads++;
+      end
     end
     rd_ready <= chance(traffic_i ? 60 : 100);
+
+    if (dst_following && ++dst_follow_edges == 3) begin
+      dst_following = 1'b0;
+      dst_down = 1'b1;
+      expected.delete();
+      flushes++;
+    end
+    if (dst_down && src_rst_ni && dst_rst_ni) begin
+      dst_down = 1'b0;
+    end
   end
 
   // ==========================================================================
@@ -153,6 +224,11 @@ module frc_cdc_fifo_check #(
     `TB_CHECK(transfers > 1000, $sformatf("only %0d transfers", transfers))
     `TB_CHECK(full_seen > 0, "FIFO never filled")
     `TB_CHECK(after_reset_transfers > 4, "too few transfers right after a reset")
+    `TB_CHECK(src_hold_checks > 10 && dst_hold_checks > 10,
+              $sformatf("only %0d and %0d resets of one side met the other half between edges",
+                        src_hold_checks, dst_hold_checks))
+    $display("%m: %0d reads in the window before a follow, longest wait for wr_live_o %0d",
+             window_reads, live_wait);
   endtask
 
 endmodule

@@ -4,6 +4,7 @@
 
 `include "frc_tb_check.svh"
 `include "frc_tb_rand.svh"
+`include "frc_cdc_hold.svh"
 
 module frc_cdc_pulse_check #(
     parameter int unsigned Seed = 1
@@ -53,21 +54,55 @@ module frc_cdc_pulse_check #(
   int sent = 0;
   int received = 0;
   int dropped = 0;
+  int window_received = 0;
   int after_reset_sent = 0;
   bit first_after_reset = 1'b0;
 
-  always @(negedge src_rst_ni or negedge dst_rst_ni) begin
+  // A half enters reset at once on its own reset, and on the third edge of
+  // its own clock after the other side's reset asserts. It is down from then
+  // until both resets are high again. A pulse in flight can still arrive
+  // until the destination half is down.
+  bit src_down = 1'b1;
+  bit dst_down = 1'b1;
+  bit src_following = 1'b0;
+  bit dst_following = 1'b0;
+  int src_follow_edges = 0;
+  int dst_follow_edges = 0;
+
+  task automatic drop();
     if (in_flight) begin
       dropped++;
     end
     in_flight = 1'b0;
+  endtask
+
+  always @(negedge src_rst_ni) begin
+    src_down = 1'b1;
+    dst_following = 1'b1;
+    dst_follow_edges = 0;
   end
 
+  always @(negedge dst_rst_ni) begin
+    dst_down = 1'b1;
+    src_following = 1'b1;
+    src_follow_edges = 0;
+    drop();
+  end
+
+  // ==========================================================================
+  // Outputs across a reset of the other side
+  // ==========================================================================
+  `TB_CDC_HOLD(src_hold, src_clk_i, src_rst_ni, dst_rst_ni, src_busy)
+  `TB_CDC_HOLD(dst_hold, dst_clk_i, dst_rst_ni, src_rst_ni, dst_pulse)
+
+  // ==========================================================================
+  // Source and destination
+  // ==========================================================================
   always @(posedge src_clk_i) begin
     src_settled <= 1'b1;
-    if (!src_rst_ni || !dst_rst_ni) begin
+    if (src_down) begin
       if (src_settled) begin
-        `TB_CHECK(src_busy, "src_busy_o low while a side is in reset")
+        `TB_CHECK(src_busy, "src_busy_o low while the source half is in reset")
       end
       first_after_reset = 1'b1;
       want <= 1'b1;
@@ -86,23 +121,46 @@ module frc_cdc_pulse_check #(
         want <= traffic_i && chance(30);
       end
     end
+
+    // A pulse sent before the half follows a destination reset is lost.
+    if (src_following && ++src_follow_edges == 3) begin
+      src_following = 1'b0;
+      src_down = 1'b1;
+      first_after_reset = 1'b1;
+      drop();
+    end
+    if (src_down && src_rst_ni && dst_rst_ni) begin
+      src_down = 1'b0;
+    end
   end
 
   always @(posedge dst_clk_i) begin
     dst_settled <= 1'b1;
-    if (!src_rst_ni || !dst_rst_ni) begin
+    if (dst_down) begin
       if (dst_settled) begin
-        `TB_CHECK(!dst_pulse, "dst_pulse_o during reset")
+        `TB_CHECK(!dst_pulse, "dst_pulse_o while the destination half is in reset")
       end
     end else begin
       if (dst_pulse) begin
         `TB_CHECK(in_flight, "pulse at the destination that was never sent")
         in_flight = 1'b0;
         received++;
+        if (dst_following) begin
+          window_received++;
+        end
       end else if (in_flight) begin
         flight_cycles++;
         `TB_CHECK(flight_cycles < 6, "pulse not delivered within five destination cycles")
       end
+    end
+
+    if (dst_following && ++dst_follow_edges == 3) begin
+      dst_following = 1'b0;
+      dst_down = 1'b1;
+      drop();
+    end
+    if (dst_down && src_rst_ni && dst_rst_ni) begin
+      dst_down = 1'b0;
     end
   end
 
@@ -112,6 +170,10 @@ module frc_cdc_pulse_check #(
                                                     received, dropped))
     `TB_CHECK(sent > 200, $sformatf("only %0d pulses", sent))
     `TB_CHECK(after_reset_sent > 4, "too few pulses right after a reset")
+    `TB_CHECK(src_hold_checks > 10 && dst_hold_checks > 10,
+              $sformatf("only %0d and %0d resets of one side met the other half between edges",
+                        src_hold_checks, dst_hold_checks))
+    $display("%m: %0d pulses arrived in the window before a follow", window_received);
   endtask
 
 endmodule

@@ -4,6 +4,7 @@
 
 `include "frc_tb_check.svh"
 `include "frc_tb_rand.svh"
+`include "frc_cdc_hold.svh"
 
 module frc_cdc_reqack_check #(
     parameter int unsigned Width = 24,
@@ -54,19 +55,53 @@ module frc_cdc_reqack_check #(
   logic [Width-1:0] held = '0;
   int               flight_cycles = 0;
   int               transfers = 0;
+  int               window_transfers = 0;
   int               after_reset_transfers = 0;
   bit               first_after_reset = 1'b0;
 
-  always @(negedge src_rst_ni or negedge dst_rst_ni) begin
+  // A half enters reset at once on its own reset, and on the third edge of
+  // its own clock after the other side's reset asserts. It is down from then
+  // until both resets are high again. A word in flight can still arrive until
+  // the destination half is down, and its word returns to zero then.
+  bit               src_down = 1'b1;
+  bit               dst_down = 1'b1;
+  bit               src_following = 1'b0;
+  bit               dst_following = 1'b0;
+  int               src_follow_edges = 0;
+  int               dst_follow_edges = 0;
+
+  always @(negedge src_rst_ni) begin
+    src_down = 1'b1;
+    dst_following = 1'b1;
+    dst_follow_edges = 0;
+  end
+
+  always @(negedge dst_rst_ni) begin
+    dst_down = 1'b1;
+    src_following = 1'b1;
+    src_follow_edges = 0;
     expected.delete();
     held = '0;
   end
 
+  // ==========================================================================
+  // Outputs across a reset of the other side
+  // ==========================================================================
+  logic [Width:0] dst_outs;
+
+  assign dst_outs = {dst_valid, dst_data};
+
+  `TB_CDC_HOLD(src_hold, src_clk_i, src_rst_ni, dst_rst_ni, src_ready)
+  `TB_CDC_HOLD(dst_hold, dst_clk_i, dst_rst_ni, src_rst_ni, dst_outs)
+
+  // ==========================================================================
+  // Source and destination
+  // ==========================================================================
   always @(posedge src_clk_i) begin
     src_settled <= 1'b1;
-    if (!src_rst_ni || !dst_rst_ni) begin
+    if (src_down) begin
       if (src_settled) begin
-        `TB_CHECK(!src_ready, "src_ready_o high while a side is in reset")
+        `TB_CHECK(!src_ready, "src_ready_o high while the source half is in reset")
       end
       first_after_reset = 1'b1;
       if (!src_valid) begin
@@ -88,13 +123,24 @@ module frc_cdc_reqack_check #(
         src_data  <= Width'(rnd());
       end
     end
+
+    // A word taken before the half follows a destination reset is lost.
+    if (src_following && ++src_follow_edges == 3) begin
+      src_following = 1'b0;
+      src_down = 1'b1;
+      first_after_reset = 1'b1;
+      expected.delete();
+    end
+    if (src_down && src_rst_ni && dst_rst_ni) begin
+      src_down = 1'b0;
+    end
   end
 
   always @(posedge dst_clk_i) begin
     dst_settled <= 1'b1;
-    if (!src_rst_ni || !dst_rst_ni) begin
+    if (dst_down) begin
       if (dst_settled) begin
-        `TB_CHECK(!dst_valid, "dst_valid_o during reset")
+        `TB_CHECK(!dst_valid, "dst_valid_o while the destination half is in reset")
       end
     end else if (dst_valid) begin
       if (expected.size() == 0) begin
@@ -103,6 +149,9 @@ module frc_cdc_reqack_check #(
         `TB_CHECK(dst_data == expected[0], $sformatf("data %h, expected %h", dst_data, expected[0]))
         held = expected.pop_front();
         transfers++;
+        if (dst_following) begin
+          window_transfers++;
+        end
       end
     end else begin
       `TB_CHECK(dst_data == held, "dst_data_o changed between transfers")
@@ -111,12 +160,26 @@ module frc_cdc_reqack_check #(
         `TB_CHECK(flight_cycles < 8, "transfer not delivered within seven destination cycles")
       end
     end
+
+    if (dst_following && ++dst_follow_edges == 3) begin
+      dst_following = 1'b0;
+      dst_down = 1'b1;
+      expected.delete();
+      held = '0;
+    end
+    if (dst_down && src_rst_ni && dst_rst_ni) begin
+      dst_down = 1'b0;
+    end
   end
 
   task automatic finish();
     `TB_CHECK(expected.size() == 0, "transfer still in flight at the end")
     `TB_CHECK(transfers > 200, $sformatf("only %0d transfers", transfers))
     `TB_CHECK(after_reset_transfers > 4, "too few transfers right after a reset")
+    `TB_CHECK(src_hold_checks > 10 && dst_hold_checks > 10,
+              $sformatf("only %0d and %0d resets of one side met the other half between edges",
+                        src_hold_checks, dst_hold_checks))
+    $display("%m: %0d transfers arrived in the window before a follow", window_transfers);
   endtask
 
 endmodule

@@ -24,8 +24,16 @@ module frc_cdc_tb;
   logic rst_b_n;
   logic traffic = 1'b0;
 
-  always #1.851 clk_a = ~clk_a;
-  always #2.647 clk_b = ~clk_b;
+  localparam realtime PeriodA = 3.702;
+  localparam realtime PeriodB = 5.294;
+
+  // A half takes transfers again within seven cycles of each clock after
+  // both resets are released, counted here in cycles of the write clock.
+  localparam int unsigned LiveA = 8 + int'($ceil(7.0 * PeriodB / PeriodA));
+  localparam int unsigned LiveB = 8 + int'($ceil(7.0 * PeriodA / PeriodB));
+
+  always #(PeriodA / 2) clk_a = ~clk_a;
+  always #(PeriodB / 2) clk_b = ~clk_b;
 
   frc_reset_sync u_rst_a (
       .clk_i (clk_a),
@@ -45,7 +53,8 @@ module frc_cdc_tb;
   frc_cdc_fifo_check #(
       .Width(16),
       .Depth(8),
-      .Seed (11)
+      .Seed(11),
+      .LiveCycles(LiveA)
   ) u_fifo_ab (
       .src_clk_i (clk_a),
       .src_rst_ni(rst_a_n),
@@ -57,7 +66,8 @@ module frc_cdc_tb;
   frc_cdc_fifo_check #(
       .Width(9),
       .Depth(16),
-      .Seed (12)
+      .Seed(12),
+      .LiveCycles(LiveB)
   ) u_fifo_ba (
       .src_clk_i (clk_b),
       .src_rst_ni(rst_b_n),
@@ -173,12 +183,17 @@ module frc_cdc_tb;
   int resets_b = 0;
 
   task automatic reset_one_side(bit side_a);
-    // Assert between edges, hold for a random time, release between edges.
-    #(0.31 + real'(pick(0, 300)) * 0.1);
+    // Assert strictly between two edges of the other clock, at least 0.3 ns
+    // from each, hold for a random time, release between edges.
+    #(real'(pick(0, 300)) * 0.1);
     if (side_a) begin
+      @(posedge clk_b);
+      #(0.3 + real'(pick(0, 100)) * 0.01 * (PeriodB - 0.6));
       rst_a_raw_n = 1'b0;
       resets_a++;
     end else begin
+      @(posedge clk_a);
+      #(0.3 + real'(pick(0, 100)) * 0.01 * (PeriodA - 0.6));
       rst_b_raw_n = 1'b0;
       resets_b++;
     end
