@@ -723,18 +723,24 @@ module tb_frc_capture;
     end
   end
 
-  // TREADY is low in either reset and high a short while after both end.
+  // TREADY is low in an input reset, and in a core reset from the third
+  // clk_in edge on, and high a short while after both end. A core reset that
+  // asserts on an edge is counted from that edge here, so one more is allowed.
   int unsigned both_live = 0;
+  int unsigned core_reset_edges = 0;
   bit          ready_checked = 1'b1;
   bit          ready_fault = 1'b0;
 
   // Sampled just after the edge, since the resets may change on it.
   always @(posedge clk_in) begin
     #10;
+    core_reset_edges = rst_core_raw_n ? 0 : core_reset_edges + 1;
     if (!rst_in_raw_n || !rst_core_raw_n) begin
       both_live = 0;
-      if (tready && !ready_fault) $display("%0t TREADY high in reset", $time);
-      if (tready) ready_fault = 1'b1;
+      if (!rst_in_raw_n || core_reset_edges > 3) begin
+        if (tready && !ready_fault) $display("%0t TREADY high in reset", $time);
+        if (tready) ready_fault = 1'b1;
+      end
     end else begin
       both_live++;
       if (both_live > 30 && !tready && !ready_fault) $display("%0t TREADY low out of reset", $time);
@@ -1176,9 +1182,19 @@ module tb_frc_capture;
     while (beat_queue.size() > 128 * 32 / 4 / 2) @(posedge clk_in);
     rst_core_raw_n = 1'b0;
     cfg.enable     = 1'b0;
-    @(posedge clk_core);
-    reset_core_models();
-    frames.delete();
+    fork
+      begin
+        @(posedge clk_core);
+        reset_core_models();
+        frames.delete();
+      end
+      // The setup crossing takes the core reset into clk_in on its third edge.
+      begin
+        repeat (3) @(posedge clk_in);
+        #1;
+        check(!tready, "TREADY high after the third clk_in edge of a core reset");
+      end
+    join
     flush = 1'b1;
     while (flush) @(posedge clk_in);
     rec = send(128, 32, FateListed);
