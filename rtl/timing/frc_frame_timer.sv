@@ -253,7 +253,10 @@ module frc_frame_timer
   // Active soon
   // ==========================================================================
   // The frame start arrives with the line start of line 0, so the lines
-  // counted after it give the line number directly.
+  // counted after it give the line number directly. Neither level depends on
+  // the enable, because the last frame before a disable needs both for its
+  // drain and rescue reads. They are then kept until a frame start is applied
+  // after the next enable.
   typedef logic [VTimeBits-1:0] line_t;
 
   line_t soon_line_q;
@@ -271,9 +274,7 @@ module frc_frame_timer
       counting_q   <= 1'b0;
       soon_q       <= 1'b0;
     end else begin
-      if (!enable_i) begin
-        counting_q <= 1'b0;
-      end else if (accept) begin
+      if (accept) begin
         counting_q <= 1'b1;
       end
 
@@ -285,9 +286,7 @@ module frc_frame_timer
       end
 
       // The level of the frame before is kept until the new start is applied.
-      if (!enable_i) begin
-        soon_q <= 1'b0;
-      end else if (frame_apply_o) begin
+      if (frame_apply_o) begin
         soon_q <= soon_reached;
       end else if (!(arrive_q || multiply_q) || restart_q[1:0] != '0) begin
         soon_q <= soon_q || soon_reached;
@@ -295,7 +294,7 @@ module frc_frame_timer
     end
   end
 
-  assign active_soon_o = soon_q && enable_i;
+  assign active_soon_o = soon_q;
 
   // ==========================================================================
   // Active near
@@ -330,9 +329,7 @@ module frc_frame_timer
       line_seen_q   <= 1'b0;
       near_q        <= 1'b0;
     end else begin
-      if (!enable_i) begin
-        line_seen_q <= 1'b0;
-      end else if (line_pulse_i) begin
+      if (line_pulse_i) begin
         line_seen_q <= 1'b1;
       end
 
@@ -350,9 +347,7 @@ module frc_frame_timer
       end
 
       // same update rule as active_soon
-      if (!enable_i) begin
-        near_q <= 1'b0;
-      end else if (frame_apply_o) begin
+      if (frame_apply_o) begin
         near_q <= near_reached;
       end else if (!(arrive_q || multiply_q) || restart_q[1:0] != '0) begin
         near_q <= near_q || near_reached;
@@ -360,7 +355,7 @@ module frc_frame_timer
     end
   end
 
-  assign active_near_o = near_q && enable_i;
+  assign active_near_o = near_q;
 
   always_comb begin
     events_o                   = '0;
@@ -379,7 +374,6 @@ module frc_frame_timer
                             (raster_o), clk_i, link_rst_ni)
   `FRC_ASSERT_CLK(ReleaseSentOnce, accept && total_valid_i |-> !release_q || release_ready_i,
                   clk_i, link_rst_ni)
-  `FRC_ASSERT(SoonNeedsEnable, active_soon_o |-> enable_i)
   `FRC_ASSERT(NearNeedsSoon, active_near_o |-> active_soon_o)
   `FRC_ASSERT(SoonLowAtStart, frame_start_o && !$past(soon_reached) |-> !active_soon_o)
   `FRC_COVER(SoonAtStart, frame_start_o && active_soon_o)

@@ -83,7 +83,7 @@ module frc_output
   // Crossings
   // ==========================================================================
   logic        frame_pulse;
-  logic        frame_busy;
+  logic        frame_flag_q;
   logic        frame_arrive;
   logic        line_pulse;
   logic        line_busy;
@@ -94,15 +94,20 @@ module frc_output
   logic        raster_arrive;
   frc_raster_t raster_recv;
 
-  frc_pulse_sync u_frame_sync (
-      .src_clk_i  (clk_out_i),
-      .src_rst_ni (rst_out_ni),
-      .src_pulse_i(frame_pulse),
-      .src_busy_o (frame_busy),
-      .dst_clk_i  (clk_i),
-      .dst_rst_ni (rst_ni),
-      .dst_pulse_o(frame_arrive)
-  );
+  // The frame start rides on the line start of line 0. Its flag is written
+  // with the line toggle and held until the next line start, which waits for
+  // the acknowledge, so the core reads it without a synchronizer when the
+  // toggle arrives. Separate synchronizers could resolve a cycle apart and
+  // count line 0 as line 1.
+  always_ff @(posedge clk_out_i or negedge rst_out_ni) begin
+    if (!rst_out_ni) begin
+      frame_flag_q <= 1'b0;
+    end else if (line_pulse) begin
+      frame_flag_q <= frame_pulse;
+    end
+  end
+
+  assign frame_arrive = line_arrive && frame_flag_q;
 
   frc_pulse_sync u_line_sync (
       .src_clk_i  (clk_out_i),
@@ -312,7 +317,7 @@ module frc_output
       .release_valid_i(release_arrive),
       .release_total_i(release_recv),
       .frame_pulse_o  (frame_pulse),
-      .frame_busy_i   (frame_busy),
+      .frame_busy_i   (line_busy),
       .line_pulse_o   (line_pulse),
       .line_busy_i    (line_busy),
       .word_valid_i   (word_out_valid),
@@ -328,6 +333,7 @@ module frc_output
   // Assertions
   // ==========================================================================
   `FRC_ASSERT_STABLE(WordStable, word_valid_i, word_ready_o, word_i)
+  `FRC_ASSERT_CLK(FrameWithLine, frame_pulse |-> line_pulse, clk_out_i, rst_out_ni)
   `FRC_ASSERT(RasterFollowsEnable, cfg_i.raster.enable == cfg_i.enable)
   `FRC_COVER(WordLow, word_valid_i && word_low_o)
   `FRC_COVER(WordFull, word_valid_i && !word_ready_o)

@@ -163,10 +163,18 @@ module frc_raster
   // first active beat and a following word at every later one. Otherwise the
   // rest of the frame is black and words are dropped until a first word is
   // at the head, which then waits for the first beat of a later frame.
+  //
+  // Every word is dropped from a stop to the end of the first frame after the
+  // next start. Such words belong to frames from before the stop, and the
+  // core ignores the frame start of that first frame, so none is its own.
+  // An output reset does not flush, because the replay of the frame in the
+  // core is shown in the first frame after the reset.
   logic black_q;
   logic black_d;
   logic seek_q;
   logic seek_d;
+  logic flush_q;
+  logic flush_d;
   logic head_first;
   logic head_next;
   logic show;
@@ -175,23 +183,27 @@ module frc_raster
 
   assign head_first   = word_valid_i && word_i.first;
   assign head_next    = word_valid_i && !word_i.first;
-  assign show         = de && !black_q && (first_beat ? head_first : head_next);
+  assign show         = de && !black_q && !flush_q && (first_beat ? head_first : head_next);
   assign miss         = de && !black_q && !show;
-  assign discard      = seek_q && head_next;
+  assign discard      = (flush_q && word_valid_i) || (seek_q && head_next);
   assign word_ready_o = show || discard;
 
   always_comb begin
     black_d = black_q;
     seek_d  = seek_q;
+    flush_d = flush_q;
     if (!running_q || (frame_last && line_last)) begin
       black_d = 1'b0;
     end else if (miss) begin
       black_d = 1'b1;
     end
-    if (miss) begin
+    if (miss || flush_q) begin
       seek_d = 1'b1;
     end else if (head_first) begin
       seek_d = 1'b0;
+    end
+    if (running_q && frame_last && line_last) begin
+      flush_d = !pending_d.enable;
     end
   end
 
@@ -199,9 +211,11 @@ module frc_raster
     if (!rst_ni) begin
       black_q <= 1'b0;
       seek_q  <= 1'b1;
+      flush_q <= 1'b0;
     end else begin
       black_q <= black_d;
       seek_q  <= seek_d;
+      flush_q <= flush_d;
     end
   end
 

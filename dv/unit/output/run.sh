@@ -11,13 +11,15 @@ seed=${SEED:-1}
 dir="$build_root/output"
 mkdir -p "$dir"
 
+# The two-flop synchronizer is replaced by a model whose first stage
+# resolves a changed input one cycle late at random.
 rtl=(
   "${RTL_ROOT:-$root/rtl}/pkg/frc_pkg.sv"
   "${RTL_ROOT:-$root/rtl}/pkg/frc_reg_pkg.sv"
   "${RTL_ROOT:-$root/rtl}/timing/frc_timing_pkg.sv"
   "${RTL_ROOT:-$root/rtl}/common/frc_reset_sync.sv"
   "${RTL_ROOT:-$root/rtl}/common/frc_joint_reset.sv"
-  "${RTL_ROOT:-$root/rtl}/common/frc_sync_2ff.sv"
+  "$here/frc_sync_2ff_model.sv"
   "${RTL_ROOT:-$root/rtl}/common/frc_pulse_sync.sv"
   "${RTL_ROOT:-$root/rtl}/common/frc_reqack_sync.sv"
   "${RTL_ROOT:-$root/rtl}/common/frc_async_fifo.sv"
@@ -30,13 +32,13 @@ rtl=(
 )
 
 verilator -j "${VERILATOR_JOBS:-2}" --binary --timing --assert --timescale 1ns/1ps -Wno-lint -Wno-style \
-  --top-module tb_frc_output -I"${RTL_ROOT:-$root/rtl}/common" --Mdir "$dir/obj" -o sim \
+  --top-module tb_frc_output -I"${RTL_ROOT:-$root/rtl}/common" -I"$root/dv/unit/common" --Mdir "$dir/obj" -o sim \
   "${rtl[@]}" "$here/tb_frc_output.sv" >"$dir/build.log" 2>&1 ||
   { cat "$dir/build.log"; echo "0 passed, 1 failed"; exit 1; }
 
 # A simulation stopped by an assertion ends without its summary line, so
 # one is added for it.
-"$dir/obj/sim" +verilator+seed+"$seed" +verilator+quiet >"$dir/run.log" 2>&1 || true
+"$dir/obj/sim" +verilator+seed+"$seed" +SYNC_SEED="$seed" +verilator+quiet "$@" >"$dir/run.log" 2>&1 || true
 grep -v "^- " "$dir/run.log"
 if ! grep -q "^[0-9]* passed, [0-9]* failed$" "$dir/run.log"; then
   echo "simulation stopped before its summary"

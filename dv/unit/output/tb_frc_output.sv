@@ -9,6 +9,9 @@ module tb_frc_output;
   int unsigned passed = 0;
   int unsigned failed = 0;
   int unsigned shown_failures = 0;
+  int unsigned fail_limit = 40;
+
+  initial void'($value$plusargs("FAIL_LIMIT=%d", fail_limit));
 
   function automatic void check(bit ok, string what);
     if (ok) begin
@@ -16,7 +19,7 @@ module tb_frc_output;
     end else begin
       failed++;
       shown_failures++;
-      if (shown_failures <= 40) $display("FAIL %0t: %s", $time, what);
+      if (shown_failures <= fail_limit) $display("FAIL %0t: %s", $time, what);
     end
   endfunction
 
@@ -29,7 +32,7 @@ module tb_frc_output;
     if (!ok) begin
       cycle_failures++;
       shown_failures++;
-      if (shown_failures <= 40) $display("FAIL %0t: %s", $time, what);
+      if (shown_failures <= fail_limit) $display("FAIL %0t: %s", $time, what);
     end
   endfunction
 
@@ -304,6 +307,7 @@ module tb_frc_output;
     end else begin
       if (word_valid && word_ready) begin
         pushed.push_back('{word: word, pushed_at: $realtime});
+        if (collect_stale) stale_pix.push_back(word.pix);
         pushes++;
         if (strays_left > 0) strays_left--;
         else src_index++;
@@ -413,6 +417,19 @@ module tb_frc_output;
     return pushed[0].word.first ? HEAD_FIRST : HEAD_NEXT;
   endfunction
 
+  // A stop flushes every word up to the end of the first frame after the
+  // next start. Words pushed while stopped are kept as stale, and no frame
+  // after the start may show one.
+  bit                          flush_pending = 1'b0;
+  bit                          frame_flushed = 1'b0;
+  bit                          collect_stale = 1'b0;
+  logic        [GroupBits-1:0] stale_pix               [$];
+  int                          stale_frames_left = 0;
+  int unsigned                 stale_beats_checked = 0;
+  int unsigned                 flushed_beats = 0;
+  realtime                     frame_begin_at = 0;
+  realtime                     last_frame_at = 0;
+
   function automatic bit expected_de(frc_raster_t c, int h, int v);
     return (v >= int'(c.v_total) - int'(c.v_active)) && (4 * h < int'(c.h_active));
   endfunction
@@ -434,6 +451,25 @@ module tb_frc_output;
     head_e state;
     bit    black = (s.data == {GroupPixels{BlackPix}});
     bit    shown;
+
+    if (stale_frames_left > 0) begin
+      foreach (stale_pix[i]) begin
+        cycle_check(black || s.data != stale_pix[i], $sformatf(
+                    "word pushed while stopped shown at v=%0d h=%0d", pos_v, 4 * pos_h));
+      end
+      stale_beats_checked++;
+    end
+
+    if (frame_flushed) begin
+      while (pushed.size() != 0 && pushed[0].pushed_at + 5 * OutPeriod <= s.at)
+      void'(pushed.pop_front());
+      cycle_check(black, $sformatf(
+                  "black in the first frame after a stop, v=%0d h=%0d", pos_v, 4 * pos_h));
+      flushed_beats++;
+      frame_all_shown = 1'b0;
+      seeking         = 1'b1;
+      return;
+    end
 
     if (frame_black) begin
       cycle_check(black, $sformatf("black after a miss, v=%0d h=%0d", pos_v, 4 * pos_h));
@@ -510,6 +546,10 @@ module tb_frc_output;
     frame_black     = 1'b0;
     frame_all_shown = 1'b1;
     frame_applied   = 1'b0;
+    frame_begin_at  = s.at;
+    frame_flushed   = flush_pending;
+    flush_pending   = 1'b0;
+    if (stale_frames_left > 0) stale_frames_left--;
   endfunction
 
   int      frame_totals            [$];
@@ -528,18 +568,20 @@ module tb_frc_output;
   // the first active line begins, high at the first active beat
   bit          frame_applied = 1'b0;
   bit          soon_unchecked = 1'b0;
+  realtime     soon_high_checked_at = 0;
   int unsigned soon_lows_checked = 0;
   int unsigned soon_highs_checked = 0;
 
   function automatic void check_soon_at_line(sample_t s);
     int first_active = int'(cur.v_total) - int'(cur.v_active);
-    if (pos_h != 0 || !frame_applied || !cfg.enable || soon_unchecked) return;
+    if (pos_h != 0 || !frame_applied || soon_unchecked) return;
     if (pos_v == first_active - 1) begin
       cycle_check(!active_soon, $sformatf("active_soon low at the start of line %0d", pos_v));
       soon_lows_checked++;
     end else if (pos_v == first_active) begin
       cycle_check(active_soon, "active_soon high at the first active beat");
       soon_highs_checked++;
+      soon_high_checked_at = s.at;
     end
   endfunction
 
@@ -619,6 +661,10 @@ module tb_frc_output;
         cur = raster_arrived;
         if (!cur.enable) begin
           model_stops++;
+          flush_pending = 1'b1;
+          collect_stale = 1'b1;
+          last_frame_at = frame_begin_at;
+          stale_pix.delete();
           synced        = 1'b0;
           stopped_hsync = !cur.hsync_high;
           stopped_vsync = !cur.vsync_high;
@@ -655,7 +701,9 @@ module tb_frc_output;
     end
     check(history[start].at - stopped_at < 16 * OutPeriod, $sformatf(
           "raster starts %0.1f ns after it was allowed to", history[start].at - stopped_at));
-    raster_starting = 1'b1;
+    raster_starting   = 1'b1;
+    collect_stale     = 1'b0;
+    stale_frames_left = 4;
     $display("%0t: raster starts %0.1f ns after it was allowed to", $time,
              history[start].at - stopped_at);
     synced      = 1'b1;
@@ -690,6 +738,12 @@ module tb_frc_output;
       step_running(s);
     end else begin
       if (raster_next.enable && stopped_at < sent_at) stopped_at = sent_at;
+      // one sampled in the last cycle before the stop meets the stopped raster
+      if (arrival_pending) begin
+        raster_arrived = arrival_cfg;
+        arrival_to_end = -1;
+        arrivals++;
+      end
       if (s.cfg_seen) begin
         raster_arrived = s.cfg;
         arrival_to_end = -1;
@@ -729,6 +783,10 @@ module tb_frc_output;
     raster_next.vsync_high = 1'b1;
     raster_arrived         = raster_next;
     arrival_pending        = 1'b0;
+    flush_pending          = 1'b0;
+    frame_flushed          = 1'b0;
+    collect_stale          = 1'b0;
+    stale_frames_left      = 0;
     history.delete();
   end
 
@@ -811,13 +869,16 @@ module tb_frc_output;
     return $floor(v_total * groups * OutPeriod / CorePeriod);
   endfunction
 
+  // The synchronizer model takes a line or frame start one cycle late at
+  // random, so a measured interval may be one cycle shorter or longer than
+  // the clocks alone allow.
   function automatic bit length_ok(frc_time_t length, int v_total, int groups, bit zero_ok,
                                    bit known_ok);
     longint window_low = longint'($floor(64.0 * groups * OutPeriod / CorePeriod));
     bit ok = 1'b0;
     if (zero_ok && length == 0) ok = 1'b1;
     if (known_ok) begin
-      for (longint p = window_low; p <= window_low + 1; p++) begin
+      for (longint p = window_low - 1; p <= window_low + 2; p++) begin
         if (length == frc_time_t'((longint'(v_total) * p) >> 6)) ok = 1'b1;
       end
     end
@@ -885,8 +946,8 @@ module tb_frc_output;
             automatic int low;
             if (frame_final_total.exists(last_serial)) last_total = frame_final_total[last_serial];
             low = frame_cycles_low(last_total, frame_groups[last_serial]);
-            check(delta >= low && delta <= low + 1, $sformatf(
-                  "frame period %0d cycles, expected %0d or %0d", delta, low, low + 1));
+            check(delta >= low - 1 && delta <= low + 2, $sformatf(
+                  "frame period %0d cycles, expected %0d to %0d", delta, low - 1, low + 2));
             periods_checked++;
           end
           last_known   = 1'b1;
@@ -949,13 +1010,14 @@ module tb_frc_output;
   end
 
   // active_soon rises within a few cycles of the start of the line before
-  // the first active line, and falls only at a frame start, when disabled or
-  // through a reset.
+  // the first active line, and falls only at a frame start or through a
+  // reset, so the last frame before a disable has it as well.
   logic        soon_before = 1'b0;
   realtime     reset_at = 0;
   int unsigned soon_rises_checked = 0;
   bit          soon_at_start = 1'b0;
   int unsigned soon_starts_checked = 0;
+  realtime     soon_rise_checked_at = 0;
 
   always @(negedge rst_n or negedge rst_out_n) reset_at = $realtime;
 
@@ -975,14 +1037,14 @@ module tb_frc_output;
   always @(posedge clk) begin
     bit settled;
     settled = rst_n && rst_out_n && synced && $realtime - reset_at > 30.0;
-    cycle_check(!active_soon || cfg.enable, "active_soon low while disabled");
     if (active_soon && !soon_before && settled && !soon_unchecked) begin
       cycle_check(pos_v == int'(cur.v_total) - int'(cur.v_active) - 1 && pos_h < 8, $sformatf(
                   "active_soon rises at v=%0d h=%0d", pos_v, 4 * pos_h));
       soon_rises_checked++;
+      soon_rise_checked_at = $realtime;
     end
     if (!active_soon && soon_before) begin
-      cycle_check(frame_start || !cfg.enable || !rst_n || $realtime - reset_at < 30.0,
+      cycle_check(frame_start || !rst_n || $realtime - reset_at < 30.0,
                   "active_soon falls only at a frame start");
     end
     if (frame_start && soon_at_start) begin
@@ -1003,6 +1065,7 @@ module tb_frc_output;
   longint      soon_rose_at = 0;
   int unsigned near_rises_checked = 0;
   int unsigned near_late_checked = 0;
+  realtime     near_late_checked_at = 0;
 
   always @(posedge clk) begin
     real line_cycles;
@@ -1023,6 +1086,7 @@ module tb_frc_output;
                     line_cycles
                     ));
         near_late_checked++;
+        near_late_checked_at = $realtime;
       end else begin
         cycle_check(!soon_seen_near, "active_near rises with active_soon on a short line");
       end
@@ -1040,6 +1104,70 @@ module tb_frc_output;
     pushes = 0;
     pops   = 0;
     pop_times.delete();
+  end
+
+  // The frame timer counts line starts from the frame start, so after the
+  // line start of raster line k of a frame whose start was accepted its count
+  // is k. The raster line of every line start sent is queued in clk_out and
+  // taken off in the core as each one arrives.
+  localparam int CountSaturated = (1 << VTimeBits) - 1;
+
+  int          sent_lines              [$];
+  longint      accept_cycle = -100;
+  longint      line0_cycle = -100;
+  bit          frame_counted = 1'b0;
+  bit          count_due = 1'b0;
+  int          count_expected;
+  int          count_line;
+  realtime     count_flushed_at = 0;
+  int unsigned line_counts_checked = 0;
+  int unsigned line_counts_wrong = 0;
+
+  always @(posedge clk_out) begin
+    if (rst_out_n && dut.line_pulse) sent_lines.push_back(int'(dut.u_raster.line_q));
+  end
+
+  always @(negedge rst_n or negedge rst_out_n) begin
+    sent_lines.delete();
+    count_flushed_at = $realtime;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || !rst_out_n || $realtime - count_flushed_at < 60.0) begin
+      count_due     = 1'b0;
+      frame_counted = 1'b0;
+    end else begin
+      if (count_due) begin
+        cycle_check(int'(dut.u_frame_timer.line_count_q) == count_expected, $sformatf(
+                    "line start of raster line %0d counted as line %0d",
+                    count_line,
+                    dut.u_frame_timer.line_count_q
+                    ));
+        if (int'(dut.u_frame_timer.line_count_q) != count_expected) line_counts_wrong++;
+        line_counts_checked++;
+        count_due = 1'b0;
+      end
+      if (dut.u_frame_timer.accept_o) accept_cycle = core_cycle;
+      if (dut.line_arrive) begin
+        cycle_check(sent_lines.size() != 0, "line start arrives after one was sent");
+        if (sent_lines.size() != 0) begin
+          count_line = sent_lines.pop_front();
+          if (count_line == 0) begin
+            line0_cycle   = core_cycle;
+            frame_counted = 1'b0;
+          end
+        end
+      end
+      // an accept up to two cycles either side of the line 0 arrival
+      if (!frame_counted && core_cycle - line0_cycle <= 2 && core_cycle - accept_cycle <= 4 &&
+          accept_cycle - line0_cycle <= 2) begin
+        frame_counted = 1'b1;
+      end
+      if (dut.line_arrive && frame_counted && count_line < CountSaturated) begin
+        count_due      = 1'b1;
+        count_expected = count_line;
+      end
+    end
   end
 
   // ==========================================================================
@@ -1386,6 +1514,43 @@ module tb_frc_output;
       expect_frames_shown(4, "short lines again");
     end
 
+    // The frame that takes the cleared ENABLE is the last one. Its words are
+    // held until after the raster has stopped, so it is black, and the
+    // raster must drop them instead of showing them after the next enable.
+    $display("%0t: last frame before a disable, its words held past the stop", $time);
+    begin
+      automatic frc_cfg_t long_cfg = make_cfg(1, Width, Height, HTotalLong, 72, 84, 22, 2, 4, 1, 1);
+      automatic frc_cfg_t stop_cfg = long_cfg;
+      automatic int flushed_before;
+      stop_cfg.enable        = 1'b0;
+      stop_cfg.raster.enable = 1'b0;
+      wait_line(3);
+      set_shadow(long_cfg);
+      expect_frames_shown(8, "long lines before the disable");
+      wait_line(3);
+      late_frame  = src_frame + 1;
+      late_cycles = 2500;
+      set_shadow(stop_cfg);
+      while (synced) @(negedge clk);
+      check(soon_rise_checked_at > last_frame_at && soon_high_checked_at > last_frame_at,
+            "active_soon of the last frame rises as in an enabled frame");
+      check(near_late_checked_at > last_frame_at,
+            "active_near of the last frame rises as in an enabled frame");
+      core_cycles(3500);
+      check(stale_pix.size() > 0, $sformatf("%0d words pushed while stopped", stale_pix.size()));
+      $display("%0d words pushed while stopped", stale_pix.size());
+      flushed_before = flushed_beats;
+      set_shadow(long_cfg);
+      expect_frames_shown(6, "after the enable");
+      check(flushed_beats - flushed_before == WordsPerFrame, $sformatf(
+            "%0d beats of the first frame after the enable checked black",
+            flushed_beats - flushed_before
+            ));
+      wait_line(3);
+      set_shadow(small_cfg(1, 22, 1, 1));
+      expect_frames_shown(8, "short lines after the enable");
+    end
+
     // The ENABLE written after a disable is timed to meet the raster in the
     // last cycle of the frame that would stop it, where it is still taken.
     // Each try moves the write by the cycles that the one before missed by.
@@ -1447,6 +1612,13 @@ module tb_frc_output;
           ));
     check(near_rises_checked >= 40, $sformatf("%0d active_near rises", near_rises_checked));
     check(beats_shown > 10000, $sformatf("%0d active beats showed words", beats_shown));
+    check(stale_beats_checked >= 3 * WordsPerFrame, $sformatf(
+          "%0d active beats checked against words pushed while stopped", stale_beats_checked));
+    check(line_counts_checked > 5000 && line_counts_wrong == 0, $sformatf(
+          "%0d of %0d line counts wrong", line_counts_wrong, line_counts_checked));
+    check(dut.u_line_sync.u_req_sync.late_count > 0, $sformatf(
+          "line start synchronizer resolved late %0d times", dut.u_line_sync.u_req_sync.late_count
+          ));
     check(cycle_failures == 0, $sformatf(
           "%0d of %0d cycle checks failed", cycle_failures, cycle_checks));
     $display("%0d frames, %0d shown whole, %0d with black, %0d frame starts applied", frames_seen,
