@@ -185,7 +185,11 @@ words, one per ``clk_out_i`` cycle, until a first word is at the head. That
 word is kept for the first active beat of a later frame. The raster also
 drops words in this way from the end of an output reset until the first
 word at the head, because words that were queued ahead of the crossing
-during the reset belong to a frame that is started again.
+during the reset belong to a frame that is started again. When the raster
+stops, it drops every word, first or not, from then until the end of the
+first raster frame after it starts again, which is therefore black. Every
+such word belongs to a frame from before the stop, because the core ignores
+the frame start of that raster frame (section "Output frame start").
 
 Note that a first word that reaches the FIFO after the first active beat of
 its frame would be shown one frame late, and the frames after it would stay
@@ -196,19 +200,21 @@ of line ``V_TOTAL - HEIGHT - 1`` until the next frame start is applied, using
 the ``V_TOTAL`` and ``HEIGHT`` that the raster uses for that frame. Line
 starts are counted from the frame start, which arrives with the line start of
 line 0, and ``active_soon`` rises two core cycles after the counted line start
-arrives. It is low while the active ``CTRL.ENABLE`` is clear and after a reset
-of either domain until a frame start has been applied. A frame start that the
-core ignores does not restart the count, so the level is kept through that
-raster frame.
+arrives. It is low after a reset of either domain until a frame start has been
+applied. A frame start that the core ignores does not restart the count, so
+the level is kept through that raster frame. The active ``CTRL.ENABLE`` does
+not affect either level, so the last frame before a disable has
+``active_soon`` and ``active_near`` like any other frame, and both stay high
+until a frame start is applied after the next enable.
 
 The ``active_near`` level is high for the same frame and falls with
 ``active_soon``. It rises 32 core cycles before the line start of the first
 active line is expected in the core, one line period after the line start
 that raised ``active_soon``. The line period is the number of core cycles
 between the two line starts before, so it is taken from the same raster
-frame. Without such a period (one blanking line, or the first frame after
-enable) or when the period is at most 34 core cycles, ``active_near`` rises in
-the same cycle as ``active_soon``.
+frame. Without such a period (one blanking line) or when the period is at
+most 34 core cycles, ``active_near`` rises in the same cycle as
+``active_soon``.
 
 The interpolator sends the first word of a frame within four core cycles after
 ``active_soon`` rises, or gives the frame up (section "Drain"). The first word
@@ -742,7 +748,8 @@ Frame Schedule and Phase
 Output frame start
 ------------------
 
-Every frame start S(n) reaches the core through a synchronizer. Three core
+Every frame start S(n) reaches the core with the line start of line 0, as a
+flag that crosses with it (section "Clock Domain Crossings"). Three core
 cycles after it arrives, the registers copy their shadow values to the active
 set and S(n) is stamped with the core timebase. The stamp is therefore offset
 from the ``clk_out_i`` edge of S(n) by a constant to within one core cycle.
@@ -768,7 +775,7 @@ Expected frame length
 ---------------------
 
 A line start is a ``clk_out_i`` cycle with ``h = 0`` while the raster runs, and
-each line start reaches the core through its own synchronizer. The core
+every line start reaches the core through one pulse synchronizer. The core
 measures ``P64``, the number of core cycles from the arrival of one line start
 to the arrival of the 64th line start after it. The next window begins with
 the arrival that ends the one before, so the windows run back to back and are
@@ -2710,7 +2717,7 @@ of a copy or interpolated frame may therefore start 512 core cycles before
 sees a frame start as the fall of ``active_soon``, and the expected rise is
 the number of core cycles from that fall to the next rise in the last frame
 seen this way. A frame whose start does not lower ``active_soon`` (the first
-after an enable or a reset, or one that follows a frame in which
+after a reset, or one that follows a frame in which
 ``active_soon`` did not rise) has no early window. The window closes when the
 first band has been swept once, and the next band waits for ``active_soon``.
 A band that was complete when the window closed is not read again.
@@ -4028,7 +4035,9 @@ Pulse synchronizer     A source pulse toggles a level that is synchronized to th
                        destination, where it becomes a one-cycle pulse. The
                        toggle is acknowledged back, and ``busy`` is high in the
                        source until the acknowledge arrives. A pulse given while
-                       busy is an error.
+                       busy is an error. The line start's synchronizer also
+                       carries the frame flag, a source register written with
+                       the toggle and read in the destination with the pulse.
 Request/acknowledge    A four-phase handshake carries one data word. The source
                        accepts a word only when the previous transfer is fully
                        acknowledged. The destination shows a one-cycle valid and

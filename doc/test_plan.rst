@@ -843,6 +843,19 @@ following table.
      - A new source arrives while a decision is in progress (``unit_lock``,
        vrr_burst)
 
+``unit_output`` runs with a model of the two-flop synchronizer in place of
+the RTL one. Its first stage takes a changed input one destination cycle late
+at random, on a generator seeded by ``SEED``, as a first stage that resolves
+to the old value would. The test checks the frame timer's line count at every
+line start of a frame whose start was accepted, so a frame start and a line
+start that resolve apart show as a wrong count. Frame periods and E(n) are
+allowed one core cycle more either way for the model. A further phase clears
+``CTRL.ENABLE`` on 200-pixel lines and holds the words of the last frame until
+the raster has stopped. It checks that this frame has ``active_soon`` and
+``active_near`` at the lines of an enabled frame, that the first raster frame
+after the next enable is black, and that no word pushed while the raster was
+stopped is shown in the four frames after the start.
+
 Two phases of ``unit_output`` leave the raster rules of the interface
 specification on purpose. With the servo on one blanking line the rule
 ``V_TOTAL - TRIM - HEIGHT >= 4`` does not hold, so every release comes after
