@@ -749,8 +749,8 @@ Frame Schedule and Phase
 Output frame start
 ------------------
 
-Every frame start S(n) reaches the core with the line start of line 0, as a
-flag that crosses with it (section "Clock Domain Crossings"). Three core
+Every frame start S(n) reaches the core with the line start of line 0, as the
+data bit of its transfer (section "Clock Domain Crossings"). Three core
 cycles after it arrives, the registers copy their shadow values to the active
 set and S(n) is stamped with the core timebase. The stamp is therefore offset
 from the ``clk_out_i`` edge of S(n) by a constant to within one core cycle.
@@ -778,10 +778,10 @@ source and is black.
 Expected frame length
 ---------------------
 
-A line start is a ``clk_out_i`` cycle with ``h = 0`` while the raster runs, and
-every line start reaches the core through one pulse synchronizer. The core
-measures ``P64``, the number of core cycles from the arrival of one line start
-to the arrival of the 64th line start after it. The next window begins with
+A line start is a ``clk_out_i`` cycle with ``h = 0`` while the raster runs,
+and every line start reaches the core through one request/acknowledge bundle.
+The core measures ``P64``, the number of core cycles from the arrival of one
+line start to the arrival of the 64th line start after it. The next window begins with
 the arrival that ends the one before, so the windows run back to back and are
 not aligned to frame starts. Windows are measured only while the active
 ``CTRL.ENABLE`` is set. Clearing it, or a reset of the output domain, abandons
@@ -4065,13 +4065,13 @@ Pulse synchronizer     A source pulse toggles a level that is synchronized to th
                        destination, where it becomes a one-cycle pulse. The
                        toggle is acknowledged back, and ``busy`` is high in the
                        source until the acknowledge arrives. A pulse given while
-                       busy is an error. The line start's synchronizer also
-                       carries the frame flag, a source register written with
-                       the toggle and read in the destination with the pulse.
+                       busy is an error.
 Request/acknowledge    A four-phase handshake carries one data word. The source
                        accepts a word only when the previous transfer is fully
                        acknowledged. The destination shows a one-cycle valid and
-                       holds the word until the next transfer.
+                       holds the word until the next transfer. The raster's
+                       line start is one such transfer, whose data bit marks
+                       the frame start.
 Asynchronous FIFO      Gray-coded pointers through two-flop synchronizers, depth
                        a power of two. The write side also reports a level that
                        may exceed the true fill by the pops still in flight but

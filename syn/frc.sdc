@@ -45,12 +45,10 @@ set_clock_uncertainty -hold  10 [all_clocks]
 # Crossings
 # ----------------------------------------------------------------------------
 # Every crossing between the three clocks goes through frc_sync_2ff,
-# frc_pulse_sync, frc_reqack_sync or the Gray-coded frc_async_fifo. The one
-# other path is the frame flag of frc_output, held beside the line start's
-# pulse synchronizer and read with its pulse. Their paths stay timed,
-# without the clocks' unrelated latencies, so that the bits of a Gray
-# pointer, a held request bundle or the frame flag arrive within one cycle
-# of the faster clock. The hold bound of zero keeps the hold check on the data
+# frc_pulse_sync, frc_reqack_sync or the Gray-coded frc_async_fifo. Their
+# paths stay timed, without the clocks' unrelated latencies, so that the
+# bits of a Gray pointer or a held request bundle arrive within one cycle of
+# the faster clock. The hold bound of zero keeps the hold check on the data
 # path alone.
 foreach launch [get_clocks *] {
   foreach capture [get_clocks *] {

@@ -85,41 +85,37 @@ module frc_output
   // Crossings
   // ==========================================================================
   logic        frame_pulse;
-  logic        frame_flag_q;
   logic        frame_arrive;
   logic        line_pulse;
+  logic        line_ready;
   logic        line_busy;
   logic        line_arrive;
+  logic        line_frame;
   logic        raster_valid;
   logic        raster_ready;
   frc_raster_t raster_send;
   logic        raster_arrive;
   frc_raster_t raster_recv;
 
-  // The frame start rides on the line start of line 0. Its flag is written
-  // with the line toggle and held until the next line start, which waits for
-  // the acknowledge, so the core reads it without a synchronizer when the
-  // toggle arrives. Separate synchronizers could resolve a cycle apart and
-  // count line 0 as line 1.
-  always_ff @(posedge clk_out_i or negedge rst_out_ni) begin
-    if (!rst_out_ni) begin
-      frame_flag_q <= 1'b0;
-    end else if (line_pulse) begin
-      frame_flag_q <= frame_pulse;
-    end
-  end
-
-  assign frame_arrive = line_arrive && frame_flag_q;
-
-  frc_pulse_sync u_line_sync (
+  // The frame start travels as the data bit of the line start of line 0, so
+  // the two cannot arrive in different core cycles, as two synchronizers
+  // could resolve them, which would count line 0 as line 1.
+  frc_reqack_sync #(
+      .Width(1)
+  ) u_line_sync (
       .src_clk_i  (clk_out_i),
       .src_rst_ni (rst_out_ni),
-      .src_pulse_i(line_pulse),
-      .src_busy_o (line_busy),
+      .src_valid_i(line_pulse),
+      .src_ready_o(line_ready),
+      .src_data_i (frame_pulse),
       .dst_clk_i  (clk_i),
       .dst_rst_ni (rst_ni),
-      .dst_pulse_o(line_arrive)
+      .dst_valid_o(line_arrive),
+      .dst_data_o (line_frame)
   );
+
+  assign line_busy    = !line_ready;
+  assign frame_arrive = line_arrive && line_frame;
 
   frc_reqack_sync #(
       .Width($bits(frc_raster_t))
