@@ -311,6 +311,25 @@ module frc_tb_axi_dram
   endfunction
 
   // ==========================================================================
+  // Fill hold
+  // ==========================================================================
+  // A cache read accepted in [hold_from, hold_until) sends its first beat
+  // no earlier than hold_until. Reads of other clients are not held.
+  longint unsigned hold_from = 0;
+  longint unsigned hold_until = 0;
+
+  function automatic void hold_fills(longint unsigned from_cycle, longint unsigned until_cycle);
+    hold_from  = from_cycle;
+    hold_until = until_cycle;
+  endfunction
+
+  function automatic longint unsigned held_ready(logic [5:0] id, longint unsigned ready_cycle);
+    if (id[5] || cycle_q < hold_from || cycle_q >= hold_until || ready_cycle >= hold_until)
+      return ready_cycle;
+    return hold_until;
+  endfunction
+
+  // ==========================================================================
   // Helpers
   // ==========================================================================
   // Unwritten memory reads as a function of its address, so a read of the
@@ -554,6 +573,7 @@ module frc_tb_axi_dram
     if (ax.id[5:4] == 2'b10 && ax.id[3:0] < 4'd14 && slow_period != 0
         && cycle_q % slow_period < slow_length)
       burst.ready_cycle += coarse_slow;
+    burst.ready_cycle = held_ready(6'(ax.id), burst.ready_cycle);
     last_byte  = burst.beat_addr(burst.beats) - 1;
     burst.resp = range_resp(1'b0, burst.addr, last_byte, 6'(burst.id));
 

@@ -307,6 +307,10 @@ endtask
 // S(n). Frame n is shown to its end and the raster stops where S(n+1)
 // would be. Setting ENABLE starts the raster at h = 0, v = 0, its first
 // frame start is ignored and frame 0, black, begins at the second.
+//
+// With +FILL_HOLD_LEAD=<cycles> every cache read from FILL_HOLD_FROM core
+// cycles after S(n-1) on is answered only that lead before the instant at
+// which S(n+1) would have come, so frame n gets no window in time.
 function automatic int unsigned frame_core_cycles();
   return int'(real'(cfg_h_total / GroupPixels * cfg_v_total) * clk_out_ps / clk_core_ps);
 endfunction
@@ -358,17 +362,39 @@ task automatic test_enable_restart();
   realtime            vsync_time;
   realtime            de_time;
   bit                 started;
+  int unsigned        hold_lead;
+  longint unsigned    hold_from;
+  longint unsigned    hold_until;
+  int unsigned        rescue_before;
+  int unsigned        rescue_after;
   cfg_irq_enable = 32'(1) << FRC_IRQ_OUT_FRAME;
   move_layout = frc_tb_arg_int("+RESTART_LAYOUT", 0) != 0;
+  hold_lead = frc_tb_arg_int("+FILL_HOLD_LEAD", 0);
   if (move_layout) setup_layouts();
   start_run();
   wait_out_frames(8);
+
+  // Fills held from S(n-1)
+  if (hold_lead != 0) begin
+    wait_panel_position(cfg_height);
+    hold_from  = core_cycles + frc_tb_arg_int("+FILL_HOLD_FROM", 40);
+    hold_until = core_cycles + 2 * frame_core_cycles() - hold_lead;
+    u_dram.hold_fills(hold_from, hold_until);
+    info("fill_hold", $sformatf("%0d %0d", hold_from, hold_until));
+  end
 
   // Cleared in the active lines of frame n-1
   wait_mid_frame();
   u_apb.read_reg("DESC_SEQ", seq);
   write_shadow("CTRL", 32'h0);
   info("enable_cleared", $sformatf("%0d %0d", core_cycles, seq));
+
+  // Frame n-1 has drained by S(n), and the rescue reads of frame n start
+  // no earlier than 512 core cycles before active_soon.
+  if (hold_lead != 0) begin
+    wait_panel_position(cfg_height);
+    read_stat(FRC_EV_RESCUE_READ, rescue_before);
+  end
 
   // Frame n runs to its end. The source model runs in a child of this
   // process, so the wait is bounded by polling rather than by disable fork.
@@ -391,6 +417,17 @@ task automatic test_enable_restart();
         u_panel.complete_frames - complete_before
         ));
   watch_quiet();
+
+  // The interpolator has delivered nothing of frame n, so the rescue reader
+  // must have read co-sited rows for it.
+  if (hold_lead != 0) begin
+    read_stat(FRC_EV_RESCUE_READ, rescue_after);
+    info("rescue_reads_last_frame", $sformatf("%0d", rescue_after - rescue_before));
+    check(rescue_after > rescue_before, $sformatf(
+          "RESCUE_READ rose by %0d in frame n, whose fills were held",
+          rescue_after - rescue_before
+          ));
+  end
 
   // Nothing counted or raised while stopped
   u_apb.poll_enable = 1'b0;
@@ -516,6 +553,11 @@ task automatic test_enable_restart();
     check(seq + 1 >= cfg_out_frames - 2, $sformatf("frame %0d shown at the end", seq));
   end
   check(desc_gaps == 0, $sformatf("%0d descriptors missed by the poller", desc_gaps));
+  log_count(FRC_EV_CACHE_FILL);
+  log_count(FRC_EV_CACHE_RRESP_ERR);
+  log_count(FRC_EV_RESCUE_READ);
+  log_count(FRC_EV_RESCUE_RRESP_ERR);
+  log_count(FRC_EV_REFINE_RRESP_ERR);
 endtask
 
 // ==========================================================================
