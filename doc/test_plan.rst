@@ -246,6 +246,16 @@ The following table covers the units of the picture path in build order.
      - ``frc_interp.AbortRun``, ``frc_interp.Replay``,
        ``frc_interp.SkipFrame``, ``frc_seq_sched.Abandoned``,
        ``frc_seq_sched.Restarted``, ``frc_sequencer.RestartScheduled``
+   * - The last frame before a disable drained as any other frame, its late
+       groups co-sited or black and counted, and none of its words shown
+       after the next enable
+     - Output frame start, Output words, Rescue reads
+     - ``top_disable_late_fills`` (the cache fills of the last frame held
+       until 150 core cycles before the next frame start would have come),
+       ``top_disable_fill_errors`` (SLVERR on the fills of three tiles),
+       ``top_enable_restart``
+     - ``frc_drain.UrgentFromSoon``, ``frc_drain.UrgentFromNear``,
+       ``frc_drain.HardUnderflow``, ``frc_tb_cover.RescueRead``
    * - Coarse 3D recursive search on 4x4 quarter-resolution blocks, eight
        candidates with a penalty per kind, two passes, symmetric about the
        phase, global candidate
@@ -355,7 +365,7 @@ and the resets.
      - ``frc_regs_shadow.ApplyWhileHeld``
    * - Counters, per-frame statistics and interrupts
      - Interrupts and counters
-     - ``unit_regs``, ``check_status`` in 46 of the 77 top-level cases,
+     - ``unit_regs``, ``check_status`` in 46 of the 79 top-level cases,
        among them the film, lock, quality and shadow cases
      - ``frc_regs_stat.CounterWraps``, ``frc_regs_stat.FrameEventAtApply``,
        ``frc_regs_irq.ClearAndSetTogether``
