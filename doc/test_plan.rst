@@ -20,7 +20,10 @@ A monitor in the testbench (``frc_tb_drain_log``) logs every group that the
 drain sends co-sited or black to ``drain.log`` in the run folder.
 ``check_pixels`` holds each such group to the co-sited pixels of A or to black,
 every other group to the model, and ``UNDERFLOW`` and ``HARD_UNDERFLOW`` to the
-number of logged groups.
+number of logged groups. A frame that retires without starting sends no word
+and may flag nothing, so in the cases that hold reads ``check_pixels
+--black-from-panel`` holds ``HARD_UNDERFLOW`` instead to the black groups that
+the panel shows in the frames whose descriptor has A.
 
 Each top-level case is a file in ``dv/tests/cases`` that names its picture,
 clip, seed, plusargs and checkers. All cases of one build share one
@@ -219,7 +222,8 @@ The following table covers the units of the picture path in build order.
      - Output line buffer and underflow, Rescue reads, Miss-burst bound
      - ``unit_interp`` (lead_ok, lead_over, rescue_stall, wide_stall, and
        hole_queue for ``frc_outbuf.HoleQueueFull``), ``top_rresp_error``,
-       ``top_interp_fill_rresp``
+       ``top_interp_fill_rresp``, ``top_retire_unstarted``,
+       ``top_retire_stop``
      - ``frc_drain.Underflow``, ``frc_drain.HardUnderflow``,
        ``frc_drain.GiveUp``, ``frc_drain.UrgentFromSoon``,
        ``frc_drain.UrgentFromNear``,
@@ -242,7 +246,10 @@ The following table covers the units of the picture path in build order.
        reset
      - Frame retirement, Restart after an output reset
      - ``unit_interp`` (abort, replay), ``unit_seq_phase``,
-       ``top_reset_out``, ``top_late_reset_out``
+       ``top_reset_out``, ``top_late_reset_out``, ``top_retire_unstarted``
+       and ``top_retire_stop`` (read data held by the memory or by
+       ``CTRL.STOP``, so that frames retire without starting and their
+       black groups are counted)
      - ``frc_interp.AbortRun``, ``frc_interp.Replay``,
        ``frc_interp.SkipFrame``, ``frc_seq_sched.Abandoned``,
        ``frc_seq_sched.Restarted``, ``frc_sequencer.RestartScheduled``
@@ -325,7 +332,8 @@ and the resets.
      - ``frc_memport_rd.CacheWaitsForRescue``
    * - Stop bit and idle status
      - Stop and idle
-     - ``unit_memport``, ``top_stop_idle``, ``top_quiesce``
+     - ``unit_memport``, ``top_stop_idle``, ``top_quiesce``,
+       ``top_retire_stop``
      - ``frc_memport_rd.StoppedWithRequest``
    * - Read response errors on fills, coarse reads and rescue reads
      - Fill read errors, Rescue reads
@@ -355,7 +363,7 @@ and the resets.
      - ``frc_regs_shadow.ApplyWhileHeld``
    * - Counters, per-frame statistics and interrupts
      - Interrupts and counters
-     - ``unit_regs``, ``check_status`` in 46 of the 77 top-level cases,
+     - ``unit_regs``, ``check_status`` in 46 of the 79 top-level cases,
        among them the film, lock, quality and shadow cases
      - ``frc_regs_stat.CounterWraps``, ``frc_regs_stat.FrameEventAtApply``,
        ``frc_regs_irq.ClearAndSetTogether``

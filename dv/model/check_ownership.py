@@ -25,6 +25,19 @@ def read_bursts(run):
     return bursts
 
 
+def held_spans(run):
+    """Core cycles in which reads were held, by the memory (read_hold) or by
+    CTRL.STOP (stop_set to stop_cleared)."""
+    spans = []
+    if "read_hold" in run.info:
+        start, cycles = (int(word) for word in run.info["read_hold"].split()[:2])
+        spans.append((start, start + cycles))
+    if "stop_set" in run.info:
+        end = run.info.get("stop_cleared")
+        spans.append((int(run.info["stop_set"]), int(end) if end else 1 << 62))
+    return spans
+
+
 def check(run, options, tally):
     run.require_fixed_registers(FOLLOWED_REGISTERS)
     layout = run.layout
@@ -41,6 +54,7 @@ def check(run, options, tally):
 
     read_slack = (4 * int(float(run.info.get("dram_latency", 250))) + 1024
                   + int(run.info.get("dram_coarse_slow", 0)))
+    held = held_spans(run)
     read_windows = {}
     for epoch, records in run.epochs().items():
         low, high = timeline.offset(epoch)
@@ -85,8 +99,13 @@ def check(run, options, tally):
                             f"scheduling deadline {scheduled}")
                 # a frame is read where it was written
                 where = session.layouts if session is not None else None
-                read_windows.setdefault(buffer, []).append(
-                    (first_read, next_start + high + read_slack, where))
+                last_read = next_start + high + read_slack
+                # A frame retires only once its reads are answered, so reads
+                # held past its end keep it in flight until they are let go.
+                for begin, end in held:
+                    if first_read <= end and begin <= last_read:
+                        last_read = max(last_read, end + read_slack)
+                read_windows.setdefault(buffer, []).append((first_read, last_read, where))
 
     # reads only from buffers that a frame in flight names
     # Reads after the last logged frame start may be for a frame whose

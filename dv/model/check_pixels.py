@@ -2,6 +2,8 @@
 # check_pixels.py : output frames against the interpolation model
 # ============================================================================
 
+from dataclasses import dataclass, field
+
 import numpy as np
 
 from checklib import run_checker
@@ -101,20 +103,27 @@ def check(run, options, tally):
     black_groups = 0
     moved = 0
     verdicts = {}
+    panel = PanelBlack() if options.black_from_panel else None
     outputs = run.outputs()
     for position, (record, observed) in enumerate(outputs):
         label = f"raster frame {record.index}"
+        cycle = int(record.first_de_ps // run.clk_core_ps)
         if not record.complete:
             tally.note(f"{label}: incomplete, not compared")
+            if panel:
+                panel.unjudged.append(cycle)
             continue
-        cycle = int(record.first_de_ps // run.clk_core_ps)
         begin, end = drain_span(run, record)
         if any(begin <= reset <= end for reset in run.resets):
             tally.note(f"{label}: cut by a core reset, not compared")
+            if panel:
+                panel.unjudged.append(cycle)
             continue
         epoch, seq = find_frame(run, timeline, cycle)
         if epoch < options.from_epoch:
             tally.note(f"{label}: before core reset {options.from_epoch}, not compared")
+            if panel:
+                panel.unjudged.append(cycle)
             continue
         records = run.epochs().get(epoch, {})
         if seq is None or seq not in records:
@@ -132,6 +141,8 @@ def check(run, options, tally):
                                                             seq, descriptor):
             skipped += 1
             tally.note(f"{label}: a fill read had an error response, not compared")
+            if panel:
+                panel.unjudged.append(cycle)
             continue
         frames = []
         clip_indexes = []
@@ -163,9 +174,26 @@ def check(run, options, tally):
                 else "copy" if descriptor.copy else f"interpolated k={descriptor.k}")
         compared[kind.split()[0]] += 1
         verdicts[record.index] = (epoch, seq, False)
+        drain = shown_drain_frame(run, outputs, position)
+        black = group_matches(observed, black_frame(width, height))
+
+        # Black groups of a frame with A, counted at the panel
+        if panel and descriptor.has_a:
+            if tally.check(not group_matches(expected, black_frame(width, height)).any(),
+                           f"{label} {kind}: the model shows a black group, so the black "
+                           f"groups at the panel cannot be counted"):
+                panel.shown.append((cycle, int(black.sum()), drain is not None))
+            else:
+                panel.unjudged.append(cycle)
+
+        # A frame that retires without starting sends no word and is black.
+        if drain is None and panel and descriptor.has_a and is_black(observed):
+            tally.passed += 1
+            tally.note(f"{label} {kind}: black, and the drain began no frame for it")
+            verdicts[record.index] = (epoch, seq, True)
+            continue
 
         # Every group is judged by the way the drain sent it.
-        drain = shown_drain_frame(run, outputs, position)
         if drain is None:
             tally.fail(f"{label} {kind}: the drain began no frame since the raster frame "
                        f"before")
@@ -189,7 +217,6 @@ def check(run, options, tally):
 
         good = group_matches(observed, expected)
         cosited = group_matches(observed, frames[0])
-        black = group_matches(observed, black_frame(width, height))
         moved += int((good & ~group_matches(expected, frames[0])).sum())
         wrong = (
             ("sent co-sited and not the co-sited pixels of A", flagged_cosited & ~cosited, ""),
@@ -225,7 +252,7 @@ def check(run, options, tally):
     if options.skip_read_errors:
         tally.check(skipped > 0, "no frame met a fill read error")
     tally.note(f"{moved} groups that differ from co-sited A match the model")
-    check_underflow_counts(run, tally, run.drain)
+    check_underflow_counts(run, tally, run.drain, panel)
     check_replay(run, tally, verdicts)
 
     # The case must be one in which each named register changes the motion.
@@ -323,6 +350,15 @@ def drain_span(run, record):
     return first - line_cycles, last
 
 
+@dataclass
+class PanelBlack:
+    """Black groups of every frame with A as the panel showed them, as
+    (first active cycle, black groups, begun by the drain), and the first
+    active cycles of the frames that could not be counted."""
+    shown: list = field(default_factory=list)
+    unjudged: list = field(default_factory=list)
+
+
 def flagged_groups(drain):
     """(cycle, groups) of every counted group, by counter. A flagged word
     that was withdrawn before the output took it was counted all the same."""
@@ -338,12 +374,14 @@ def flagged_groups(drain):
     return events
 
 
-def check_underflow_counts(run, tally, drain):
+def check_underflow_counts(run, tally, drain, panel=None):
     """UNDERFLOW must equal the groups that the drain sent co-sited and
     HARD_UNDERFLOW those that it sent black or gave up, between the last
     restart of the counters (a core reset or STAT_CLEAR) and their read. The
     read and the restart must fall in a vertical blanking, away from every
-    flagged group."""
+    flagged group. With panel given, HARD_UNDERFLOW must instead equal the
+    black groups shown in the frames with A, which also covers a frame that
+    retires without starting and flags nothing."""
     records = [record for record, _ in run.outputs()]
     frames = drain.frames
     events = flagged_groups(drain)
@@ -391,6 +429,9 @@ def check_underflow_counts(run, tally, drain):
                               f"{EVENT_MARGIN} cycles of the read or the restart")
         counted = sum(groups for at, groups in events[name] if restart < at < cycle)
         frames_counted = len({frame.index for frame in frames if restart < frame.cycle < cycle})
+        if name == "HARD_UNDERFLOW" and panel is not None:
+            check_panel_black(tally, panel, restart, cycle, value, counted)
+            continue
         tally.check(value == counted, f"{name} counted {value} groups, the drain flagged "
                                       f"{counted} between core cycles {restart} and {cycle}")
         tally.note(f"{name} {value} at core cycle {cycle}, {counted} groups flagged in "
@@ -398,6 +439,27 @@ def check_underflow_counts(run, tally, drain):
         later = sum(groups for at, groups in events[name] if at > cycle)
         if later:
             tally.note(f"{later} groups flagged after the read are not counted")
+
+
+def check_panel_black(tally, panel, restart, cycle, value, flagged):
+    """HARD_UNDERFLOW against the black groups shown in the frames with A
+    whose first active beat lies between the restart and the read. A frame
+    that the drain never began may be counted as late as the next frame
+    start, so the frame before the read must have been begun."""
+    shown = [(at, groups, begun) for at, groups, begun in panel.shown if restart < at < cycle]
+    unjudged = [at for at in panel.unjudged if restart < at < cycle]
+    tally.check(not unjudged, f"HARD_UNDERFLOW: the frames shown from core cycle "
+                              f"{unjudged[:1]} on could not be counted at the panel")
+    if shown:
+        tally.check(max(shown)[2], f"HARD_UNDERFLOW was read after a frame that the drain "
+                                   f"did not begin, which may still be counting")
+    black = sum(groups for _, groups, _ in shown)
+    tally.check(value == black, f"HARD_UNDERFLOW counted {value} groups, {black} black groups "
+                                f"were shown in {len(shown)} frames with A between core cycles "
+                                f"{restart} and {cycle}")
+    tally.note(f"HARD_UNDERFLOW {value} at core cycle {cycle}, {black} black groups shown in "
+               f"{len(shown)} frames with A, {flagged} flagged by the drain, from core cycle "
+               f"{restart}")
 
 
 # ============================================================================
@@ -461,6 +523,10 @@ def options(parser):
     parser.add_argument("--allow-black", action="store_true",
                         help="accept black groups in copy and interpolated frames, each "
                              "counted in HARD_UNDERFLOW")
+    parser.add_argument("--black-from-panel", action="store_true",
+                        help="hold HARD_UNDERFLOW to the black groups shown in the frames "
+                             "with A, and accept such a frame shown black that the drain "
+                             "never began")
     parser.add_argument("--shift", type=int, nargs=2, metavar=("X", "Y"),
                         help="even pan step per source frame, checked at k = 8 without "
                              "the model")

@@ -425,6 +425,103 @@ def test_faults(work):
     expect(run_dir, "check_capture", False, "an empty write log")
 
 
+# ============================================================================
+# Frames held by their reads
+# ============================================================================
+def drop_drain_frame(directory, frame):
+    """Takes a frame out of the drain log, as one that retired without
+    starting, and numbers the frames after it down by one."""
+    def change(lines):
+        changed = []
+        for line in lines:
+            fields = line.split()
+            if fields and fields[0] in "FCBEG":
+                number = int(fields[1])
+                if number == frame:
+                    continue
+                if number > frame:
+                    line = " ".join([fields[0], str(number - 1)] + fields[2:]) + "\n"
+            changed.append(line)
+        return changed
+    edit_lines(os.path.join(directory, "drain.log"), change)
+
+
+def add_info(directory, *entries):
+    edit_lines(os.path.join(directory, "run_info.txt"),
+               lambda lines: lines + [f"{entry}\n" for entry in entries])
+
+
+def test_held_frames(work):
+    clean = os.path.join(work, "held_clean")
+    baseline(clean, pan_clip(128, 32, 6, 4, 0, seed=21))
+    expect(clean, "check_pixels", True, "a consistent run", "--black-from-panel")
+    expect(clean, "check_ownership", True, "a consistent run")
+    index, record = interpolated_row(clean)
+
+    # pixels: a frame with A that retires without starting sends no word, is
+    # shown black and must be counted all the same
+    run_dir = fresh(clean, os.path.join(work, "unstarted"))
+    path = os.path.join(run_dir, "out_frames.yuv")
+    frames = read_clip(path, 128, 32)
+    frames[index].luma[:] = 64
+    frames[index].chroma[:] = 512
+    write_clip(path, frames)
+    drop_drain_frame(run_dir, index)
+    set_count(run_dir, "HARD_UNDERFLOW", 1024)
+    expect(run_dir, "check_pixels", True, "an unstarted frame with A, black and counted",
+           "--black-from-panel")
+    expect(run_dir, "check_pixels", False, "an unstarted frame without --black-from-panel",
+           reason="the drain began no frame")
+    set_count(run_dir, "HARD_UNDERFLOW", 0)
+    expect(run_dir, "check_pixels", False, "an unstarted frame with A, black and not counted",
+           "--black-from-panel", reason="1024 black groups were shown")
+    set_count(run_dir, "HARD_UNDERFLOW", 1023)
+    expect(run_dir, "check_pixels", False, "an unstarted frame counted one group short",
+           "--black-from-panel", reason="1024 black groups were shown")
+    run_dir = fresh(os.path.join(work, "unstarted"), os.path.join(work, "unstarted_half"))
+    path = os.path.join(run_dir, "out_frames.yuv")
+    frames[index].luma[16:] = read_clip(os.path.join(clean, "out_frames.yuv"),
+                                        128, 32)[index].luma[16:]
+    write_clip(path, frames)
+    set_count(run_dir, "HARD_UNDERFLOW", 512)
+    expect(run_dir, "check_pixels", False, "an unstarted frame shown half black",
+           "--black-from-panel", reason="the drain began no frame")
+
+    # ownership: a read of a buffer after the frames naming it have retired,
+    # accepted only while reads were held up to shortly before it
+    run = Run(clean)
+    by_seq = {row.descriptor.seq: row for row in run.descriptors}
+    buffer = record.descriptor.buffer_a
+    def names(seq):
+        d = by_seq[seq].descriptor
+        return d.has_a and (d.buffer_a == buffer or d.has_b and d.buffer_b == buffer)
+    last = record.descriptor.seq
+    while names(last + 1):
+        last += 1
+    later = next(seq for seq in sorted(by_seq) if seq > last and names(seq))
+    free_from = by_seq[last + 1].cycle + 3000
+    free_to = by_seq[later - 1].cycle - 1000
+    if tally.check(free_from < free_to, f"buffer {buffer} is named again too soon for the "
+                                        f"held read test"):
+        cycle = (free_from + free_to) // 2
+        address = run.layout.tile_address(buffer, 0, 0)
+        run_dir = fresh(clean, os.path.join(work, "held_read"))
+        edit_lines(os.path.join(run_dir, "axi_rd.log"),
+                   lambda lines: lines + [f"R {cycle} 01 {address:010x} 0 1 {'00' * 32}\n"])
+        expect(run_dir, "check_ownership", False, "a read after the frames naming its buffer",
+               reason="that no frame in flight names")
+        held = fresh(run_dir, os.path.join(work, "held_read_stop"))
+        add_info(held, f"stop_set {by_seq[last].cycle}", f"stop_cleared {cycle - 500}")
+        expect(held, "check_ownership", True, "a read let go by clearing CTRL.STOP")
+        held = fresh(run_dir, os.path.join(work, "held_read_memory"))
+        add_info(held, f"read_hold {by_seq[last].cycle} {cycle - 500 - by_seq[last].cycle} 0")
+        expect(held, "check_ownership", True, "a read held by the memory")
+        held = fresh(run_dir, os.path.join(work, "held_read_early"))
+        add_info(held, f"stop_set {by_seq[last].cycle}", f"stop_cleared {free_from - 2000}")
+        expect(held, "check_ownership", False, "a read long after CTRL.STOP was cleared",
+               reason="that no frame in flight names")
+
+
 def field_write_lines(lines):
     return [i for i, line in enumerate(lines)
             if line.startswith("W") and int(line.split()[2], 16) >> 4 == 1]
@@ -1305,7 +1402,7 @@ def main():
              test_core_reset, test_shadow, test_shadow_motion, test_shadow_raster,
              test_shadow_buffers, test_shadow_fields, test_shadow_layout, test_enable_restart,
              test_vrr,
-             test_start_window)
+             test_start_window, test_held_frames)
     if options.only:
         tests = [test for test in tests if test.__name__[5:] in options.only]
         tally.check(len(tests) == len(options.only), f"unknown test in {options.only}")

@@ -205,6 +205,23 @@ module frc_tb_axi_dram
   endfunction
 
   // ==========================================================================
+  // Read data hold
+  // ==========================================================================
+  // From model cycle r_hold_at on, for r_hold_cycles cycles, no R beat is
+  // sent. AR is still accepted, and the held reads then return in full.
+  longint unsigned r_hold_at = frc_tb_arg_int("+DRAM_R_HOLD_AT", 0);
+  longint unsigned r_hold_cycles = frc_tb_arg_int("+DRAM_R_HOLD", 0);
+
+  function automatic void hold_reads(longint unsigned at, longint unsigned cycles);
+    r_hold_at     = at;
+    r_hold_cycles = cycles;
+  endfunction
+
+  function automatic bit reads_held();
+    return cycle_q >= r_hold_at && cycle_q < r_hold_at + r_hold_cycles;
+  endfunction
+
+  // ==========================================================================
   // Scenario hooks
   // ==========================================================================
   function automatic void open_logs(string wr_path, string rd_path);
@@ -717,13 +734,13 @@ module frc_tb_axi_dram
         if (r_current.sent == r_current.beats) begin
           reads_done++;
           r_current = null;
-        end else if (interleave) begin
+        end else if (interleave || reads_held()) begin
           r_q.push_back(r_current);
           r_current = null;
         end
       end
       if (r_current == null || !rvalid_o) begin
-        if (r_current == null) begin
+        if (r_current == null && !reads_held()) begin
           automatic int pick = pick_ready(r_q);
           if (pick >= 0) begin
             r_current = r_q[pick];

@@ -1213,6 +1213,72 @@ class frc_tb_scenario_lib;
   endtask
 
   // ==========================================================================
+  // Read data held in mid-run
+  // ==========================================================================
+  // The memory sends no R beat from HOLD_DELAY core cycles after S(n), for
+  // n = HOLD_FRAME, for HOLD_CYCLES cycles, and then returns every held read
+  // in full. AR is accepted throughout. With HOLD_STOP set, CTRL.STOP is set
+  // that many cycles after the first read is held and cleared
+  // HOLD_STOP_FRAMES output frames later.
+  task automatic wait_desc_seq(int unsigned seq);
+    while (!(u_apb.desc_seen && u_apb.desc_seq >= seq)) @(u_apb.desc_changed);
+    check(u_apb.desc_seq == seq, $sformatf("frame %0d shown, %0d was awaited", u_apb.desc_seq,
+                                           seq));
+  endtask
+
+  task automatic test_read_hold();
+    int unsigned     frame;
+    int unsigned     delay;
+    int unsigned     cycles;
+    int unsigned     stop_after;
+    int unsigned     sent;
+    int unsigned     waited;
+    longint unsigned hold_at;
+    frame      = frc_tb_arg_int("+HOLD_FRAME", 5);
+    delay      = frc_tb_arg_int("+HOLD_DELAY", 940);
+    cycles     = frc_tb_arg_int("+HOLD_CYCLES", 3682);
+    stop_after = frc_tb_arg_int("+HOLD_STOP", 0);
+    start_run();
+
+    // S(n) shows at line HEIGHT of the panel frame that shows frame n-1.
+    wait_desc_seq(frame - 1);
+    wait_panel_position(cfg_height);
+    hold_at = u_dram.cycle_q + delay;
+    u_dram.hold_reads(hold_at, cycles);
+    info("read_hold", $sformatf("%0d %0d %0d", core_cycles + delay, cycles, frame));
+
+    // Capture ignores a start of frame that finds STOP set, so the frame on
+    // the wire is the last one until STOP is cleared.
+    if (stop_after != 0) begin
+      fork
+        u_src.stop();
+      join_none
+      wait_core(delay);
+      waited = 0;
+      while (u_dram.reads_outstanding() == 0 && waited < cycles) begin
+        @(posedge clk_core);
+        waited++;
+      end
+      wait_core(stop_after);
+      check(u_dram.reads_held() && u_dram.reads_outstanding() != 0,
+            "reads are held when CTRL.STOP is set");
+      sent = u_src.frames_sent + u_src.in_frame;
+      write_reg("CTRL", cfg_ctrl | 32'h2);
+      info("stop_set", $sformatf("%0d", core_cycles));
+      wait_out_frames(frc_tb_arg_int("+HOLD_STOP_FRAMES", 4));
+      check(!u_src.running && u_src.frames_sent == sent,
+            "no start of frame was sent while CTRL.STOP was set");
+      write_reg("CTRL", cfg_ctrl);
+      info("stop_cleared", $sformatf("%0d", core_cycles));
+      u_src.start(start_delay());
+    end
+    wait_out_frames(cfg_out_frames);
+    end_run();
+    check_input_counts(0, 0, 1'b1);
+    check_output_counts(1);
+  endtask
+
+  // ==========================================================================
   // Registers
   // ==========================================================================
   typedef struct {
@@ -1386,6 +1452,7 @@ class frc_tb_scenario_lib;
       "stop_idle":          test_stop_idle();
       "quiesce":            test_quiesce();
       "registers":          test_registers();
+      "read_hold":          test_read_hold();
       "throughput":         test_throughput();
       "shadow_midframe":    test_shadow_midframe();
       "shadow_hold":        test_shadow_hold();
