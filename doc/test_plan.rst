@@ -173,7 +173,9 @@ The following table covers the units of the picture path in build order.
      - Frame Lock, Input loss and restart
      - ``unit_lock`` (loss among its runs), ``unit_output``, ``model_lock``,
        ``top_lock_plus100``,
-       ``top_lock_minus100``, ``top_lock_extremes``, ``make lock``
+       ``top_lock_minus100``, ``top_lock_extremes``, ``make lock``,
+       ``top_servo_ratio_change`` (restart on a new N or M, with the same
+       ratio and with a new one, and lock again)
      - ``frc_lock_servo.Locked``, ``frc_lock_servo.Unlocked``,
        ``frc_lock_servo.Lost``, ``frc_lock_servo.IntegratorHeld``,
        ``frc_lock_servo.Slewing``, ``frc_lock_servo.LateTarget``,
@@ -363,7 +365,7 @@ and the resets.
      - ``frc_regs_shadow.ApplyWhileHeld``
    * - Counters, per-frame statistics and interrupts
      - Interrupts and counters
-     - ``unit_regs``, ``check_status`` in 46 of the 79 top-level cases,
+     - ``unit_regs``, ``check_status`` in 47 of the 80 top-level cases,
        among them the film, lock, quality and shadow cases
      - ``frc_regs_stat.CounterWraps``, ``frc_regs_stat.FrameEventAtApply``,
        ``frc_regs_irq.ClearAndSetTogether``

@@ -1461,6 +1461,7 @@ class frc_tb_scenario_lib;
       "shadow_random":      test_shadow_random();
       "shadow_raster":      test_shadow_raster();
       "shadow_servo":       test_shadow_servo();
+      "servo_ratio":        test_servo_ratio();
       "shadow_layout":      test_shadow_layout();
       default:              known = 1'b0;
     endcase

@@ -857,6 +857,171 @@ task automatic test_shadow_servo();
 endtask
 
 // ==========================================================================
+// Servo ratio written while it runs
+// ==========================================================================
+// The servo runs from the enable with the N and M of the case. Once it is
+// locked, SERVO_CTRL is written in the active lines of frame n-1 with N and
+// M doubled, which keeps the ratio. The values become active at S(n), and
+// by S(n+1) the servo has restarted: LOCKED is clear, SERVO_UNLOCK has
+// counted once, LOCK_ERROR reads zero and frame n+1 runs at V_TOTAL. It
+// must then lock afresh. Later the source takes RATIO_IN_VTOTAL lines a
+// frame from its next frame but one, and the servo fields of that ratio are
+// written in the same frame, with the same checks.
+longint unsigned input_starts[$];
+longint unsigned output_starts[int];
+
+function automatic logic [31:0] arg_hex(string name);
+  string       text;
+  logic [31:0] value;
+  text = frc_tb_arg_str(name, "");
+  check(text != "" && $sscanf(text, "%h", value) == 1, $sformatf("%s=%s is a hex value", name,
+                                                                 text));
+  return value;
+endfunction
+
+// V(n) is the total of the panel frame that shows frame n-1, which runs
+// from its first active line to that of frame n.
+task automatic check_frame_total(int unsigned seq, int unsigned expected);
+  bit found;
+  found = 1'b0;
+  while (!found) begin
+    foreach (u_panel.frame_q[i])
+      if (u_panel.frame_q[i].tag == int'(seq) - 1) begin
+        check(u_panel.frame_q[i].v_total == expected, $sformatf(
+              "frame %0d runs %0d lines, %0d expected", seq, u_panel.frame_q[i].v_total,
+              expected));
+        found = 1'b1;
+      end
+    if (!found) @(u_panel.frame_captured);
+  end
+endtask
+
+// LOCK_STATUS is read in the active lines of every frame, so it holds what
+// the frame start before it left. The servo restarts at S(n) or S(n+1) when
+// new values become active at S(n), and every frame listed after that
+// started at most one input period before S(n). Lock needs 14 of them, and
+// the target allows 16 input starts of frame from the restart to the lock.
+task automatic wait_servo_lock(longint unsigned from_low, longint unsigned from_high,
+                               int unsigned limit, string what);
+  logic [31:0] status;
+  logic [31:0] seq;
+  int unsigned starts;
+  int unsigned listed;
+  bit          locked;
+  locked = 1'b0;
+  for (int unsigned frame = 0; frame < limit && !locked; frame++) begin
+    wait_mid_frame();
+    u_apb.read_reg("DESC_SEQ", seq);
+    u_apb.read_reg("LOCK_STATUS", status);
+    locked = status[0];
+  end
+  check(locked, $sformatf("servo locked %s within %0d frames", what, limit));
+  if (!locked) return;
+  listed = 0;
+  starts = 0;
+  foreach (input_starts[i]) begin
+    listed += input_starts[i] > from_low && input_starts[i] <= output_starts[seq];
+    starts += input_starts[i] > from_high && input_starts[i] <= output_starts[seq];
+  end
+  info("servo_lock", $sformatf("%0d %0d %0d %0d", output_starts[seq], seq, listed, starts));
+  check(listed >= 14, $sformatf("servo locked %s at S(%0d) with at most %0d frames listed",
+                                what, seq, listed));
+  check(starts <= 16, $sformatf("servo locked %s at S(%0d), %0d input starts of frame after %s",
+                                what, seq, starts, "it started"));
+endtask
+
+task automatic change_servo_ratio(logic [31:0] servo, logic [31:0] gain, logic [31:0] offset,
+                                  int unsigned in_vtotal, string what);
+  logic [31:0] seq;
+  logic [31:0] seq_after;
+  logic [31:0] status;
+  logic [31:0] error;
+  int unsigned locks;
+  int unsigned unlocks;
+  int unsigned locks_after;
+  int unsigned unlocks_after;
+  wait_mid_frame();
+  u_apb.read_reg("DESC_SEQ", seq);
+  u_apb.read_reg("LOCK_STATUS", status);
+  check(status[0] == 1'b1, $sformatf("servo locked before %s", what));
+  read_stat(FRC_EV_SERVO_LOCK, locks);
+  read_stat(FRC_EV_SERVO_UNLOCK, unlocks);
+  u_src.v_total = in_vtotal;
+  if (gain != shadow_values["SERVO_GAIN"]) write_shadow("SERVO_GAIN", gain);
+  if (offset != shadow_values["SERVO_OFFSET"]) write_shadow("SERVO_OFFSET", offset);
+  write_shadow("SERVO_CTRL", servo);
+  u_apb.read_reg("DESC_SEQ", seq_after);
+  check(seq_after == seq, $sformatf("servo fields written in frame %0d", seq));
+  info("servo_ratio", $sformatf("%0d %0d %h", core_cycles, seq + 1, servo));
+
+  // In the active lines of frame n+1
+  wait_desc_seq(seq + 2);
+  wait_mid_frame();
+  u_apb.read_reg("DESC_SEQ", seq_after);
+  u_apb.read_reg("LOCK_STATUS", status);
+  u_apb.read_reg("LOCK_ERROR", error);
+  read_stat(FRC_EV_SERVO_LOCK, locks_after);
+  read_stat(FRC_EV_SERVO_UNLOCK, unlocks_after);
+  check(seq_after == seq + 2, $sformatf("frame %0d shown, %0d expected", seq_after, seq + 2));
+  check(status[0] == 1'b0, $sformatf("LOCK_STATUS %h after %s, LOCKED clear expected", status,
+                                      what));
+  check(error == 0, $sformatf("LOCK_ERROR %h after %s, zero expected", error, what));
+  check(unlocks_after == unlocks + 1, $sformatf(
+        "SERVO_UNLOCK stepped by %0d after %s, 1 expected", unlocks_after - unlocks, what));
+  check(locks_after == locks, $sformatf("SERVO_LOCK stepped by %0d after %s",
+                                        locks_after - locks, what));
+  check_frame_total(seq + 2, cfg_v_total);
+  wait_servo_lock(output_starts[seq + 1] - longint'(real'(u_src.h_total * u_src.v_total) *
+                                                    clk_in_ps / clk_core_ps),
+                  output_starts[seq + 2], frc_tb_arg_int("+LOCK_FRAMES", 48),
+                  $sformatf("after %s", what));
+endtask
+
+task automatic test_servo_ratio();
+  logic [31:0] servo;
+  int unsigned vtotal;
+  u_panel.keep_frames = 1'b1;
+  fork
+    forever begin
+      @(u_src.frame_started);
+      input_starts.push_back(core_cycles);
+    end
+    forever begin
+      wait_panel_position(cfg_height);
+      output_starts[int'(u_apb.desc_seq) + 1] = core_cycles;
+    end
+  join_none
+  start_run();
+  servo = '0;
+  foreach (CaseRegs[i]) if (CaseRegs[i] == "SERVO_CTRL" && case_given[i]) servo = case_values[i];
+  check(servo[0], "the case starts the servo at the enable");
+
+  // First lock, counted from the enable
+  wait_desc_seq(1);
+  wait_servo_lock(0, 0, frc_tb_arg_int("+LOCK_FRAMES", 48), "from the enable");
+  wait_out_frames(4);
+
+  // Same ratio, N and M doubled
+  servo[7:4]  = servo[7:4] * 2;
+  servo[11:8] = servo[11:8] * 2;
+  change_servo_ratio(servo, shadow_values["SERVO_GAIN"], shadow_values["SERVO_OFFSET"],
+                     cfg_in_v_total, "N and M doubled");
+  wait_out_frames(4);
+
+  // A new input rate and the servo fields of its ratio
+  vtotal = frc_tb_arg_int("+RATIO_IN_VTOTAL", 0);
+  if (vtotal != 0) begin
+    change_servo_ratio(arg_hex("+RATIO_SERVO_CTRL"), arg_hex("+RATIO_SERVO_GAIN"),
+                       arg_hex("+RATIO_SERVO_OFFSET"), vtotal, "a new ratio");
+    wait_out_frames(4);
+  end
+
+  end_run();
+  check_input_counts(0, 0, 1'b0);
+  check_output_counts(frc_tb_arg_int("+ALLOW_UNDERFLOW", 0));
+endtask
+
+// ==========================================================================
 // Frame buffer layout in mid-run
 // ==========================================================================
 // A write aimed at a cycle next to the copy reports whether it landed
