@@ -95,7 +95,8 @@ Input stream
 A frame is ``HEIGHT`` lines of ``WIDTH / 4`` beats. ``TUSER[0]`` is set on the
 first beat of the frame and ``TLAST`` on the last beat of every line. TVALID
 may drop between beats. The receiver cannot be stalled, so ``TREADY`` is high
-at all times except while the input or core domain is in reset.
+at all times except while the input domain is in reset or a core reset has
+reached the input domain (section "Capture resets").
 ``clk_in_i`` may stop between frames, after the last beat of a frame.
 
 Output raster
@@ -491,16 +492,21 @@ again. ``IN_DROP_WRESP`` therefore counts frames, not responses.
 Capture resets
 --------------
 
-``TREADY`` is low while either domain is in reset. After both resets have
-ended, it rises when the picture setup has crossed to the input domain again,
-which takes a few cycles of each clock. The first beat accepted must be a
-start of frame to be captured. Beats before it are ignored and not counted.
+``TREADY`` is low while the input domain is in reset. A core reset reaches
+the input domain through the setup crossing, whose input half enters reset on
+an edge of ``clk_in`` (section "Reset of one domain"), and ``TREADY`` falls
+on that edge. Beats accepted before it are lost with the frame. After both
+resets have ended, ``TREADY`` rises when the picture setup has crossed to the
+input domain again, which takes a few cycles of each clock. The first beat
+accepted must be a start of frame to be captured. Beats before it are ignored
+and not counted.
 
 An input reset empties the capture FIFO. The core learns of it through a
 two-flop synchronizer of a level that the input domain holds high while out of
-reset, and discards the open frame as a format error. A core reset clears
-every frame in flight and creates no hand-off or event. The input domain then
-waits for a start of frame.
+reset, and discards the open frame as a format error. Entries read from the
+FIFO after the core has seen the level fall were written before the reset and
+are ignored. A core reset clears every frame in flight and creates no hand-off
+or event. The input domain then waits for a start of frame.
 
 Cadence Detector
 ================
@@ -4088,12 +4094,21 @@ Reset of one domain
 -------------------
 
 A reset of either domain of a pulse synchronizer, request/acknowledge bundle
-or asynchronous FIFO flushes both halves of the crossing at once, without
-waiting for a clock. Each half then stays idle until both resets have been
-released and the release has passed through that half's own two-flop
-synchronizer, and it takes transfers again one cycle later. The effect of a
-reset on each crossing is given in the following table. Except for the level
-synchronizer, it does not depend on which of the two domains is reset.
+or asynchronous FIFO flushes both halves of the crossing. The half in the
+domain that is reset enters reset at once. The other half learns of the reset
+through a two-flop synchronizer and enters reset on the third rising edge of
+its own clock after the reset asserts, so every output it drives into its own
+domain changes only on an edge of that domain's clock. Until then it runs on,
+and what was already in flight towards it can still arrive. The reset is held
+inside the crossing until the other half has been seen in reset, so a reset of
+any length flushes both halves. The state that crosses between the halves
+(pointers, toggles, request, acknowledge and the word in flight) is cleared
+only while the other half is in reset, so no half sees it jump.
+
+Each half stays idle until both resets have been released and both halves
+have been in reset together. It takes transfers again within seven cycles of
+each clock after the later release. The effect of a reset on each crossing is
+given in the following table.
 
 =====================  ==========================================================
 Crossing               Effect of a reset
@@ -4101,15 +4116,22 @@ Crossing               Effect of a reset
 Level synchronizer     A destination reset returns both flops to their reset
                        value. A source reset reaches the destination only as a
                        change of the level, two edges later.
-Pulse synchronizer     A pulse in flight is lost and no pulse is produced by the
-                       reset. ``busy`` is high while the crossing is flushed, and
-                       a pulse given then is dropped without error.
-Request/acknowledge    A word in flight is lost and no transfer is produced by the
-                       reset. The source is not ready while flushed and the
-                       destination word returns to zero.
-Asynchronous FIFO      Every entry is lost and both pointers return to zero. The
-                       write side is not ready and the read side has no valid
-                       entry while flushed, so the reset creates no entry.
+Pulse synchronizer     A pulse in flight arrives if it reaches the destination
+                       before that half enters reset, and is lost otherwise. The
+                       reset produces no pulse. ``busy`` is high while the
+                       source half is in reset, and a pulse given then is
+                       dropped without error.
+Request/acknowledge    A word in flight arrives if it reaches the destination
+                       before that half enters reset, and is lost otherwise. The
+                       reset produces no transfer. The source is not ready while
+                       its half is in reset, and the destination word returns
+                       to zero when its half enters reset.
+Asynchronous FIFO      Entries written before a write reset can be read until
+                       the read half enters reset. Every other entry is lost,
+                       and both pointers return to zero. The write side is not
+                       ready and reports a level of zero, and the read side has
+                       no valid entry, while its half is in reset, so the reset
+                       creates no entry.
 =====================  ==========================================================
 
 A word offered to a crossing in the first cycle after a reset ends waits
@@ -4121,10 +4143,11 @@ Resets
 
 
 Each domain has its own asynchronous active-low reset, released through a
-synchronizer. Every crossing between domains flushes both of its halves while
-either side is in reset and stays idle until both are out of reset, so a reset
-of one domain creates no event, FIFO entry or pulse in another. The following
-table gives the effect of each reset alone.
+synchronizer. Every crossing between domains flushes both of its halves when
+either side is reset, the far half on an edge of its own clock, and stays idle
+until both are out of reset, so a reset of one domain creates no event, FIFO
+entry or pulse in another. The following table gives the effect of each reset
+alone.
 
 =============  ==============================================================
 Reset          Effect
@@ -4133,9 +4156,12 @@ rst_in_ni      TREADY is low. The frame being captured is discarded as a
                format error and capture resumes at the first start of frame
                after the reset ends.
 rst_core_ni    Every register, buffer, count and frame in flight is cleared.
-               TREADY is low and PREADY is low. The AXI4 interface resets with
-               it, so no transaction survives. The raster keeps its timing
-               and its configuration and sends black. After the reset the
+               PREADY is low, and TREADY falls when the setup crossing's
+               input half enters reset. The AXI4 interface resets with it,
+               so no transaction survives. The raster keeps its timing and
+               its configuration. It shows the words already in the word
+               FIFO until the FIFO's output half enters reset, and black
+               after that. After the reset the
                block is disabled, and the raster keeps the configuration it
                had until software sets ``CTRL.ENABLE`` again. The new
                configuration then takes effect at the next frame start of the
@@ -4167,27 +4193,31 @@ reset.
 Derived resets
 --------------
 
-Some flops are reset by more than one domain reset. Each such reset is the
-AND of its domain resets, which takes hold at once. Its release passes through
-a reset synchronizer in the clock of the flops it resets, and the AND is
-applied again after the synchronizer, so the flops are in reset from the
-first instant whatever state the synchronizer starts in. The derived resets
-are listed in the following table.
+Some flops are reset by more than one domain reset. Such a reset is formed
+as the halves of a crossing are (section "Reset of one domain"). It takes hold
+at once for the reset of its own domain and on an edge of its clock for the
+other, and it is released on an edge of its clock once both resets have ended
+and the other side has been seen in reset. The derived resets are
+listed in the following table.
 
 =========================  ===========  ======================  ==============================
 Reset                      Clock        Formed from             Flops reset
 =========================  ===========  ======================  ==============================
 Source half of a crossing  source       both resets of the      Every flop of the half, its
-                                        crossing                synchronizers included
+                                        crossing                synchronizers included, but
+                                                                the state that crosses to the
+                                                                other half
 Destination half of a      destination  both resets of the      Every flop of the half, its
-crossing                                crossing                synchronizers included
+crossing                                crossing                synchronizers included, but
+                                                                the state that crosses to the
+                                                                other half
 Output link                clk_core     rst_core_ni and         Core side of the frame timer,
                                         rst_out_ni              lock servo and variable refresh
 =========================  ===========  ======================  ==============================
 
 The crossings with two resets are the picture setup to the input domain and
-the capture FIFO in capture, and the frame and line pulses, the raster
-configuration, the frame release and the word FIFO in the output unit.
+the capture FIFO in capture, and the line starts with their frame flag, the
+raster configuration, the frame release and the word FIFO in the output unit.
 
 The interpolator learns of an output reset from the word FIFO. Its write side
 reports a live level in clk_core, which is low while the write half is in
