@@ -198,6 +198,15 @@ module tb_frc_output;
     realtime       pushed_at;
   } pushed_t;
 
+  // A half of the word FIFO follows the other side's reset on the third or
+  // fourth edge of its own clock. Until the core half follows an output
+  // reset, the words it takes are lost with the flush.
+  int unsigned out_reset_edges = 0;
+  bit          out_reset_drop = 1'b0;
+
+  always @(posedge clk) out_reset_edges <= rst_out_n ? 0 : out_reset_edges + 1;
+  always @(negedge rst_out_n) out_reset_drop = 1'b1;
+
   pushed_t     pushed             [$];
   pushed_t     grace              [$];
   realtime     grace_until = 0;
@@ -315,6 +324,12 @@ module tb_frc_output;
       if (frame_start) src_pending++;
       if (!word_valid || word_ready) offer_next();
     end
+
+    if (out_reset_drop && !dut.u_word_fifo.wr_rst_n) begin
+      out_reset_drop = 1'b0;
+      pushed.delete();
+      pushes = 0;
+    end
   end
 
   // ==========================================================================
@@ -400,6 +415,7 @@ module tb_frc_output;
   bit          window_known = 1'b0;
   realtime     disturbed_at = 0;
   int unsigned pops = 0;
+  bit          core_reset_drain = 1'b0;
   int unsigned beats_shown = 0;
   realtime     pop_times              [$];
 
@@ -726,7 +742,10 @@ module tb_frc_output;
     s.release_total = int'(dut.release_recv);
     s.cfg_seen      = dut.raster_arrive;
     s.cfg           = dut.raster_recv;
-    if (dut.u_word_fifo.rd_valid_o && dut.u_word_fifo.rd_ready_i) begin
+    // Until the output half follows a core reset, it pops words from before it.
+    if (core_reset_drain) begin
+      if (!dut.u_word_fifo.rd_rst_n) core_reset_drain = 1'b0;
+    end else if (dut.u_word_fifo.rd_valid_o && dut.u_word_fifo.rd_ready_i) begin
       pops++;
       pop_times.push_back($realtime);
       if (pop_times.size() > 16) void'(pop_times.pop_front());
@@ -754,16 +773,19 @@ module tb_frc_output;
     end
   end
 
-  // Reset of either domain: what the crossings held is gone
-  function automatic void flush_words();
+  // Reset of either domain: what the crossings held is gone. After a core
+  // reset the raster can still show the words popped until the output half
+  // of the word FIFO follows it.
+  function automatic void flush_words(int words, int periods);
     grace.delete();
-    for (int i = 0; i < 2 && i < pushed.size(); i++) grace.push_back(pushed[i]);
-    grace_until = $realtime + 3 * OutPeriod;
+    for (int i = 0; i < words && i < pushed.size(); i++) grace.push_back(pushed[i]);
+    grace_until = $realtime + periods * OutPeriod;
     pushed.delete();
   endfunction
 
   always @(negedge rst_n) begin
-    flush_words();
+    flush_words(6, 7);
+    core_reset_drain = 1'b1;
     disturbed_at  = $realtime;
     lines_enabled = 0;
     window_known  = 1'b0;
@@ -771,7 +793,7 @@ module tb_frc_output;
   end
 
   always @(negedge rst_out_n) begin
-    flush_words();
+    flush_words(2, 3);
     disturbed_at           = $realtime;
     lines_enabled          = 0;
     synced                 = 1'b0;
@@ -1000,7 +1022,9 @@ module tb_frc_output;
       end
     end
     pushes_before = pushes;
-    if (!rst_n || !rst_out_n) cycle_check(!word_ready, "no word taken while a domain is in reset");
+    if (!rst_n || out_reset_edges > 4) begin
+      cycle_check(!word_ready, "no word taken while a domain is in reset");
+    end
   end
 
   always @(negedge rst_n) begin
@@ -1027,9 +1051,9 @@ module tb_frc_output;
   always @(posedge rst_n or posedge rst_out_n) release_at = $realtime;
 
   always @(posedge clk) begin
-    if (!rst_n || !rst_out_n) begin
+    if (!rst_n || out_reset_edges > 4) begin
       cycle_check(!word_live, "word_live high while a domain is in reset");
-    end else if ($realtime - release_at > 30.0) begin
+    end else if (rst_out_n && $realtime - release_at > 30.0) begin
       cycle_check(word_live, "word_live low after both resets ended");
     end
   end
