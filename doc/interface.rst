@@ -4107,7 +4107,11 @@ only while the other half is in reset, so no half sees it jump.
 
 Each half stays idle until both resets have been released and both halves
 have been in reset together. It takes transfers again within seven cycles of
-each clock after the later release. The effect of a reset on each crossing is
+each clock after the later release. A half whose clock is stopped enters and
+leaves reset only once that clock runs again, and the other half waits for it
+in reset. For example, a core reset while ``clk_in_i`` is stopped between
+frames holds the core half of the setup crossing in reset until ``clk_in_i``
+runs. The effect of a reset on each crossing is
 given in the following table.
 
 =====================  ==========================================================
