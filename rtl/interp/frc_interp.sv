@@ -87,8 +87,15 @@ module frc_interp
   // An output reset loses the words in the crossing, and the core ignores
   // the first frame start after the raster restarts, so the descriptor does
   // not change. The frame is then replayed from its first word with the
-  // parameters it already holds, and it retires only once. The replay owes
-  // its groups again until it sends its first word.
+  // parameters it already holds, and it retires only once. A loss with no
+  // frame start waiting owes the groups again, because the restarted raster
+  // shows the frame only through its replay. A loss after a frame start has
+  // come owes nothing new.
+  //
+  // A frame begun or held while the active enable was clear is never
+  // replayed. The raster does not restart from the reset, and after a later
+  // enable the frame is stale. Such a frame waits for the next frame start
+  // and retires as a cut-off frame.
   typedef enum logic [2:0] {
     ST_IDLE  = 3'd0,
     ST_SETUP = 3'd1,
@@ -113,6 +120,8 @@ module frc_interp
   logic                           replay_q;
   logic                           link_down_q;
   logic                           link_lost;
+  logic                           disabled_q;
+  logic                           start_waiting;
   logic                           restart_frame;
   logic                           quiet;
   logic                           ending;
@@ -151,9 +160,10 @@ module frc_interp
   assign start_frame   = (state_q == ST_IDLE) && (pending_q == PendBits'(1)) && !frame_start_i;
   assign skip_frame    = (state_q == ST_IDLE) && (pending_q > PendBits'(1));
   assign skip_owed     = skip_frame && waiting_a_q[0];
-  assign restart_frame = ending && replay_q && (pending_q == '0) && !frame_start_i;
-  assign count_frame   = ending && owed_q && !restart_frame && !link_lost;
-  assign finish_frame  = ending && !owed_q && !restart_frame;
+  assign start_waiting = (pending_q != '0) || frame_start_i;
+  assign restart_frame = ending && replay_q && !disabled_q && !start_waiting;
+  assign count_frame   = ending && owed_q && start_waiting;
+  assign finish_frame  = ending && !owed_q && start_waiting;
 
   // The word crossing is live only while both of its resets are released.
   // A frame skipped unstarted has nothing to replay.
@@ -259,11 +269,24 @@ module frc_interp
         owed_q <= mode_d != FRC_FRAME_BLACK;
       end else if (skip_owed) begin
         owed_q <= 1'b1;
-      end else if (link_lost) begin
+      end else if (link_lost && !disabled_q && !start_waiting) begin
         owed_q <= mode_q != FRC_FRAME_BLACK;
       end else if (count_frame || drain_started) begin
         owed_q <= 1'b0;
       end
+    end
+  end
+
+  // The flag lags the active enable by a cycle. The enable is cleared only
+  // by the copy at a frame start, which reaches this unit a cycle later and
+  // aborts any replay that begins in between.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      disabled_q <= 1'b1;
+    end else if (start_frame) begin
+      disabled_q <= !cfg_i.enable;
+    end else if (!cfg_i.enable) begin
+      disabled_q <= 1'b1;
     end
   end
 
@@ -587,12 +610,23 @@ module frc_interp
   logic [7:0] started_q;
   logic [7:0] retired_q;
   logic [3:0] blending_q;
+  logic       counted_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       blending_q <= '0;
     end else begin
       blending_q <= blending_q + 4'(taps_valid) - 4'(group_valid);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counted_q <= 1'b0;
+    end else if (start_frame || skip_frame) begin
+      counted_q <= 1'b0;
+    end else if (count_frame) begin
+      counted_q <= 1'b1;
     end
   end
 
@@ -617,8 +651,11 @@ module frc_interp
   `FRC_ASSERT(RescueInFrame, rd_rsp_valid_i |-> (state_q == ST_RUN) || (state_q == ST_FLUSH))
   `FRC_ASSERT(LateHeld, late && !frame_start_i && !link_lost |=> late)
   `FRC_ASSERT(ReplayInFlush, replay_q |-> state_q == ST_FLUSH)
+  `FRC_ASSERT(CountOnce, count_frame |-> !counted_q)
   `FRC_COVER(AbortRun, (state_q == ST_RUN) && frame_start_i)
   `FRC_COVER(Replay, restart_frame)
+  `FRC_COVER(HoldDisabled, ending && replay_q && disabled_q && !start_waiting)
+  `FRC_COVER(LostAfterCount, link_lost && counted_q)
   `FRC_COVER(SkipFrame, skip_frame)
 
 endmodule
