@@ -2885,7 +2885,10 @@ a frame start arrives during the replay's flush, the frame retires instead
 and the new frame begins as usual. The raster frame of the restart has then
 shown it black, and a frame with A counts its groups as a frame that retires
 without starting. A replay that a frame start aborts before its first word is
-sent is counted in the same way.
+sent is counted in the same way. A frame that the interpolator began or held
+while the active ``CTRL.ENABLE`` was clear is not replayed, because the raster
+shows nothing of it after the reset, and it retires at the next frame start as
+a frame that a frame start aborts.
 
 Interpolator counters
 ---------------------

@@ -240,12 +240,14 @@ The following table covers the units of the picture path in build order.
      - ``frc_drain.UrgentFromNear``, ``frc_drain.Underflow``,
        ``frc_tb_cover.OutputUnderflow``
    * - Frame retirement after the last drained group, replay after an output
-       reset, the groups of a frame with A that retires without starting
-       counted black
+       reset but not while disabled, the groups of a frame with A that
+       retires without starting counted black exactly once
      - Frame retirement, Restart after an output reset
-     - ``unit_interp`` (abort, replay, replay_cut, skip_count),
-       ``unit_seq_phase``, ``top_reset_out``, ``top_late_reset_out``
+     - ``unit_interp`` (abort, replay, replay_cut, lost_counting,
+       lost_after_start, lost_disabled, skip_count), ``unit_seq_phase``,
+       ``top_reset_out``, ``top_late_reset_out``
      - ``frc_interp.AbortRun``, ``frc_interp.Replay``,
+       ``frc_interp.HoldDisabled``, ``frc_interp.LostAfterCount``,
        ``frc_interp.SkipFrame``, ``frc_seq_sched.Abandoned``,
        ``frc_seq_sched.Restarted``, ``frc_sequencer.RestartScheduled``
    * - Coarse 3D recursive search on 4x4 quarter-resolution blocks, eight
@@ -969,6 +971,11 @@ own, and its behaviour is shown by the top-level points of section 7.5.
      - A frame start meets a running frame
    * - ``frc_interp.Replay``
      - A frame is replayed after an output reset
+   * - ``frc_interp.HoldDisabled``
+     - A frame held while disabled waits for a frame start after an output
+       reset
+   * - ``frc_interp.LostAfterCount``
+     - The link is lost after a cut-off frame has begun its count
    * - ``frc_interp.SkipFrame``
      - A frame is skipped
    * - ``frc_interp_fetch.SplitGroup``

@@ -763,6 +763,14 @@ module frc_interp_tb;
   endfunction
 
   int replays_allowed = 0;
+  int restarts = 0;
+  longint words_out = 0;
+
+  always @(posedge clk) begin
+    if (dut.replay_o) restarts++;
+    if (out_valid && out_ready) words_out++;
+  end
+
   int given_up_groups = 0;
   bit allow_cosited = 1'b0;
   bit allow_black = 1'b0;
@@ -1746,6 +1754,128 @@ module frc_interp_tb;
         check_frame(2, 1'b1);
         check(ev_total[FRC_EV_HARD_UNDERFLOW] == group_count * height, $sformatf(
               "HARD_UNDERFLOW %0d counts every group of frame 1", ev_total[FRC_EV_HARD_UNDERFLOW]));
+        check_counts();
+      end
+      // Frame 1 is cut by frame 2 before its first word and counts its
+      // groups. The link is lost during the count, and no replay follows
+      // because frame 2 waits, so the groups are counted once.
+      "lost_counting": begin
+        frc_frame_spec spec;
+        longint limit;
+        for (int i = 0; i < 4; i++) begin
+          spec = add_frame(1'b1, 1'b1, i == 3, 4 + 2 * i, i % 2, 2 + i % 2);
+          uniform_field(spec, 2 * i - 3, 1 - i, 0, 0);
+        end
+        given_up_groups = group_count * height;
+        start_frame(0);
+        wait_frame_words(0, frames_done_timeout);
+        burst_start = cycle;
+        burst_end   = cycle + 2000;
+        start_frame(1);
+        repeat (300) @(posedge clk);
+        start_frame(2);
+        limit = cycle + 10000;
+        while (!dut.count_q && cycle < limit) @(posedge clk);
+        check(dut.count_q, "frame 1 counted after its flush");
+        repeat (20) @(posedge clk);
+        check(!dut.u_drain.idle_o, "link lost during the count");
+        link_down = 1'b1;
+        repeat (60) @(posedge clk);
+        link_down = 1'b0;
+        wait_frame_words(2, frames_done_timeout);
+        start_frame(3);
+        wait_frame_words(3, frames_done_timeout);
+        wait_retired(num_frames, 20000);
+        check_frame(0, 1'b1);
+        check(results[1].words == 0, $sformatf("frame 1 sends no word (%0d)", results[1].words));
+        check_frame(2, 1'b1);
+        check_frame(3, 1'b1);
+        check(replays == 0 && restarts == 0, "no replay");
+        check(
+            ev_total[FRC_EV_HARD_UNDERFLOW] == group_count * height, $sformatf(
+            "HARD_UNDERFLOW %0d counts every group of frame 1 once", ev_total[FRC_EV_HARD_UNDERFLOW]
+            ));
+        check_counts();
+      end
+      // Frame 1 has sent every word when frame 2 starts, and rescue reads
+      // held by the memory keep it from retiring. The link is lost in that
+      // wait. The raster has shown frame 1 whole, so nothing is counted.
+      "lost_after_start": begin
+        frc_frame_spec spec;
+        for (int i = 0; i < 4; i++) begin
+          spec = add_frame(1'b1, 1'b1, i == 2, 4 + 2 * i, i % 2, 2 + i % 2);
+          uniform_field(spec, 2 * i - 3, 1 - i, 0, 0);
+        end
+        start_frame(0);
+        wait_frame_words(0, frames_done_timeout);
+        start_frame(1);
+        while (results[1].words < group_count * height / 2) @(posedge clk);
+        mem_stall_start = cycle;
+        mem_stall_end   = cycle + 4000;
+        wait_frame_words(1, frames_done_timeout);
+        start_frame(2);
+        repeat (20) @(posedge clk);
+        check(retired == 1 && mem_reads.size() != 0, "frame 1 waits for its rescue reads");
+        link_down = 1'b1;
+        repeat (60) @(posedge clk);
+        link_down = 1'b0;
+        wait_frame_words(2, frames_done_timeout);
+        start_frame(3);
+        wait_frame_words(3, frames_done_timeout);
+        wait_retired(num_frames, 20000);
+        for (int i = 0; i < num_frames; i++) check_frame(i, 1'b1);
+        check(retire_cycle[1] > mem_stall_end, "frame 1 retires after its rescue reads");
+        check(replays == 0 && restarts == 0, "no replay");
+        check(ev_total[FRC_EV_HARD_UNDERFLOW] == 0, $sformatf(
+              "HARD_UNDERFLOW %0d with every frame shown whole", ev_total[FRC_EV_HARD_UNDERFLOW]));
+        check_counts();
+      end
+      // The active CTRL.ENABLE is cleared for frame 1, after which the raster
+      // stops. The link is lost while frame 1 is held, once before and once
+      // after the enable is set again. Frame 1 is not replayed and no word
+      // is sent until frame 2, the black frame 0 of the new run, starts.
+      // Frame 1 was shown whole, so its retire counts nothing.
+      "lost_disabled": begin
+        frc_frame_spec spec;
+        longint        held;
+        for (int i = 0; i < 2; i++) begin
+          spec = add_frame(1'b1, 1'b1, 1'b0, 6 + 2 * i, i, 2 + i);
+          uniform_field(spec, 2 * i - 3, 1 - i, 0, 0);
+        end
+        void'(add_frame(1'b0, 1'b0, 1'b0, 0, 0, 0));
+        spec = add_frame(1'b1, 1'b1, 1'b1, 0, 2, 0);
+        start_frame(0);
+        wait_frame_words(0, frames_done_timeout);
+        @(posedge clk);
+        cfg.enable <= 1'b0;
+        start_frame(1);
+        wait_frame_words(1, frames_done_timeout);
+        repeat (200) @(posedge clk);
+        held = words_out;
+        for (int loss = 0; loss < 2; loss++) begin
+          if (loss == 1) begin
+            cfg.enable <= 1'b1;
+            repeat (300) @(posedge clk);
+          end
+          link_down = 1'b1;
+          repeat (60) @(posedge clk);
+          link_down = 1'b0;
+          repeat (3000) @(posedge clk);
+          check(
+              words_out == held && restarts == 0, $sformatf(
+              "no replay after loss %0d (%0d words, %0d restarts)", loss, words_out - held, restarts
+              ));
+          check(retired == 1, $sformatf("frame 1 held after loss %0d", loss));
+        end
+        start_frame(2);
+        wait_frame_words(2, frames_done_timeout);
+        start_frame(3);
+        wait_frame_words(3, frames_done_timeout);
+        wait_retired(num_frames, 20000);
+        for (int i = 0; i < num_frames; i++) check_frame(i, 1'b1);
+        check(retire_cycle[1] > start_cycle[2], "frame 1 retires at the next frame start");
+        check(ev_total[FRC_EV_HARD_UNDERFLOW] == 0, $sformatf(
+              "HARD_UNDERFLOW %0d with every frame shown whole", ev_total[FRC_EV_HARD_UNDERFLOW]));
         check_counts();
       end
       "wide_stall": begin
