@@ -69,34 +69,17 @@ module frc_cdc_fifo_check #(
   int               window_reads = 0;
   bit               first_after_reset = 1'b0;
 
+  function automatic void flush();
+    expected.delete();
+    flushes++;
+  endfunction
+
   // ==========================================================================
   // Reset model
   // ==========================================================================
-  // A half enters reset at once on its own reset, and on the third edge of
-  // its own clock after the other side's reset asserts. It is down from then
-  // until both resets are high again.
-  bit               src_down = 1'b1;
-  bit               dst_down = 1'b1;
-  bit               src_following = 1'b0;
-  bit               dst_following = 1'b0;
-  int               src_follow_edges = 0;
-  int               dst_follow_edges = 0;
-
   // Until the read half follows a write reset it may still hand out the
   // entries written before it. A read reset loses them at once.
-  always @(negedge src_rst_ni) begin
-    src_down = 1'b1;
-    dst_following = 1'b1;
-    dst_follow_edges = 0;
-  end
-
-  always @(negedge dst_rst_ni) begin
-    dst_down = 1'b1;
-    src_following = 1'b1;
-    src_follow_edges = 0;
-    expected.delete();
-    flushes++;
-  end
+  `TB_CDC_RESET_MODEL(src_rst_ni, dst_rst_ni, flush)
 
   // ==========================================================================
   // Outputs across a reset of the other side
@@ -170,17 +153,13 @@ module frc_cdc_fifo_check #(
     end
 
     // Writes made before the half follows a read reset are lost.
-    if (src_following && ++src_follow_edges == 3) begin
-      src_following = 1'b0;
-      src_down = 1'b1;
+    if (src_follows()) begin
       since_release = 0;
       ready_seen = 1'b0;
       first_after_reset = 1'b1;
       expected.delete();
     end
-    if (src_down && src_rst_ni && dst_rst_ni) begin
-      src_down = 1'b0;
-    end
+    src_release();
   end
 
   // ==========================================================================
@@ -205,15 +184,10 @@ module frc_cdc_fifo_check #(
     end
     rd_ready <= chance(traffic_i ? 60 : 100);
 
-    if (dst_following && ++dst_follow_edges == 3) begin
-      dst_following = 1'b0;
-      dst_down = 1'b1;
-      expected.delete();
-      flushes++;
+    if (dst_follows()) begin
+      flush();
     end
-    if (dst_down && src_rst_ni && dst_rst_ni) begin
-      dst_down = 1'b0;
-    end
+    dst_release();
   end
 
   // ==========================================================================
@@ -224,9 +198,7 @@ module frc_cdc_fifo_check #(
     `TB_CHECK(transfers > 1000, $sformatf("only %0d transfers", transfers))
     `TB_CHECK(full_seen > 0, "FIFO never filled")
     `TB_CHECK(after_reset_transfers > 4, "too few transfers right after a reset")
-    `TB_CHECK(src_hold_checks > 10 && dst_hold_checks > 10,
-              $sformatf("only %0d and %0d resets of one side met the other half between edges",
-                        src_hold_checks, dst_hold_checks))
+    `TB_CDC_HOLD_COVERED(src_hold, dst_hold)
     $display("%m: %0d reads in the window before a follow, longest wait for wr_live_o %0d",
              window_reads, live_wait);
   endtask

@@ -58,17 +58,6 @@ module frc_cdc_pulse_check #(
   int after_reset_sent = 0;
   bit first_after_reset = 1'b0;
 
-  // A half enters reset at once on its own reset, and on the third edge of
-  // its own clock after the other side's reset asserts. It is down from then
-  // until both resets are high again. A pulse in flight can still arrive
-  // until the destination half is down.
-  bit src_down = 1'b1;
-  bit dst_down = 1'b1;
-  bit src_following = 1'b0;
-  bit dst_following = 1'b0;
-  int src_follow_edges = 0;
-  int dst_follow_edges = 0;
-
   task automatic drop();
     if (in_flight) begin
       dropped++;
@@ -76,18 +65,8 @@ module frc_cdc_pulse_check #(
     in_flight = 1'b0;
   endtask
 
-  always @(negedge src_rst_ni) begin
-    src_down = 1'b1;
-    dst_following = 1'b1;
-    dst_follow_edges = 0;
-  end
-
-  always @(negedge dst_rst_ni) begin
-    dst_down = 1'b1;
-    src_following = 1'b1;
-    src_follow_edges = 0;
-    drop();
-  end
+  // A pulse in flight can still arrive until the destination half is down.
+  `TB_CDC_RESET_MODEL(src_rst_ni, dst_rst_ni, drop)
 
   // ==========================================================================
   // Outputs across a reset of the other side
@@ -123,15 +102,11 @@ module frc_cdc_pulse_check #(
     end
 
     // A pulse sent before the half follows a destination reset is lost.
-    if (src_following && ++src_follow_edges == 3) begin
-      src_following = 1'b0;
-      src_down = 1'b1;
+    if (src_follows()) begin
       first_after_reset = 1'b1;
       drop();
     end
-    if (src_down && src_rst_ni && dst_rst_ni) begin
-      src_down = 1'b0;
-    end
+    src_release();
   end
 
   always @(posedge dst_clk_i) begin
@@ -154,14 +129,10 @@ module frc_cdc_pulse_check #(
       end
     end
 
-    if (dst_following && ++dst_follow_edges == 3) begin
-      dst_following = 1'b0;
-      dst_down = 1'b1;
+    if (dst_follows()) begin
       drop();
     end
-    if (dst_down && src_rst_ni && dst_rst_ni) begin
-      dst_down = 1'b0;
-    end
+    dst_release();
   end
 
   task automatic finish();
@@ -170,9 +141,7 @@ module frc_cdc_pulse_check #(
                                                     received, dropped))
     `TB_CHECK(sent > 200, $sformatf("only %0d pulses", sent))
     `TB_CHECK(after_reset_sent > 4, "too few pulses right after a reset")
-    `TB_CHECK(src_hold_checks > 10 && dst_hold_checks > 10,
-              $sformatf("only %0d and %0d resets of one side met the other half between edges",
-                        src_hold_checks, dst_hold_checks))
+    `TB_CDC_HOLD_COVERED(src_hold, dst_hold)
     $display("%m: %0d pulses arrived in the window before a follow", window_received);
   endtask
 

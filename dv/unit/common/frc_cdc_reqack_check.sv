@@ -59,30 +59,14 @@ module frc_cdc_reqack_check #(
   int               after_reset_transfers = 0;
   bit               first_after_reset = 1'b0;
 
-  // A half enters reset at once on its own reset, and on the third edge of
-  // its own clock after the other side's reset asserts. It is down from then
-  // until both resets are high again. A word in flight can still arrive until
-  // the destination half is down, and its word returns to zero then.
-  bit               src_down = 1'b1;
-  bit               dst_down = 1'b1;
-  bit               src_following = 1'b0;
-  bit               dst_following = 1'b0;
-  int               src_follow_edges = 0;
-  int               dst_follow_edges = 0;
-
-  always @(negedge src_rst_ni) begin
-    src_down = 1'b1;
-    dst_following = 1'b1;
-    dst_follow_edges = 0;
-  end
-
-  always @(negedge dst_rst_ni) begin
-    dst_down = 1'b1;
-    src_following = 1'b1;
-    src_follow_edges = 0;
+  function automatic void flush();
     expected.delete();
     held = '0;
-  end
+  endfunction
+
+  // A word in flight can still arrive until the destination half is down,
+  // and its word returns to zero then.
+  `TB_CDC_RESET_MODEL(src_rst_ni, dst_rst_ni, flush)
 
   // ==========================================================================
   // Outputs across a reset of the other side
@@ -125,15 +109,11 @@ module frc_cdc_reqack_check #(
     end
 
     // A word taken before the half follows a destination reset is lost.
-    if (src_following && ++src_follow_edges == 3) begin
-      src_following = 1'b0;
-      src_down = 1'b1;
+    if (src_follows()) begin
       first_after_reset = 1'b1;
       expected.delete();
     end
-    if (src_down && src_rst_ni && dst_rst_ni) begin
-      src_down = 1'b0;
-    end
+    src_release();
   end
 
   always @(posedge dst_clk_i) begin
@@ -161,24 +141,17 @@ module frc_cdc_reqack_check #(
       end
     end
 
-    if (dst_following && ++dst_follow_edges == 3) begin
-      dst_following = 1'b0;
-      dst_down = 1'b1;
-      expected.delete();
-      held = '0;
+    if (dst_follows()) begin
+      flush();
     end
-    if (dst_down && src_rst_ni && dst_rst_ni) begin
-      dst_down = 1'b0;
-    end
+    dst_release();
   end
 
   task automatic finish();
     `TB_CHECK(expected.size() == 0, "transfer still in flight at the end")
     `TB_CHECK(transfers > 200, $sformatf("only %0d transfers", transfers))
     `TB_CHECK(after_reset_transfers > 4, "too few transfers right after a reset")
-    `TB_CHECK(src_hold_checks > 10 && dst_hold_checks > 10,
-              $sformatf("only %0d and %0d resets of one side met the other half between edges",
-                        src_hold_checks, dst_hold_checks))
+    `TB_CDC_HOLD_COVERED(src_hold, dst_hold)
     $display("%m: %0d transfers arrived in the window before a follow", window_transfers);
   endtask
 

@@ -1032,6 +1032,46 @@ module frc_interp_tb;
     return total;
   endfunction
 
+  function automatic void check_hard_underflow(longint groups, string what);
+    check(ev_total[FRC_EV_HARD_UNDERFLOW] == groups, $sformatf(
+          "HARD_UNDERFLOW %0d %s", ev_total[FRC_EV_HARD_UNDERFLOW], what));
+  endfunction
+
+  task automatic run_frame(int index);
+    start_frame(index);
+    wait_frame_words(index, frames_done_timeout);
+  endtask
+
+  // Frame 0 whole, then frame 1 up to half of its words
+  task automatic run_to_middle_of_frame_1();
+    run_frame(0);
+    start_frame(1);
+    while (results[1].words < group_count * height / 2) @(posedge clk);
+  endtask
+
+  // Remaining frames in turn, then their retires
+  task automatic run_last_frames(int first);
+    for (int index = first; index < num_frames; index++) run_frame(index);
+    wait_retired(num_frames, 20000);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Output link loss
+  // --------------------------------------------------------------------------
+  task automatic link_frames(int count, int copy);
+    frc_frame_spec spec;
+    for (int i = 0; i < count; i++) begin
+      spec = add_frame(1'b1, 1'b1, i == copy, 4 + 2 * i, i % 2, 2 + i % 2);
+      uniform_field(spec, 2 * i - 3, 1 - i, 0, 0);
+    end
+  endtask
+
+  task automatic lose_link();
+    link_down = 1'b1;
+    repeat (60) @(posedge clk);
+    link_down = 1'b0;
+  endtask
+
   // --------------------------------------------------------------------------
   task automatic scenario_zero();
     frc_frame_spec spec;
@@ -1174,18 +1214,12 @@ module frc_interp_tb;
     // frame 0 completes, frame 1 is cut in the middle, frames 2 and 3 start
     // back to back so that 2 is retired unstarted, then 4 and 5 complete
     given_up_groups = group_count * height;
-    start_frame(0);
-    wait_frame_words(0, frames_done_timeout);
-    start_frame(1);
-    while (results[1].words < group_count * height / 2) @(posedge clk);
+    run_to_middle_of_frame_1();
     start_frame(2);
-    start_frame(3);
-    wait_frame_words(3, frames_done_timeout);
+    run_frame(3);
     start_frame(4);
     while (results[4].words < 3) @(posedge clk);
-    start_frame(5);
-    wait_frame_words(5, frames_done_timeout);
-    wait_retired(num_frames, 20000);
+    run_last_frames(5);
     check_frame(0, 1'b1);
     check(results[1].words > 0 && results[1].words < group_count * height, "frame 1 cut");
     check(results[1].mismatches == 0, "frame 1 prefix correct");
@@ -1238,6 +1272,23 @@ module frc_interp_tb;
     return raster_origin + longint'(frame) * (blank_lines + height) * line_period +
         longint'(blank_lines + line) * line_period;
   endfunction
+
+  // Raster-paced frames with a cache burst between two lines
+  task automatic run_raster_burst(int first_frame, int first_line, int last_frame, int last_line,
+                                  bit stall_memory);
+    fork
+      run_raster();
+      begin
+        while (raster_origin < 0) @(posedge clk);
+        burst_start = frame_line_cycle(first_frame, first_line);
+        burst_end   = frame_line_cycle(last_frame, last_line);
+        if (stall_memory) begin
+          mem_stall_start = burst_start;
+          mem_stall_end   = burst_end;
+        end
+      end
+    join
+  endtask
 
   task automatic setup_raster();
     raster_mode = 1'b1;
@@ -1306,14 +1357,7 @@ module frc_interp_tb;
     expected_misses = 1;
     // The given-up frame shows black and counts every group.
     given_up_groups = group_count * height;
-    fork
-      run_raster();
-      begin
-        while (raster_origin < 0) @(posedge clk);
-        burst_start = frame_line_cycle(0, height - 12);
-        burst_end   = frame_line_cycle(1, 2);
-      end
-    join
+    run_raster_burst(0, height - 12, 1, 2, 1'b0);
     check_frame(0, 1'b0);
     check(results[1].words == 0, $sformatf("frame 1 given up (%0d words)", results[1].words));
     check_frame(2, 1'b1);
@@ -1347,16 +1391,7 @@ module frc_interp_tb;
     end
     expected_misses = 3;
     given_up_groups = 2 * group_count * height;
-    fork
-      run_raster();
-      begin
-        while (raster_origin < 0) @(posedge clk);
-        burst_start     = frame_line_cycle(1, 30);
-        burst_end       = frame_line_cycle(4, 2);
-        mem_stall_start = burst_start;
-        mem_stall_end   = burst_end;
-      end
-    join
+    run_raster_burst(1, 30, 4, 2, 1'b1);
     check_frame(0, 1'b1);
     check_frame(1, 1'b0);
     for (int frame = 2; frame <= 4; frame++) begin
@@ -1367,11 +1402,9 @@ module frc_interp_tb;
     end
     check_frame(5, 1'b1);
     check(raster_aligned[5] && !raster_missed[5], "raster frame 5 shown whole");
-    check(ev_total[FRC_EV_HARD_UNDERFLOW] == results[1].black + 2 * group_count * height, $sformatf(
-          "HARD_UNDERFLOW %0d: %0d black groups of frame 1 and every group of frames 2 and 4",
-          ev_total[FRC_EV_HARD_UNDERFLOW],
-          results[1].black
-          ));
+    check_hard_underflow(results[1].black + 2 * group_count * height, $sformatf(
+                         "with %0d black groups of frame 1 and every group of frames 2 and 4",
+                         results[1].black));
     check_counts();
   endtask
 
@@ -1682,14 +1715,7 @@ module frc_interp_tb;
         spec = add_frame(1'b1, 1'b1, 1'b0, 8, 0, 1);
         uniform_field(spec, -90, 5, 0, 0);
         spec = add_frame(1'b1, 1'b1, 1'b1, 0, 3, 0);
-        fork
-          run_raster();
-          begin
-            while (raster_origin < 0) @(posedge clk);
-            burst_start = frame_line_cycle(0, 2);
-            burst_end   = frame_line_cycle(0, 12);
-          end
-        join
+        run_raster_burst(0, 2, 0, 12, 1'b0);
         for (int i = 0; i < num_frames; i++) check_frame(i, 1'b0);
         check_counts();
         // With eight reads of 250 cycles in flight the reader supplies all but
@@ -1699,27 +1725,16 @@ module frc_interp_tb;
               "rescue supplies 95%% of underflowed groups (%0d black)", results[0].black));
       end
       "replay": begin
-        frc_frame_spec spec;
         int retired_before;
         replays_allowed = 1;
-        for (int i = 0; i < 3; i++) begin
-          spec = add_frame(1'b1, 1'b1, i == 2, 4 + 2 * i, i % 2, 2 + i % 2);
-          uniform_field(spec, 2 * i - 3, 1 - i, 0, 0);
-        end
-        start_frame(0);
-        wait_frame_words(0, frames_done_timeout);
-        start_frame(1);
-        while (results[1].words < group_count * height / 2) @(posedge clk);
+        link_frames(3, 2);
+        run_to_middle_of_frame_1();
         retired_before = retired;
-        link_down = 1'b1;
-        repeat (60) @(posedge clk);
-        link_down = 1'b0;
+        lose_link();
         wait_frame_words(1, frames_done_timeout);
         check(replays == 1, $sformatf("frame 1 replayed from its first word (%0d)", replays));
         check(retired == retired_before, "a replay sends no retire pulse");
-        start_frame(2);
-        wait_frame_words(2, frames_done_timeout);
-        wait_retired(num_frames, 20000);
+        run_last_frames(2);
         for (int i = 0; i < num_frames; i++) check_frame(i, 1'b1);
         check_counts();
       end
@@ -1728,47 +1743,30 @@ module frc_interp_tb;
       // restarted raster would have shown it black, so every one of its
       // groups is counted.
       "replay_cut": begin
-        frc_frame_spec spec;
-        for (int i = 0; i < 3; i++) begin
-          spec = add_frame(1'b1, 1'b1, i == 2, 4 + 2 * i, i % 2, 2 + i % 2);
-          uniform_field(spec, 2 * i - 3, 1 - i, 0, 0);
-        end
+        link_frames(3, 2);
         given_up_groups = group_count * height;
-        start_frame(0);
-        wait_frame_words(0, frames_done_timeout);
-        start_frame(1);
-        while (results[1].words < group_count * height / 2) @(posedge clk);
+        run_to_middle_of_frame_1();
         burst_start = cycle;
         burst_end   = cycle + 3000;
-        link_down   = 1'b1;
-        repeat (60) @(posedge clk);
-        link_down = 1'b0;
+        lose_link();
         repeat (500) @(posedge clk);
-        start_frame(2);
-        wait_frame_words(2, frames_done_timeout);
-        wait_retired(num_frames, 20000);
+        run_last_frames(2);
         check_frame(0, 1'b1);
         check(results[1].mismatches == 0 && results[1].words < group_count * height,
               "frame 1 cut and not replayed");
         check(retire_cycle[1] > burst_end, "frame 1 retires after its flush");
         check_frame(2, 1'b1);
-        check(ev_total[FRC_EV_HARD_UNDERFLOW] == group_count * height, $sformatf(
-              "HARD_UNDERFLOW %0d counts every group of frame 1", ev_total[FRC_EV_HARD_UNDERFLOW]));
+        check_hard_underflow(group_count * height, "counts every group of frame 1");
         check_counts();
       end
       // Frame 1 is cut by frame 2 before its first word and counts its
       // groups. The link is lost during the count, and no replay follows
       // because frame 2 waits, so the groups are counted once.
       "lost_counting": begin
-        frc_frame_spec spec;
         longint limit;
-        for (int i = 0; i < 4; i++) begin
-          spec = add_frame(1'b1, 1'b1, i == 3, 4 + 2 * i, i % 2, 2 + i % 2);
-          uniform_field(spec, 2 * i - 3, 1 - i, 0, 0);
-        end
+        link_frames(4, 3);
         given_up_groups = group_count * height;
-        start_frame(0);
-        wait_frame_words(0, frames_done_timeout);
+        run_frame(0);
         burst_start = cycle;
         burst_end   = cycle + 2000;
         start_frame(1);
@@ -1779,55 +1777,36 @@ module frc_interp_tb;
         check(dut.count_q, "frame 1 counted after its flush");
         repeat (20) @(posedge clk);
         check(!dut.u_drain.idle_o, "link lost during the count");
-        link_down = 1'b1;
-        repeat (60) @(posedge clk);
-        link_down = 1'b0;
+        lose_link();
         wait_frame_words(2, frames_done_timeout);
-        start_frame(3);
-        wait_frame_words(3, frames_done_timeout);
-        wait_retired(num_frames, 20000);
+        run_last_frames(3);
         check_frame(0, 1'b1);
         check(results[1].words == 0, $sformatf("frame 1 sends no word (%0d)", results[1].words));
         check_frame(2, 1'b1);
         check_frame(3, 1'b1);
         check(replays == 0 && restarts == 0, "no replay");
-        check(
-            ev_total[FRC_EV_HARD_UNDERFLOW] == group_count * height, $sformatf(
-            "HARD_UNDERFLOW %0d counts every group of frame 1 once", ev_total[FRC_EV_HARD_UNDERFLOW]
-            ));
+        check_hard_underflow(group_count * height, "counts every group of frame 1 once");
         check_counts();
       end
       // Frame 1 has sent every word when frame 2 starts, and rescue reads
       // held by the memory keep it from retiring. The link is lost in that
       // wait. The raster has shown frame 1 whole, so nothing is counted.
       "lost_after_start": begin
-        frc_frame_spec spec;
-        for (int i = 0; i < 4; i++) begin
-          spec = add_frame(1'b1, 1'b1, i == 2, 4 + 2 * i, i % 2, 2 + i % 2);
-          uniform_field(spec, 2 * i - 3, 1 - i, 0, 0);
-        end
-        start_frame(0);
-        wait_frame_words(0, frames_done_timeout);
-        start_frame(1);
-        while (results[1].words < group_count * height / 2) @(posedge clk);
+        link_frames(4, 2);
+        run_to_middle_of_frame_1();
         mem_stall_start = cycle;
         mem_stall_end   = cycle + 4000;
         wait_frame_words(1, frames_done_timeout);
         start_frame(2);
         repeat (20) @(posedge clk);
         check(retired == 1 && mem_reads.size() != 0, "frame 1 waits for its rescue reads");
-        link_down = 1'b1;
-        repeat (60) @(posedge clk);
-        link_down = 1'b0;
+        lose_link();
         wait_frame_words(2, frames_done_timeout);
-        start_frame(3);
-        wait_frame_words(3, frames_done_timeout);
-        wait_retired(num_frames, 20000);
+        run_last_frames(3);
         for (int i = 0; i < num_frames; i++) check_frame(i, 1'b1);
         check(retire_cycle[1] > mem_stall_end, "frame 1 retires after its rescue reads");
         check(replays == 0 && restarts == 0, "no replay");
-        check(ev_total[FRC_EV_HARD_UNDERFLOW] == 0, $sformatf(
-              "HARD_UNDERFLOW %0d with every frame shown whole", ev_total[FRC_EV_HARD_UNDERFLOW]));
+        check_hard_underflow(0, "with every frame shown whole");
         check_counts();
       end
       // The active CTRL.ENABLE is cleared for frame 1, after which the raster
@@ -1844,12 +1823,10 @@ module frc_interp_tb;
         end
         void'(add_frame(1'b0, 1'b0, 1'b0, 0, 0, 0));
         spec = add_frame(1'b1, 1'b1, 1'b1, 0, 2, 0);
-        start_frame(0);
-        wait_frame_words(0, frames_done_timeout);
+        run_frame(0);
         @(posedge clk);
         cfg.enable <= 1'b0;
-        start_frame(1);
-        wait_frame_words(1, frames_done_timeout);
+        run_frame(1);
         repeat (200) @(posedge clk);
         held = words_out;
         for (int loss = 0; loss < 2; loss++) begin
@@ -1857,9 +1834,7 @@ module frc_interp_tb;
             cfg.enable <= 1'b1;
             repeat (300) @(posedge clk);
           end
-          link_down = 1'b1;
-          repeat (60) @(posedge clk);
-          link_down = 1'b0;
+          lose_link();
           repeat (3000) @(posedge clk);
           check(
               words_out == held && restarts == 0, $sformatf(
@@ -1867,15 +1842,10 @@ module frc_interp_tb;
               ));
           check(retired == 1, $sformatf("frame 1 held after loss %0d", loss));
         end
-        start_frame(2);
-        wait_frame_words(2, frames_done_timeout);
-        start_frame(3);
-        wait_frame_words(3, frames_done_timeout);
-        wait_retired(num_frames, 20000);
+        run_last_frames(2);
         for (int i = 0; i < num_frames; i++) check_frame(i, 1'b1);
         check(retire_cycle[1] > start_cycle[2], "frame 1 retires at the next frame start");
-        check(ev_total[FRC_EV_HARD_UNDERFLOW] == 0, $sformatf(
-              "HARD_UNDERFLOW %0d with every frame shown whole", ev_total[FRC_EV_HARD_UNDERFLOW]));
+        check_hard_underflow(0, "with every frame shown whole");
         check_counts();
       end
       "wide_stall": begin
@@ -1886,14 +1856,7 @@ module frc_interp_tb;
         spec = add_frame(1'b1, 1'b1, 1'b0, 8, 0, 1);
         uniform_field(spec, -90, 5, 0, 0);
         spec = add_frame(1'b1, 1'b1, 1'b1, 0, 3, 0);
-        fork
-          run_raster();
-          begin
-            while (raster_origin < 0) @(posedge clk);
-            burst_start = frame_line_cycle(0, 2);
-            burst_end   = frame_line_cycle(0, 2 + 72);
-          end
-        join
+        run_raster_burst(0, 2, 0, 2 + 72, 1'b0);
         for (int i = 0; i < num_frames; i++) check_frame(i, 1'b0);
         check_counts();
         stalled_lines = results[0].cosited / group_count;
