@@ -106,9 +106,12 @@ release.
      - A one-sided reset of a crossing leaves a shifted output FIFO, a false
        start of frame or a false output frame start.
      - High
-     - Every crossing flushes both halves until both sides are out of reset.
-       The raster realigns at a frame boundary.
-     - ``unit_common``, ``unit_output``, ``unit_interp`` (replay),
+     - Every crossing flushes both halves until both sides are out of reset,
+       the far half entering reset on an edge of its own clock. The raster
+       realigns at a frame boundary.
+     - ``unit_common`` (the far half of each crossing holds its outputs
+       until its own clock's edge), ``unit_output``, ``unit_interp``
+       (replay, lost_counting, lost_after_start, lost_disabled),
        ``top_reset_in``, ``top_reset_core`` and ``top_reset_out``.
      - Pass
    * - DR-08

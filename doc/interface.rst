@@ -1137,7 +1137,7 @@ more than one ``clk_in_i`` period plus one core cycle, and at most one
 ``clk_in_i`` period plus two core cycles, after that edge (section "Frame
 start in the core"). The output frame start is the ``clk_out_i`` edge at
 which the video outputs first show line 0, pixel 0 of the frame. Its stamp
-S(n) names a core cycle that begins more than four and at most five core
+S(n) names a core cycle that begins more than five and at most six core
 cycles after that edge.
 
 A servo that holds ``S(n)`` on ``t + O`` for an input stamp t therefore
@@ -1149,12 +1149,12 @@ stamp latency ``D`` given in the following table, in core cycles of period
 Delay                        Value                           Spread
 ===========================  ==============================  ===================
 Input start to its stamp     ``Ti / Tc + 1.5``               +/- 0.5
-Output start to its stamp    ``4.5``                         +/- 0.5
-Stamp latency D              ``Ti / Tc - 3``                 +/- 1
+Output start to its stamp    ``5.5``                         +/- 0.5
+Stamp latency D              ``Ti / Tc - 4``                 +/- 1
 ===========================  ==============================  ===================
 
 D depends only on the ``clk_in_i`` and core clock periods. At 148.5 MHz
-``clk_in_i`` and a 400 MHz core it is -0.31 core cycles (-0.77 ns). A
+``clk_in_i`` and a 400 MHz core it is -1.31 core cycles (-3.27 ns). A
 synchronizer flop that goes metastable can add one cycle of its own clock.
 
 Lock target

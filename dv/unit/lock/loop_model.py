@@ -185,7 +185,7 @@ def run(conversion, pattern, ppm, seed, frames=2000, gain_exp=6, integ_exp=12, b
     frame_ns = V_TOTAL * groups * OUT_NS
     in_period = frame_ns * m / n
     in_line = in_period / V_TOTAL
-    latency = IN_CLOCK_NS / CORE_NS - 3.0
+    latency = IN_CLOCK_NS / CORE_NS - 4.0
 
     # recommended registers, with the thresholds raised by half an input line
     kp, ki = gains(n, m, line_cycles, gain_exp, integ_exp)
@@ -210,7 +210,7 @@ def run(conversion, pattern, ppm, seed, frames=2000, gain_exp=6, integ_exp=12, b
         return math.floor((at - origin) / CORE_NS + IN_CLOCK_NS / CORE_NS + 1.0) + 1
 
     def stamp_out(at):
-        return math.floor((at - origin) / CORE_NS + 4.0) + 1
+        return math.floor((at - origin) / CORE_NS + 5.0) + 1
 
     sources = []
     index = 0

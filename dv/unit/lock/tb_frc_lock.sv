@@ -415,7 +415,7 @@ module tb_frc_lock;
   // Figures
   // ==========================================================================
   // The stamp of a frame start names a core cycle that begins more than
-  // four and at most five core cycles after its raster edge.
+  // five and at most six core cycles after its raster edge.
   real offset_min;
   real offset_max;
 
@@ -444,7 +444,7 @@ module tb_frc_lock;
           matched,
           core_starts.size() - first
           ));
-    check(offset_min > 4.0 * CorePeriod - 0.01 && offset_max <= 5.0 * CorePeriod + 0.01, $sformatf(
+    check(offset_min > 5.0 * CorePeriod - 0.01 && offset_max <= 6.0 * CorePeriod + 0.01, $sformatf(
           "%s: stamp offset from the raster %0.2f to %0.2f ns", what, offset_min, offset_max));
   endtask
 
