@@ -77,15 +77,15 @@ and three units have been through layout (see the known issues).
 | AXI4-Stream capture into 32x8 tiles, quarter-resolution copy, tile signatures and frame difference, stream format errors, a page table that keeps each buffer's tile and quarter pages from its take, so every frame is read at the layout it was captured with | capture, buffer pages | `unit_capture`, `top_format_errors`, `top_shadow_layout`, `top_enable_restart_layout`, `check_capture` and `check_ownership` in the top-level cases named in the test plan's section "Features" |
 | 3:2 and 2:2 lock from frame differences, film times, repeats freed at once, release within one frame (television build) | cadence detector | `unit_cadence`, `top_film_*` |
 | Source list, exact rational phase by sequential divider, step 1/2 to 1/16, special cases, estimator-late rule, buffer ownership with reference counts and bank bits | sequencer | `unit_seq_*`, `check_phase`, `check_ownership` |
-| Programmable raster, frame-start stamps, per-frame release of the vertical total, PI lock servo measured at every input frame with a gain schedule and fractional line accumulator (television build), variable refresh between panel limits (gaming build) | output timing | `unit_output`, `unit_lock`, `model_lock`, `top_lock_*`, `top_vrr_*`, `check_vrr` in every `top_vrr_*` run but `top_vrr_rule` |
+| Programmable raster, frame-start stamps, per-frame release of the vertical total, PI lock servo measured at every input frame with a gain schedule and fractional line accumulator and restarted by a new N or M (television build), variable refresh between panel limits (gaming build), the last frame before a disable drained as any other, no word from before a stop shown after the next enable | output timing | `unit_output`, `unit_lock`, `model_lock`, `top_lock_*`, `top_servo_ratio_change`, `top_disable_*`, `top_vrr_*`, `check_vrr` in every `top_vrr_*` run but `top_vrr_rule` |
 | 2,048-tile cache with two window ports and two tile ports, out-of-order fills by tag, a demand miss of the current row that may take a way reserved for a later row and never the reverse, a touch victim order that takes lines of rows after the touch's rank before unread lines and the oldest unread line last, touches that pin a line until its take (at most three pinned lines per set), six tiles in assembly per tile port, invalidation, prefetch along coarse vectors and the refinement's reach, a next-frame walk that survives the frame start | reference cache | `unit_cache`, `unit_cache_touch`, `unit_cache_rate`, `cache_alloc` and `cache_set` proofs, `top_walk_after_copy` (`check_start_window`) |
 | Two-pass 3D recursive search on 4x4 quarter-resolution blocks, eight candidates with a programmed penalty per kind, symmetric about the phase, fields in memory, global median | coarse estimator | `unit_coarse`, `check_fields` in every `top_motion_*` run |
 | Per-pixel search of the reference paper, four lanes of four segments, 32x32 register windows filled a tile at a time with reuse, touches sixteen steps ahead of the fill with 128 pins per port and takes by way, patch reads around the clamped left result, C, H and V scored from bands, flat all-pairs compare | refinement | `unit_refine`, `unit_refine_fill` |
 | 3x3 componentwise vector median, divergence and residual occlusion decision, fade | median, occlusion | `unit_median` |
-| Bilinear 1/8-pixel interpolation with chroma on the chroma grid, six-slot output line buffer, drain, rescue reader whose first band of a frame ends at its half tile row, replay after an output reset | interpolator | `unit_interp`, `check_pixels` |
+| Bilinear 1/8-pixel interpolation with chroma on the chroma grid, six-slot output line buffer, drain, rescue reader whose first band of a frame ends at its half tile row, replay after an output reset, every group of a frame with A that retires without starting counted as a hard underflow | interpolator | `unit_interp`, `check_pixels`, `top_retire_unstarted`, `top_retire_stop` |
 | AXI4 master with QoS, per-client limits, 32 reads, read-after-write ordering, cache held to four reads while a rescue read of a frame's first band waits, stop with drain of accepted work, and idle, which `STATUS.IDLE` combines with capture's, beat counters | memory port | `unit_memport`, `top_stop_idle`, `top_quiesce`, DRAM model in every `top_*` run |
 | APB4 registers with shadow and active copies, 47 counters, per-frame statistics, 13 interrupts, C header checked against the specification's tables | registers | `unit_regs*`, `top_registers`, `top_shadow_*` (among them `top_shadow_random`), `top_enable_restart` |
-| Crossings that flush both halves on a one-sided reset, a reset synchronizer per clock domain | common wrappers in capture and output timing, synchronizers in the top level | `unit_common`, `top_reset_*` |
+| Crossings that flush both halves on a one-sided reset, the far half entering reset on an edge of its own clock, the frame start carried as the data bit of the raster's line start, a reset synchronizer per clock domain | common wrappers in capture and output timing, synchronizers in the top level | `unit_common`, `unit_output` (with a synchronizer model whose first stage resolves a cycle late at random), `top_reset_*` |
 | Television and gaming builds from one source (gaming: 2560x1440, 16 buffers, no cadence detector, variable refresh) | top level | `make lint`, `make elab`, `unit_regs_gaming`, `top_gaming_240`, `top_vrr_*` |
 
 ## Running
@@ -301,4 +301,7 @@ target and every weakness found so far.
 | CI time | `.ci/run` on a clean clone with an empty HOME took 2,473 s with coverage, while a layout run shared the 8-core machine. Its targets took: lint 149 and 157 s, elab 286 and 288 s, formal 271 s, the instrumented `make test` of `make coverage` 2,467 s (98 passed, 3 listed) and `make mutants` 1,040 s beside it (29 passed). Its longest tests were `top_throughput_short` (1,554 s), `top_below_start_3840` (755 s), `top_quality_pan_long_line` (575 s), `unit_cache` (435 s) and `top_film_32_repeat` and `top_film_32_break` (427 and 422 s), so the run cannot end before `top_throughput_short` does. Earlier runs took 2,650 s without coverage, alone, and 3,702 s with coverage beside two layout runs. The half hour is missed after these attempts and is listed. |
 | Register shadowing at the top level | The `top_shadow_*` cases and `top_enable_restart` run at the start-time blanking with no underflow allowed and compare every field and pixel with the registers active in each frame. `top_shadow_random_all` (seed 73) also writes `NUM_BUF`, `FIELD_BASE`, `H_TOTAL`, `V_TOTAL` and `SERVO_CTRL` at random instants. It found that the coarse estimator read the previous and current fields from the active `FIELD_BASE` rather than from the base each field was written at, which the specification's section "Vector fields" requires. The estimator now keeps the page of each field. The model also follows writes of `FB_BASE`, `FB_STRIDE`, `QTR_BASE` and `QTR_STRIDE`. `top_shadow_layout` (seed 83) moves each of them in the active lines, under `CTRL.HOLD`, in the copy cycle, one cycle before and after it and in the blanking, and `top_enable_restart_layout` (seed 59) moves all four while the block is stopped. Both pass, with every frame written and read at the layout it was captured with. Capture writes the tile page and quarter page of each buffer it takes into a page table (`frc_buf_pages`), and the cache, the coarse estimator and the rescue reader address a buffer through that table. A new picture size is allowed only while the block is stopped (the specification's section "Layout and size changes"), and the testbench's logs hold one picture size, so the checkers refuse a run that writes another `PIC_SIZE` and no case changes it. Of the lock servo the checkers follow only the bound of `TRIM` lines on each frame's total, and no checker compares the panel's measured vertical total with the model. A write between an enable and the first frame start, which the core ignores and which makes no shadow copy, cannot be placed by the testbench, so that rule is not tested. |
 | Level synchronizer | `frc_sync_2ff` takes its destination reset only and is used for static configuration levels. |
+| One-sided resets | A reset of one domain enters the halves of the crossings in the other domains on the third edge of their own clocks (the specification's section "Reset of one domain"), so that every signal that reaches their logic changes on their own edge. After a core reset `TREADY` therefore stays high until the third `clk_in_i` edge, and beats accepted before it are lost with the frame. The requirement that no port accepts a transfer while the logic behind it is in reset is met from that edge on, not from the instant the core reset asserts. The raster shows up to about three words already in the word FIFO before it goes black. Both clocks of a crossing must run for a reset to flush and release it, so a core reset while `clk_in_i` is stopped between frames holds capture's core half of the setup crossing in reset until `clk_in_i` runs again. |
+| Counts of frames that end unstarted | A frame with A that retires without starting counts every group in `HARD_UNDERFLOW` when it retires, which can be after its raster frame has been shown, so `top_retire_unstarted` and `top_retire_stop` read the counter after the following frame. If a frame start is still on its way through the core when the output link is lost, the interpolator cannot tell the frame from one that the raster showed black, and counts it. The interpolator counts at most 15 waiting frame starts. Memory that holds reads for more than 15 output frames (for example under `CTRL.STOP`) saturates that count, later frames are lost without a retire or a count, and the assertion `PendingBound` fires. A replay after an output reset whose first word misses the restarted raster's first active beat is shown one frame late. The last two were found by reading the RTL and are not tested. |
+| Hold at unit boundaries | Hold at unit boundaries is timed in two places. Each unit is laid out and timed alone with inputs that change no earlier than 5% of the cycle after the edge and outputs held for that long (`syn/frc.sdc`), and the stitched chip is timed before placement with ideal clocks, where the paths between units have a row of their own in the report of `make synth`. The stitched chip with the units' layouts, and with it the clock skew between units, is not timed, because this machine's flow cannot hold the chip's 2.6 million cells. |
 | Idle under stop | A start of frame that reaches the input domain before `CTRL.STOP` does, within 16 clk_in plus 24 core cycles of the write, is still taken and holds `STATUS.IDLE` low until its frame is written. Software reads IDLE after that time. `top_quiesce` sets `CTRL.STOP` with a coarse burst held in the memory port, waits for IDLE within the specified bound and resets the core in mid-run. |
