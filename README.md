@@ -174,12 +174,12 @@ the make target that ran it.
 | Refinement, median and occlusion on a pair of each short quality clip | 32,768 vectors and 8,192 median and motion groups per clip match the model, refinement at 3.510 (pan) and 3.645 (crossing) pixels per clock | bit-exact | `make test`, `unit_refine` and `unit_median` (clip_pan, clip_cross) |
 | Tile port of the cache | a hit is answered 5 cycles after acceptance, one tile per cycle; 0.966 tiles per cycle with the interpolator's windows on the same side in 80% of cycles, 0.870 with windows in every cycle | 0.8 | `make test`, `unit_cache` (tile_hits, tile_pressure_80, tile_pressure) |
 | Tile port touches | a touch of a valid line that raises no reservation is answered 4 cycles after acceptance, and its take within 5 cycles | | `make test`, `unit_cache_touch` (touch_hit) |
-| Coverage over the instrumented `make test`, each build over its own file list | television 99.1% of 7,821 lines and 98.5% of 2,368 branches, gaming 99.1% of 7,654 lines and 98.5% of 2,318 branches, 179 of the 179 cover points of `doc/test_plan.rst` hit, every exclusion of `dv/coverage/exclusions.txt` with its reason | 90%, 90%, every planned point | `make coverage` (in `.ci/run`) |
-| Top level, cases that match the model in every vector field and output pixel | every top-level case of `make test` except `top_throughput_short`, the only one listed in `dv/known_failures.txt`, among them the estimator-late cases `top_motion_late` and `top_late_reset_out`, the two-object example of the reference paper, 50 to 75 at half step, the 3:2 break, the thin line, ends leaving the picture, every `top_film_*` case, the variable-refresh cases with interpolated inserted frames and eight random motion cases. | bit-exact | `make test` |
+| Coverage over the instrumented `make test`, each build over its own file list | television 99.2% of 7,905 lines and 98.6% of 2,400 branches, gaming 99.1% of 7,738 lines and 98.6% of 2,350 branches, 182 of the 182 cover points of `doc/test_plan.rst` hit, every exclusion of `dv/coverage/exclusions.txt` with its reason | 90%, 90%, every planned point | `make coverage` (in `.ci/run`) |
+| Top level, cases that match the model in every vector field and output pixel | every top-level case of `make test` except `top_throughput_short`, the only one listed in `dv/known_failures.txt`, among them the estimator-late cases `top_motion_late` and `top_late_reset_out`, the two-object example of the reference paper, 50 to 75 at half step, the 3:2 break, the thin line, ends leaving the picture, every `top_film_*` case, the variable-refresh cases with interpolated inserted frames, eight random motion cases, the last frame before a disable (`top_disable_late_fills`, `top_disable_fill_errors`), frames that retire without starting (`top_retire_unstarted`, `top_retire_stop`) and a new servo ratio (`top_servo_ratio_change`). | bit-exact | `make test` |
 | Median and occlusion rate | 4.000 pixels per clock each | 4 | `make test`, `unit_median` |
 | Interpolator rate, uniform vectors, 6-cycle cache hit | 3.908 pixels per clock | 3.2 | `make test`, `unit_interp` (throughput) |
 | Interpolator rate at the top level, full-range pan (128, 64) at 3840x128, 250-cycle memory, 7 blanking lines (the start time) | 1.755, 2.152 and 1.792 pixels per clock over active lines of the three measured frames (k = 15, 7, 15), REFINE_WAIT 43,614, 26,574 and 44,757 cycles, 669, 549 and 634 tile misses, 429, 98 and 476 refetches, 2,013, 1,891 and 2,160 rescue reads, 533, 486 and 480 black groups | 3.2 | `make throughput`, `top_throughput` (run alone with `dv/tb/run.sh top_throughput +TRACE=1`), on earlier RTL and not run in this release |
-| Interpolator rate at the top level, same pan, one measured frame (k = 15, source frames 8 and 9) | 2.094 pixels per clock over active lines, REFINE_WAIT 28,709 cycles, 914 tile misses, 373 refetches, 1,892 rescue reads, 45,802 groups co-sited and none black in the measured frame, 8.00 GB/s (cache 4.68, rescue 1.27, coarse read 0.62, capture 1.37, coarse write 0.06) | 3.2 | `make test`, `top_throughput_short` |
+| Interpolator rate at the top level, same pan, one measured frame (k = 15, source frames 8 and 9) | 2.086 pixels per clock over active lines, REFINE_WAIT 28,508 cycles, 916 tile misses, 387 refetches, 1,894 rescue reads, 46,921 groups co-sited and none black in the measured frame, 7.99 GB/s (cache 4.67, rescue 1.27, coarse read 0.62, capture 1.37, coarse write 0.06) | 3.2 | `make test`, `top_throughput_short` |
 | Memory traffic at the top level, same pan, scaled to 3840x2160 at 120 Hz | 8.02 GB/s (cache 4.66, rescue 1.30, coarse read 0.62, capture 1.37, coarse write 0.06) | 7.3 GB/s | `make throughput`, `top_throughput` (as above), on earlier RTL and not run in this release |
 | Interpolator rate in 3:2 film at the top level | 2.921 pixels per clock over active lines of 40 interpolated frames, 2.908 over the 14 whose pair skips source frames | 3.2 | `make test`, `top_film_32` |
 | Interpolator fill read errors at the top level, SLVERR on every fill of three tiles, every frame a copy | holes drained co-sited (4,500 groups) or black (1,368), no other group differs, counters and interrupts as specified | | `make test`, `top_interp_fill_rresp` |
@@ -298,7 +298,7 @@ target and every weakness found so far.
 | Timing after the touch change | `make synth` was not run again after the touch change of the refinement and the cache, so the synthesis figures above are those of the earlier RTL of both units. The touch walker now takes its steps through a two-entry buffer, so that `step_ready_o` comes from a register, and the plan registers its picture limits. Synthesized alone with `FRC_UNIT` under the unit SDC's port budgets (`FRC_UNIT=frc_refine_touch syn/synth.sh tv`), `frc_refine_touch` has 78,273 cells and 14,981 flops and meets setup at the slow corner before placement with +127.6 ps (-278.8 ps before the buffer), with +25.2 ps hold at the fast corner. That run read the source before one constant was renamed for lint, with the same logic. `frc_refine_plan` has 7,137 cells and misses setup by -4.6 ps on one endpoint, the combinational port-to-port path from `slot_take_i` to `done_o`, which the unit SDC gives 450 ps (+26.6 ps before the change, -505.6 ps from `height_i` to `done_count_o`, which now has +398.7 ps). Its hold is +26.2 ps. The miss is a unit-boundary budget and was not fixed. `frc_refine_fill`, `frc_cache` and the buffer page table were not synthesized again. Before placement hold at the fast corner is -12.0 ps on 2,521 endpoints of the television chip, most on flop-to-macro write data. |
 | Layout | `make pnr` ran to the end for `frc_cadence` in an earlier release (+258.4 ps setup at the slow corner, +24.8 ps and +14.2 ps hold at the fast and slow corners, no router DRC violation, utilization 0.441, 414 um2). `frc_memport` and `frc_occlusion` pass clock-tree synthesis and hold repair (7,383 and 2,021 hold buffers) and reach global route with +2.0 and +358.4 ps setup and +2.2 and +0.7 ps hold, each the worst over both corners. `frc_memport`'s worst path runs straight from `wr_req_i` to `wr_req_ready_o`. Detailed routing of `frc_memport` on two threads fitted in memory (8.7 GB peak) but left 7,867 violations after its first iteration of 62 minutes, mostly M2 end-of-line and short violations, and was stopped in the second. This was its second attempt. The router's memory follows the die area rather than its thread count. The router of `frc_occlusion` ran out of memory at 8.3 GB on a shared machine. `make pnr` also ran to the end for `frc_regs` (`PNR_UNITS=frc_regs`, +264.2 ps setup at the slow corner, +29.3 ps hold at the fast corner, no router DRC violation, utilization 0.455, 2,930 um2, 23,299 cells after repair, 97 minutes at 6.8 GB peak), and its netlist passes the gate-level reset check. The register layout is of the register bus as it stands in this release. `frc_refine_patch` stopped at pin placement in its first run, because its 10,602 ports did not fit the die perimeter on two layers, and its pins now go on four layers a track apart (`syn/config.mk`). Its second run stopped at pin placement as well, with more pins than the 10,052 positions of its die perimeter. A third run at a core utilization of 32% with pins on M4 to M7 a track apart reached placement repair at about -154 ps of setup, and was lost with its reports when the machine was shut down. The patch cut is listed after these attempts without layout figures. `make pnr` ran to the end for `frc_sequencer` as well (`PNR_UNITS=frc_sequencer`, +709.4 ps setup at the slow corner, +22.0 ps hold at the fast corner, no router DRC violation, utilization 0.438, 3,358 um2, 25,982 cells after repair, 50 minutes at 7.4 GB peak), and its netlist passes the gate-level reset check. `frc_output` (`PNR_UNITS=frc_output`, 49,127 cells after repair) passed clock-tree synthesis and hold repair and reached global route with +9.8 ps setup at the slow corner and +10.4 ps hold at the fast corner, utilization 0.429 and 6,267 um2, and its netlist passes the gate-level reset check. Its detailed router was killed for lack of memory at 13.3 GB after 45 minutes, when a CI run started beside it, in its first attempt. `frc_median` (`PNR_UNITS=frc_median`) grew to 71,380 cells and 155,746 um2 in repair and reached global route with -445.2 ps setup at the slow corner and -6.6 ps hold at the fast corner, utilization 0.409, and its detailed router was killed for lack of memory at 22.0 GB after 96 minutes, in its first attempt. `frc_capture` was synthesized (50,372 cells) but not laid out. `frc_refine`, `frc_cache`, `frc_interp`, `frc_coarse` and the chip are beyond this machine's flow capacity and have synthesis figures only. The SDC now bounds every crossing by the faster clock's period instead of cutting it, and `make synth` was not run again after that change. The gate-level reset check passes on the synthesized netlists of the units with a reset. A gate-level test of the whole chip in Icarus is not feasible at 2.6 million cells and was not run. |
 | Full-size synthesis | The figures of `make synth` on this release were taken from runs of the same sources made at several points of the work and reused by the flow's hash, on a machine shared with the test suite, so the run times in the reports are not those of a run alone. The gaming build's refinement is synthesized again although its sources equal the television build's. |
-| CI time | `.ci/run` on a clean clone with an empty HOME took 2,473 s with coverage, while a layout run shared the 8-core machine. Its targets took: lint 149 and 157 s, elab 286 and 288 s, formal 271 s, the instrumented `make test` of `make coverage` 2,467 s (98 passed, 3 listed) and `make mutants` 1,040 s beside it (29 passed). Its longest tests were `top_throughput_short` (1,554 s), `top_below_start_3840` (755 s), `top_quality_pan_long_line` (575 s), `unit_cache` (435 s) and `top_film_32_repeat` and `top_film_32_break` (427 and 422 s), so the run cannot end before `top_throughput_short` does. Earlier runs took 2,650 s without coverage, alone, and 3,702 s with coverage beside two layout runs. The half hour is missed after these attempts and is listed. |
+| CI time | `.ci/run` on a clean clone with an empty HOME took 3,328 s with coverage, while two layout runs and a synthesis run shared the 8-core machine. Its targets took: lint 91 and 78 s, elab 381 and 384 s, formal 367 s, the instrumented `make test` of `make coverage` 3,321 s (103 passed, 3 listed) and `make mutants` 1,322 s beside it (29 passed). Its longest tests were `top_throughput_short` (1,793 s), `top_below_start_3840` (878 s), `top_quality_pan_long_line` (646 s) and `unit_cache` (554 s), so the run cannot end before `top_throughput_short` does. Earlier runs took 2,473 s with coverage beside one layout run and 2,650 s without coverage, alone. The half hour is missed after these attempts and is listed. |
 | Register shadowing at the top level | The `top_shadow_*` cases and `top_enable_restart` run at the start-time blanking with no underflow allowed and compare every field and pixel with the registers active in each frame. `top_shadow_random_all` (seed 73) also writes `NUM_BUF`, `FIELD_BASE`, `H_TOTAL`, `V_TOTAL` and `SERVO_CTRL` at random instants. It found that the coarse estimator read the previous and current fields from the active `FIELD_BASE` rather than from the base each field was written at, which the specification's section "Vector fields" requires. The estimator now keeps the page of each field. The model also follows writes of `FB_BASE`, `FB_STRIDE`, `QTR_BASE` and `QTR_STRIDE`. `top_shadow_layout` (seed 83) moves each of them in the active lines, under `CTRL.HOLD`, in the copy cycle, one cycle before and after it and in the blanking, and `top_enable_restart_layout` (seed 59) moves all four while the block is stopped. Both pass, with every frame written and read at the layout it was captured with. Capture writes the tile page and quarter page of each buffer it takes into a page table (`frc_buf_pages`), and the cache, the coarse estimator and the rescue reader address a buffer through that table. A new picture size is allowed only while the block is stopped (the specification's section "Layout and size changes"), and the testbench's logs hold one picture size, so the checkers refuse a run that writes another `PIC_SIZE` and no case changes it. Of the lock servo the checkers follow only the bound of `TRIM` lines on each frame's total, and no checker compares the panel's measured vertical total with the model. A write between an enable and the first frame start, which the core ignores and which makes no shadow copy, cannot be placed by the testbench, so that rule is not tested. |
 | Level synchronizer | `frc_sync_2ff` takes its destination reset only and is used for static configuration levels. |
 | One-sided resets | A reset of one domain enters the halves of the crossings in the other domains on the third edge of their own clocks (the specification's section "Reset of one domain"), so that every signal that reaches their logic changes on their own edge. After a core reset `TREADY` therefore stays high until the third `clk_in_i` edge, and beats accepted before it are lost with the frame. The requirement that no port accepts a transfer while the logic behind it is in reset is met from that edge on, not from the instant the core reset asserts. The raster shows up to about three words already in the word FIFO before it goes black. Both clocks of a crossing must run for a reset to flush and release it, so a core reset while `clk_in_i` is stopped between frames holds capture's core half of the setup crossing in reset until `clk_in_i` runs again. |
