@@ -20,7 +20,7 @@ PAYLOADS = {
     'src_o', 'rd_rsp_o', 'wr_rsp_o', 'aw_o', 'w_o', 'ar_o', 'motion_o',
     'prdata_o', 'free_buf_o', 'desc_o', 'next_desc_o', 'inval_buf_o', 'out_o',
     'vid_data_o', 'wr_req_o', 'wr_data_o', 'frame_stamp_o', 'frame_length_o',
-    'patch_o',
+    'patch_o', 'pages_o', 'pages_buf_o',
 }
 
 PORT_RE = re.compile(r'^\s*(input|output)\s+(?:wire\s+)?(\[\s*(\d+)\s*:\s*(\d+)\s*\])?\s*([^;]+);', re.M)
