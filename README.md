@@ -67,8 +67,11 @@ with. The full-range pan sends no black group, but its motion path starts
 later than the start time, so the first lines of each frame go out
 co-sited. The interpolator's throughput target is missed in that pan (about
 2.1 pixels per clock against 3.2), the frame lock misses its target at 24
-to 120 with uniform jitter, the quality targets are missed on some clips,
-and three units have been through layout (see the known issues).
+to 120 with uniform jitter, and the quality targets are missed on some clips.
+The cadence detector and output timing have been through layout on this
+release, and output timing misses hold at the fast corner by 8.3 ps. Capture
+stopped at global route, and the registers and sequencer were laid out on
+earlier RTL (see the known issues).
 
 ## Features
 
@@ -295,8 +298,8 @@ target and every weakness found so far.
 | Lock jitter | Missed after two gain schedules. With one input line of uniform jitter at 24 to 120 the worst output frame start is 1.422 (+100 ppm) and 1.098 (-100 ppm) lines from its ideal instant in `make lock`, and the loop model meets the target in only 11 to 13 of 200 seeds (`model_lock`, listed). By input frame 16 only about 14 measurements exist, and their least-squares phase error at 24 to 120 is about 0.7 lines RMS before the half-line quantization of frame starts. Uniform jitter at the other conversions also misses in 4% to 38% of the loop model's seeds, although every `make lock` run of them passes. |
 | Lock after a rate change | `make lock` (loss) settles to 1.123 lines after a +500 ppm rate change under one input line of jitter, against 1 line. The schedule returns to a high gain only when an error passes the lock threshold, and its integral steps then overshoot the new rate. This rate change is outside the requirement's 100 ppm. |
 | Variable refresh alignment | `make lock` (vrr) has 2 of 9,801 aligned frames at 0.87 and 0.79 lines from their source against 0.75. The line period P64 has a resolution of one core cycle, and the commanded length and its prediction can round it in the same direction. A finer line period is the fix, not made. |
-| Timing after the touch change | `make synth` was not run again after the touch change of the refinement and the cache, so the synthesis figures above are those of the earlier RTL of both units. The touch walker now takes its steps through a two-entry buffer, so that `step_ready_o` comes from a register, and the plan registers its picture limits. Synthesized alone with `FRC_UNIT` under the unit SDC's port budgets (`FRC_UNIT=frc_refine_touch syn/synth.sh tv`), `frc_refine_touch` has 78,273 cells and 14,981 flops and meets setup at the slow corner before placement with +127.6 ps (-278.8 ps before the buffer), with +25.2 ps hold at the fast corner. That run read the source before one constant was renamed for lint, with the same logic. `frc_refine_plan` has 7,137 cells and misses setup by -4.6 ps on one endpoint, the combinational port-to-port path from `slot_take_i` to `done_o`, which the unit SDC gives 450 ps (+26.6 ps before the change, -505.6 ps from `height_i` to `done_count_o`, which now has +398.7 ps). Its hold is +26.2 ps. The miss is a unit-boundary budget and was not fixed. `frc_refine_fill`, `frc_cache` and the buffer page table were not synthesized again. Before placement hold at the fast corner is -12.0 ps on 2,521 endpoints of the television chip, most on flop-to-macro write data. |
-| Layout | `make pnr` ran to the end for `frc_cadence` in an earlier release (+258.4 ps setup at the slow corner, +24.8 ps and +14.2 ps hold at the fast and slow corners, no router DRC violation, utilization 0.441, 414 um2). `frc_memport` and `frc_occlusion` pass clock-tree synthesis and hold repair (7,383 and 2,021 hold buffers) and reach global route with +2.0 and +358.4 ps setup and +2.2 and +0.7 ps hold, each the worst over both corners. `frc_memport`'s worst path runs straight from `wr_req_i` to `wr_req_ready_o`. Detailed routing of `frc_memport` on two threads fitted in memory (8.7 GB peak) but left 7,867 violations after its first iteration of 62 minutes, mostly M2 end-of-line and short violations, and was stopped in the second. This was its second attempt. The router's memory follows the die area rather than its thread count. The router of `frc_occlusion` ran out of memory at 8.3 GB on a shared machine. `make pnr` also ran to the end for `frc_regs` (`PNR_UNITS=frc_regs`, +264.2 ps setup at the slow corner, +29.3 ps hold at the fast corner, no router DRC violation, utilization 0.455, 2,930 um2, 23,299 cells after repair, 97 minutes at 6.8 GB peak), and its netlist passes the gate-level reset check. The register layout is of the register bus as it stands in this release. `frc_refine_patch` stopped at pin placement in its first run, because its 10,602 ports did not fit the die perimeter on two layers, and its pins now go on four layers a track apart (`syn/config.mk`). Its second run stopped at pin placement as well, with more pins than the 10,052 positions of its die perimeter. A third run at a core utilization of 32% with pins on M4 to M7 a track apart reached placement repair at about -154 ps of setup, and was lost with its reports when the machine was shut down. The patch cut is listed after these attempts without layout figures. `make pnr` ran to the end for `frc_sequencer` as well (`PNR_UNITS=frc_sequencer`, +709.4 ps setup at the slow corner, +22.0 ps hold at the fast corner, no router DRC violation, utilization 0.438, 3,358 um2, 25,982 cells after repair, 50 minutes at 7.4 GB peak), and its netlist passes the gate-level reset check. `frc_output` (`PNR_UNITS=frc_output`, 49,127 cells after repair) passed clock-tree synthesis and hold repair and reached global route with +9.8 ps setup at the slow corner and +10.4 ps hold at the fast corner, utilization 0.429 and 6,267 um2, and its netlist passes the gate-level reset check. Its detailed router was killed for lack of memory at 13.3 GB after 45 minutes, when a CI run started beside it, in its first attempt. `frc_median` (`PNR_UNITS=frc_median`) grew to 71,380 cells and 155,746 um2 in repair and reached global route with -445.2 ps setup at the slow corner and -6.6 ps hold at the fast corner, utilization 0.409, and its detailed router was killed for lack of memory at 22.0 GB after 96 minutes, in its first attempt. `frc_capture` was synthesized (50,372 cells) but not laid out. `frc_refine`, `frc_cache`, `frc_interp`, `frc_coarse` and the chip are beyond this machine's flow capacity and have synthesis figures only. The SDC now bounds every crossing by the faster clock's period instead of cutting it, and `make synth` was not run again after that change. The gate-level reset check passes on the synthesized netlists of the units with a reset. A gate-level test of the whole chip in Icarus is not feasible at 2.6 million cells and was not run. |
+| Timing after the touch change | `make synth` was not run to the end after the touch change of the refinement and the cache, so the chip figures above are those of the earlier RTL of both units. The touch walker now takes its steps through a two-entry buffer, so that `step_ready_o` comes from a register, and the plan registers its picture limits. Synthesized alone with `FRC_UNIT` under the unit SDC's port budgets (`FRC_UNIT=frc_refine_touch syn/synth.sh tv`), `frc_refine_touch` has 78,273 cells and 14,981 flops and meets setup at the slow corner before placement with +127.6 ps (-278.8 ps before the buffer), with +25.2 ps hold at the fast corner. That run read the source before one constant was renamed for lint, with the same logic. `frc_refine_plan` has 7,137 cells and misses setup by -4.6 ps on one endpoint, the combinational port-to-port path from `slot_take_i` to `done_o`, which the unit SDC gives 450 ps (+26.6 ps before the change, -505.6 ps from `height_i` to `done_count_o`, which now has +398.7 ps). Its hold is +26.2 ps. The miss is a unit-boundary budget and was not fixed. `frc_refine_fill`, `frc_cache` and the buffer page table were not synthesized again. Before placement hold at the fast corner is -12.0 ps on 2,521 endpoints of the television chip, most on flop-to-macro write data. The units that this release changes were synthesized again in a bottom-up run of `syn/synth.sh tv`, which was stopped before its timing step, and each was timed alone with `syn/sta.tcl` and the unit SDC on its netlist from that run: `frc_interp` +272.4 ps setup at the slow corner (`frame_start_i` to `replay_o`, port to port), `frc_output` +88.5 ps on clk_core (`cfg_i` to the frame timer's line of `active_soon`) and +1,719.5 ps on clk_out, and `frc_capture` +183.4 ps (`free_valid_i` to `free_take_o`) and +2,334.9 ps on clk_in. Their hold at the fast corner before placement is -87.7, -85.0 (-129.4 on clk_out) and -86.0 ps (-240.8 on clk_in, at `s_tready_o`), each on output ports, which the SDC now asks to hold for 5% of the cycle and which layout repairs. The cache's run (about two hours) and the chip's timing (about 10 GB) did not fit beside the layout runs, so the chip was not stitched and timed again, and the chip figures above are of earlier RTL. |
+| Layout | In this release `make pnr` ran on this release's RTL and SDC for three units. `frc_cadence` (`PNR_UNITS=frc_cadence`) ran to the end with +259.9 ps and +362.6 ps setup and +23.6 ps and +8.3 ps hold at the slow and fast corners, no router DRC violation, utilization 0.456, 428 um2 and 3,810 cells, in 21 minutes at 1.8 GB peak, and its netlist passes the gate-level reset check. Its first run, with hold repaired to the requirement alone, missed hold at the fast corner by -10.3 ps on nine outputs after extraction, which the repair margin of 20 ps in `syn/config.mk` closed. `frc_output` (`PNR_UNITS=frc_output`) ran to the end with +14.9 ps and +251.8 ps setup and +55.1 ps and -8.3 ps hold at the slow and fast corners, no router DRC violation, utilization 0.431, 6,397 um2 and 50,404 cells, and its netlist passes the gate-level reset check. It misses hold at the fast corner by -8.3 ps on the video outputs (`vid_data_o`), which the SDC now asks to hold for 5% of the clk_out cycle (168.4 ps), and this miss is listed. Its detailed router was killed for lack of memory at 8.3 GB when a CI run started beside it, and the run was resumed from global route. The router then took 68 minutes at 13.9 GB peak. An earlier release's run of this unit had also been killed in detailed routing. `frc_capture` (`PNR_UNITS=frc_capture`, first attempt) stopped at global route with congestion (GRT-0116, 734 overflows) after 150 minutes. Hold repair had inserted 16,927 hold buffers, most on the band buffer's macro write data, and clock-tree synthesis left -867.2 ps of setup at the slow corner on paths to the output ports, because the clock tree of its 35 macros reaches the flops about 1.1 ns after the clock port while the unit SDC measures an output's 60% of the cycle from the ideal edge. Its synthesized netlist passes the gate-level reset check, whose list of payloads now holds the page-table outputs that travel with `pages_valid_o`. The units laid out in earlier releases were not laid out again after this release's changes to the crossings and the SDC, so the following figures are of earlier RTL and SDC. `frc_memport` and `frc_occlusion` passed clock-tree synthesis and hold repair (7,383 and 2,021 hold buffers) and reached global route with +2.0 and +358.4 ps setup and +2.2 and +0.7 ps hold, each the worst over both corners. `frc_memport`'s worst path runs straight from `wr_req_i` to `wr_req_ready_o`. Detailed routing of `frc_memport` on two threads fitted in memory (8.7 GB peak) but left 7,867 violations after its first iteration of 62 minutes, mostly M2 end-of-line and short violations, and was stopped in the second. This was its second attempt. The router's memory follows the die area rather than its thread count. The router of `frc_occlusion` ran out of memory at 8.3 GB on a shared machine. `frc_regs` ran to the end (+264.2 ps setup at the slow corner, +29.3 ps hold at the fast corner, no router DRC violation, utilization 0.455, 2,930 um2, 23,299 cells after repair, 97 minutes at 6.8 GB peak), and its netlist passes the gate-level reset check. `frc_refine_patch` stopped at pin placement in its first run, because its 10,602 ports did not fit the die perimeter on two layers, and its pins now go on four layers a track apart (`syn/config.mk`). Its second run stopped at pin placement as well, with more pins than the 10,052 positions of its die perimeter. A third run at a core utilization of 32% with pins on M4 to M7 a track apart reached placement repair at about -154 ps of setup, and was lost with its reports when the machine was shut down. The patch cut is listed after these attempts without layout figures. `frc_sequencer` ran to the end (+709.4 ps setup at the slow corner, +22.0 ps hold at the fast corner, no router DRC violation, utilization 0.438, 3,358 um2, 25,982 cells after repair, 50 minutes at 7.4 GB peak), and its netlist passes the gate-level reset check. `frc_median` grew to 71,380 cells and 155,746 um2 in repair and reached global route with -445.2 ps setup at the slow corner and -6.6 ps hold at the fast corner, utilization 0.409, and its detailed router was killed for lack of memory at 22.0 GB after 96 minutes, in its first attempt. These figures judged setup at the slow corner and hold at the fast corner only, because `syn/pnr_report.py` then read two of the four corner figures. It now requires and judges all four. `frc_refine`, `frc_cache`, `frc_interp`, `frc_coarse` and the chip are beyond this machine's flow capacity and have synthesis figures only. A gate-level test of the whole chip in Icarus is not feasible at 2.6 million cells and was not run. |
 | Full-size synthesis | The figures of `make synth` on this release were taken from runs of the same sources made at several points of the work and reused by the flow's hash, on a machine shared with the test suite, so the run times in the reports are not those of a run alone. The gaming build's refinement is synthesized again although its sources equal the television build's. |
 | CI time | `.ci/run` on a clean clone with an empty HOME took 3,328 s with coverage, while two layout runs and a synthesis run shared the 8-core machine. Its targets took: lint 91 and 78 s, elab 381 and 384 s, formal 367 s, the instrumented `make test` of `make coverage` 3,321 s (103 passed, 3 listed) and `make mutants` 1,322 s beside it (29 passed). Its longest tests were `top_throughput_short` (1,793 s), `top_below_start_3840` (878 s), `top_quality_pan_long_line` (646 s) and `unit_cache` (554 s), so the run cannot end before `top_throughput_short` does. Earlier runs took 2,473 s with coverage beside one layout run and 2,650 s without coverage, alone. The half hour is missed after these attempts and is listed. |
 | Register shadowing at the top level | The `top_shadow_*` cases and `top_enable_restart` run at the start-time blanking with no underflow allowed and compare every field and pixel with the registers active in each frame. `top_shadow_random_all` (seed 73) also writes `NUM_BUF`, `FIELD_BASE`, `H_TOTAL`, `V_TOTAL` and `SERVO_CTRL` at random instants. It found that the coarse estimator read the previous and current fields from the active `FIELD_BASE` rather than from the base each field was written at, which the specification's section "Vector fields" requires. The estimator now keeps the page of each field. The model also follows writes of `FB_BASE`, `FB_STRIDE`, `QTR_BASE` and `QTR_STRIDE`. `top_shadow_layout` (seed 83) moves each of them in the active lines, under `CTRL.HOLD`, in the copy cycle, one cycle before and after it and in the blanking, and `top_enable_restart_layout` (seed 59) moves all four while the block is stopped. Both pass, with every frame written and read at the layout it was captured with. Capture writes the tile page and quarter page of each buffer it takes into a page table (`frc_buf_pages`), and the cache, the coarse estimator and the rescue reader address a buffer through that table. A new picture size is allowed only while the block is stopped (the specification's section "Layout and size changes"), and the testbench's logs hold one picture size, so the checkers refuse a run that writes another `PIC_SIZE` and no case changes it. Of the lock servo the checkers follow only the bound of `TRIM` lines on each frame's total, and no checker compares the panel's measured vertical total with the model. A write between an enable and the first frame start, which the core ignores and which makes no shadow copy, cannot be placed by the testbench, so that rule is not tested. |
