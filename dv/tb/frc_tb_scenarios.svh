@@ -920,12 +920,24 @@ class frc_tb_scenario_lib;
 
   // The input reset cuts the frame on the wire, which is discarded as a
   // format error. A beat is due in the first clk_in cycle after release.
+  // With +RESET_IN_AFTER_SOF=<ps> the reset asserts that long after the
+  // clk_in edge at which a start of frame is accepted.
   task automatic test_reset_in();
     int unsigned format;
+    int unsigned after_sof;
     start_run();
     wait_out_frames(6);
-    wait_active_line();
-    pulse_reset("in", 20);
+    after_sof = frc_tb_arg_int("+RESET_IN_AFTER_SOF", 32'hFFFF_FFFF);
+    if (after_sof != 32'hFFFF_FFFF) begin
+      do @(posedge clk_in); while (!(s_axis_tvalid && s_axis_tready && s_axis_tuser[0]));
+      #(real'(after_sof));
+      rst_in_n = 1'b0;
+      repeat (20) @(posedge clk_in);
+      #(clk_in_ps / 4.0) rst_in_n = 1'b1;
+    end else begin
+      wait_active_line();
+      pulse_reset("in", 20);
+    end
     check(u_src.in_line, "a stream beat is due in the first cycle after the input reset");
     read_id_now("after the input reset");
     wait_out_frames(cfg_out_frames);
