@@ -474,9 +474,9 @@ Error                                    Counted when
 =======================================  ======================================
 Format error in a line                   The discard entry is processed
 Start of frame before the last line      The new start of frame is processed
-Input reset                              The core sees the input domain leave
-                                         its live state, two to three core
-                                         cycles after the reset asserts
+Input reset                              The core cycle after the capture
+                                         FIFO's read half enters reset, four
+                                         core cycles after the reset asserts
 No free buffer, four frames in flight    The start of frame is processed
 Capture FIFO full                        The discard entry or the next start
                                          of frame is processed
@@ -501,12 +501,13 @@ input domain again, which takes a few cycles of each clock. The first beat
 accepted must be a start of frame to be captured. Beats before it are ignored
 and not counted.
 
-An input reset empties the capture FIFO. The core learns of it through a
-two-flop synchronizer of a level that the input domain holds high while out of
-reset, and discards the open frame as a format error. Entries read from the
-FIFO after the core has seen the level fall were written before the reset and
-are ignored. A core reset clears every frame in flight and creates no hand-off
-or event. The input domain then waits for a start of frame.
+An input reset empties the capture FIFO, whose read half enters reset on the
+third core edge after the reset asserts (section "Reset of one domain"). Every
+entry that the read half hands out before that edge is processed as usual, and
+a start of frame among them opens its frame. In the next core cycle the open
+frame is discarded as a format error. A core reset clears every frame in
+flight and creates no hand-off or event. The input domain then waits for a
+start of frame.
 
 Cadence Detector
 ================
@@ -4231,4 +4232,10 @@ reports a live level in clk_core, which is low while the write half is in
 reset and in the first cycle after its release. A fall of this level while a
 frame is in progress makes the interpolator replay the frame (section "Frame
 retirement").
+
+Capture learns of an input reset in the same way from the read side of the
+capture FIFO, whose live level falls on the core edge at which the read half
+enters reset. No entry is read from then until the FIFO is live again, so
+every entry handed out before the reset is processed before the open frame is
+discarded.
 

@@ -80,14 +80,17 @@ module frc_cap_frame
   frc_cap_entry_t entry_q;
   frc_time_t      stamp_q;
   logic           in_live_q;
+  logic           in_was_live_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_valid_q <= 1'b0;
       in_live_q     <= 1'b0;
+      in_was_live_q <= 1'b0;
     end else begin
       entry_valid_q <= entry_valid_i;
       in_live_q     <= in_live_i;
+      in_was_live_q <= in_live_q;
     end
   end
 
@@ -100,7 +103,6 @@ module frc_cap_frame
     end
   end
 
-  logic           entry_live;
   logic           is_sof;
   logic           is_beat;
   logic           is_abort;
@@ -108,17 +110,15 @@ module frc_cap_frame
   logic           in_drop;
   frc_cap_cause_e end_cause;
 
-  // The FIFO's read half enters an input reset a core edge or two after the
-  // input domain is seen to drop out, so entries read from then on are
-  // ignored. They were written before the reset.
-  assign entry_live = entry_valid_q && in_live_i;
-  assign is_sof     = entry_live && entry_q.kind == FRC_CAP_SOF;
-  assign is_beat    = entry_live && entry_q.kind == FRC_CAP_BEAT;
-  assign is_abort   = entry_live && entry_q.kind == FRC_CAP_ABORT;
-  assign is_extra   = entry_live && entry_q.kind == FRC_CAP_EXTRA;
+  assign is_sof   = entry_valid_q && entry_q.kind == FRC_CAP_SOF;
+  assign is_beat  = entry_valid_q && entry_q.kind == FRC_CAP_BEAT;
+  assign is_abort = entry_valid_q && entry_q.kind == FRC_CAP_ABORT;
+  assign is_extra = entry_valid_q && entry_q.kind == FRC_CAP_EXTRA;
 
-  // The input domain went into reset, so the open frame can never end.
-  assign in_drop    = in_live_q && !in_live_i;
+  // The input domain went into reset, so the open frame can never end. The
+  // live level is registered with the entry, so its fall is seen after the
+  // last entry that the FIFO's read half handed out.
+  assign in_drop  = in_was_live_q && !in_live_q;
 
   always_comb begin
     end_cause = FRC_CAP_FORMAT;
@@ -566,6 +566,8 @@ module frc_cap_frame
               diff_valid_i.valid |-> busy_q[diff_valid_i.slot] && !closed_q[diff_valid_i.slot])
   `FRC_ASSERT(QuietNotOwned, owned_q |-> !quiet_o)
   `FRC_ASSERT(AbortHasCause, is_abort |-> entry_q.cause != FRC_CAP_NONE)
+  `FRC_ASSERT(EntryWhileLive, entry_valid_i |-> in_live_i)
+  `FRC_ASSERT(DropAfterEntries, in_drop |-> !entry_valid_q)
   `FRC_ASSERT(EventsFit, drop_overflow <= count_t'(3) && drop_format <= count_t'(3))
   `FRC_COVER(NoBuffer, no_buf)
   `FRC_COVER(NoSlot, no_slot)

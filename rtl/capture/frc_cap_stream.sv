@@ -20,9 +20,7 @@ module frc_cap_stream
 
     output logic           push_valid_o,
     input  logic           push_ready_i,
-    output frc_cap_entry_t push_entry_o,
-
-    output logic live_o
+    output frc_cap_entry_t push_entry_o
 );
 
   typedef enum logic [1:0] {
@@ -224,8 +222,6 @@ module frc_cap_stream
       live_q      <= 1'b1;
     end
   end
-
-  assign live_o = live_q;
 
   // ==========================================================================
   // Assertions

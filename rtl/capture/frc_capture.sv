@@ -95,7 +95,6 @@ module frc_capture
   logic           push_valid;
   logic           push_ready;
   frc_cap_entry_t push_entry;
-  logic           in_live;
 
   frc_cap_stream u_stream (
       .clk_i       (clk_in_i),
@@ -108,15 +107,16 @@ module frc_capture
       .s_tlast_i   (s_tlast_i),
       .push_valid_o(push_valid),
       .push_ready_i(push_ready),
-      .push_entry_o(push_entry),
-      .live_o      (in_live)
+      .push_entry_o(push_entry)
   );
 
   // ==========================================================================
   // Capture FIFO and input reset
   // ==========================================================================
   // The core reads the FIFO in every cycle, so it fills only if clk_in runs
-  // faster than the core.
+  // faster than the core. An input reset reaches the core as the fall of the
+  // read half's live level, on a core edge and after the last entry that the
+  // half hands out.
   logic           entry_valid;
   frc_cap_entry_t entry;
   logic           in_live_core;
@@ -140,14 +140,8 @@ module frc_capture
       .rd_rst_ni (rst_ni),
       .rd_valid_o(entry_valid),
       .rd_ready_i(1'b1),
-      .rd_data_o (entry)
-  );
-
-  frc_sync_2ff u_live_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (in_live),
-      .q_o   (in_live_core)
+      .rd_data_o (entry),
+      .rd_live_o (in_live_core)
   );
 
   // ==========================================================================

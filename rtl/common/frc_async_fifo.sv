@@ -20,7 +20,8 @@ module frc_async_fifo #(
     input  logic             rd_rst_ni,
     output logic             rd_valid_o,
     input  logic             rd_ready_i,
-    output logic [Width-1:0] rd_data_o
+    output logic [Width-1:0] rd_data_o,
+    output logic             rd_live_o
 );
 
   localparam int unsigned AddrBits = $clog2(Depth);
@@ -157,6 +158,7 @@ module frc_async_fifo #(
 
   assign empty      = rd_gray_q == rd_wr_gray;
   assign rd_valid_o = rd_live_q && !empty;
+  assign rd_live_o  = rd_live_q;
   assign pop        = rd_valid_o && rd_ready_i;
   assign rd_bin_d   = rd_bin_q + ptr_t'(pop);
 

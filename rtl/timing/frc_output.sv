@@ -171,7 +171,10 @@ module frc_output
       .rd_rst_ni (rst_out_ni),
       .rd_valid_o(word_out_valid),
       .rd_ready_i(word_out_ready),
-      .rd_data_o (word_out)
+      .rd_data_o (word_out),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .rd_live_o ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   assign word_low_o = word_count < WordCountBits'(WordLowMark);

@@ -39,6 +39,7 @@ module frc_cdc_fifo_check #(
   logic                   rd_valid;
   logic                   rd_ready = 1'b0;
   logic [      Width-1:0] rd_data;
+  logic                   rd_live;
 
   frc_async_fifo #(
       .Width(Width),
@@ -55,7 +56,8 @@ module frc_cdc_fifo_check #(
       .rd_rst_ni (dst_rst_ni),
       .rd_valid_o(rd_valid),
       .rd_ready_i(rd_ready),
-      .rd_data_o (rd_data)
+      .rd_data_o (rd_data),
+      .rd_live_o (rd_live)
   );
 
   // ==========================================================================
@@ -87,10 +89,10 @@ module frc_cdc_fifo_check #(
   // Data is compared only while it is valid, because a write may change the
   // word at the read pointer of an empty FIFO.
   logic [$clog2(Depth)+2:0] src_outs;
-  logic [Width:0] dst_outs;
+  logic [Width+1:0] dst_outs;
 
   assign src_outs = {wr_ready, wr_live, wr_count};
-  assign dst_outs = {rd_valid, rd_valid ? rd_data : Width'(0)};
+  assign dst_outs = {rd_live, rd_valid, rd_valid ? rd_data : Width'(0)};
 
   `TB_CDC_HOLD(src_hold, src_clk_i, src_rst_ni, dst_rst_ni, src_outs)
   `TB_CDC_HOLD(dst_hold, dst_clk_i, dst_rst_ni, src_rst_ni, dst_outs)
@@ -170,6 +172,7 @@ module frc_cdc_fifo_check #(
     if (dst_down) begin
       if (dst_settled) begin
         `TB_CHECK(!rd_valid, "rd_valid_o high while the read half is in reset")
+        `TB_CHECK(!rd_live, "rd_live_o high while the read half is in reset")
       end
     end else if (rd_valid && rd_ready) begin
       if (expected.size() == 0) begin
