@@ -505,8 +505,11 @@ An input reset empties the capture FIFO, whose read half enters reset on the
 third core edge after the reset asserts (section "Reset of one domain"). Every
 entry that the read half hands out before that edge is processed as usual, and
 a start of frame among them opens its frame. In the next core cycle the open
-frame is discarded as a format error. A core reset clears every frame in
-flight and creates no hand-off or event. The input domain then waits for a
+frame is discarded as a format error. A start of frame accepted at the last
+clk_in edge before the reset asserts has not yet been written to the FIFO, so
+it is lost with the input domain's state, and its frame is neither opened nor
+counted. A core reset clears every frame in flight and creates no hand-off or
+event. The input domain then waits for a
 start of frame.
 
 Cadence Detector
