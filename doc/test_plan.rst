@@ -379,7 +379,7 @@ and the resets.
      - ``frc_regs_shadow.ApplyWhileHeld``
    * - Counters, per-frame statistics and interrupts
      - Interrupts and counters
-     - ``unit_regs``, ``check_status`` in 47 of the 80 top-level cases,
+     - ``unit_regs``, ``check_status`` in 47 of the 82 top-level cases,
        among them the film, lock, quality and shadow cases
      - ``frc_regs_stat.CounterWraps``, ``frc_regs_stat.FrameEventAtApply``,
        ``frc_regs_irq.ClearAndSetTogether``
@@ -395,6 +395,8 @@ and the resets.
    * - Reset of each domain alone in mid-traffic
      - Reset of one domain, Capture resets, Memory port reset, Cache reset
      - ``top_reset_in``, ``top_reset_core``, ``top_reset_out``,
+       ``top_reset_out_start`` and ``top_reset_out_start_late`` (the output
+       reset 4 and 12 ns after the edge that sends a frame start),
        ``top_motion_reset_core``, ``top_quiesce``, the reset cases of every
        unit testbench
      - ``frc_tb_cover.InputResetInLine``, ``frc_tb_cover.CoreResetWithReads``,

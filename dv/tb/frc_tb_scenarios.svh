@@ -940,11 +940,23 @@ class frc_tb_scenario_lib;
   // With +RESET_OUT_ON_FILL=1 the reset comes instead at the start of the
   // first interpolated frame after an estimator-late frame, while cache fills
   // are on the bus.
+  // With +RESET_OUT_AFTER_START_PS=d it asserts d ps after the clk_out edge
+  // that sends the next frame start, taken from the ports. That edge begins
+  // line 0 at the ports, h_total - h_active cycles after the last active beat.
   task automatic test_reset_out();
     int unsigned late;
     start_run();
     wait_out_frames(6);
-    if (frc_tb_arg_int("+RESET_OUT_ON_FILL", 0) != 0) begin
+    if ($test$plusargs("RESET_OUT_AFTER_START_PS=")) begin
+      @(u_panel.active_end);
+      repeat (u_panel.h_total - u_panel.h_active) @(posedge clk_out);
+      info("frame_start_edge", $sformatf("%0.0f", $realtime));
+      if (frc_tb_arg_int("+RESET_OUT_AFTER_START_PS", 0) != 0)
+        #(real'(frc_tb_arg_int("+RESET_OUT_AFTER_START_PS", 0)));
+      rst_out_n = 1'b0;
+      repeat (40) @(posedge clk_out);
+      #(clk_out_ps / 4.0) rst_out_n = 1'b1;
+    end else if (frc_tb_arg_int("+RESET_OUT_ON_FILL", 0) != 0) begin
       late = 0;
       while (late == 0) begin
         @(u_apb.desc_changed);
@@ -957,7 +969,7 @@ class frc_tb_scenario_lib;
     end else begin
       while (!(u_panel.capturing && u_panel.line == cfg_height / 2)) @(posedge clk_out);
     end
-    pulse_reset("out", 40);
+    if (!$test$plusargs("RESET_OUT_AFTER_START_PS=")) pulse_reset("out", 40);
     read_id_now("after the output reset");
     wait_out_frames(cfg_out_frames);
     end_run();
