@@ -465,9 +465,19 @@ def check_panel_black(tally, panel, restart, cycle, value, flagged):
 # ============================================================================
 # Replay after an output reset
 # ============================================================================
+def frame_start_ps(run, record):
+    """Port time of the clk_out edge that sends the frame start after a
+    raster frame, the edge that begins line 0 when its last active line ends.
+    A first DE is logged one clk_out period after the edge that shows it."""
+    line_ps = run.line_cycles_at(record.first_de_cycle) * run.clk_core_ps
+    return record.first_de_ps - run.clk_out_ps + run.height * line_ps
+
+
 def check_replay(run, tally, verdicts):
     """The raster frame that starts after an output reset shows whole the
-    frame that the core held at the reset."""
+    frame that the core held at the reset. A frame start sent before the
+    reset and after the last descriptor read may have reached the core or
+    been lost in the crossing, so the frame it begins is accepted too."""
     entry = run.info.get("reset_out")
     if entry is None:
         return
@@ -477,6 +487,11 @@ def check_replay(run, tally, verdicts):
         tally.fail("no descriptor was read before the output reset")
         return
     held = held[-1]
+    allowed = {(held.epoch, held.descriptor.seq)}
+    sent = [frame_start_ps(run, record) for record, _ in run.outputs()
+            if record.first_de_ps < start_ps]
+    if sent and held.read_ps < sent[-1] <= start_ps:
+        allowed.add((held.epoch, held.descriptor.seq + 1))
     following = [record for record, _ in run.outputs() if record.first_de_ps > end_ps]
     if not tally.check(bool(following), "no raster frame after the output reset"):
         return
@@ -488,9 +503,10 @@ def check_replay(run, tally, verdicts):
     if not tally.check(verdict is not None, f"{label} was not compared"):
         return
     epoch, seq, matched = verdict
-    tally.check((epoch, seq) == (held.epoch, held.descriptor.seq),
+    tally.check((epoch, seq) in allowed,
                 f"{label} shows output frame {seq} of epoch {epoch}, the core held frame "
-                f"{held.descriptor.seq} of epoch {held.epoch}")
+                f"{held.descriptor.seq} of epoch {held.epoch}"
+                + (" or the next" if len(allowed) > 1 else ""))
     tally.check(matched, f"{label} does not match the model")
 
 
