@@ -63,6 +63,7 @@ module frc_interp
   localparam int unsigned DescDepth = 16;
   localparam int unsigned WrDepth = 12;
   localparam int unsigned FirstWordCycles = 4;
+  localparam int unsigned LossDelay = 4;
   localparam int unsigned SoonCountBits = $clog2(FirstWordCycles + 1);
 
   // ==========================================================================
@@ -119,6 +120,7 @@ module frc_interp
   logic                           retire_q;
   logic                           replay_q;
   logic                           link_down_q;
+  logic                           link_live;
   logic                           link_lost;
   logic                           disabled_q;
   logic                           start_waiting;
@@ -167,7 +169,7 @@ module frc_interp
 
   // The word crossing is live only while both of its resets are released.
   // A frame skipped unstarted has nothing to replay.
-  assign link_lost     = !out_live_i && !link_down_q && !(state_q inside {ST_IDLE, ST_SKIP});
+  assign link_lost     = !link_live && !link_down_q && !(state_q inside {ST_IDLE, ST_SKIP});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -184,7 +186,7 @@ module frc_interp
       begin_q     <= 1'b0;
       retire_q    <= (skip_frame && !skip_owed) || finish_frame;
       count_q     <= count_frame;
-      link_down_q <= !out_live_i;
+      link_down_q <= !link_live;
 
       if (frame_start_i && !start_frame && !skip_frame && (pending_q != '1)) begin
         pending_q <= pending_q + PendBits'(1);
@@ -247,6 +249,22 @@ module frc_interp
       endcase
     end
   end
+
+  // The loss is taken LossDelay cycles late. A frame start that crossed
+  // before the output reset took hold can still be in the frame timer's four
+  // stages, and the crossings resolve the reset a cycle apart, so the delay
+  // lets every such start arrive first, in the order the raster sent them.
+  logic [LossDelay-1:0] live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= '0;
+    end else begin
+      live_q <= {live_q[LossDelay-2:0], out_live_i};
+    end
+  end
+
+  assign link_live = live_q[LossDelay-1];
 
   // Has-A flags of the waiting starts, oldest first
   always_comb begin
