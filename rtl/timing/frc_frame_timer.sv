@@ -161,6 +161,7 @@ module frc_frame_timer
   // schedule from it.
   logic                      accept;
   logic                      restart;
+  logic                      link_live_q;
   logic                      arrive_q;
   logic                      multiply_q;
   logic                      apply_q;
@@ -174,8 +175,20 @@ module frc_frame_timer
   frc_time_t                 stamp_q;
   frc_time_t                 length_q;
 
-  assign accept   = frame_pulse_i && enable_i && !in_flight;
-  assign restart  = frame_pulse_i && enable_i && in_flight;
+  // The line start crossing sees an output reset through its own
+  // synchronizer, which may resolve a cycle after the link reset. A frame
+  // start that arrives after the link reset has cleared the sent
+  // configuration is dropped, as the crossing would drop it.
+  always_ff @(posedge clk_i or negedge link_rst_ni) begin
+    if (!link_rst_ni) begin
+      link_live_q <= 1'b0;
+    end else begin
+      link_live_q <= 1'b1;
+    end
+  end
+
+  assign accept   = frame_pulse_i && enable_i && link_live_q && !in_flight;
+  assign restart  = frame_pulse_i && enable_i && link_live_q && in_flight;
   assign accept_o = accept;
   assign ignore_o = frame_pulse_i && !accept;
   assign period_o = period_q;

@@ -207,6 +207,14 @@ module tb_frc_output;
   always @(posedge clk) out_reset_edges <= rst_out_n ? 0 : out_reset_edges + 1;
   always @(negedge rst_out_n) out_reset_drop = 1'b1;
 
+  // output resets swept over the cycles after a frame start
+  localparam int SweptResets = 11;
+
+  realtime swept_start_at = -1000.0;
+  realtime out_reset_at = -1000.0;
+
+  always @(negedge rst_out_n) out_reset_at = $realtime;
+
   pushed_t     pushed             [$];
   pushed_t     grace              [$];
   realtime     grace_until = 0;
@@ -994,10 +1002,12 @@ module tb_frc_output;
             if (starts[i].serial == start_serial - 1) frame_applied = 1'b1;
           end
         end
-        check(found, "frame_apply belongs to a raster frame start");
+        check(found || $realtime - swept_start_at < 45.0,
+              "frame_apply belongs to a raster frame start");
       end
       while (starts.size() != 0 && $realtime - starts[0].at >= 45.0) begin
-        check(starts[0].matched || !starts[0].must_apply, $sformatf(
+        check(starts[0].matched || !starts[0].must_apply ||
+                  (out_reset_at >= starts[0].at && out_reset_at - starts[0].at < 15.0), $sformatf(
               "raster frame start at %0.1f reached the core", starts[0].at));
         if (starts[0].must_skip) begin
           check(!starts[0].matched, "first frame start after the raster starts is ignored");
@@ -1197,6 +1207,17 @@ module tb_frc_output;
   // ==========================================================================
   // Stimulus tasks
   // ==========================================================================
+  // A frame start taken while the sent configuration is cleared would give
+  // a frame length of zero.
+  int starts_without_raster = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && (dut.u_frame_timer.accept || dut.u_frame_timer.restart) &&
+        dut.u_frame_timer.sent_q.v_total == '0) begin
+      starts_without_raster++;
+    end
+  end
+
   task automatic core_cycles(int count);
     repeat (count) @(negedge clk);
   endtask
@@ -1394,6 +1415,34 @@ module tb_frc_output;
     rst_out_n = 1'b1;
     wait_frames(4);
     expect_frames_shown(4, "after a long output reset");
+
+    // The line start crossing and the link reset resolve the reset through
+    // their own synchronizers, so a frame start in flight can arrive in either
+    // order against the link reset.
+    $display("%0t: output resets swept over the core cycles after a frame start", $time);
+    // A start sent just before the reset may arrive or be lost, and the
+    // raster's samples of it may be cut off by the reset.
+    for (int step = 0; step < SweptResets; step++) begin
+      automatic int waited = 0;
+      do @(posedge clk_out); while (!(dut.frame_pulse && dut.line_ready));
+      swept_start_at = $realtime;
+      /* verilator lint_off ZERODLY */
+      #(real'(step) * 0.25);
+      /* verilator lint_on ZERODLY */
+      rst_out_n = 1'b0;
+      repeat (12) @(negedge clk_out);
+      rst_out_n = 1'b1;
+      while (!synced && waited < 2000) begin
+        @(negedge clk);
+        waited++;
+      end
+      check(synced, "raster restarts after an output reset that follows a frame start");
+      wait_frames(2);
+    end
+    check(starts_without_raster == 0, $sformatf(
+          "%0d frame starts taken after the link reset cleared the raster configuration",
+          starts_without_raster));
+    expect_frames_shown(6, "after the swept output resets");
 
     $display("%0t: lock servo with a source at half the output rate", $time);
     begin
@@ -1622,7 +1671,7 @@ module tb_frc_output;
     wait_frames(2);
     check(lengths_checked >= 40, $sformatf("%0d frame lengths checked", lengths_checked));
     check(periods_checked >= 30, $sformatf("%0d frame periods checked", periods_checked));
-    check(skips_checked == model_stops + 3, $sformatf(
+    check(skips_checked == model_stops + 3 + SweptResets, $sformatf(
           "%0d raster starts checked after %0d stops", skips_checked, model_stops));
     check(lengths_nonzero >= 30, $sformatf("%0d nonzero frame lengths", lengths_nonzero));
     check(lows_seen > 1000 && highs_seen > 1000, $sformatf(
