@@ -2881,11 +2881,11 @@ counted in the same way before it retires. A frame without A, such as frame
 An output reset flushes the word crossing, so the words of the running frame
 that were in it are lost, and the core ignores the first frame start after
 the raster restarts, so the descriptor on ``desc`` does not change. The
-interpolator sees the reset as a word crossing that is not ready while it
-holds fewer than 16 words, which does not happen otherwise. It then aborts
-the frame it holds, whether running or finished, and once nothing of it is
-left it begins the same frame again from its first word, with the descriptor
-and configuration it latched, four core cycles later. No retire pulse is
+interpolator sees the reset as a fall of the word FIFO's live level (section
+"Derived resets"). It then aborts the frame it holds, whether running or
+finished, and once nothing of it is left it begins the same frame again from
+its first word, with the descriptor and configuration it latched, four core
+cycles later. No retire pulse is
 sent for the replay, and ``active_soon`` stays low until the next frame start
 is applied, so the replayed frame is not given up. The motion input starts
 again from the first group of the frame, and the refinement, the vector
@@ -4218,17 +4218,28 @@ Destination half of a      destination  both resets of the      Every flop of th
 crossing                                crossing                synchronizers included, but
                                                                 the state that crosses to the
                                                                 other half
-Output link                clk_core     rst_core_ni and         Core side of the frame timer,
-                                        rst_out_ni              lock servo and variable refresh
+Output link                clk_core     rst_core_ni and         Raster configuration sent,
+                                        rst_out_ni              frame release, line period
+                                                                window, line count and active
+                                                                levels of the frame timer, lock
+                                                                servo and variable refresh
 =========================  ===========  ======================  ==============================
 
 The crossings with two resets are the picture setup to the input domain and
 the capture FIFO in capture, and the line starts with their frame flag, the
 raster configuration, the frame release and the word FIFO in the output unit.
 
+The timebase, ``P64`` and the stages of a frame start already taken are
+reset by ``rst_core_ni`` alone, so a frame start taken before an output reset
+is still applied. A frame start that arrives while the output link is in
+reset is dropped, as a crossing drops a word in flight, because the line start
+crossing may follow the reset a cycle after the link.
+
 The interpolator learns of an output reset from the word FIFO. Its write side
 reports a live level in clk_core, which is low while the write half is in
 reset and in the first cycle after its release. A fall of this level while a
 frame is in progress makes the interpolator replay the frame (section "Frame
-retirement").
+retirement"). The interpolator takes the fall four core cycles late, so a
+frame start that was taken before the reset reaches it first, in the order
+in which the raster sent them.
 
