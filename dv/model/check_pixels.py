@@ -466,32 +466,47 @@ def check_panel_black(tally, panel, restart, cycle, value, flagged):
 # Replay after an output reset
 # ============================================================================
 def check_replay(run, tally, verdicts):
-    """The raster frame that starts after an output reset shows whole the
-    frame that the core held at the reset."""
-    entry = run.info.get("reset_out")
-    if entry is None:
-        return
-    start_ps, end_ps = (float(word) for word in entry.split())
-    held = [record for record in run.descriptors if record.read_ps < start_ps]
-    if not held:
-        tally.fail("no descriptor was read before the output reset")
-        return
-    held = held[-1]
-    following = [record for record, _ in run.outputs() if record.first_de_ps > end_ps]
-    if not tally.check(bool(following), "no raster frame after the output reset"):
-        return
-    first = following[0]
-    label = f"raster frame {first.index}, the first after the output reset,"
-    if not tally.check(first.complete, f"{label} is not complete"):
-        return
-    verdict = verdicts.get(first.index)
-    if not tally.check(verdict is not None, f"{label} was not compared"):
-        return
-    epoch, seq, matched = verdict
-    tally.check((epoch, seq) == (held.epoch, held.descriptor.seq),
-                f"{label} shows output frame {seq} of epoch {epoch}, the core held frame "
-                f"{held.descriptor.seq} of epoch {held.epoch}")
-    tally.check(matched, f"{label} does not match the model")
+    """The raster frame that starts after each output reset shows whole the
+    frame that the core held at the reset. A frame start that the raster
+    made after the last descriptor read before the reset may still reach the
+    core (section "Reset of one domain"), and the core then holds the frame
+    that it begins."""
+    records = [record for record, _ in run.outputs()]
+    for begin, end in run.output_resets():
+        held = [record for record in run.descriptors if record.cycle < begin]
+        if not held:
+            tally.fail(f"no descriptor was read before the output reset at core cycle {begin}")
+            continue
+        held = held[-1]
+        following = [record for record in records if record.first_de_ps > end * run.clk_core_ps]
+        if not tally.check(bool(following), f"no raster frame after the output reset at core "
+                                            f"cycle {begin}"):
+            continue
+        first = following[0]
+
+        # Frame starts made by the raster at the end of each last active line
+        line_ps = run.line_cycles_at(begin) * run.clk_core_ps
+        made = [record.first_de_ps + run.height * line_ps for record in records
+                if record.first_de_ps + run.height * line_ps < begin * run.clk_core_ps]
+        if made and max(made) > held.read_ps:
+            arrived = [record for record in run.descriptors
+                       if record.cycle >= begin and record.read_ps < first.first_de_ps]
+            if (arrived and arrived[-1].epoch == held.epoch
+                    and arrived[-1].descriptor.seq == held.descriptor.seq + 1):
+                held = arrived[-1]
+
+        label = (f"raster frame {first.index}, the first after the output reset at core cycle "
+                 f"{begin},")
+        if not tally.check(first.complete, f"{label} is not complete"):
+            continue
+        verdict = verdicts.get(first.index)
+        if not tally.check(verdict is not None, f"{label} was not compared"):
+            continue
+        epoch, seq, matched = verdict
+        tally.check((epoch, seq) == (held.epoch, held.descriptor.seq),
+                    f"{label} shows output frame {seq} of epoch {epoch}, the core held frame "
+                    f"{held.descriptor.seq} of epoch {held.epoch}")
+        tally.check(matched, f"{label} does not match the model")
 
 
 # ============================================================================

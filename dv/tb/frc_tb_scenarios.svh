@@ -940,30 +940,121 @@ class frc_tb_scenario_lib;
   // With +RESET_OUT_ON_FILL=1 the reset comes instead at the start of the
   // first interpolated frame after an estimator-late frame, while cache fills
   // are on the bus.
+  // With +REPLAY_HOLD_LINES=<lines> the reset comes two lines into the
+  // vertical blanking of frame n, and the memory sends no R beat from the
+  // first cache fill of frame n until that many lines after the first active
+  // beat of the restarted raster. AR is still accepted.
+  // With +RESET_OUT_AFTER_START=<resets> the output domain is reset that many
+  // times, three raster frames apart, each time just after a frame start of
+  // the raster, the first within a clk_out cycle of it and each later one
+  // half a cycle further on, so that the frame start may still be on its way
+  // through the core.
   task automatic test_reset_out();
-    int unsigned late;
+    int unsigned     late;
+    int unsigned     hold_lines;
+    int unsigned     resets;
+    longint unsigned hold_at;
+    hold_lines = frc_tb_arg_int("+REPLAY_HOLD_LINES", 0);
+    resets     = frc_tb_arg_int("+RESET_OUT_AFTER_START", 0);
     start_run();
     wait_out_frames(6);
-    if (frc_tb_arg_int("+RESET_OUT_ON_FILL", 0) != 0) begin
-      late = 0;
-      while (late == 0) begin
-        @(u_apb.desc_changed);
-        read_stat(FRC_EV_ESTIMATOR_LATE, late);
-      end
-      do @(u_apb.desc_changed);
-      while (!(u_apb.desc_flags[1] && !u_apb.desc_flags[2] && u_apb.desc_flags[11:8] != 0));
-      while (u_dram.cache_reads_outstanding() == 0) @(posedge clk_core);
-      info("reset_out_frame", $sformatf("%0d %0d", core_cycles, u_apb.desc_seq));
+    if (resets != 0) begin
+      reset_out_after_starts(resets);
     end else begin
-      while (!(u_panel.capturing && u_panel.line == cfg_height / 2)) @(posedge clk_out);
+      if (frc_tb_arg_int("+RESET_OUT_ON_FILL", 0) != 0) begin
+        late = 0;
+        while (late == 0) begin
+          @(u_apb.desc_changed);
+          read_stat(FRC_EV_ESTIMATOR_LATE, late);
+        end
+        do @(u_apb.desc_changed);
+        while (!(u_apb.desc_flags[1] && !u_apb.desc_flags[2] && u_apb.desc_flags[11:8] != 0));
+        while (u_dram.cache_reads_outstanding() == 0) @(posedge clk_core);
+        info("reset_out_frame", $sformatf("%0d %0d", core_cycles, u_apb.desc_seq));
+      end else if (hold_lines != 0) begin
+        hold_replay_fills(hold_at);
+      end else begin
+        while (!(u_panel.capturing && u_panel.line == cfg_height / 2)) @(posedge clk_out);
+      end
+      pulse_reset("out", 40);
+      read_id_now("after the output reset");
+      if (hold_lines != 0) release_replay_fills(hold_at, hold_lines);
     end
-    pulse_reset("out", 40);
-    read_id_now("after the output reset");
     wait_out_frames(cfg_out_frames);
     end_run();
     check_input_counts(0, 0, 1'b0);
-    check_output_counts(1'b0);
+    check_output_counts(frc_tb_arg_int("+ALLOW_UNDERFLOW", 0));
     check_irq_events();
+  endtask
+
+  // The cache fills of frame n are made in frame n-1. From the first fill
+  // after S(n-1), at line HEIGHT of the panel, the R channel is held, and the
+  // reset is left for two lines after S(n).
+  task automatic hold_replay_fills(output longint unsigned hold_at);
+    int unsigned waited;
+    int unsigned limit;
+    wait_panel_position(cfg_height);
+    limit  = frame_core_cycles();
+    waited = 0;
+    while (u_dram.cache_reads_outstanding() == 0 && waited < limit) begin
+      @(posedge clk_core);
+      waited++;
+    end
+    check(u_dram.cache_reads_outstanding() != 0, "a cache fill was on the bus after S(n-1)");
+    u_dram.hold_reads(u_dram.cycle_q, 64'hFFFF_FFFF);
+    hold_at = core_cycles;
+    @(u_panel.frame_captured);
+    wait_panel_position(cfg_height + 2);
+    info("reset_out_frame", $sformatf("%0d %0d", core_cycles, u_apb.desc_seq));
+  endtask
+
+  // The panel locks again at the first DE of the restarted raster.
+  task automatic release_replay_fills(longint unsigned hold_at, int unsigned lines);
+    int unsigned line_cycles;
+    line_cycles = int'(real'(cfg_h_total / GroupPixels) * clk_out_ps / clk_core_ps);
+    @(u_panel.active_begin);
+    check(u_dram.beats_outstanding() != 0, "read data was still held at the first active beat");
+    wait_core(lines * line_cycles);
+    u_dram.hold_reads(u_dram.cycle_q, 0);
+    info("read_hold", $sformatf("%0d %0d", hold_at, core_cycles - hold_at));
+  endtask
+
+  // DESC_SEQ is read as the reset asserts, with the poller paused, and again
+  // after the reset. A frame start that was still on its way through the
+  // core shows as a step between the two reads.
+  task automatic reset_out_after_starts(int unsigned resets);
+    logic [31:0] seq_before;
+    logic [31:0] seq_at;
+    logic [31:0] seq_after;
+    int unsigned on_way;
+    on_way = 0;
+    for (int unsigned offset = 1; offset <= resets; offset++) begin
+      u_apb.read_reg("DESC_SEQ", seq_before);
+      pause_poller();
+      wait_panel_position(cfg_height);
+      if (offset > 1) #(real'(offset - 1) * clk_out_ps / 2.0);
+      fork
+        pulse_reset("out", 40);
+        begin
+          @(negedge rst_out_n);
+          u_apb.read_reg("DESC_SEQ", seq_at);
+        end
+      join
+      u_apb.read_reg("DESC_SEQ", seq_after);
+      u_apb.poll_enable = 1'b1;
+      info("reset_out_after_start", $sformatf(
+           "%0d %0d %0d %0d %0d", core_cycles, offset, seq_before, seq_at, seq_after));
+      check(seq_after == seq_before || seq_after == seq_before + 1, $sformatf(
+            "DESC_SEQ %0d after an output reset at a frame start, %0d before", seq_after, seq_before
+            ));
+      on_way += seq_at == seq_before && seq_after == seq_before + 1;
+      wait_out_frames(3);
+    end
+    check(on_way != 0, $sformatf(
+          "the frame start was on its way through the core at %0d of %0d output resets",
+          on_way,
+          resets
+          ));
   endtask
 
   // The core reset drops DRAM traffic in flight, keeps the raster timing
