@@ -251,7 +251,10 @@ The following table covers the units of the picture path in build order.
      - Frame retirement, Restart after an output reset
      - ``unit_interp`` (abort, replay, replay_cut, lost_counting,
        lost_after_start, lost_disabled, skip_count), ``unit_seq_phase``,
-       ``top_reset_out``, ``top_late_reset_out``, ``top_retire_unstarted``
+       ``top_reset_out``, ``top_late_reset_out``,
+       ``top_reset_out_late_replay`` (read data held until two lines after
+       the first active beat of the restarted raster, so that the replay
+       misses it and its black groups are counted), ``top_retire_unstarted``
        and ``top_retire_stop`` (read data held by the memory or by
        ``CTRL.STOP``, so that frames retire without starting and their black
        groups are counted)
@@ -379,7 +382,7 @@ and the resets.
      - ``frc_regs_shadow.ApplyWhileHeld``
    * - Counters, per-frame statistics and interrupts
      - Interrupts and counters
-     - ``unit_regs``, ``check_status`` in 47 of the 80 top-level cases,
+     - ``unit_regs``, ``check_status`` in 47 of the 81 top-level cases,
        among them the film, lock, quality and shadow cases
      - ``frc_regs_stat.CounterWraps``, ``frc_regs_stat.FrameEventAtApply``,
        ``frc_regs_irq.ClearAndSetTogether``
