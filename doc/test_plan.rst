@@ -256,7 +256,9 @@ The following table covers the units of the picture path in build order.
        the first active beat of the restarted raster, so that the replay
        misses it and its black groups are counted),
        ``top_reset_out_at_start`` (output resets 0.8 to 3.3 clk_out cycles
-       after a frame start, which count no group), ``top_retire_unstarted``
+       after a frame start, which count no group),
+       ``top_reset_out_after_start`` (the same resets on to 6.3 cycles, where
+       the frame has begun and is replayed whole), ``top_retire_unstarted``
        and ``top_retire_stop`` (read data held by the memory or by
        ``CTRL.STOP``, so that frames retire without starting and their black
        groups are counted)
@@ -384,7 +386,7 @@ and the resets.
      - ``frc_regs_shadow.ApplyWhileHeld``
    * - Counters, per-frame statistics and interrupts
      - Interrupts and counters
-     - ``unit_regs``, ``check_status`` in 47 of the 82 top-level cases,
+     - ``unit_regs``, ``check_status`` in 47 of the 83 top-level cases,
        among them the film, lock, quality and shadow cases
      - ``frc_regs_stat.CounterWraps``, ``frc_regs_stat.FrameEventAtApply``,
        ``frc_regs_irq.ClearAndSetTogether``

@@ -115,6 +115,7 @@ module frc_interp_fetch
   // Positions and clamped taps, stages 1 to 3
   // ==========================================================================
   logic        [GroupPixels-1:0]               geom_valid;
+  logic        [GroupPixels-1:0]               geom_busy;
   logic        [GroupPixels-1:0][NumPorts-1:0] need;
   frc_coord_t  [GroupPixels-1:0][NumPorts-1:0] luma_col0;
   frc_coord_t  [GroupPixels-1:0][NumPorts-1:0] luma_col1;
@@ -142,6 +143,7 @@ module frc_interp_fetch
         .y_i          (line_q),
         .motion_i     (motion[pixel]),
         .valid_o      (geom_valid[pixel]),
+        .busy_o       (geom_busy[pixel]),
         .need_o       (need[pixel]),
         .luma_col0_o  (luma_col0[pixel]),
         .luma_col1_o  (luma_col1[pixel]),
@@ -641,9 +643,12 @@ module frc_interp_fetch
   // ==========================================================================
   // Status
   // ==========================================================================
+  // A group taken in the cycle that ends the run is still in the geometry
+  // stages, so all three count here. Otherwise the next run could begin
+  // with it still on its way to the line buffer.
   logic pipe_empty;
 
-  assign pipe_empty = !(geom_valid[0] || s4_valid_q || s5_valid_q || s6_valid_q || head_valid);
+  assign pipe_empty = !(geom_busy[0] || s4_valid_q || s5_valid_q || s6_valid_q || head_valid);
   assign busy_o = can_take || !pipe_empty;
   assign idle_o     = pipe_empty && (credit_q[PortA] == credit_t'(RspDepth)) &&
       (credit_q[PortB] == credit_t'(RspDepth));
@@ -651,7 +656,10 @@ module frc_interp_fetch
   // ==========================================================================
   // Assertions
   // ==========================================================================
-  `FRC_ASSERT(GeomLockstep, (geom_valid == '0) || (geom_valid == '1))
+  `FRC_ASSERT(
+      GeomLockstep,
+      ((geom_valid == '0) || (geom_valid == '1)) && ((geom_busy == '0) || (geom_busy == '1)))
+  `FRC_ASSERT(EmptyAtBegin, begin_i |-> pipe_empty)
   `FRC_ASSERT(
       GroupNeedsWindow,
       s6_valid_q && !s6_skip_q |-> (desc.num_win[PortA] != '0) || (desc.num_win[PortB] != '0))

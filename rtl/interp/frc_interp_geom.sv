@@ -23,6 +23,7 @@ module frc_interp_geom
     input  frc_coord_t                 y_i,
     input  frc_motion_t                motion_i,
     output logic                       valid_o,
+    output logic                       busy_o,
     output logic        [NumPorts-1:0] need_o,
     output frc_coord_t  [NumPorts-1:0] luma_col0_o,
     output frc_coord_t  [NumPorts-1:0] luma_col1_o,
@@ -232,6 +233,7 @@ module frc_interp_geom
   end
 
   assign valid_o    = s3_valid_q;
+  assign busy_o     = s1_valid_q || s2_valid_q || s3_valid_q;
   assign weight_b_o = s3_weight_b_q;
   assign fade_o     = s3_fade_q;
 
