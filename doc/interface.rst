@@ -202,9 +202,12 @@ of line ``V_TOTAL - HEIGHT - 1`` until the next frame start is applied, using
 the ``V_TOTAL`` and ``HEIGHT`` that the raster uses for that frame. Line
 starts are counted from the frame start, which arrives with the line start of
 line 0, and ``active_soon`` rises two core cycles after the counted line start
-arrives. It is low after a reset of either domain until a frame start has been
-applied. A frame start that the core ignores does not restart the count, so
-the level is kept through that raster frame. The active ``CTRL.ENABLE`` does
+arrives. It is low after a reset of either domain. The first frame start that
+the core then ignores, which begins the restarted raster, starts the count
+with the ``V_TOTAL`` of the configuration the raster starts from, so the frame
+replayed after an output reset has both levels. Any other frame start that
+the core ignores does not restart the count, so the level is kept through
+that raster frame. The active ``CTRL.ENABLE`` does
 not affect either level, so the last frame before a disable has
 ``active_soon`` and ``active_near`` like any other frame, and both stay high
 until a frame start is applied after the next enable.
@@ -2886,14 +2889,19 @@ holds fewer than 16 words, which does not happen otherwise. It then aborts
 the frame it holds, whether running or finished, and once nothing of it is
 left it begins the same frame again from its first word, with the descriptor
 and configuration it latched, four core cycles later. No retire pulse is
-sent for the replay, and ``active_soon`` stays low until the next frame start
-is applied, so the replayed frame is not given up. The motion input starts
+sent for the replay. The motion input starts
 again from the first group of the frame, and the refinement, the vector
 median and the occlusion unit restart with the replay as they do at a frame
 start. Words of the frame that were queued ahead of the crossing reach it
 once it is live again, and the raster, which starts every frame after its
 reset by dropping words up to a first word, discards them. The first word of
-the replay then waits for the first active beat of the restarted raster. When
+the replay then waits for the first active beat of the restarted raster. The
+replay has the ``active_soon`` and ``active_near`` of the restarted raster
+(section "Output words") and is drained as any other frame. A replay whose
+first word has not been sent four core cycles after ``active_soon`` rises is
+given up, so the raster frame of the restart shows it black and its groups
+are counted in ``HARD_UNDERFLOW`` (section "Drain"). It sends no word, and
+the frame retires at the next frame start. When
 a frame start arrives during the replay's flush, the frame retires instead
 and the new frame begins as usual. The raster frame of the restart has then
 shown it black, and a frame with A counts its groups as a frame that retires
@@ -4186,8 +4194,8 @@ rst_out_ni     The raster stops at once and creates no frame start. DE, HSYNC,
                second. The release crossing is flushed, and the
                servo and variable refresh restart without ``INPUT_LOSS``.
                The interpolator replays the frame it holds from its first
-               word (section "Frame retirement"), so the raster frame that
-               starts the restart shows that frame whole. The sequencer
+               word for the raster frame that starts the restart (section
+               "Frame retirement"). The sequencer
                schedules the next frame again from the ignored frame start
                (section "Restart after an output reset").
 =============  ==============================================================

@@ -334,6 +334,12 @@ module frc_interp
   // The first active line begins one line after active_soon rises. A first
   // word sent later than FirstWordCycles after the rise could still be in
   // the crossing at the first active beat on a short raster line.
+  //
+  // The count is held at zero while the word crossing is down. The crossing
+  // and the frame timer see an output reset through synchronizers of their
+  // own, which can resolve a cycle apart, so the level of the frame before
+  // the reset can still arrive after the loss. Counting it would shorten the
+  // deadline of the replay, whose level comes from the restarted raster.
   logic                     soon_q;
   logic                     near_q;
   logic [SoonCountBits-1:0] soon_cycles_q;
@@ -349,7 +355,7 @@ module frc_interp
     end else begin
       soon_q <= active_soon_i;
       near_q <= active_near_i;
-      if (frame_start_i || link_lost) begin
+      if (frame_start_i || !out_live_i) begin
         soon_cycles_q <= '0;
       end else if (soon_q && !late) begin
         soon_cycles_q <= soon_cycles_q + SoonCountBits'(1);
@@ -649,7 +655,7 @@ module frc_interp
   `FRC_ASSERT(EmptyAtBegin, begin_q |-> (blending_q == '0) && !group_valid && !taps_valid)
   `FRC_ASSERT(GroupsInFrame, group_valid |-> (state_q == ST_RUN) || (state_q == ST_FLUSH))
   `FRC_ASSERT(RescueInFrame, rd_rsp_valid_i |-> (state_q == ST_RUN) || (state_q == ST_FLUSH))
-  `FRC_ASSERT(LateHeld, late && !frame_start_i && !link_lost |=> late)
+  `FRC_ASSERT(LateHeld, late && !frame_start_i && out_live_i |=> late)
   `FRC_ASSERT(ReplayInFlush, replay_q |-> state_q == ST_FLUSH)
   `FRC_ASSERT(CountOnce, count_frame |-> !counted_q)
   `FRC_COVER(AbortRun, (state_q == ST_RUN) && frame_start_i)

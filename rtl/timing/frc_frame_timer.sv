@@ -257,6 +257,11 @@ module frc_frame_timer
   // the enable, because the last frame before a disable needs both for its
   // drain and rescue reads. They are then kept until a frame start is applied
   // after the next enable.
+  //
+  // After a link reset the ignored frame start of the restarted raster starts
+  // the count, with the configured total that the raster starts from, so the
+  // replay of the frame held in the core has both levels and a first-word
+  // deadline.
   typedef logic [VTimeBits-1:0] line_t;
 
   line_t soon_line_q;
@@ -264,8 +269,10 @@ module frc_frame_timer
   logic  counting_q;
   logic  soon_q;
   logic  soon_reached;
+  logic  count_restart;
 
-  assign soon_reached = counting_q && (line_count_q >= soon_line_q);
+  assign soon_reached  = counting_q && (line_count_q >= soon_line_q);
+  assign count_restart = restart && !counting_q;
 
   always_ff @(posedge clk_i or negedge link_rst_ni) begin
     if (!link_rst_ni) begin
@@ -274,12 +281,15 @@ module frc_frame_timer
       counting_q   <= 1'b0;
       soon_q       <= 1'b0;
     end else begin
-      if (accept) begin
+      if (accept || count_restart) begin
         counting_q <= 1'b1;
       end
 
       if (accept) begin
         soon_line_q  <= frame_total - sent_q.v_active - line_t'(1);
+        line_count_q <= '0;
+      end else if (count_restart) begin
+        soon_line_q  <= sent_q.v_total - sent_q.v_active - line_t'(1);
         line_count_q <= '0;
       end else if (line_pulse_i && (line_count_q != '1)) begin
         line_count_q <= line_count_q + line_t'(1);

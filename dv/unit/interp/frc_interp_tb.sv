@@ -590,8 +590,9 @@ module frc_interp_tb;
   int soon_rescue_reads = 0;
   int soon_low_cycles = 0;
 
-  // After an output reset the core holds active_soon low until the next
-  // frame start is applied.
+  // After an output reset active_soon is held low until the next frame
+  // start. This raster model does not restart, so the levels that the
+  // restarted raster gives a replay are left to the top-level cases.
   bit soon_blocked = 1'b0;
 
   always @(posedge clk) begin
