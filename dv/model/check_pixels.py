@@ -465,6 +465,14 @@ def check_panel_black(tally, panel, restart, cycle, value, flagged):
 # ============================================================================
 # Replay after an output reset
 # ============================================================================
+def frame_start_ps(run, record):
+    """Port time of the clk_out edge that sends the frame start after a
+    raster frame, the edge that begins line 0 when its last active line ends.
+    A first DE is logged one clk_out period after the edge that shows it."""
+    line_ps = run.line_cycles_at(record.first_de_cycle) * run.clk_core_ps
+    return record.first_de_ps - run.clk_out_ps + run.height * line_ps
+
+
 def check_replay(run, tally, verdicts):
     """The raster frame that starts after each output reset shows whole the
     frame that the core held at the reset. A frame start that the raster
@@ -485,9 +493,8 @@ def check_replay(run, tally, verdicts):
         first = following[0]
 
         # Frame starts made by the raster at the end of each last active line
-        line_ps = run.line_cycles_at(begin) * run.clk_core_ps
-        made = [record.first_de_ps + run.height * line_ps for record in records
-                if record.first_de_ps + run.height * line_ps < begin * run.clk_core_ps]
+        made = [frame_start_ps(run, record) for record in records
+                if frame_start_ps(run, record) < begin * run.clk_core_ps]
         if made and max(made) > held.read_ps:
             arrived = [record for record in run.descriptors
                        if record.cycle >= begin and record.read_ps < first.first_de_ps]
