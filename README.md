@@ -178,7 +178,7 @@ the make target that ran it.
 | Tile port of the cache | a hit is answered 5 cycles after acceptance, one tile per cycle; 0.966 tiles per cycle with the interpolator's windows on the same side in 80% of cycles, 0.870 with windows in every cycle | 0.8 | `make test`, `unit_cache` (tile_hits, tile_pressure_80, tile_pressure) |
 | Tile port touches | a touch of a valid line that raises no reservation is answered 4 cycles after acceptance, and its take within 5 cycles | | `make test`, `unit_cache_touch` (touch_hit) |
 | Coverage over the instrumented `make test`, each build over its own file list | television 99.2% of 7,905 lines and 98.6% of 2,400 branches, gaming 99.1% of 7,738 lines and 98.6% of 2,350 branches, 182 of the 182 cover points of `doc/test_plan.rst` hit, every exclusion of `dv/coverage/exclusions.txt` with its reason | 90%, 90%, every planned point | `make coverage` (in `.ci/run`) |
-| Top level, cases that match the model in every vector field and output pixel | every top-level case of `make test` except `top_throughput_short`, `top_reset_out_at_start` and `top_reset_out_after_start`, the three listed in `dv/known_failures.txt`, among them the estimator-late cases `top_motion_late` and `top_late_reset_out`, the two-object example of the reference paper, 50 to 75 at half step, the 3:2 break, the thin line, ends leaving the picture, every `top_film_*` case, the variable-refresh cases with interpolated inserted frames, eight random motion cases, the last frame before a disable (`top_disable_late_fills`, `top_disable_fill_errors`), frames that retire without starting (`top_retire_unstarted`, `top_retire_stop`) and a new servo ratio (`top_servo_ratio_change`). | bit-exact | `make test` |
+| Top level, cases that match the model in every vector field and output pixel | every top-level case of `make test` except `top_throughput_short`, the one listed in `dv/known_failures.txt`, among them the estimator-late cases `top_motion_late` and `top_late_reset_out`, the two-object example of the reference paper, 50 to 75 at half step, the 3:2 break, the thin line, ends leaving the picture, every `top_film_*` case, the variable-refresh cases with interpolated inserted frames, eight random motion cases, the last frame before a disable (`top_disable_late_fills`, `top_disable_fill_errors`), frames that retire without starting (`top_retire_unstarted`, `top_retire_stop`) and a new servo ratio (`top_servo_ratio_change`). | bit-exact | `make test` |
 | Median and occlusion rate | 4.000 pixels per clock each | 4 | `make test`, `unit_median` |
 | Interpolator rate, uniform vectors, 6-cycle cache hit | 3.908 pixels per clock | 3.2 | `make test`, `unit_interp` (throughput) |
 | Interpolator rate at the top level, full-range pan (128, 64) at 3840x128, 250-cycle memory, 7 blanking lines (the start time) | 1.755, 2.152 and 1.792 pixels per clock over active lines of the three measured frames (k = 15, 7, 15), REFINE_WAIT 43,614, 26,574 and 44,757 cycles, 669, 549 and 634 tile misses, 429, 98 and 476 refetches, 2,013, 1,891 and 2,160 rescue reads, 533, 486 and 480 black groups | 3.2 | `make throughput`, `top_throughput` (run alone with `dv/tb/run.sh top_throughput +TRACE=1`), on earlier RTL and not run in this release |
@@ -305,6 +305,6 @@ target and every weakness found so far.
 | Register shadowing at the top level | The `top_shadow_*` cases and `top_enable_restart` run at the start-time blanking with no underflow allowed and compare every field and pixel with the registers active in each frame. `top_shadow_random_all` (seed 73) also writes `NUM_BUF`, `FIELD_BASE`, `H_TOTAL`, `V_TOTAL` and `SERVO_CTRL` at random instants. It found that the coarse estimator read the previous and current fields from the active `FIELD_BASE` rather than from the base each field was written at, which the specification's section "Vector fields" requires. The estimator now keeps the page of each field. The model also follows writes of `FB_BASE`, `FB_STRIDE`, `QTR_BASE` and `QTR_STRIDE`. `top_shadow_layout` (seed 83) moves each of them in the active lines, under `CTRL.HOLD`, in the copy cycle, one cycle before and after it and in the blanking, and `top_enable_restart_layout` (seed 59) moves all four while the block is stopped. Both pass, with every frame written and read at the layout it was captured with. Capture writes the tile page and quarter page of each buffer it takes into a page table (`frc_buf_pages`), and the cache, the coarse estimator and the rescue reader address a buffer through that table. A new picture size is allowed only while the block is stopped (the specification's section "Layout and size changes"), and the testbench's logs hold one picture size, so the checkers refuse a run that writes another `PIC_SIZE` and no case changes it. Of the lock servo the checkers follow only the bound of `TRIM` lines on each frame's total, and no checker compares the panel's measured vertical total with the model. A write between an enable and the first frame start, which the core ignores and which makes no shadow copy, cannot be placed by the testbench, so that rule is not tested. |
 | Level synchronizer | `frc_sync_2ff` takes its destination reset only and is used for static configuration levels. |
 | One-sided resets | A reset of one domain enters the halves of the crossings in the other domains on the third edge of their own clocks (the specification's section "Reset of one domain"), so that every signal that reaches their logic changes on their own edge. After a core reset `TREADY` therefore stays high until the third `clk_in_i` edge, and beats accepted before it are lost with the frame. The requirement that no port accepts a transfer while the logic behind it is in reset is met from that edge on, not from the instant the core reset asserts. The raster shows up to about three words already in the word FIFO before it goes black. Both clocks of a crossing must run for a reset to flush and release it, so a core reset while `clk_in_i` is stopped between frames holds capture's core half of the setup crossing in reset until `clk_in_i` runs again. |
-| Counts of frames that end unstarted | A frame with A that retires without starting counts every group in `HARD_UNDERFLOW` when it retires, which can be after its raster frame has been shown, so `top_retire_unstarted` and `top_retire_stop` read the counter after the following frame. If a frame start is still on its way through the core when the output link is lost, the interpolator cannot tell the frame from one that the raster showed black, and counts it. `top_reset_out_at_start` (listed) resets the output domain 0.8 to 3.3 clk_out cycles after six frame starts, half a cycle apart, and `DESC_SEQ` still shows the frame before each start as the reset asserts. After the resets at 0.8 and 1.3 cycles `HARD_UNDERFLOW` rises by the 512 groups of that frame, although the raster had shown it whole, and no black group is shown in the run. Section "Frame retirement" of the specification counts a frame whose replay's flush meets a frame start, because the raster frame of the restart has then shown it black, which does not hold for a frame start from before the reset, and `HARD_UNDERFLOW` counts black groups drained. The case holds the counter to the black groups shown. `top_reset_out_after_start` (listed) carries the same resets on to 6.3 cycles after the start, where the frame has begun in the core and is replayed. It fails on the same two resets, and every raster frame of a restart shows its frame whole. The interpolator counts at most 15 waiting frame starts. Memory that holds reads for more than 15 output frames (for example under `CTRL.STOP`) saturates that count, later frames are lost without a retire or a count, and the assertion `PendingBound` fires. The saturation of the count of waiting frame starts is not tested. |
+| Counts of frames that end unstarted | A frame with A that retires without starting counts every group in `HARD_UNDERFLOW` when it retires, which can be after its raster frame has been shown, so `top_retire_unstarted` and `top_retire_stop` read the counter after the following frame. An output reset is seen by the interpolator four core cycles after the word FIFO's live level falls, so a frame start that the raster sent before the reset reaches it first, and `top_reset_out_at_start`, `top_reset_out_after_start`, `top_reset_out_start` and `top_reset_out_start_late` reset the output domain 0.8 to 6.3 clk_out cycles after a frame start with no group counted and every raster frame of a restart showing its frame whole. The interpolator counts at most 15 waiting frame starts. Memory that holds reads for more than 15 output frames (for example under `CTRL.STOP`) saturates that count, later frames are lost without a retire or a count, and the assertion `PendingBound` fires. The saturation of the count of waiting frame starts is not tested. |
 | Hold at unit boundaries | Hold at unit boundaries is timed in two places. Each unit is laid out and timed alone with inputs that change no earlier than 5% of the cycle after the edge and outputs held for that long (`syn/frc.sdc`), and the stitched chip is timed before placement with ideal clocks, where the paths between units have a row of their own in the report of `make synth`. The stitched chip with the units' layouts, and with it the clock skew between units, is not timed, because this machine's flow cannot hold the chip's 2.6 million cells. |
 | Idle under stop | A start of frame that reaches the input domain before `CTRL.STOP` does, within 16 clk_in plus 24 core cycles of the write, is still taken and holds `STATUS.IDLE` low until its frame is written. Software reads IDLE after that time. `top_quiesce` sets `CTRL.STOP` with a coarse burst held in the memory port, waits for IDLE within the specified bound and resets the core in mid-run. |
