@@ -75,18 +75,43 @@ set_load 4.0 [all_outputs]
 # output is held for that long, so the hold budgets of two units that are
 # timed apart meet at their boundary.
 #
+# A unit's port delays are measured from the clock at one of its own flops
+# rather than at its clock port. After the clock tree is built, the unit's
+# ports then see the same edge as its flops, which is what they see in a
+# chip whose tree brings every unit's sinks to one insertion delay. Measured
+# from the clock port, a unit's own insertion would be taken from its
+# outputs' setup budget and added to its inputs' hold requirement.
+#
 # Each port is recorded with its clock, so the timing run can show that
 # every port got both delays on exactly one clock.
 set ::frc_port_clocks [dict create]
 
-proc frc_port_delays {clock period inputs outputs} {
+proc frc_reference_pin {clock} {
+  set flops {}
+  foreach pin [all_registers -clock $clock -clock_pins -edge_triggered] {
+    set cell [get_cells -of_objects $pin]
+    if {![string match fakeram* [get_property $cell ref_name]]} {
+      lappend flops [get_full_name $pin]
+    }
+  }
+  if {[llength $flops] == 0} {
+    error "frc.sdc: no flop on clock [get_name $clock] for its port delays"
+  }
+  return [get_pins [lindex [lsort $flops] 0]]
+}
+
+proc frc_port_delays {clock period inputs outputs {reference {}}} {
+  set anchor {}
+  if {$reference ne ""} {
+    set anchor [list -reference_pin $reference]
+  }
   if {[llength $inputs] > 0} {
-    set_input_delay -max [expr {0.40 * $period}] -clock $clock $inputs
-    set_input_delay -min [expr {0.05 * $period}] -clock $clock $inputs
+    set_input_delay -max [expr {0.40 * $period}] -clock $clock {*}$anchor $inputs
+    set_input_delay -min [expr {0.05 * $period}] -clock $clock {*}$anchor $inputs
   }
   if {[llength $outputs] > 0} {
-    set_output_delay -max [expr {0.40 * $period}] -clock $clock $outputs
-    set_output_delay -min [expr {-0.05 * $period}] -clock $clock $outputs
+    set_output_delay -max [expr {0.40 * $period}] -clock $clock {*}$anchor $outputs
+    set_output_delay -min [expr {-0.05 * $period}] -clock $clock {*}$anchor $outputs
   }
   foreach port [concat $inputs $outputs] {
     dict lappend ::frc_port_clocks [get_full_name $port] $clock
@@ -127,13 +152,15 @@ if {$frc_is_top} {
       lappend core_outputs $port
     }
   }
-  if {[llength [get_clocks -quiet clk_in]] > 0} {
-    frc_port_delays clk_in $in_period $in_ports $in_outputs
+  foreach {name period inputs outputs} [list \
+      clk_in   $in_period   $in_ports    $in_outputs \
+      clk_out  $out_period  $out_ports   $out_outputs \
+      clk_core $core_period $core_inputs $core_outputs] {
+    set clock [get_clocks -quiet $name]
+    if {[llength $clock] > 0} {
+      frc_port_delays $name $period $inputs $outputs [frc_reference_pin $clock]
+    }
   }
-  if {[llength [get_clocks -quiet clk_out]] > 0} {
-    frc_port_delays clk_out $out_period $out_ports $out_outputs
-  }
-  frc_port_delays clk_core $core_period $core_inputs $core_outputs
 }
 
 # ----------------------------------------------------------------------------
