@@ -7,11 +7,28 @@
 # on wide macro write data needs more buffers than the flow's default limit
 # of 20 % of the instances. The limit is raised here and the hold
 # requirement is left as the libraries give it.
+#
+# Hold target after extraction
+# Hold is repaired on estimated parasitics, and the wires extracted after
+# detailed routing are faster. A chain of hold buffers loses up to 9.2 % of
+# its delay, so repair sees every early data delay derated to 90 % and
+# inserts that much more delay. The derate is removed after each repair, so
+# reports and later stages time the paths as they are.
+set ::frc_hold_repair_derate 0.90
+
 if {[llength [info procs repair_timing_helper]] == 1
     && [llength [info procs frc_stock_repair_timing_helper]] == 0} {
   rename repair_timing_helper frc_stock_repair_timing_helper
   proc repair_timing_helper {args} {
-    frc_stock_repair_timing_helper {*}$args -max_buffer_percent 60
+    set_timing_derate -early -data $::frc_hold_repair_derate
+    catch {
+      frc_stock_repair_timing_helper {*}$args -max_buffer_percent 60
+    } result options
+    unset_timing_derate
+    if {[file exists $::env(PLATFORM_DIR)/derate.tcl]} {
+      source $::env(PLATFORM_DIR)/derate.tcl
+    }
+    return -options $options $result
   }
 }
 
