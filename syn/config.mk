@@ -102,9 +102,9 @@ export PRE_CTS_TCL            = $(FRC_ROOT)/syn/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL   = $(FRC_ROOT)/syn/repair.tcl
 export POST_FINAL_REPORT_TCL  = $(FRC_ROOT)/syn/corners.tcl
 
-# Extraction also makes the clock tree about 12 % faster, which moves the
+# Extraction also makes the clock tree 12 to 17 % faster, which moves the
 # skew between two flops, or between a launching flop and the reference pin
-# of the port delays, by up to about 11 ps. Repair therefore aims 20 ps
+# of the port delays, by up to about 16 ps. Repair therefore aims 20 ps
 # above the requirement, on top of the derate of syn/repair.tcl.
 export HOLD_SLACK_MARGIN      = 20
 

@@ -10,10 +10,11 @@
 #
 # Hold target after extraction
 # Hold is repaired on estimated parasitics, and the wires extracted after
-# detailed routing are faster. A chain of hold buffers loses up to 9.2 % of
-# its delay, so repair sees every early data delay derated to 90 % and
-# inserts that much more delay. The derate is removed after each repair, so
-# reports and later stages time the paths as they are.
+# detailed routing are faster. A chain of hold buffers loses 3 to 12 % of
+# its delay (about 6 % typical), so repair sees every early data delay
+# derated to 90 % and inserts that much more delay. The derate is removed
+# after each repair, so reports and later stages time the paths as they
+# are.
 set ::frc_hold_repair_derate 0.90
 
 if {[llength [info procs repair_timing_helper]] == 1
