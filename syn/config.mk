@@ -94,6 +94,20 @@ export IO_PLACER_V     = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
+# Capture has 35 macros, 31 of them 166.6 um tall, each with its pins on one
+# long side. A placement script puts them in two rows whose pairs face
+# channels, with the logic between the rows, so that the band's write data,
+# the clock tree and the port paths stay short (syn/capture_macros.tcl). The
+# clock pins are placed at the middle band (syn/capture_pins.tcl). The die
+# holds the rows of the placement script with 5 um and 3 um to spare.
+ifeq ($(FRC_UNIT),frc_capture)
+export CORE_UTILIZATION    =
+export DIE_AREA            = 0 0 448.2 395.4
+export CORE_AREA           = 1.08 1.08 447.1 394.3
+export MACRO_PLACEMENT_TCL = $(FRC_ROOT)/syn/capture_macros.tcl
+export IO_CONSTRAINTS      = $(FRC_ROOT)/syn/capture_pins.tcl
+endif
+
 # ----------------------------------------------------------------------------
 # Placement, timing repair and reports
 # ----------------------------------------------------------------------------
