@@ -208,7 +208,7 @@ module tb_frc_output;
   always @(negedge rst_out_n) out_reset_drop = 1'b1;
 
   // output resets swept over the cycles after a frame start
-  localparam int SweptResets = 11;
+  localparam int SweptResets = 24;
 
   realtime swept_start_at = -1000.0;
   realtime out_reset_at = -1000.0;
@@ -427,6 +427,24 @@ module tb_frc_output;
   int unsigned beats_shown = 0;
   realtime     pop_times              [$];
 
+  // Until the first DE after a raster start, its frame starts are recorded
+  // only then, after the core has applied them. An apply that finds no
+  // start waits here for one recorded late.
+  typedef struct {
+    realtime at;
+    bit      excused;  // within the sweep window of a reset
+  } apply_t;
+
+  apply_t      applies_waiting        [$];
+
+  function automatic void applies_unclaimed();
+    foreach (applies_waiting[i]) begin
+      check(applies_waiting[i].excused, $sformatf(
+            "frame_apply at %0.1f belongs to a raster frame start", applies_waiting[i].at));
+    end
+    applies_waiting.delete();
+  endfunction
+
   // Word states at an active beat
   typedef enum {
     HEAD_NONE,    // nothing waits, so the FIFO is empty
@@ -557,6 +575,13 @@ module tb_frc_output;
     start.must_skip = raster_starting;
     raster_starting = 1'b0;
     start.matched = 1'b0;
+    foreach (applies_waiting[i]) begin
+      if (applies_waiting[i].at >= s.at && applies_waiting[i].at - s.at < 45.0) begin
+        start.matched = 1'b1;
+        applies_waiting.delete(i);
+        break;
+      end
+    end
     start.serial = start_serial++;
     start.groups = int'(cur.h_total) / 4;
     frame_groups[start.serial] = start.groups;
@@ -737,6 +762,7 @@ module tb_frc_output;
     seeking     = 1'b0;
     for (int i = start; i < history.size(); i++) step_running(history[i]);
     history.delete();
+    applies_unclaimed();
   endfunction
 
   always @(posedge clk_out) begin
@@ -798,6 +824,7 @@ module tb_frc_output;
     lines_enabled = 0;
     window_known  = 1'b0;
     starts.delete();
+    applies_unclaimed();
   end
 
   always @(negedge rst_out_n) begin
@@ -818,6 +845,7 @@ module tb_frc_output;
     collect_stale          = 1'b0;
     stale_frames_left      = 0;
     history.delete();
+    applies_unclaimed();
   end
 
   always @(posedge rst_out_n) begin
@@ -1002,8 +1030,12 @@ module tb_frc_output;
             if (starts[i].serial == start_serial - 1) frame_applied = 1'b1;
           end
         end
-        check(found || $realtime - swept_start_at < 45.0,
-              "frame_apply belongs to a raster frame start");
+        if (!found && !synced) begin
+          applies_waiting.push_back('{at: $realtime, excused: $realtime - swept_start_at < 45.0});
+        end else begin
+          check(found || $realtime - swept_start_at < 45.0,
+                "frame_apply belongs to a raster frame start");
+        end
       end
       while (starts.size() != 0 && $realtime - starts[0].at >= 45.0) begin
         check(starts[0].matched || !starts[0].must_apply ||
