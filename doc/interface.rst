@@ -762,7 +762,7 @@ Frame Schedule and Phase
 Output frame start
 ------------------
 
-Every frame start S(n) reaches the core with the line start of line 0, as the
+Every frame start S(n) reaches the core with the line start of line 0, as a
 data bit of its transfer (section "Clock Domain Crossings"). Three core
 cycles after it arrives, the registers copy their shadow values to the active
 set and S(n) is stamped with the core timebase. The stamp is therefore offset
@@ -781,10 +781,14 @@ active at S(n) therefore still lets frame n start, and the raster then stops
 at the end of frame n.
 A configuration is on its way from the cycle it is sent until its handshake
 has completed, about ten core cycles. A stopped raster starts from such a
-configuration, so the first frame start after the raster starts is always
-ignored. Output frames are numbered from 0 at the first frame start that the
-core does not ignore after ``CTRL.ENABLE`` is set, which is the second frame
-start of a raster that was stopped. At every such frame start frame n becomes
+configuration, but the handshake can complete before the raster's first frame
+start arrives, because the two cross apart. The raster therefore marks the
+first frame start that it sends after it starts, in a second data bit of the
+same transfer, and the core ignores a marked frame start. The first frame
+start after the raster starts is always ignored. Output frames are numbered
+from 0 at the first frame start that the core does not ignore after
+``CTRL.ENABLE`` is set, which is the second frame start of a raster that was
+stopped. At every such frame start frame n becomes
 the frame being shown and the sequencer schedules frame n+1. Frame 0 has no
 source and is black.
 
@@ -4090,8 +4094,9 @@ Request/acknowledge    A four-phase handshake carries one data word. The source
                        accepts a word only when the previous transfer is fully
                        acknowledged. The destination shows a one-cycle valid and
                        holds the word until the next transfer. The raster's
-                       line start is one such transfer, whose data bit marks
-                       the frame start.
+                       line start is one such transfer, whose data bits mark
+                       the frame start and the first frame start after the
+                       raster starts.
 Asynchronous FIFO      Gray-coded pointers through two-flop synchronizers, depth
                        a power of two. The write side also reports a level that
                        may exceed the true fill by the pops still in flight but
@@ -4237,7 +4242,7 @@ Output link                clk_core     rst_core_ni and         Raster configura
 =========================  ===========  ======================  ==============================
 
 The crossings with two resets are the picture setup to the input domain and
-the capture FIFO in capture, and the line starts with their frame flag, the
+the capture FIFO in capture, and the line starts with their frame flags, the
 raster configuration, the frame release and the word FIFO in the output unit.
 
 The timebase, ``P64`` and the stages of a frame start already taken are

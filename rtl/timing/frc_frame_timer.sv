@@ -26,6 +26,7 @@ module frc_frame_timer
 
     // frame and line starts from clk_out
     input logic frame_pulse_i,
+    input logic frame_restart_i,
     input logic line_pulse_i,
 
     // vertical total of the frame accepted in this cycle, and its release
@@ -187,8 +188,11 @@ module frc_frame_timer
     end
   end
 
-  assign accept   = frame_pulse_i && enable_i && link_live_q && !in_flight;
-  assign restart  = frame_pulse_i && enable_i && link_live_q && in_flight;
+  // The raster marks the first frame start after it starts. That start is
+  // ignored even when the handshake of the configuration it started from has
+  // already completed, because the two cross apart.
+  assign accept   = frame_pulse_i && enable_i && link_live_q && !in_flight && !frame_restart_i;
+  assign restart  = frame_pulse_i && enable_i && link_live_q && (in_flight || frame_restart_i);
   assign accept_o = accept;
   assign ignore_o = frame_pulse_i && !accept;
   assign period_o = period_q;
@@ -389,6 +393,7 @@ module frc_frame_timer
   // Assertions
   // ==========================================================================
   `FRC_ASSERT(ApplyWhileEnabled, frame_apply_o |-> enable_i)
+  `FRC_ASSERT(RestartWithFrame, frame_restart_i |-> frame_pulse_i)
   `FRC_ASSERT(StartFollowsApply, frame_start_o == $past(frame_apply_o))
   `FRC_ASSERT(FramesApart, accept || restart |-> !(arrive_q || multiply_q || apply_q))
   `FRC_ASSERT(StampHeld, !apply_q |=> $stable(frame_stamp_o) && $stable(frame_length_o))

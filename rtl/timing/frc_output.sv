@@ -57,6 +57,11 @@ module frc_output
   localparam int unsigned WordLowMark = 16;
   localparam int unsigned WordCountBits = $clog2(WordDepth) + 1;
 
+  typedef struct packed {
+    logic restart;
+    logic frame;
+  } line_flags_t;
+
   // ==========================================================================
   // Link reset
   // ==========================================================================
@@ -85,37 +90,45 @@ module frc_output
   // Crossings
   // ==========================================================================
   logic        frame_pulse;
+  logic        frame_restart;
   logic        frame_arrive;
+  logic        restart_arrive;
   logic        line_pulse;
   logic        line_ready;
   logic        line_busy;
   logic        line_arrive;
-  logic        line_frame;
+  line_flags_t line_send;
+  line_flags_t line_recv;
   logic        raster_valid;
   logic        raster_ready;
   frc_raster_t raster_send;
   logic        raster_arrive;
   frc_raster_t raster_recv;
 
-  // The frame start travels as the data bit of the line start of line 0, so
+  // The frame start travels as a data bit of the line start of line 0, so
   // the two cannot arrive in different core cycles, as two synchronizers
-  // could resolve them, which would count line 0 as line 1.
+  // could resolve them, which would count line 0 as line 1. The mark of the
+  // first frame start after the raster starts travels with it for the same
+  // reason.
+  assign line_send = '{restart: frame_restart, frame: frame_pulse};
+
   frc_reqack_sync #(
-      .Width(1)
+      .Width($bits(line_flags_t))
   ) u_line_sync (
       .src_clk_i  (clk_out_i),
       .src_rst_ni (rst_out_ni),
       .src_valid_i(line_pulse),
       .src_ready_o(line_ready),
-      .src_data_i (frame_pulse),
+      .src_data_i (line_send),
       .dst_clk_i  (clk_i),
       .dst_rst_ni (rst_ni),
       .dst_valid_o(line_arrive),
-      .dst_data_o (line_frame)
+      .dst_data_o (line_recv)
   );
 
-  assign line_busy    = !line_ready;
-  assign frame_arrive = line_arrive && line_frame;
+  assign line_busy      = !line_ready;
+  assign frame_arrive   = line_arrive && line_recv.frame;
+  assign restart_arrive = line_arrive && line_recv.restart;
 
   frc_reqack_sync #(
       .Width($bits(frc_raster_t))
@@ -221,6 +234,7 @@ module frc_output
       .raster_ready_i (raster_ready),
       .raster_o       (raster_send),
       .frame_pulse_i  (frame_arrive),
+      .frame_restart_i(restart_arrive),
       .line_pulse_i   (line_arrive),
       .total_valid_i  (total_valid),
       .total_i        (total),
@@ -318,6 +332,7 @@ module frc_output
       .release_valid_i(release_arrive),
       .release_total_i(release_recv),
       .frame_pulse_o  (frame_pulse),
+      .frame_restart_o(frame_restart),
       .frame_busy_i   (line_busy),
       .line_pulse_o   (line_pulse),
       .line_busy_i    (line_busy),

@@ -23,6 +23,7 @@ module frc_raster
 
     // frame and line starts to the core
     output logic frame_pulse_o,
+    output logic frame_restart_o,
     input  logic frame_busy_i,
     output logic line_pulse_o,
     input  logic line_busy_i,
@@ -156,6 +157,23 @@ module frc_raster
   assign frame_pulse_o = running_q && (group_q == '0) && (line_q == '0) && !frame_busy_i;
   assign line_pulse_o = running_q && (group_q == '0) && !line_busy_i;
 
+  // The first frame start sent after a start from stopped is marked, so the
+  // core ignores it whichever of it and the configuration handshake crosses
+  // first.
+  logic restart_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_q <= 1'b1;
+    end else if (!running_q) begin
+      restart_q <= 1'b1;
+    end else if (frame_pulse_o) begin
+      restart_q <= 1'b0;
+    end
+  end
+
+  assign frame_restart_o = frame_pulse_o && restart_q;
+
   // ==========================================================================
   // Word alignment
   // ==========================================================================
@@ -256,6 +274,7 @@ module frc_raster
   `FRC_ASSERT(PopOnlyValid, word_ready_o |-> word_valid_i)
   `FRC_ASSERT(DataZeroOutsideDe, !vid_de_o |-> vid_data_o == '0)
   `FRC_ASSERT(FramePulseSingle, frame_pulse_o |=> !frame_pulse_o)
+  `FRC_ASSERT(RestartAfterStop, $rose(running_q) |-> restart_q)
   `FRC_ASSERT(ConfigOnlyAtFrameStart,
               running_q && !(frame_last && line_last) && !release_take |=> $stable(active_q))
   `FRC_ASSERT(ReleaseInBlanking, release_take |=> !de && (line_q < first_active_line))

@@ -154,6 +154,9 @@ module frc_raster_fv
       .release_valid_i(1'b0),
       .release_total_i('0),
       .frame_pulse_o(frame_pulse),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .frame_restart_o(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .frame_busy_i (pick.frame_busy),
       .line_pulse_o (line_pulse),
       .line_busy_i  (pick.line_busy),
