@@ -767,9 +767,16 @@ module frc_interp_tb;
   int restarts = 0;
   longint words_out = 0;
 
+  // first flags of the words taken after the link returns
+  bit returned_firsts[$];
+  bit link_returned = 1'b0;
+
   always @(posedge clk) begin
     if (dut.replay_o) restarts++;
     if (out_valid && out_ready) words_out++;
+    if (link_returned && out_valid && out_ready && returned_firsts.size() < 3) begin
+      returned_firsts.push_back(out_word.first);
+    end
   end
 
   int given_up_groups = 0;
@@ -1735,6 +1742,35 @@ module frc_interp_tb;
         wait_frame_words(1, frames_done_timeout);
         check(replays == 1, $sformatf("frame 1 replayed from its first word (%0d)", replays));
         check(retired == retired_before, "a replay sends no retire pulse");
+        run_last_frames(2);
+        for (int i = 0; i < num_frames; i++) check_frame(i, 1'b1);
+        check_counts();
+      end
+      // The link is lost in the cycle in which the drain queues the first
+      // word of frame 1, so the word waits ahead of the crossing. Once the
+      // link is back, the first words taken must be the replay's first word
+      // and the two after it, because the raster keeps a first word at its
+      // head for the next first active beat.
+      "replay_queued": begin
+        longint limit;
+        link_frames(3, 2);
+        run_frame(0);
+        start_frame(1);
+        @(negedge clk iff (dut.u_drain.send && !dut.u_drain.sent_any_q));
+        link_down = 1'b1;
+        @(negedge clk);
+        check(out_valid && out_word.first && !out_ready,
+              "first word of frame 1 queued as the link is lost");
+        repeat (60) @(posedge clk);
+        link_down     = 1'b0;
+        link_returned = 1'b1;
+        limit         = cycle + frames_done_timeout;
+        while (returned_firsts.size() < 3 && cycle < limit) @(posedge clk);
+        check(returned_firsts.size() == 3 && returned_firsts[0] && !returned_firsts[1] &&
+                  !returned_firsts[2], $sformatf(
+              "replay's first word and the two after it taken first (%p)", returned_firsts));
+        wait_frame_words(1, frames_done_timeout);
+        check(restarts == 1, $sformatf("frame 1 replayed once (%0d)", restarts));
         run_last_frames(2);
         for (int i = 0; i < num_frames; i++) check_frame(i, 1'b1);
         check_counts();
