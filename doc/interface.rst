@@ -186,8 +186,7 @@ rule, that beat and the rest of the frame are black. The raster then drops
 words, one per ``clk_out_i`` cycle, until a first word is at the head. That
 word is kept for the first active beat of a later frame. The raster also
 drops words in this way from the end of an output reset until the first
-word at the head, because words that were queued ahead of the crossing
-during the reset belong to a frame that is started again. When the raster
+word at the head. When the raster
 stops, it drops every word, first or not, from then until the end of the
 first raster frame after it starts again, which is therefore black. Every
 such word belongs to a frame from before the stop, because the core ignores
@@ -2899,9 +2898,10 @@ its first word, with the descriptor and configuration it latched, four core
 cycles later. No retire pulse is sent for the replay. The motion input starts
 again from the first group of the frame, and the refinement, the vector
 median and the occlusion unit restart with the replay as they do at a frame
-start. Words of the frame that were queued ahead of the crossing reach it
-once it is live again, and the raster, which starts every frame after its
-reset by dropping words up to a first word, discards them. The first word of
+start. The drain empties its two-word output queue while the word FIFO's
+live level is low and sends no word then, so no word of the aborted frame
+reaches the crossing once it is live again. A first word left in the queue
+would otherwise be kept by the raster ahead of the replay's. The first word of
 the replay then waits for the first active beat of the restarted raster. The
 replay has the ``active_soon`` and ``active_near`` of the restarted raster
 (section "Output words") and is drained as any other frame. A replay whose

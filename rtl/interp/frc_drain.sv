@@ -24,6 +24,7 @@ module frc_drain
     output logic          out_valid_o,
     input  logic          out_ready_i,
     input  logic          out_low_i,
+    input  logic          out_live_i,
     output frc_out_word_t out_o,
 
     // raster timing
@@ -424,7 +425,7 @@ module frc_drain
   end
 
   assign settled = (kind == FRC_GK_INTERP) || (passed && kind == FRC_GK_COSITED);
-  assign send = run_i && !done_q && !give_up && out_space &&
+  assign send = run_i && !done_q && !give_up && out_space && out_live_i &&
       (black_i || (cur_valid_q && (settled || urgent)));
 
   always_comb begin
@@ -442,12 +443,17 @@ module frc_drain
   assign hard_underflow_o = counting ? EventIncBits'(count_step) :
       EventIncBits'(send && !black_i && (kind == FRC_GK_EMPTY));
 
+  // The queue is emptied while the word crossing is down, and nothing is sent
+  // into it then. Words of an aborted frame would otherwise enter the
+  // crossing once it returns, and a first word among them would be shown in
+  // place of the replay's.
   frc_fifo #(
       .Width($bits(frc_out_word_t)),
       .Depth(2)
   ) u_out (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .flush_i    (!out_live_i),
       .in_valid_i (send),
       .in_ready_o (out_space),
       .in_data_i  (word),
@@ -486,6 +492,7 @@ module frc_drain
   `FRC_ASSERT(NoFirstWordWhenLate, send && !sent_any_q |-> !late_i)
   `FRC_ASSERT(GiveUpBeforeFirstWord, give_up |-> (line_q == '0) && (group_q == '0))
   `FRC_ASSERT(NoSendWhileCounting, counting |-> !send)
+  `FRC_ASSERT(EmptyWhileDown, !out_live_i |=> !out_valid_o)
   `FRC_ASSERT(GiveUpCountsFrame, give_up || count_i |-> frame_groups_q != '0)
   `FRC_ASSERT(CountOutsideRun, count_i |-> !run_i && !counting)
   `FRC_ASSERT(UnsettledOnlyWhenNear,

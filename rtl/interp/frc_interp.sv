@@ -547,6 +547,7 @@ module frc_interp
       .out_valid_o     (out_valid_o),
       .out_ready_i     (out_ready_i),
       .out_low_i       (out_low_i),
+      .out_live_i      (out_live_i),
       .out_o           (out_o),
       .soon_i          (soon_q),
       .near_i          (near_q),

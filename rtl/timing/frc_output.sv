@@ -348,7 +348,8 @@ module frc_output
   // ==========================================================================
   // Assertions
   // ==========================================================================
-  `FRC_ASSERT_STABLE(WordStable, word_valid_i, word_ready_o, word_i)
+  // The interpolator withdraws its words while the word crossing is down.
+  `FRC_ASSERT_STABLE_CLK(WordStable, word_valid_i, word_ready_o, word_i, clk_i, word_live_o)
   `FRC_ASSERT_CLK(FrameWithLine, frame_pulse |-> line_pulse, clk_out_i, rst_out_ni)
   `FRC_ASSERT(RasterFollowsEnable, cfg_i.raster.enable == cfg_i.enable)
   `FRC_COVER(WordLow, word_valid_i && word_low_o)
