@@ -249,7 +249,8 @@ The following table covers the units of the picture path in build order.
        reset but not while disabled, the groups of a frame with A that
        retires without starting counted black exactly once
      - Frame retirement, Restart after an output reset
-     - ``unit_interp`` (abort, replay, replay_cut, lost_counting,
+     - ``unit_interp`` (abort, replay, replay_queued (the link lost as the
+       first word is queued in the drain), replay_cut, lost_counting,
        lost_after_start, lost_disabled, skip_count), ``unit_seq_phase``,
        ``top_reset_out``, ``top_late_reset_out``,
        ``top_reset_out_late_replay`` (read data held until two lines after
@@ -880,13 +881,17 @@ following table.
      - A new source arrives while a decision is in progress (``unit_lock``,
        vrr_burst)
 
-``unit_output`` runs with a model of the two-flop synchronizer in place of
-the RTL one. Its first stage takes a changed input one destination cycle late
-at random, on a generator seeded by ``SEED``, as a first stage that resolves
-to the old value would. The test checks the frame timer's line count at every
+``unit_output`` runs with a model of the two-flop synchronizer in place of the
+RTL one. Its first stage takes a changed input one destination cycle late at
+random, on a generator seeded by ``SEED``, as a first stage that resolves to
+the old value would. The test checks the frame timer's line count at every
 line start of a frame whose start was accepted, so a frame start and a line
 start that resolve apart show as a wrong count. Frame periods and E(n) are
-allowed one core cycle more either way for the model. A further phase clears
+allowed one core cycle more either way for the model. Output resets are swept
+in 24 steps of 0.25 ns after the ``clk_out_i`` edge that sends a frame start.
+The frame starts of a raster that starts again are recorded only at its first
+DE, after the core has applied them, so each is matched with the applies
+already seen, and the first one must have been ignored. A further phase clears
 ``CTRL.ENABLE`` on 200-pixel lines and holds the words of the last frame until
 the raster has stopped. It checks that this frame has ``active_soon`` and
 ``active_near`` at the lines of an enabled frame, that the first raster frame
