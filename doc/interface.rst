@@ -186,8 +186,7 @@ rule, that beat and the rest of the frame are black. The raster then drops
 words, one per ``clk_out_i`` cycle, until a first word is at the head. That
 word is kept for the first active beat of a later frame. The raster also
 drops words in this way from the end of an output reset until the first
-word at the head, because words that were queued ahead of the crossing
-during the reset belong to a frame that is started again. When the raster
+word at the head. When the raster
 stops, it drops every word, first or not, from then until the end of the
 first raster frame after it starts again, which is therefore black. Every
 such word belongs to a frame from before the stop, because the core ignores
@@ -762,7 +761,7 @@ Frame Schedule and Phase
 Output frame start
 ------------------
 
-Every frame start S(n) reaches the core with the line start of line 0, as the
+Every frame start S(n) reaches the core with the line start of line 0, as a
 data bit of its transfer (section "Clock Domain Crossings"). Three core
 cycles after it arrives, the registers copy their shadow values to the active
 set and S(n) is stamped with the core timebase. The stamp is therefore offset
@@ -781,10 +780,14 @@ active at S(n) therefore still lets frame n start, and the raster then stops
 at the end of frame n.
 A configuration is on its way from the cycle it is sent until its handshake
 has completed, about ten core cycles. A stopped raster starts from such a
-configuration, so the first frame start after the raster starts is always
-ignored. Output frames are numbered from 0 at the first frame start that the
-core does not ignore after ``CTRL.ENABLE`` is set, which is the second frame
-start of a raster that was stopped. At every such frame start frame n becomes
+configuration, but the handshake can complete before the raster's first frame
+start arrives, because the two cross apart. The raster therefore marks the
+first frame start that it sends after it starts, in a second data bit of the
+same transfer, and the core ignores a marked frame start. The first frame
+start after the raster starts is always ignored. Output frames are numbered
+from 0 at the first frame start that the core does not ignore after
+``CTRL.ENABLE`` is set, which is the second frame start of a raster that was
+stopped. At every such frame start frame n becomes
 the frame being shown and the sequencer schedules frame n+1. Frame 0 has no
 source and is black.
 
@@ -2895,9 +2898,10 @@ its first word, with the descriptor and configuration it latched, four core
 cycles later. No retire pulse is sent for the replay. The motion input starts
 again from the first group of the frame, and the refinement, the vector
 median and the occlusion unit restart with the replay as they do at a frame
-start. Words of the frame that were queued ahead of the crossing reach it
-once it is live again, and the raster, which starts every frame after its
-reset by dropping words up to a first word, discards them. The first word of
+start. The drain empties its two-word output queue while the word FIFO's
+live level is low and sends no word then, so no word of the aborted frame
+reaches the crossing once it is live again. A first word left in the queue
+would otherwise be kept by the raster ahead of the replay's. The first word of
 the replay then waits for the first active beat of the restarted raster. The
 replay has the ``active_soon`` and ``active_near`` of the restarted raster
 (section "Output words") and is drained as any other frame. A replay whose
@@ -4090,8 +4094,9 @@ Request/acknowledge    A four-phase handshake carries one data word. The source
                        accepts a word only when the previous transfer is fully
                        acknowledged. The destination shows a one-cycle valid and
                        holds the word until the next transfer. The raster's
-                       line start is one such transfer, whose data bit marks
-                       the frame start.
+                       line start is one such transfer, whose data bits mark
+                       the frame start and the first frame start after the
+                       raster starts.
 Asynchronous FIFO      Gray-coded pointers through two-flop synchronizers, depth
                        a power of two. The write side also reports a level that
                        may exceed the true fill by the pops still in flight but
@@ -4237,7 +4242,7 @@ Output link                clk_core     rst_core_ni and         Raster configura
 =========================  ===========  ======================  ==============================
 
 The crossings with two resets are the picture setup to the input domain and
-the capture FIFO in capture, and the line starts with their frame flag, the
+the capture FIFO in capture, and the line starts with their frame flags, the
 raster configuration, the frame release and the word FIFO in the output unit.
 
 The timebase, ``P64`` and the stages of a frame start already taken are
