@@ -1393,14 +1393,17 @@ module tb_frc_output;
     core_cycles(20);
     check(word_valid && !word_ready, "word held off during core reset");
     rst_n = 1'b1;
+    // A crossing takes transfers again within seven cycles of each clock
+    // after the later release, and clk_out is the slower clock here.
     begin
       automatic int waited = 0;
+      automatic int limit = int'($ceil(7.0 * OutPeriod / CorePeriod));
       while (!word_ready && waited < 20) begin
         @(negedge clk);
         waited++;
       end
-      check(word_ready && waited <= 4, $sformatf(
-            "word offered through the reset taken %0d cycles after it", waited));
+      check(word_ready && waited <= limit, $sformatf(
+            "word offered through the reset taken %0d cycles after it, limit %0d", waited, limit));
     end
     probe_armed = 1'b0;
     wait_frames(1);
