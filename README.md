@@ -68,10 +68,11 @@ later than the start time, so the first lines of each frame go out
 co-sited. The interpolator's throughput target is missed in that pan (about
 2.1 pixels per clock against 3.2), the frame lock misses its target at 24
 to 120 with uniform jitter, and the quality targets are missed on some clips.
-The cadence detector and output timing have been through layout on this
-release, and output timing misses hold at the fast corner by 8.3 ps. Capture
-stopped at global route, and the registers and sequencer were laid out on
-earlier RTL (see the known issues).
+The cadence detector, output timing, registers and sequencer have been
+through layout on this release's RTL and SDC and meet setup and hold at both
+corners. Capture routed globally but did not finish detailed routing, and the
+television build's chip was synthesized and timed before placement (see the
+known issues).
 
 ## Features
 
@@ -88,7 +89,7 @@ earlier RTL (see the known issues).
 | Bilinear 1/8-pixel interpolation with chroma on the chroma grid, six-slot output line buffer, drain, rescue reader whose first band of a frame ends at its half tile row, replay after an output reset, given up and counted when it misses the first active beat of the restarted raster, every group of a frame with A that retires without starting counted as a hard underflow | interpolator | `unit_interp`, `check_pixels`, `top_reset_out_late_replay`, `top_retire_unstarted`, `top_retire_stop` |
 | AXI4 master with QoS, per-client limits, 32 reads, read-after-write ordering, cache held to four reads while a rescue read of a frame's first band waits, stop with drain of accepted work, and idle, which `STATUS.IDLE` combines with capture's, beat counters | memory port | `unit_memport`, `top_stop_idle`, `top_quiesce`, DRAM model in every `top_*` run |
 | APB4 registers with shadow and active copies, 47 counters, per-frame statistics, 13 interrupts, C header checked against the specification's tables | registers | `unit_regs*`, `top_registers`, `top_shadow_*` (among them `top_shadow_random`), `top_enable_restart` |
-| Crossings that flush both halves on a one-sided reset, the far half entering reset on an edge of its own clock, the frame start carried as the data bit of the raster's line start, a reset synchronizer per clock domain | common wrappers in capture and output timing, synchronizers in the top level | `unit_common`, `unit_output` (with a synchronizer model whose first stage resolves a cycle late at random), `top_reset_*` |
+| Crossings that flush both halves on a one-sided reset, the far half entering reset on an edge of its own clock, the frame start and the mark of a restarted raster's first frame start carried as data bits of the raster's line start, a reset synchronizer per clock domain | common wrappers in capture and output timing, synchronizers in the top level | `unit_common`, `unit_output` (with a synchronizer model whose first stage resolves a cycle late at random), `top_reset_*` |
 | Television and gaming builds from one source (gaming: 2560x1440, 16 buffers, no cadence detector, variable refresh) | top level | `make lint`, `make elab`, `unit_regs_gaming`, `top_gaming_240`, `top_vrr_*` |
 
 ## Running
@@ -177,7 +178,7 @@ the make target that ran it.
 | Refinement, median and occlusion on a pair of each short quality clip | 32,768 vectors and 8,192 median and motion groups per clip match the model, refinement at 3.510 (pan) and 3.645 (crossing) pixels per clock | bit-exact | `make test`, `unit_refine` and `unit_median` (clip_pan, clip_cross) |
 | Tile port of the cache | a hit is answered 5 cycles after acceptance, one tile per cycle; 0.966 tiles per cycle with the interpolator's windows on the same side in 80% of cycles, 0.870 with windows in every cycle | 0.8 | `make test`, `unit_cache` (tile_hits, tile_pressure_80, tile_pressure) |
 | Tile port touches | a touch of a valid line that raises no reservation is answered 4 cycles after acceptance, and its take within 5 cycles | | `make test`, `unit_cache_touch` (touch_hit) |
-| Coverage over the instrumented `make test`, each build over its own file list | television 99.2% of 7,905 lines and 98.6% of 2,400 branches, gaming 99.1% of 7,738 lines and 98.6% of 2,350 branches, 182 of the 182 cover points of `doc/test_plan.rst` hit, every exclusion of `dv/coverage/exclusions.txt` with its reason | 90%, 90%, every planned point | `make coverage` (in `.ci/run`) |
+| Coverage over the instrumented `make test`, each build over its own file list | television 99.2% of 7,927 lines and 98.6% of 2,406 branches, gaming 99.1% of 7,760 lines and 98.6% of 2,356 branches, 182 of the 182 cover points of `doc/test_plan.rst` hit, every exclusion of `dv/coverage/exclusions.txt` with its reason | 90%, 90%, every planned point | `make coverage` (in `.ci/run`) |
 | Top level, cases that match the model in every vector field and output pixel | every top-level case of `make test` except `top_throughput_short`, the one listed in `dv/known_failures.txt`, among them the estimator-late cases `top_motion_late` and `top_late_reset_out`, the two-object example of the reference paper, 50 to 75 at half step, the 3:2 break, the thin line, ends leaving the picture, every `top_film_*` case, the variable-refresh cases with interpolated inserted frames, eight random motion cases, the last frame before a disable (`top_disable_late_fills`, `top_disable_fill_errors`), frames that retire without starting (`top_retire_unstarted`, `top_retire_stop`) and a new servo ratio (`top_servo_ratio_change`). | bit-exact | `make test` |
 | Median and occlusion rate | 4.000 pixels per clock each | 4 | `make test`, `unit_median` |
 | Interpolator rate, uniform vectors, 6-cycle cache hit | 3.908 pixels per clock | 3.2 | `make test`, `unit_interp` (throughput) |
@@ -199,24 +200,27 @@ the make target that ran it.
 | Proofs of the cache allocator with touches, pins and the waiting walk (`cache_alloc`) | bounded, depth 4 (abc bmc3), with its cover at depth 6 and the 200,000-cycle simulation twin (see the known issues) | | `make formal` |
 | Proofs of the allocator and the tag store together (`cache_set`): a tile in at most one way of a set, every fill into the set of its tile and the only fill of that tile in flight, no pinned way claimed, at most three pinned lines per set, no fill or line of a buffer after its invalidation until it is requested again | bounded, depth 8 (yices, 369 s), passed, and its cover of a shared set, a waiting walk request and one that finds its tile passed at depth 8; the twin passes 200,000 cycles with 17,783 full sets probed, 2,474 invalidations and 47 waiting walk requests that found their tile on their own compare. A sweep takes 68 cycles, so the last property is reached only by the twin | | `make formal` |
 
-Full-size synthesis (`make synth`) ran to the end in both builds on the RTL
-before the touch change of the refinement and the cache, and met 400 MHz at
-the slow corner before placement, with no failing setup endpoint on any
-clock. It was not run again on this release's RTL. The following table gives the chip figures of
-each build, from the report of `make synth`.
+Full-size synthesis (`make synth`) of the television build (`syn/synth.sh
+tv`) ran to the end in this release, on the RTL before this release's last
+mends of capture, output timing and the interpolator (the input reset, the
+output reset's order and the restarted raster's first frame start), which
+change a few flops of those three units. The gaming build was not run again,
+and its figures are of the RTL before the touch change of the refinement and
+the cache. The following table gives the chip figures of each build from the
+report of `make synth`, before placement.
 
-| Figure | Television build | Gaming build |
+| Figure | Television build | Gaming build, earlier RTL |
 |---|---|---|
-| Cells | 2,674,940 | 2,652,968 |
-| Flops | 312,884 | 312,330 |
-| Area, standard cells and macros (um2) | 346,046 and 825,811 | 343,764 and 784,499 |
-| Macros | 765 | 682 |
-| Worst setup slack at the slow corner, clk_core | +194.9 ps, the refinement loop's registered window select through the patch cut to stage 3 | +194.9 ps, the same path |
-| Worst setup slack, clk_in and clk_out | +3,718.7 ps and +1,852.1 ps | +1,703.2 ps (297 MHz) and +1,852.1 ps |
-| Worst hold slack at the fast corner, clk_core | -12.0 ps on 2,521 endpoints, the worst on flop-to-macro write data | -12.0 ps on 2,521 endpoints, the worst on flop-to-macro write data |
-| Worst hold slack, clk_in and clk_out | +20.8 ps and +20.8 ps | +20.8 ps and +20.8 ps |
+| Cells | 3,393,859 | 2,652,968 |
+| Flops | 388,900 | 312,330 |
+| Area, standard cells and macros (um2) | 434,210 and 826,270 | 343,764 and 784,499 |
+| Macros | 767 | 682 |
+| Worst setup slack at the slow corner, clk_core | +71.7 ps, the frame timer's start register to the cache's tag forward register | +194.9 ps |
+| Worst setup slack, clk_in and clk_out | +2,334.9 ps and +1,719.5 ps | +1,703.2 ps (297 MHz) and +1,852.1 ps |
+| Worst hold slack at the fast corner between units, clk_core | -12.0 ps on 640 endpoints, cache response flops to the interpolator's macro write data | -12.0 ps on 2,521 endpoints |
+| Worst hold slack at the fast corner at the chip's outputs | -86.0 ps (clk_core, `irq_o`), -240.8 ps (clk_in, `s_axis_tready_o`), -129.4 ps (clk_out, `vid_data_o`) | not timed then |
 
-The refinement holds 1,736,126 cells and 231,578 flops of the television
+The refinement holds 1,899,047 cells and 263,423 flops of the television
 build, most of them in its 16 window registers (10,240 flops each), their
 four selects and the eight patch cuts. Before placement there is no clock
 tree and no hold buffer, so the hold figure on flop-to-macro data is left
@@ -249,23 +253,23 @@ The unit SDC gives each port 40% of the cycle outside the unit, so a path
 from an input port straight to an output port has 20% of the cycle, which is
 tighter than at the top level. The following table gives each unit of the
 television build with everything below it, and its worst clk_core setup
-slack at the slow corner when timed alone. In the gaming build every unit
-also has positive slack alone, the least +76.6 ps in `frc_output` (`cfg_i`
-to the `VRR_INSERT` event, port to port) and +89.9 ps in `frc_memport`.
+slack at the slow corner when timed alone, from the report of `make synth`
+on this release (`syn/synth.sh tv`). In the gaming build, on earlier RTL,
+every unit had positive slack alone, the least +76.6 ps in `frc_output`.
 
 | Unit | Cells | Flops | Area with macros (um2) | Macros | Worst clk_core setup slack alone | Worst path |
 |---|---|---|---|---|---|---|
-| `frc_refine` | 1,736,126 | 231,578 | 235,822 | 0 | +154.8 ps | `frame_start_i` to `events_o`, port to port |
-| `frc_cache` | 453,015 | 23,919 | 508,435 | 270 | +178.1 ps | `cfg_i` to the fill's row page register |
-| `frc_interp` | 170,072 | 17,802 | 50,966 | 110 | +284.8 ps | `frame_start_i` to `replay_o`, port to port |
-| `frc_coarse` | 117,596 | 8,509 | 87,679 | 272 | +105.2 ps | the field writer's sequence register to `wr_req_o` |
-| `frc_capture` | 50,337 | 9,133 | 112,098 | 35 | +217.9 ps (clk_in +3,718.7 ps) | `free_valid_i` to `free_take_o`, port to port |
-| `frc_output` | 43,776 | 5,356 | 5,860 | 0 | +123.0 ps (clk_out +1,852.1 ps) | `cfg_i` (servo gain) to the servo's `ki_low_q` |
-| `frc_median` | 26,505 | 3,343 | 150,949 | 44 | +771.2 ps | `rd_line_q` to `in_ready_o` |
+| `frc_refine` | 1,899,047 | 263,423 | 260,109 | 2 | +28.0 ps | `frame_start_i` to `events_o`, port to port |
+| `frc_cache` | 1,009,051 | 67,349 | 572,634 | 270 | -355.4 ps on 848 endpoints | `motion_start_i` to the tag forward register, port to register |
+| `frc_interp` | 166,108 | 17,826 | 50,625 | 110 | +272.4 ps | `frame_start_i` to `replay_o`, port to port |
+| `frc_coarse` | 118,190 | 8,649 | 87,752 | 272 | +158.5 ps | the field writer's `qh_q` to `wr_req_o` |
+| `frc_capture` | 50,971 | 9,155 | 112,118 | 35 | +183.4 ps (clk_in +2,334.9 ps) | `free_valid_i` to `free_take_o`, port to port |
+| `frc_output` | 44,448 | 5,463 | 5,946 | 0 | +88.5 ps (clk_out +1,719.5 ps) | `cfg_i` to the frame timer's `soon_line_q` |
+| `frc_median` | 26,505 | 3,343 | 150,948 | 44 | +771.2 ps | `rd_line_q` to `in_ready_o` |
 | `frc_sequencer` | 22,261 | 3,531 | 3,076 | 0 | +754.2 ps | `frame_start_i` to the list's unlist mask |
 | `frc_regs` | 17,846 | 3,124 | 2,584 | 0 | +372.5 ps | `psel_i` to `pslverr_o`, port to port |
 | `frc_occlusion` | 17,117 | 2,724 | 8,933 | 24 | +909.1 ps | `frame_start_i` to `line_q` |
-| `frc_memport` | 16,965 | 3,520 | 5,030 | 10 | +89.9 ps | `rd_req_valid_i` of one client to `rd_req_ready_o` of another, port to port |
+| `frc_memport` | 16,992 | 3,520 | 5,038 | 10 | +56.8 ps | `rd_req_valid_i` of one client to `rd_req_ready_o` of another, port to port |
 | `frc_cadence` | 2,884 | 339 | 380 | 0 | +334.1 ps | `src_valid_i` to `src_valid_o`, the pass-through of an inactive detector |
 
 The cache writes its tag RAMs a cycle after the allocator's choice, from
@@ -280,6 +284,19 @@ off their port-to-port paths (+35 ps and +32 ps before). The refinement's
 band store is written through a decode per bank and segment instead of a
 shift across the whole store, which removed about 600,000 generic cells.
 
+`make pnr` ran in this release on the RTL and SDC of this release for the
+units of the following table, each alone (`PNR_UNITS=<unit>`, television
+build). Slack is after extraction at the slow and fast corners, and every
+netlist passes the gate-level reset check. `frc_regs` and `frc_sequencer`
+ran before the hold repair's derate of `syn/repair.tcl`.
+
+| Unit | Setup slack, slow and fast (ps) | Hold slack, slow and fast (ps) | Router DRC | Cells | Area (um2) | Utilization | Flow time | Peak memory |
+|---|---|---|---|---|---|---|---|---|
+| `frc_output` | +22.0 and +252.0 | +67.3 and +24.3 | 0 | 50,356 | 6,371 | 0.433 | 79 min | 13.1 GB |
+| `frc_sequencer` | +525.5 and +1,020.1 | +64.3 and +6.8 | 0 | 31,435 | 3,756 | 0.490 | 46 min | 7.9 GB |
+| `frc_regs` | +218.9 and +347.0 | +78.6 and +16.7 | 0 | 28,337 | 3,298 | 0.512 | 54 min | 7.2 GB |
+| `frc_cadence` | +90.4 and +292.4 | +67.5 and +25.6 | 0 | 4,710 | 494 | 0.526 | 14 min | 1.9 GB |
+
 ## Known issues
 
 The following table lists every test of `dv/known_failures.txt`, every missed
@@ -287,7 +304,7 @@ target and every weakness found so far.
 
 | Issue | Reason or state |
 |---|---|
-| Interpolator throughput at the top level | Missed. In the full-range pan (128, 64) at 3840x128 with 250-cycle memory at the start-time blanking, `top_throughput_short` (`dv/tb/run.sh top_throughput_short +TRACE=1`) reaches 2.094 pixels per clock over the active lines of its measured frame (k = 15) against 3.2, with 45,802 groups co-sited, none black, REFINE_WAIT 28,709 cycles and 8.00 GB/s of memory traffic scaled to 3840x2160 at 120 Hz against 7.3. Before the touch walker's step buffer (see "Timing after the touch change") the same frame gave 2.159 pixels per clock and 43,796 co-sited groups. The buffer starts an idle walker's step a cycle later, and the refinement then ran short of steps for 1,533 cycles of the frame against 896, and the interpolator stayed behind the drain for 35,400 cycles against 30,953. The trace monitor (`dv/tb/frc_tb_trace.sv`, `+TRACE=1`) gives per frame where the time goes. On the RTL before this release's changes the measured frame gave 1.965 pixels per clock and 328 black groups. The refinement was busy for 180,219 cycles of the frame and waited 50,556 of them, 28,436 on touches not yet answered, because the touch walker led the window fill by 324 cycles at the median while a fill took 535 (650 at the 90th percentile) under the pan's load, and 22,104 on take answers with the line present, because a window bank is filled only after the search two steps back has released it. The tile ports missed on 920 touches and 153 reads and the window ports on 13 lookups. 70 prefetches were dropped in full sets and the next-frame walk parked 9,462 times. Touches evicted 585 consumed lines, 28 of later rows and 49 of the current row, prefetches and the walk only consumed lines, and 395 tiles were fetched twice in the frame (242 of them prefetches). The median led the interpolator by 0 lines at its lowest, the first motion group came at 15,391 cycles against the start time of 10,300, and no touch took a line that the interpolator had yet to read while a line that section "Touches" of the specification orders before it was free. Three changes followed from the trace, each measured on the same case. (1) A touch distance of 16 steps with 128 pin credits per port, and pin buckets that fold tile-column bits 5 and 6 into bits 3 and 4 so that the four segments of a 3840-wide picture no longer share buckets, raised the frame to 2.248 pixels per clock. The walker's median lead rose to 664 cycles against a fill latency of 524, and the wait on unanswered touches fell to 12,782 cycles. (2) The hold of the cache at four reads while a first-band rescue read waits, with the first band ending at its half tile row, removed every black group (0 in every frame, 304 to 336 per full-range frame before) at the cost of a first motion group about 1,200 cycles later. Both are in this release, which gives the 2.159 above. (3) A third window bank per segment, so that a fill runs two steps ahead of the search, cut the take waits from 22,104 to 2,189 cycles alone and REFINE_WAIT to 12,312 with (1), but the frame reached only 2.090 pixels per clock alone and 2.229 with (1), against 2.248, because the refinement then waited on output room downstream. It adds 65,536 flops and was left out. A cap of 12 prefetch fills while a demand fill is outstanding was measured on top of (1) and left out (2.188). The trace of the measured frame before the step buffer (`dv/tb/run.sh top_throughput_short +TRACE=1`) gives the refinement busy for 180,219 cycles and waiting 36,365 of them: 14,005 on touches not yet answered, 6 on touches not yet issued and 22,354 on take answers. The walker led the window fill by 661 cycles at the median (885 at the 90th percentile) while a fill took 523 (633). The window ports missed on 12 lookups, the touches on 1,270 and the tile reads on 63. 67 prefetches were dropped in full sets. Touches evicted 933 consumed lines, none past their rank and 86 that the interpolator had yet to read, and never took such a line while a consumed line or one past their rank was free in the set. Windows evicted 1 consumed, 9 later and 1 current line, and prefetches and the walk only consumed lines. Refetches were 10 by windows, 87 by touches, 194 by prefetches and none by reads or the walk. The refinement was level with the interpolator at its lowest. Of the wait, 11,218 cycles fall in block row 0 against 1,100 to 2,000 in every other row, and the first motion group came at 16,125 cycles against the start time of 8,888. The next-frame walk filled 433 tiles before the frame start and parked 9,432 times, because the sets are full of the current frame's last rows, which a prefetch may not take until the interpolator has consumed them. Opening the walk when the refinement reaches its last block row instead of when it leaves it was measured on the same case and left out: the walk opened 8,700 cycles earlier but filled 432 tiles, parked 13,680 times, and the frame fell to 2.110 pixels per clock with 45,751 groups co-sited. So the frame start is short of free ways, not of time, and the interpolator, which can take a group only when its motion has arrived, stays behind the drain until about 34,000 cycles into the frame. `top_throughput` at 3840x128 and `top_throughput_long` at 3840x256 (`make throughput`) were not run on this release's RTL. With change (2) alone `top_throughput` gave 1.973, 2.281 and 1.954 pixels per clock in its three measured frames with no black group. |
+| Interpolator throughput at the top level | Missed. In the full-range pan (128, 64) at 3840x128 with 250-cycle memory at the start-time blanking, `top_throughput_short` (`dv/tb/run.sh top_throughput_short +TRACE=1`) reaches 2.094 pixels per clock over the active lines of its measured frame (k = 15) against 3.2, with 45,802 groups co-sited, none black, REFINE_WAIT 28,709 cycles and 8.00 GB/s of memory traffic scaled to 3840x2160 at 120 Hz against 7.3. Before the touch walker's two-entry step buffer, which lets `step_ready_o` come from a register, the same frame gave 2.159 pixels per clock and 43,796 co-sited groups. The buffer starts an idle walker's step a cycle later, and the refinement then ran short of steps for 1,533 cycles of the frame against 896, and the interpolator stayed behind the drain for 35,400 cycles against 30,953. The trace monitor (`dv/tb/frc_tb_trace.sv`, `+TRACE=1`) gives per frame where the time goes. On the RTL before this release's changes the measured frame gave 1.965 pixels per clock and 328 black groups. The refinement was busy for 180,219 cycles of the frame and waited 50,556 of them, 28,436 on touches not yet answered, because the touch walker led the window fill by 324 cycles at the median while a fill took 535 (650 at the 90th percentile) under the pan's load, and 22,104 on take answers with the line present, because a window bank is filled only after the search two steps back has released it. The tile ports missed on 920 touches and 153 reads and the window ports on 13 lookups. 70 prefetches were dropped in full sets and the next-frame walk parked 9,462 times. Touches evicted 585 consumed lines, 28 of later rows and 49 of the current row, prefetches and the walk only consumed lines, and 395 tiles were fetched twice in the frame (242 of them prefetches). The median led the interpolator by 0 lines at its lowest, the first motion group came at 15,391 cycles against the start time of 10,300, and no touch took a line that the interpolator had yet to read while a line that section "Touches" of the specification orders before it was free. Three changes followed from the trace, each measured on the same case. (1) A touch distance of 16 steps with 128 pin credits per port, and pin buckets that fold tile-column bits 5 and 6 into bits 3 and 4 so that the four segments of a 3840-wide picture no longer share buckets, raised the frame to 2.248 pixels per clock. The walker's median lead rose to 664 cycles against a fill latency of 524, and the wait on unanswered touches fell to 12,782 cycles. (2) The hold of the cache at four reads while a first-band rescue read waits, with the first band ending at its half tile row, removed every black group (0 in every frame, 304 to 336 per full-range frame before) at the cost of a first motion group about 1,200 cycles later. Both are in this release, which gives the 2.159 above. (3) A third window bank per segment, so that a fill runs two steps ahead of the search, cut the take waits from 22,104 to 2,189 cycles alone and REFINE_WAIT to 12,312 with (1), but the frame reached only 2.090 pixels per clock alone and 2.229 with (1), against 2.248, because the refinement then waited on output room downstream. It adds 65,536 flops and was left out. A cap of 12 prefetch fills while a demand fill is outstanding was measured on top of (1) and left out (2.188). The trace of the measured frame before the step buffer (`dv/tb/run.sh top_throughput_short +TRACE=1`) gives the refinement busy for 180,219 cycles and waiting 36,365 of them: 14,005 on touches not yet answered, 6 on touches not yet issued and 22,354 on take answers. The walker led the window fill by 661 cycles at the median (885 at the 90th percentile) while a fill took 523 (633). The window ports missed on 12 lookups, the touches on 1,270 and the tile reads on 63. 67 prefetches were dropped in full sets. Touches evicted 933 consumed lines, none past their rank and 86 that the interpolator had yet to read, and never took such a line while a consumed line or one past their rank was free in the set. Windows evicted 1 consumed, 9 later and 1 current line, and prefetches and the walk only consumed lines. Refetches were 10 by windows, 87 by touches, 194 by prefetches and none by reads or the walk. The refinement was level with the interpolator at its lowest. Of the wait, 11,218 cycles fall in block row 0 against 1,100 to 2,000 in every other row, and the first motion group came at 16,125 cycles against the start time of 8,888. The next-frame walk filled 433 tiles before the frame start and parked 9,432 times, because the sets are full of the current frame's last rows, which a prefetch may not take until the interpolator has consumed them. Opening the walk when the refinement reaches its last block row instead of when it leaves it was measured on the same case and left out: the walk opened 8,700 cycles earlier but filled 432 tiles, parked 13,680 times, and the frame fell to 2.110 pixels per clock with 45,751 groups co-sited. So the frame start is short of free ways, not of time, and the interpolator, which can take a group only when its motion has arrived, stays behind the drain until about 34,000 cycles into the frame. `top_throughput` at 3840x128 and `top_throughput_long` at 3840x256 (`make throughput`) were not run on this release's RTL. With change (2) alone `top_throughput` gave 1.973, 2.281 and 1.954 pixels per clock in its three measured frames with no black group. |
 | Estimator-late frames | `top_motion_late` and `top_late_reset_out` match the model with no co-sited or black group. Their slow windows (`DRAM_COARSE_SLOW`) delay only the estimator's own reads, because the start time of the specification counts the refinement's field-row reads among the stalls in L, and a 15,000-cycle stall on them is outside what the specification guarantees. The estimator's own reads leave one read of the coarse limit to the coarse-vector ports, which raised the shared estimation time of `unit_coarse` (perf4k_shared) from 2.43 M to 2.75 M cycles at 3840x2160, and requests left from an ended frame are answered with the zero vector without a row read. The rescue reader may start the first band of a frame 512 core cycles before `active_soon` is expected. On the 256-wide test rasters this reads one band (8 reads) in most interpolated frames, because the interpolator has not reached line 2 by then, and at 3840 wide it can add up to 120 reads per frame. Opening that window only while the interpolator has written nothing was not tried. |
 | Start-time blanking | `top_below_start_256` and `top_below_start_3840` run below the start time of the specification's section "Start time" and check its rule for such rasters (every group interpolated or co-sited, never black, `UNDERFLOW` equal to the co-sited groups), and both pass. Every word after the first waits for `active_near`, 32 core cycles before the first active line is expected, so the rescue reader has most of a line period for line 0. In the full-range pan the rescue reads of line 0 waited behind the cache's fills of the first rows, and the last third of line 0 went black. The rescue reader now ends the first band of a frame at its half tile row (10-beat reads) and marks its reads, and the memory port grants a cache read only while the cache has fewer than four reads outstanding while such a read waits or is in flight (sections "Rescue reads" and "Reads"). `top_throughput_short` then sends no black group. The last row of line 0 lands 102 to 232 cycles before the drain needs it, and the hold works only because the port limits the cache's reads in flight, since the DRAM model returns every read's beats alike. A band that starts mid-frame as a frame's first band holds the cache as well. |
 | Allocator proof | `cache_alloc` is a bounded check at depth 4 only. With the touches, pins and waiting walk requests the unbounded proof with abc pdr decided 11 of its 16 properties in 1,800 s and left the others open, and bounded checks with yices and with abc took minutes per step from the fourth step on. Its cover and its 200,000-cycle simulation twin pass. `cache_set` is bounded at depth 8, and its invalidation property is reached only by its simulation twin, because a sweep takes 68 cycles. |
@@ -298,13 +315,13 @@ target and every weakness found so far.
 | Lock jitter | Missed after two gain schedules. With one input line of uniform jitter at 24 to 120 the worst output frame start is 1.422 (+100 ppm) and 1.098 (-100 ppm) lines from its ideal instant in `make lock`, and the loop model meets the target in only 11 to 13 of 200 seeds (`model_lock`, listed). By input frame 16 only about 14 measurements exist, and their least-squares phase error at 24 to 120 is about 0.7 lines RMS before the half-line quantization of frame starts. Uniform jitter at the other conversions also misses in 4% to 38% of the loop model's seeds, although every `make lock` run of them passes. |
 | Lock after a rate change | `make lock` (loss) settles to 1.123 lines after a +500 ppm rate change under one input line of jitter, against 1 line. The schedule returns to a high gain only when an error passes the lock threshold, and its integral steps then overshoot the new rate. This rate change is outside the requirement's 100 ppm. |
 | Variable refresh alignment | `make lock` (vrr) has 2 of 9,801 aligned frames at 0.87 and 0.79 lines from their source against 0.75. The line period P64 has a resolution of one core cycle, and the commanded length and its prediction can round it in the same direction. A finer line period is the fix, not made. |
-| Timing after the touch change | `make synth` was not run to the end after the touch change of the refinement and the cache, so the chip figures above are those of the earlier RTL of both units. The touch walker now takes its steps through a two-entry buffer, so that `step_ready_o` comes from a register, and the plan registers its picture limits. Synthesized alone with `FRC_UNIT` under the unit SDC's port budgets (`FRC_UNIT=frc_refine_touch syn/synth.sh tv`), `frc_refine_touch` has 78,273 cells and 14,981 flops and meets setup at the slow corner before placement with +127.6 ps (-278.8 ps before the buffer), with +25.2 ps hold at the fast corner. That run read the source before one constant was renamed for lint, with the same logic. `frc_refine_plan` has 7,137 cells and misses setup by -4.6 ps on one endpoint, the combinational port-to-port path from `slot_take_i` to `done_o`, which the unit SDC gives 450 ps (+26.6 ps before the change, -505.6 ps from `height_i` to `done_count_o`, which now has +398.7 ps). Its hold is +26.2 ps. The miss is a unit-boundary budget and was not fixed. `frc_refine_fill`, `frc_cache` and the buffer page table were not synthesized again. Before placement hold at the fast corner is -12.0 ps on 2,521 endpoints of the television chip, most on flop-to-macro write data. The units that this release changes were synthesized again in a bottom-up run of `syn/synth.sh tv`, which was stopped before its timing step, and each was timed alone with `syn/sta.tcl` and the unit SDC on its netlist from that run: `frc_interp` +272.4 ps setup at the slow corner (`frame_start_i` to `replay_o`, port to port), `frc_output` +88.5 ps on clk_core (`cfg_i` to the frame timer's line of `active_soon`) and +1,719.5 ps on clk_out, and `frc_capture` +183.4 ps (`free_valid_i` to `free_take_o`) and +2,334.9 ps on clk_in. Their hold at the fast corner before placement is -87.7, -85.0 (-129.4 on clk_out) and -86.0 ps (-240.8 on clk_in, at `s_tready_o`), each on output ports, which the SDC now asks to hold for 5% of the cycle and which layout repairs. The cache's run (about two hours) and the chip's timing (about 10 GB) did not fit beside the layout runs, so the chip was not stitched and timed again, and the chip figures above are of earlier RTL. |
-| Layout | In this release `make pnr` ran on this release's RTL and SDC for three units. `frc_cadence` (`PNR_UNITS=frc_cadence`) ran to the end with +259.9 ps and +362.6 ps setup and +23.6 ps and +8.3 ps hold at the slow and fast corners, no router DRC violation, utilization 0.456, 428 um2 and 3,810 cells, in 21 minutes at 1.8 GB peak, and its netlist passes the gate-level reset check. Its first run, with hold repaired to the requirement alone, missed hold at the fast corner by -10.3 ps on nine outputs after extraction, which the repair margin of 20 ps in `syn/config.mk` closed. `frc_output` (`PNR_UNITS=frc_output`) ran to the end with +14.9 ps and +251.8 ps setup and +55.1 ps and -8.3 ps hold at the slow and fast corners, no router DRC violation, utilization 0.431, 6,397 um2 and 50,404 cells, and its netlist passes the gate-level reset check. It misses hold at the fast corner by -8.3 ps on the video outputs (`vid_data_o`), which the SDC now asks to hold for 5% of the clk_out cycle (168.4 ps), and this miss is listed. Its detailed router was killed for lack of memory at 8.3 GB when a CI run started beside it, and the run was resumed from global route. The router then took 68 minutes at 13.9 GB peak. An earlier release's run of this unit had also been killed in detailed routing. `frc_capture` (`PNR_UNITS=frc_capture`, first attempt) stopped at global route with congestion (GRT-0116, 734 overflows) after 150 minutes. Hold repair had inserted 16,927 hold buffers, most on the band buffer's macro write data, and clock-tree synthesis left -867.2 ps of setup at the slow corner on paths to the output ports, because the clock tree of its 35 macros reaches the flops about 1.1 ns after the clock port while the unit SDC measures an output's 60% of the cycle from the ideal edge. Its synthesized netlist passes the gate-level reset check, whose list of payloads now holds the page-table outputs that travel with `pages_valid_o`. The units laid out in earlier releases were not laid out again after this release's changes to the crossings and the SDC, so the following figures are of earlier RTL and SDC. `frc_memport` and `frc_occlusion` passed clock-tree synthesis and hold repair (7,383 and 2,021 hold buffers) and reached global route with +2.0 and +358.4 ps setup and +2.2 and +0.7 ps hold, each the worst over both corners. `frc_memport`'s worst path runs straight from `wr_req_i` to `wr_req_ready_o`. Detailed routing of `frc_memport` on two threads fitted in memory (8.7 GB peak) but left 7,867 violations after its first iteration of 62 minutes, mostly M2 end-of-line and short violations, and was stopped in the second. This was its second attempt. The router's memory follows the die area rather than its thread count. The router of `frc_occlusion` ran out of memory at 8.3 GB on a shared machine. `frc_regs` ran to the end (+264.2 ps setup at the slow corner, +29.3 ps hold at the fast corner, no router DRC violation, utilization 0.455, 2,930 um2, 23,299 cells after repair, 97 minutes at 6.8 GB peak), and its netlist passes the gate-level reset check. `frc_refine_patch` stopped at pin placement in its first run, because its 10,602 ports did not fit the die perimeter on two layers, and its pins now go on four layers a track apart (`syn/config.mk`). Its second run stopped at pin placement as well, with more pins than the 10,052 positions of its die perimeter. A third run at a core utilization of 32% with pins on M4 to M7 a track apart reached placement repair at about -154 ps of setup, and was lost with its reports when the machine was shut down. The patch cut is listed after these attempts without layout figures. `frc_sequencer` ran to the end (+709.4 ps setup at the slow corner, +22.0 ps hold at the fast corner, no router DRC violation, utilization 0.438, 3,358 um2, 25,982 cells after repair, 50 minutes at 7.4 GB peak), and its netlist passes the gate-level reset check. `frc_median` grew to 71,380 cells and 155,746 um2 in repair and reached global route with -445.2 ps setup at the slow corner and -6.6 ps hold at the fast corner, utilization 0.409, and its detailed router was killed for lack of memory at 22.0 GB after 96 minutes, in its first attempt. These figures judged setup at the slow corner and hold at the fast corner only, because `syn/pnr_report.py` then read two of the four corner figures. It now requires and judges all four. `frc_refine`, `frc_cache`, `frc_interp`, `frc_coarse` and the chip are beyond this machine's flow capacity and have synthesis figures only. A gate-level test of the whole chip in Icarus is not feasible at 2.6 million cells and was not run. |
-| Full-size synthesis | The figures of `make synth` on this release were taken from runs of the same sources made at several points of the work and reused by the flow's hash, on a machine shared with the test suite, so the run times in the reports are not those of a run alone. The gaming build's refinement is synthesized again although its sources equal the television build's. |
-| CI time | `.ci/run` on a clean clone with an empty HOME took 3,328 s with coverage, while two layout runs and a synthesis run shared the 8-core machine. Its targets took: lint 91 and 78 s, elab 381 and 384 s, formal 367 s, the instrumented `make test` of `make coverage` 3,321 s (103 passed, 3 listed) and `make mutants` 1,322 s beside it (29 passed). Its longest tests were `top_throughput_short` (1,793 s), `top_below_start_3840` (878 s), `top_quality_pan_long_line` (646 s) and `unit_cache` (554 s), so the run cannot end before `top_throughput_short` does. Earlier runs took 2,473 s with coverage beside one layout run and 2,650 s without coverage, alone. The half hour is missed after these attempts and is listed. |
+| Timing before placement | In the report of `make synth` on this release, `frc_cache` timed alone misses setup at the slow corner by -355.4 ps on 848 endpoints, on the path from the port `motion_start_i` to the tag store's forward register, which the unit SDC gives 60% of the cycle. In the stitched chip the same endpoint meets with +71.7 ps. The miss is a unit-boundary budget and was not fixed. Before placement, hold at the fast corner fails on the outputs of every unit by about -85 ps (-240.8 ps on clk_in and -129.4 ps on clk_out), which the SDC asks to hold for 5% of the cycle and which layout repairs, and by -12.0 ps on 640 endpoints from the cache's response flops to the interpolator's macro write data. The netlists of capture, output timing and the interpolator in that report are of the RTL before this release's last mends of the input reset, the order of the output reset and the restarted raster's first frame start |
+| Layout | `frc_capture` (`PNR_UNITS=frc_capture`, second attempt) has a floorplan of its own, with its 35 macros in two hand-placed rows whose pin sides face channels (`syn/capture_macros.tcl`, `syn/capture_pins.tcl`). It reached global route with no overflow, 5,003 hold buffers against 16,927 in the first attempt, a clock insertion of 884 ps at the slow corner, +62.7 and +260.4 ps setup and +58.4 and +19.3 ps hold at the slow and fast corners on global-route parasitics, 85,453 cells, 114,783 um2 and utilization 0.655 with macros, in 40 minutes at 2.8 GB. Its detailed router needs about 16 GB for about three hours. Two router runs were killed for lack of memory at 12.4 and 15.5 GB while other runs shared the machine, the second with 6,650 violations left in its second iteration, and a third was stopped in its first iteration for lack of time. Capture therefore has no final figures, and it is listed after these two attempts. The attempt ran on the RTL before this release's mend of the input reset in capture (`frc_cap_frame`, `frc_cap_stream`, `frc_capture` and the FIFO's `rd_live_o`). `frc_memport`, `frc_occlusion`, `frc_median` and `frc_refine_patch` were not laid out in this release. In earlier releases, on earlier RTL and SDC, memport and occlusion reached global route, median reached it with -445.2 ps setup, and the patch cut stopped at pin placement. `frc_refine`, `frc_cache`, `frc_interp`, `frc_coarse` and the chip are beyond this machine's flow capacity and have synthesis figures only. A gate-level test of the whole chip in Icarus is not feasible at 3.4 million cells and was not run |
+| Full-size synthesis | The report of `make synth` on this release comes from one run of the television build, in which every module was synthesized afresh, beside layout runs, so its run times are not those of a run alone. `frc_cache` took 141 minutes at 3.7 GB and `frc_refine` 39 minutes at 2.2 GB. The gaming build was not synthesized again |
+| CI time | `.ci/run` on a clean clone with an empty HOME took 2,351 s with coverage, while a layout run of `frc_output` through global route shared the 8-core machine for its first 20 minutes. Its targets took: lint 63 and 68 s, elab 199 and 204 s, formal 195 s, the instrumented `make test` of `make coverage` 2,345 s (109 passed, 3 listed) and `make mutants` 967 s beside it (29 passed). Its longest test was `top_throughput_short` (1,423 s), so the run cannot end before it does. The half hour is missed after these attempts and is listed |
 | Register shadowing at the top level | The `top_shadow_*` cases and `top_enable_restart` run at the start-time blanking with no underflow allowed and compare every field and pixel with the registers active in each frame. `top_shadow_random_all` (seed 73) also writes `NUM_BUF`, `FIELD_BASE`, `H_TOTAL`, `V_TOTAL` and `SERVO_CTRL` at random instants. It found that the coarse estimator read the previous and current fields from the active `FIELD_BASE` rather than from the base each field was written at, which the specification's section "Vector fields" requires. The estimator now keeps the page of each field. The model also follows writes of `FB_BASE`, `FB_STRIDE`, `QTR_BASE` and `QTR_STRIDE`. `top_shadow_layout` (seed 83) moves each of them in the active lines, under `CTRL.HOLD`, in the copy cycle, one cycle before and after it and in the blanking, and `top_enable_restart_layout` (seed 59) moves all four while the block is stopped. Both pass, with every frame written and read at the layout it was captured with. Capture writes the tile page and quarter page of each buffer it takes into a page table (`frc_buf_pages`), and the cache, the coarse estimator and the rescue reader address a buffer through that table. A new picture size is allowed only while the block is stopped (the specification's section "Layout and size changes"), and the testbench's logs hold one picture size, so the checkers refuse a run that writes another `PIC_SIZE` and no case changes it. Of the lock servo the checkers follow only the bound of `TRIM` lines on each frame's total, and no checker compares the panel's measured vertical total with the model. A write between an enable and the first frame start, which the core ignores and which makes no shadow copy, cannot be placed by the testbench, so that rule is not tested. |
 | Level synchronizer | `frc_sync_2ff` takes its destination reset only and is used for static configuration levels. |
-| One-sided resets | A reset of one domain enters the halves of the crossings in the other domains on the third edge of their own clocks (the specification's section "Reset of one domain"), so that every signal that reaches their logic changes on their own edge. After a core reset `TREADY` therefore stays high until the third `clk_in_i` edge, and beats accepted before it are lost with the frame. The requirement that no port accepts a transfer while the logic behind it is in reset is met from that edge on, not from the instant the core reset asserts. The raster shows up to about three words already in the word FIFO before it goes black. Both clocks of a crossing must run for a reset to flush and release it, so a core reset while `clk_in_i` is stopped between frames holds capture's core half of the setup crossing in reset until `clk_in_i` runs again. |
+| One-sided resets | A reset of one domain enters the halves of the crossings in the other domains on the third edge of their own clocks (the specification's section "Reset of one domain"), so that every signal that reaches their logic changes on their own edge. After a core reset `TREADY` therefore stays high until the third `clk_in_i` edge, and beats accepted before it are lost with the frame. The requirement that no port accepts a transfer while the logic behind it is in reset is met from that edge on, not from the instant the core reset asserts. The raster shows up to about three words already in the word FIFO before it goes black. Both clocks of a crossing must run for a reset to flush and release it, so a core reset while `clk_in_i` is stopped between frames holds capture's core half of the setup crossing in reset until `clk_in_i` runs again. A start of frame accepted at the last clk_in edge before an input reset has not reached the capture FIFO, so it is lost with the input domain's state and its frame is neither opened nor counted (the specification's section "Capture resets"). |
 | Counts of frames that end unstarted | A frame with A that retires without starting counts every group in `HARD_UNDERFLOW` when it retires, which can be after its raster frame has been shown, so `top_retire_unstarted` and `top_retire_stop` read the counter after the following frame. An output reset is seen by the interpolator four core cycles after the word FIFO's live level falls, so a frame start that the raster sent before the reset reaches it first, and `top_reset_out_at_start`, `top_reset_out_after_start`, `top_reset_out_start` and `top_reset_out_start_late` reset the output domain 0.8 to 6.3 clk_out cycles after a frame start with no group counted and every raster frame of a restart showing its frame whole. The interpolator counts at most 15 waiting frame starts. Memory that holds reads for more than 15 output frames (for example under `CTRL.STOP`) saturates that count, later frames are lost without a retire or a count, and the assertion `PendingBound` fires. The saturation of the count of waiting frame starts is not tested. |
-| Hold at unit boundaries | Hold at unit boundaries is timed in two places. Each unit is laid out and timed alone with inputs that change no earlier than 5% of the cycle after the edge and outputs held for that long (`syn/frc.sdc`), and the stitched chip is timed before placement with ideal clocks, where the paths between units have a row of their own in the report of `make synth`. The stitched chip with the units' layouts, and with it the clock skew between units, is not timed, because this machine's flow cannot hold the chip's 2.6 million cells. |
+| Hold at unit boundaries | Each unit is laid out and timed alone with port delays measured from the clock at one of its own flops (`syn/frc.sdc`), with inputs that change no earlier than 5% of the cycle after that edge and outputs held for as long. The budgets of two units therefore compose only in a chip whose clock tree brings the flops of every unit to one insertion delay, within the 10 ps hold uncertainty. The reference flop is the first of the unit's flops by name, and its insertion can differ from the tree's typical one by its skew (about 15 ps in `frc_output`), which moves every port budget of the unit by as much. Hold repair aims 20 ps above the requirement and sees early data delays derated to 90% (`syn/repair.tcl`), because extraction made hold-buffer chains 3 to 12% and clock trees 12 to 17% faster than the repair's estimate. `frc_regs` and `frc_sequencer` were laid out before the derate, and extraction took 13.7 ps from the sequencer's worst hold, which ends at +6.8 ps. The stitched chip was timed before placement with ideal clocks, where the paths between units have a row of their own in the report of `make synth`, and not with the units' layouts, because this machine's flow cannot hold the chip's 3.4 million cells |
 | Idle under stop | A start of frame that reaches the input domain before `CTRL.STOP` does, within 16 clk_in plus 24 core cycles of the write, is still taken and holds `STATUS.IDLE` low until its frame is written. Software reads IDLE after that time. `top_quiesce` sets `CTRL.STOP` with a coarse burst held in the memory port, waits for IDLE within the specified bound and resets the core in mid-run. |
