@@ -103,11 +103,12 @@ def figure_row(label, figures, extra=''):
 # ----------------------------------------------------------------------------
 PATH_RE = re.compile(r'^FRC_PATH corner=(WC|BC) check=(max|min) clock=(\S+) '
                      r'slack=(none|-?[0-9]+\.[0-9]+)(?: start=(\S+) end=(\S+))?$')
-EDGE_RE = re.compile(r'^FRC_EDGE edge=(inputs|outputs|units) clock=(\S+) '
+EDGE_RE = re.compile(r'^FRC_EDGE edge=(inputs|outputs|units|(?:into|from):\S+) clock=(\S+) '
                      r'slack=(?:none|(-?[0-9]+\.[0-9]+) failing=(\d+) start=(\S+) end=(\S+))$')
 FAIL_RE = re.compile(r'^FRC_FAILING clock=(\S+) check=(max|min) endpoints=(\d+)$')
 WORST_RE = re.compile(r'^FRC_WORST (slack=-?[0-9.]+ start=\S+ end=\S+)$')
 PORTS_RE = re.compile(r'^FRC_PORTS inputs=(\d+) outputs=(\d+) missing=(\d+)$')
+LAYOUT_RE = re.compile(r'^FRC_LAYOUT module=(\S+) instance=(\S+) roots=(\d+)$')
 BLACK_BOX_RE = re.compile(r'^Warning 198: .* module (\S+) not found\. Creating black box')
 UNCONSTRAINED_RE = re.compile(r'^Warning: There are (\d+) unconstrained endpoints\.$')
 
@@ -121,7 +122,7 @@ LIBRARY_WARNINGS = {'1111', '1140', '1212'}
 def read_sta(path, skipped):
     log = {'paths': {}, 'edges': {}, 'failing': {}, 'errors': [], 'library_warnings': 0, 'worst': [],
            'ports': None, 'done': False, 'black_boxes': set(), 'allowed': False,
-           'unconstrained': 0}
+           'unconstrained': 0, 'layouts': []}
     if not os.path.exists(path):
         log['errors'].append('timing log missing: ' + path)
         return log
@@ -160,6 +161,12 @@ def read_sta(path, skipped):
                     log['errors'].append('unparsed line: ' + line)
                     continue
                 log['ports'] = tuple(int(group) for group in match.groups())
+            elif line.startswith('FRC_LAYOUT '):
+                match = LAYOUT_RE.match(line)
+                if not match:
+                    log['errors'].append('unparsed line: ' + line)
+                    continue
+                log['layouts'].append(match.groups())
             elif line.startswith('FRC_PORT_MISSING'):
                 log['errors'].append('port without both delays on one clock: ' +
                                      line.split(None, 1)[-1])
@@ -210,6 +217,7 @@ def timing_rows(label, log, problems):
 
 
 def edge_rows(label, log, edges, problems):
+    width = max(len(edge) for edge in ['outputs'] + list(edges))
     rows = []
     for clock in dict.fromkeys(clock for (_, _, clock) in log['paths']):
         for edge in edges:
@@ -218,10 +226,11 @@ def edge_rows(label, log, edges, problems):
                 continue
             entry = log['edges'][(edge, clock)]
             if entry is None:
-                rows.append(f'{label:<16} {clock:<8} {edge:<7} {"-":>9} {"-":>8}  no timed path')
+                rows.append(f'{label:<16} {clock:<8} {edge:<{width}} {"-":>9} {"-":>8}  '
+                            f'no timed path')
                 continue
             slack, failing, start, end = entry
-            rows.append(f'{label:<16} {clock:<8} {edge:<7} {float(slack):>9.1f} '
+            rows.append(f'{label:<16} {clock:<8} {edge:<{width}} {float(slack):>9.1f} '
                         f'{int(failing):>8}  {start} -> {end}')
     return rows
 

@@ -24,6 +24,18 @@ foreach lib $bc_libs {
 }
 read_verilog $netlist
 
+# FRC_LAYOUTS lists MODULE=FOLDER pairs of laid-out units, whose final
+# netlist in FOLDER is read after the stitched one and so takes the place
+# of the synthesized module.
+set layouts [dict create]
+if {[info exists ::env(FRC_LAYOUTS)]} {
+  foreach entry $::env(FRC_LAYOUTS) {
+    lassign [split $entry =] module folder
+    dict set layouts $module $folder
+    read_verilog $folder/6_final.v
+  }
+}
+
 # This OpenSTA makes a black box of every missing module unless told not
 # to, so black boxes are allowed only when the run asks for them.
 set black_boxes 0
@@ -41,6 +53,45 @@ if {!$linked} {
   exit 1
 }
 read_sdc $sdc_file
+
+# ----------------------------------------------------------------------------
+# Laid-out units
+# ----------------------------------------------------------------------------
+# Each instance of a laid-out unit takes the wires extracted from its layout,
+# and its clock propagates through its own tree from the cells on its clock
+# ports. The other clocks stay ideal, so every unit's clock port sees the
+# same edge.
+set layout_instances {}
+dict for {module folder} $layouts {
+  set instances [get_cells -quiet -hierarchical -filter "ref_name == $module"]
+  if {[llength $instances] == 0} {
+    puts "FRC_LAYOUT_MISSING $module"
+    exit 1
+  }
+  foreach instance $instances {
+    set name [get_full_name $instance]
+    read_spef -path $name $folder/6_final.spef
+    set roots {}
+    foreach pin [get_pins -quiet $name/clk*_i] {
+      foreach load [get_pins -quiet -of_objects [get_nets $name/[get_name $pin]]] {
+        if {![get_property [get_cells -of_objects $load] is_hierarchical]} {
+          lappend roots $load
+        }
+      }
+    }
+    if {[llength $roots] == 0} {
+      puts "FRC_LAYOUT_MISSING $module clock tree"
+      exit 1
+    }
+    set_propagated_clock $roots
+    puts "FRC_LAYOUT module=$module instance=$name roots=[llength $roots]"
+    lappend layout_instances $instance
+  }
+}
+if {[llength $layout_instances] > 0} {
+  report_parasitic_annotation
+}
+
 set clocks {}
 foreach clock [get_clocks *] {
   lappend clocks [get_name $clock]
@@ -188,6 +239,22 @@ if {$top eq "frc_top"} {
     }
   }
   frc_edge_hold units $clocks -through $unit_inputs
+}
+
+# Paths into and out of each laid-out unit
+foreach instance $layout_instances {
+  set name [get_full_name $instance]
+  set inputs {}
+  set outputs {}
+  foreach pin [get_pins -of_objects $instance] {
+    if {[get_property $pin direction] eq "output"} {
+      lappend outputs $pin
+    } elseif {![string match clk*_i [get_name $pin]]} {
+      lappend inputs $pin
+    }
+  }
+  frc_edge_hold into:$name $clocks -through $inputs
+  frc_edge_hold from:$name $clocks -through $outputs
 }
 
 # ----------------------------------------------------------------------------
