@@ -232,13 +232,13 @@ build alone. Each module listed in `syn/modules.txt` is synthesized once per
 build in a stock OpenROAD flow run of its own, flat inside, and every other
 listed module that it instantiates is left to its own run as a black box.
 The list holds the units of `frc_top` and the refinement's windows, window
-selects, cuts, lanes, loop, bands and fills, which repeat many times and
+selects, cuts, lanes, loop and bands, which repeat many times and
 would take technology mapping of the refinement as one flat run past hours.
 `frc_top` is the last run and keeps only its glue. `SYNTH_JOBS` runs (3 by
 default) go at once. The netlists are stitched into one hierarchical netlist
 per build. Every unit of `frc_top` is timed on its own part of that netlist
 with the unit SDC, and then the chip is timed alone with the top-level SDC,
-because it needs about 11 GB. The modules below a unit are timed only
+because it needs about 13 GB. The modules below a unit are timed only
 inside their unit and the chip. A listed module must be instantiated with
 its default parameters, and the stitch stops on any other instance. A run
 is reused while the hash of its sources, the packages they name, the
@@ -317,11 +317,11 @@ target and every weakness found so far.
 | Variable refresh alignment | `make lock` (vrr) has 2 of 9,801 aligned frames at 0.87 and 0.79 lines from their source against 0.75. The line period P64 has a resolution of one core cycle, and the commanded length and its prediction can round it in the same direction. A finer line period is the fix, not made. |
 | Timing before placement | In the report of `make synth` on this release, `frc_cache` timed alone misses setup at the slow corner by -355.4 ps on 848 endpoints, on the path from the port `motion_start_i` to the tag store's forward register, which the unit SDC gives 60% of the cycle. In the stitched chip the same endpoint meets with +71.7 ps. The miss is a unit-boundary budget and was not fixed. Before placement, hold at the fast corner fails on the outputs of every unit by about -85 ps (-240.8 ps on clk_in and -129.4 ps on clk_out), which the SDC asks to hold for 5% of the cycle and which layout repairs, and by -12.0 ps on 640 endpoints from the cache's response flops to the interpolator's macro write data. The netlists of capture, output timing and the interpolator in that report are of the RTL before this release's last mends of the input reset, the order of the output reset and the restarted raster's first frame start |
 | Layout | `frc_capture` (`PNR_UNITS=frc_capture`, second attempt) has a floorplan of its own, with its 35 macros in two hand-placed rows whose pin sides face channels (`syn/capture_macros.tcl`, `syn/capture_pins.tcl`). It reached global route with no overflow, 5,003 hold buffers against 16,927 in the first attempt, a clock insertion of 884 ps at the slow corner, +62.7 and +260.4 ps setup and +58.4 and +19.3 ps hold at the slow and fast corners on global-route parasitics, 85,453 cells, 114,783 um2 and utilization 0.655 with macros, in 40 minutes at 2.8 GB. Its detailed router needs about 16 GB for about three hours. Two router runs were killed for lack of memory at 12.4 and 15.5 GB while other runs shared the machine, the second with 6,650 violations left in its second iteration, and a third was stopped in its first iteration for lack of time. Capture therefore has no final figures, and it is listed after these two attempts. The attempt ran on the RTL before this release's mend of the input reset in capture (`frc_cap_frame`, `frc_cap_stream`, `frc_capture` and the FIFO's `rd_live_o`). `frc_memport`, `frc_occlusion`, `frc_median` and `frc_refine_patch` were not laid out in this release. In earlier releases, on earlier RTL and SDC, memport and occlusion reached global route, median reached it with -445.2 ps setup, and the patch cut stopped at pin placement. `frc_refine`, `frc_cache`, `frc_interp`, `frc_coarse` and the chip are beyond this machine's flow capacity and have synthesis figures only. A gate-level test of the whole chip in Icarus is not feasible at 3.4 million cells and was not run |
-| Full-size synthesis | The report of `make synth` on this release comes from one run of the television build, in which every module was synthesized afresh, beside layout runs, so its run times are not those of a run alone. `frc_cache` took 141 minutes at 3.7 GB and `frc_refine` 39 minutes at 2.2 GB. The gaming build was not synthesized again |
+| Full-size synthesis | The report of `make synth` on this release comes from one run of the television build, in which every module was synthesized afresh, beside layout runs, so its run times are not those of a run alone. `frc_cache` took 141 minutes at 3.7 GB and `frc_refine` 39 minutes at 2.2 GB. The gaming build was not synthesized again. The refinement sets `Tags` of its window fill to 32 against the fill's default of 16, so the stitch refused the fill's own run, and the fill is now synthesized inside the refinement (`syn/modules.txt`). The report above comes from the run made after that change. The chip's timing took about 6 minutes at 13.4 GB |
 | CI time | `.ci/run` on a clean clone with an empty HOME took 2,351 s with coverage, while a layout run of `frc_output` through global route shared the 8-core machine for its first 20 minutes. Its targets took: lint 63 and 68 s, elab 199 and 204 s, formal 195 s, the instrumented `make test` of `make coverage` 2,345 s (109 passed, 3 listed) and `make mutants` 967 s beside it (29 passed). Its longest test was `top_throughput_short` (1,423 s), so the run cannot end before it does. The half hour is missed after these attempts and is listed |
 | Register shadowing at the top level | The `top_shadow_*` cases and `top_enable_restart` run at the start-time blanking with no underflow allowed and compare every field and pixel with the registers active in each frame. `top_shadow_random_all` (seed 73) also writes `NUM_BUF`, `FIELD_BASE`, `H_TOTAL`, `V_TOTAL` and `SERVO_CTRL` at random instants. It found that the coarse estimator read the previous and current fields from the active `FIELD_BASE` rather than from the base each field was written at, which the specification's section "Vector fields" requires. The estimator now keeps the page of each field. The model also follows writes of `FB_BASE`, `FB_STRIDE`, `QTR_BASE` and `QTR_STRIDE`. `top_shadow_layout` (seed 83) moves each of them in the active lines, under `CTRL.HOLD`, in the copy cycle, one cycle before and after it and in the blanking, and `top_enable_restart_layout` (seed 59) moves all four while the block is stopped. Both pass, with every frame written and read at the layout it was captured with. Capture writes the tile page and quarter page of each buffer it takes into a page table (`frc_buf_pages`), and the cache, the coarse estimator and the rescue reader address a buffer through that table. A new picture size is allowed only while the block is stopped (the specification's section "Layout and size changes"), and the testbench's logs hold one picture size, so the checkers refuse a run that writes another `PIC_SIZE` and no case changes it. Of the lock servo the checkers follow only the bound of `TRIM` lines on each frame's total, and no checker compares the panel's measured vertical total with the model. A write between an enable and the first frame start, which the core ignores and which makes no shadow copy, cannot be placed by the testbench, so that rule is not tested. |
 | Level synchronizer | `frc_sync_2ff` takes its destination reset only and is used for static configuration levels. |
 | One-sided resets | A reset of one domain enters the halves of the crossings in the other domains on the third edge of their own clocks (the specification's section "Reset of one domain"), so that every signal that reaches their logic changes on their own edge. After a core reset `TREADY` therefore stays high until the third `clk_in_i` edge, and beats accepted before it are lost with the frame. The requirement that no port accepts a transfer while the logic behind it is in reset is met from that edge on, not from the instant the core reset asserts. The raster shows up to about three words already in the word FIFO before it goes black. Both clocks of a crossing must run for a reset to flush and release it, so a core reset while `clk_in_i` is stopped between frames holds capture's core half of the setup crossing in reset until `clk_in_i` runs again. A start of frame accepted at the last clk_in edge before an input reset has not reached the capture FIFO, so it is lost with the input domain's state and its frame is neither opened nor counted (the specification's section "Capture resets"). |
 | Counts of frames that end unstarted | A frame with A that retires without starting counts every group in `HARD_UNDERFLOW` when it retires, which can be after its raster frame has been shown, so `top_retire_unstarted` and `top_retire_stop` read the counter after the following frame. An output reset is seen by the interpolator four core cycles after the word FIFO's live level falls, so a frame start that the raster sent before the reset reaches it first, and `top_reset_out_at_start`, `top_reset_out_after_start`, `top_reset_out_start` and `top_reset_out_start_late` reset the output domain 0.8 to 6.3 clk_out cycles after a frame start with no group counted and every raster frame of a restart showing its frame whole. The interpolator counts at most 15 waiting frame starts. Memory that holds reads for more than 15 output frames (for example under `CTRL.STOP`) saturates that count, later frames are lost without a retire or a count, and the assertion `PendingBound` fires. The saturation of the count of waiting frame starts is not tested. |
-| Hold at unit boundaries | Each unit is laid out and timed alone with port delays measured from the clock at one of its own flops (`syn/frc.sdc`), with inputs that change no earlier than 5% of the cycle after that edge and outputs held for as long. The budgets of two units therefore compose only in a chip whose clock tree brings the flops of every unit to one insertion delay, within the 10 ps hold uncertainty. The reference flop is the first of the unit's flops by name, and its insertion can differ from the tree's typical one by its skew (about 15 ps in `frc_output`), which moves every port budget of the unit by as much. Hold repair aims 20 ps above the requirement and sees early data delays derated to 90% (`syn/repair.tcl`), because extraction made hold-buffer chains 3 to 12% and clock trees 12 to 17% faster than the repair's estimate. `frc_regs` and `frc_sequencer` were laid out before the derate, and extraction took 13.7 ps from the sequencer's worst hold, which ends at +6.8 ps. The stitched chip was timed before placement with ideal clocks, where the paths between units have a row of their own in the report of `make synth`, and not with the units' layouts, because this machine's flow cannot hold the chip's 3.4 million cells |
+| Hold at unit boundaries | Each unit is laid out and timed alone with port delays measured from the clock at one of its own flops (`syn/frc.sdc`), with inputs that change no earlier than 5% of the cycle after that edge and outputs held for as long. The budgets of two units therefore compose only in a chip whose clock tree brings the flops of every unit to one insertion delay, within the 10 ps hold uncertainty. The reference flop is the first of the unit's flops by name, and its insertion can differ from the tree's typical one by its skew (about 15 ps in `frc_output`), which moves every port budget of the unit by as much. Hold repair aims 20 ps above the requirement and sees early data delays derated to 90% (`syn/repair.tcl`), because extraction made hold-buffer chains 3 to 12% and clock trees 12 to 17% faster than the repair's estimate. `frc_regs` and `frc_sequencer` were laid out before the derate, and extraction took 13.7 ps from the sequencer's worst hold, which ends at +6.8 ps. The stitched chip was timed before placement with ideal clocks, where the paths between units have a row of their own in the report of `make synth`, and not with the units' layouts, because this machine's flow cannot hold the chip's 3.4 million cells The chip was also timed before placement with the final netlists and extracted parasitics of the four units laid out to the end in this release in place of their synthesized netlists (`syn/layout_sta.py`, with the clock ports of the laid-out units at the chip's clock edge and the other units on ideal clocks), so that the laid-out units' own clock insertion meets units without a clock tree. Hold into the laid-out units then fails by -51.7 ps on 1,706 endpoints of `frc_output`, -40.8 ps on 39 of `frc_sequencer`, -33.5 ps on 32 of `frc_regs` and -16.6 ps on 101 of `frc_cadence`, and holds out of them (+26.7 ps at the least), and clk_core setup falls to -280.8 ps on 718 endpoints, because the output unit's insertion of 215 to 248 ps at the slow corner delays its outputs into the cache. These figures measure the unbalanced trees of that mix rather than a chip, and a chip tree balanced to one insertion was not built. OpenSTA's `write_timing_model` was not used, because its models carry only the latest arrival of each output arc, and the fast corner's model takes the slow corner's arrivals when both corners are defined |
 | Idle under stop | A start of frame that reaches the input domain before `CTRL.STOP` does, within 16 clk_in plus 24 core cycles of the write, is still taken and holds `STATUS.IDLE` low until its frame is written. Software reads IDLE after that time. `top_quiesce` sets `CTRL.STOP` with a coarse burst held in the memory port, waits for IDLE within the specified bound and resets the core in mid-run. |
