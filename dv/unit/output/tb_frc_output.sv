@@ -42,6 +42,9 @@ module tb_frc_output;
   localparam real CorePeriod = 2.5;
   localparam real OutPeriod = 3.368;
 
+  // longest time from a raster frame start to its apply in the core (ns)
+  localparam real ApplyWindow = 45.0;
+
   logic clk = 1'b0;
   logic clk_out = 1'b0;
   logic rst_n = 1'b0;
@@ -576,7 +579,7 @@ module tb_frc_output;
     raster_starting = 1'b0;
     start.matched = 1'b0;
     foreach (applies_waiting[i]) begin
-      if (applies_waiting[i].at >= s.at && applies_waiting[i].at - s.at < 45.0) begin
+      if (applies_waiting[i].at >= s.at && applies_waiting[i].at - s.at < ApplyWindow) begin
         start.matched = 1'b1;
         applies_waiting.delete(i);
         break;
@@ -1023,7 +1026,7 @@ module tb_frc_output;
         apply_now = now;
         cycle_check(cfg.enable, "frame_apply only while enabled");
         foreach (starts[i]) begin
-          if (!found && !starts[i].matched && $realtime - starts[i].at < 45.0) begin
+          if (!found && !starts[i].matched && $realtime - starts[i].at < ApplyWindow) begin
             starts[i].matched = 1'b1;
             apply_serial      = starts[i].serial;
             found             = 1'b1;
@@ -1031,13 +1034,14 @@ module tb_frc_output;
           end
         end
         if (!found && !synced) begin
-          applies_waiting.push_back('{at: $realtime, excused: $realtime - swept_start_at < 45.0});
+          applies_waiting.push_back(
+              '{at: $realtime, excused: $realtime - swept_start_at < ApplyWindow});
         end else begin
-          check(found || $realtime - swept_start_at < 45.0,
+          check(found || $realtime - swept_start_at < ApplyWindow,
                 "frame_apply belongs to a raster frame start");
         end
       end
-      while (starts.size() != 0 && $realtime - starts[0].at >= 45.0) begin
+      while (starts.size() != 0 && $realtime - starts[0].at >= ApplyWindow) begin
         check(starts[0].matched || !starts[0].must_apply ||
                   (out_reset_at >= starts[0].at && out_reset_at - starts[0].at < 15.0), $sformatf(
               "raster frame start at %0.1f reached the core", starts[0].at));
