@@ -1,5 +1,5 @@
 // ============================================================================
-// frc_seq_bufmgr_fv.sv : buffer ownership and reference count properties
+// frc_seq_bufmgr_fv.sv : buffer ownership and frame reference properties
 // ============================================================================
 
 `include "frc_assert.svh"
@@ -13,13 +13,16 @@ module frc_seq_bufmgr_fv
     input logic [511:0] choice_i
 );
 
+  // Frames start freely until ModelDepth of them are started and not
+  // retired, which is the proof's own bound. The design sets none below
+  // 2^SeqFrameBits frames.
+  localparam int unsigned ModelDepth = 32;
+
   localparam int unsigned BufSelBits = $clog2(MaxBuffers);
-  localparam int unsigned QueueBits = $clog2(SeqInFlight);
-  localparam int unsigned ModelRefBits = 4;
+  localparam int unsigned QueueBits = $clog2(ModelDepth);
 
   typedef logic [MaxBuffers-1:0] buf_mask_t;
   typedef logic [BufSelBits-1:0] buf_sel_t;
-  typedef logic [ModelRefBits-1:0] model_ref_t;
   typedef logic [QueueBits:0] queue_count_t;
   typedef logic [BufSelBits:0] list_count_t;
 
@@ -81,17 +84,16 @@ module frc_seq_bufmgr_fv
   // Reference model of the buffers
   // ==========================================================================
   // Capture holds the buffers it writes, the list holds the listed ones, and
-  // every frame scheduled or in flight holds its references. A buffer that
-  // has held a frame is owed a cache invalidation.
-  buf_mask_t                       writing_q;
-  buf_sel_t      [ MaxBuffers-1:0] list_q;
-  list_count_t                     list_count_q;
-  buf_mask_t                       owed_q;
-  model_ref_t    [ MaxBuffers-1:0] refs_q;
-  logic                            pending_valid_q;
-  frc_seq_refs_t                   pending_refs_q;
-  frc_seq_refs_t [SeqInFlight-1:0] queue_q;
-  queue_count_t                    queue_count_q;
+  // the scheduled frame and every started frame not yet retired hold their
+  // references. A buffer that has held a frame is owed a cache invalidation.
+  buf_mask_t                      writing_q;
+  buf_sel_t      [MaxBuffers-1:0] list_q;
+  list_count_t                    list_count_q;
+  buf_mask_t                      owed_q;
+  logic                           pending_valid_q;
+  frc_seq_refs_t                  pending_refs_q;
+  frc_seq_refs_t [ModelDepth-1:0] queue_q;
+  queue_count_t                   queue_count_q;
 
   // ==========================================================================
   // Stimulus
@@ -204,7 +206,7 @@ module frc_seq_bufmgr_fv
   assign told            = listed | ((late_unlist_q && unlist_valid_q) ? unlist_mask_q : '0);
 
   assign cancel          = !enable;
-  assign start           = pick.start && enable && live_q && 32'(queue_count_q) < SeqInFlight;
+  assign start           = pick.start && enable && live_q && 32'(queue_count_q) < ModelDepth;
   assign commit          = pick.commit && enable && !start && !pending_valid_q;
   assign retire          = pick.retire && queue_count_q != '0;
   assign inval_ready     = pick.inval_ready && inval_valid;
@@ -239,16 +241,10 @@ module frc_seq_bufmgr_fv
   // ==========================================================================
   // Model update
   // ==========================================================================
-  buf_mask_t take_mask;
-  buf_mask_t retire_mask;
-  buf_mask_t cancel_mask;
   buf_mask_t inval_mask;
 
   always_comb begin
-    take_mask   = commit ? refs_mask(commit_refs) : '0;
-    retire_mask = retire ? refs_mask(queue_q[0]) : '0;
-    cancel_mask = (cancel && pending_valid_q) ? refs_mask(pending_refs_q) : '0;
-    inval_mask  = '0;
+    inval_mask = '0;
     if (inval_valid && inval_ready) begin
       inval_mask[BufSelBits'(inval_buf)] = 1'b1;
     end
@@ -260,7 +256,6 @@ module frc_seq_bufmgr_fv
       list_q          <= '0;
       list_count_q    <= '0;
       owed_q          <= '0;
-      refs_q          <= '0;
       pending_valid_q <= 1'b0;
       pending_refs_q  <= '0;
       queue_q         <= '0;
@@ -292,11 +287,6 @@ module frc_seq_bufmgr_fv
         owed_q[pick.src_buf] <= 1'b1;
       end
 
-      for (int i = 0; i < MaxBuffers; i++) begin
-        refs_q[i] <= refs_q[i] + model_ref_t'(take_mask[i]) - model_ref_t'(retire_mask[i])
-                     - model_ref_t'(cancel_mask[i]);
-      end
-
       if (commit) begin
         pending_valid_q <= 1'b1;
         pending_refs_q  <= commit_refs;
@@ -306,10 +296,10 @@ module frc_seq_bufmgr_fv
       end
 
       if (retire) begin
-        for (int slot = 0; slot < SeqInFlight - 1; slot++) begin
+        for (int slot = 0; slot < ModelDepth - 1; slot++) begin
           queue_q[slot] <= queue_q[slot+1];
         end
-        queue_q[SeqInFlight-1] <= '0;
+        queue_q[ModelDepth-1] <= '0;
       end
       if (start) begin
         queue_q[QueueBits'(queue_count_q-queue_count_t'(retire))] <= pending_refs_q;
@@ -321,23 +311,42 @@ module frc_seq_bufmgr_fv
   // ==========================================================================
   // Derived conditions
   // ==========================================================================
+  // Buffers named by started frames
+  buf_mask_t                     named;
+  buf_mask_t                     named_twice;
+  queue_count_t [MaxBuffers-1:0] newest;
+  buf_mask_t                     referenced;
+
+  always_comb begin
+    named       = '0;
+    named_twice = '0;
+    newest      = '0;
+    for (int slot = 0; slot < ModelDepth; slot++) begin
+      if (queue_count_t'(slot) < queue_count_q) begin
+        named_twice = named_twice | (named & refs_mask(queue_q[slot]));
+        named       = named | refs_mask(queue_q[slot]);
+        for (int i = 0; i < MaxBuffers; i++) begin
+          if (refs_mask(queue_q[slot])[i]) begin
+            newest[i] = queue_count_t'(slot);
+          end
+        end
+      end
+    end
+    referenced = named | (pending_valid_q ? refs_mask(pending_refs_q) : '0);
+  end
+
   buf_mask_t in_range;
   buf_mask_t model_free;
   buf_mask_t released;
-  logic      counts_match;
   logic      offer_ok;
   logic      inval_ok;
   logic      released_q;
 
   always_comb begin
-    counts_match = 1'b1;
     for (int i = 0; i < MaxBuffers; i++) begin
       in_range[i]   = BufCountBits'(i) < pick.num_buffers;
-      model_free[i] = !writing_q[i] && !told[i] && !owed_q[i] && refs_q[i] == '0;
-      released[i]   = !writing_q[i] && !told[i] && owed_q[i] && refs_q[i] == '0;
-      if (model_ref_t'(u_bufmgr.count_q[i]) != refs_q[i]) begin
-        counts_match = 1'b0;
-      end
+      model_free[i] = !writing_q[i] && !told[i] && !owed_q[i] && !referenced[i];
+      released[i]   = !writing_q[i] && !told[i] && owed_q[i] && !referenced[i];
     end
   end
 
@@ -347,7 +356,7 @@ module frc_seq_bufmgr_fv
   assign inval_ok = !inval_valid || (inval_buf < frc_buf_t'(MaxBuffers)
                                      && !writing_q[BufSelBits'(inval_buf)]
                                      && !told[BufSelBits'(inval_buf)]
-                                     && refs_q[BufSelBits'(inval_buf)] == '0
+                                     && !referenced[BufSelBits'(inval_buf)]
                                      && owed_q[BufSelBits'(inval_buf)]);
 
   // A released buffer is invalidated next, unless one was just answered.
@@ -374,17 +383,21 @@ module frc_seq_bufmgr_fv
   // Model and design agree
   // ==========================================================================
   // These link the model to the buffer table, the scheduled frame and the
-  // retire queue, which makes the properties inductive.
+  // frame numbers, which makes the properties inductive. The frame in queue
+  // slot s carries the number retired_q + s. Only differences of frame
+  // numbers are tied to the model, so the induction covers every value of
+  // the counters, their wrap included.
   logic states_match;
-  logic queue_match;
+  logic frames_match;
+  logic newest_match;
   logic refs_consistent;
 
   always_comb begin
     states_match    = 1'b1;
+    newest_match    = 1'b1;
     refs_consistent = 1'b1;
     for (int i = 0; i < MaxBuffers; i++) begin
       frc_buf_state_e expected;
-      model_ref_t     held;
       if (writing_q[i]) begin
         expected = FRC_BUF_WRITING;
       end else if (told[i]) begin
@@ -398,13 +411,11 @@ module frc_seq_bufmgr_fv
           || (told[i] && !owed_q[i])) begin
         states_match = 1'b0;
       end
-      held = model_ref_t'(pending_valid_q && refs_mask(pending_refs_q) [i]);
-      for (int slot = 0; slot < SeqInFlight; slot++) begin
-        if (QueueBits'(slot) < queue_count_q) begin
-          held = held + model_ref_t'(refs_mask(queue_q[slot]) [i]);
-        end
+      if (named[i] && u_bufmgr.last_q[i]
+          != u_bufmgr.retired_q + frc_seq_frame_no_t'(newest[i])) begin
+        newest_match = 1'b0;
       end
-      if (held != refs_q[i] || (refs_q[i] != '0 && !owed_q[i])) begin
+      if (referenced[i] && !owed_q[i]) begin
         refs_consistent = 1'b0;
       end
     end
@@ -418,20 +429,25 @@ module frc_seq_bufmgr_fv
         end
       end
     end
-    queue_match = queue_count_q == queue_count_t'(u_bufmgr.retire_count)
-                  && pending_valid_q == u_bufmgr.pending_valid_q
-                  && pending_refs_q == u_bufmgr.pending_refs_q
-                  && (pending_valid_q || pending_refs_q == '0) && refs_legal(pending_refs_q) &&
-        u_bufmgr.u_retire_fifo.live_q == live_q && 32'(queue_count_q) <= SeqInFlight &&
-        u_bufmgr.u_retire_fifo.wr_addr_q ==
-        QueueBits'(u_bufmgr.u_retire_fifo.rd_addr_q + QueueBits'(queue_count_q));
-    for (int slot = 0; slot < SeqInFlight; slot++) begin
-      if (QueueBits'(slot) < queue_count_q && (!refs_legal(
-              queue_q[slot]
-          ) || queue_q[slot] != u_bufmgr.u_retire_fifo.gen_flops.mem_q[
-              QueueBits'(u_bufmgr.u_retire_fifo.rd_addr_q+QueueBits'(slot))])) begin
-        queue_match = 1'b0;
+
+    frames_match = u_bufmgr.started_q - u_bufmgr.retired_q == frc_seq_frame_no_t'(queue_count_q)
+                   && 32'(queue_count_q) <= ModelDepth
+                   && pending_valid_q == u_bufmgr.pending_valid_q
+                   && pending_refs_q == u_bufmgr.pending_refs_q
+                   && (pending_valid_q || pending_refs_q == '0) && refs_legal(pending_refs_q);
+    for (int slot = 0; slot < ModelDepth; slot++) begin
+      if (queue_count_t'(slot) < queue_count_q && !refs_legal(queue_q[slot])) begin
+        frames_match = 1'b0;
       end
+    end
+  end
+
+  // Buffers still named after the next retire
+  buf_mask_t kept;
+
+  always_comb begin
+    for (int i = 0; i < MaxBuffers; i++) begin
+      kept[i] = refs_mask(queue_q[0])[i] && newest[i] != '0;
     end
   end
 
@@ -454,61 +470,82 @@ module frc_seq_bufmgr_fv
   InvalIssued :
   assert property (@(posedge clk_i) !released_q || inval_valid);
 
-  CountsExact :
-  assert property (@(posedge clk_i) !rst_ni || counts_match);
+  NamedExact :
+  assert property (@(posedge clk_i) !rst_ni || buf_mask_t'(u_bufmgr.named_q) == named);
+
+  ReferencedExact :
+  assert property (@(posedge clk_i) !rst_ni || buf_mask_t'(u_bufmgr.referenced) == referenced);
+
+  NewestExact :
+  assert property (@(posedge clk_i) !rst_ni || newest_match);
 
   ModelStates :
   assert property (@(posedge clk_i) !rst_ni || states_match);
 
-  ModelQueue :
-  assert property (@(posedge clk_i) !rst_ni || queue_match);
+  ModelFrames :
+  assert property (@(posedge clk_i) !rst_ni || frames_match);
 
   ModelRefs :
   assert property (@(posedge clk_i) !rst_ni || refs_consistent);
 
+  CoverQueueFull :
+  cover property (@(posedge clk_i) rst_ni && queue_count_q == queue_count_t'(ModelDepth)
+                  && named != '0);
+
+  CoverNamedTwice :
+  cover property (@(posedge clk_i) rst_ni && named_twice != '0);
+
+  CoverKeptAtRetire :
+  cover property (@(posedge clk_i) rst_ni && retire && kept != '0);
+
   CoverTakeRecycled :
   cover property (@(posedge clk_i)
-      free_take && recycled_q[BufSelBits'(free_buf)] && queue_count_q != '0);
+      free_take && recycled_q[BufSelBits'(free_buf)] && queue_count_q == queue_count_t'(ModelDepth));
 `else
   `FRC_ASSERT(OfferOnlyFree, offer_ok)
   `FRC_ASSERT(TakeOnlyFree, free_take |-> model_free[BufSelBits'(free_buf)])
   `FRC_ASSERT(FreeOffered, (model_free & in_range) != '0 |-> free_valid)
   `FRC_ASSERT(InvalOnlyReleased, inval_ok)
   `FRC_ASSERT(InvalIssued, released != '0 && !(inval_valid && inval_ready) |=> inval_valid)
-  `FRC_ASSERT(CountsExact, counts_match)
+  `FRC_ASSERT(NamedExact, buf_mask_t'(u_bufmgr.named_q) == named)
+  `FRC_ASSERT(ReferencedExact, buf_mask_t'(u_bufmgr.referenced) == referenced)
+  `FRC_ASSERT(NewestExact, newest_match)
   `FRC_ASSERT(ModelStates, states_match)
-  `FRC_ASSERT(ModelQueue, queue_match)
+  `FRC_ASSERT(ModelFrames, frames_match)
   `FRC_ASSERT(ModelRefs, refs_consistent)
 
   // ==========================================================================
   // Simulation reach
   // ==========================================================================
+  int unsigned seen_full;
+  int unsigned seen_twice;
+  int unsigned seen_kept;
   int unsigned seen_recycled;
-  int unsigned seen_shared;
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      if (free_take && recycled_q[BufSelBits'(free_buf)]) begin
-        seen_recycled <= seen_recycled + 1;
+      if (queue_count_q == queue_count_t'(ModelDepth) && named != '0) begin
+        seen_full <= seen_full + 1;
       end
-      if (commit && (refs_mask(
-              commit_refs
-          ) & ~(refs_mask(
-              pending_refs_q
-          ) | refs_mask(
-              queue_q[0]
-          ))) != refs_mask(
-              commit_refs
-          )) begin
-        seen_shared <= seen_shared + 1;
+      if (named_twice != '0) begin
+        seen_twice <= seen_twice + 1;
+      end
+      if (retire && kept != '0) begin
+        seen_kept <= seen_kept + 1;
+      end
+      if (free_take && recycled_q[BufSelBits'(free_buf)]
+          && queue_count_q == queue_count_t'(ModelDepth)) begin
+        seen_recycled <= seen_recycled + 1;
       end
     end
   end
 
   final begin
-    $display("%m: %0d takes of recycled buffers, %0d commits sharing a buffer in flight",
-             seen_recycled, seen_shared);
-    if (seen_recycled == 0 || seen_shared == 0) begin
+    $display("%m: %0d cycles with a full queue, %0d with a buffer named twice,",
+             seen_full, seen_twice);
+    $display("%m: %0d retires keeping a buffer named, %0d recycled takes with a full queue",
+             seen_kept, seen_recycled);
+    if (seen_full == 0 || seen_twice == 0 || seen_kept == 0 || seen_recycled == 0) begin
       $error("%m: a checked case never occurred");
     end
   end

@@ -1,5 +1,5 @@
 # ============================================================================
-# seq_ownership.sby : buffer ownership and reference count proofs
+# seq_ownership.sby : buffer ownership and frame reference proofs
 # ============================================================================
 
 [tasks]
@@ -8,23 +8,21 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 4
+prove: depth 8
 cover: mode cover
-cover: depth 24
+cover: depth 40
 
 [engines]
 prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS -DFORMAL --top frc_seq_bufmgr_fv frc_pkg.sv frc_seq_pkg.sv frc_fifo.sv frc_seq_bufmgr.sv frc_seq_bufmgr_fv.sv
+read_slang -DSYNTHESIS -DFORMAL --top frc_seq_bufmgr_fv frc_pkg.sv frc_seq_pkg.sv frc_seq_bufmgr.sv frc_seq_bufmgr_fv.sv
 prep -top frc_seq_bufmgr_fv
 
 [files]
 ../../../rtl/common/frc_assert.svh
 ../../../rtl/pkg/frc_pkg.sv
 ../../../rtl/seq/frc_seq_pkg.sv
-../../../rtl/common/frc_ram_1r1w.sv
-../../../rtl/common/frc_fifo.sv
 ../../../rtl/seq/frc_seq_bufmgr.sv
 frc_seq_bufmgr_fv.sv
