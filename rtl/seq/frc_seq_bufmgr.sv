@@ -42,10 +42,6 @@ module frc_seq_bufmgr
     output logic     [MaxBuffers-1:0] buf_bank_o
 );
 
-  localparam int unsigned RefsBits = $bits(frc_seq_refs_t);
-  localparam int unsigned FifoCountBits = $clog2(SeqInFlight + 1);
-
-  typedef logic [SeqRefBits-1:0] ref_count_t;
   typedef logic [MaxBuffers-1:0] buf_mask_t;
 
   function automatic buf_mask_t buf_onehot(frc_buf_t index);
@@ -77,8 +73,6 @@ module frc_seq_bufmgr
 
   frc_buf_state_e [MaxBuffers-1:0] state_q;
   frc_buf_state_e [MaxBuffers-1:0] state_d;
-  ref_count_t     [MaxBuffers-1:0] count_q;
-  ref_count_t     [MaxBuffers-1:0] count_d;
   buf_mask_t                       bank_q;
   buf_mask_t                       bank_d;
   buf_mask_t                       bank_set_q;
@@ -101,16 +95,11 @@ module frc_seq_bufmgr
   assign free_buf_o   = lowest(free_mask & in_use_range);
 
   // ==========================================================================
-  // Scheduled and retiring frames
+  // Scheduled frame
   // ==========================================================================
-  // The scheduled frame keeps its references here until its frame start,
-  // then waits in the retire queue until the interpolator retires it.
-  logic                              pending_valid_q;
-  frc_seq_refs_t                     pending_refs_q;
-  logic                              retire_in_ready;
-  logic                              retire_out_valid;
-  frc_seq_refs_t                     retire_refs;
-  logic          [FifoCountBits-1:0] retire_count;
+  logic          pending_valid_q;
+  frc_seq_refs_t pending_refs_q;
+  buf_mask_t     pending_mask;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -125,36 +114,60 @@ module frc_seq_bufmgr
     end
   end
 
-  frc_fifo #(
-      .Width(RefsBits),
-      .Depth(SeqInFlight)
-  ) u_retire_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (start_i),
-      .in_ready_o (retire_in_ready),
-      .in_data_i  (pending_refs_q),
-      .out_valid_o(retire_out_valid),
-      .out_ready_i(retire_i),
-      .out_data_o (retire_refs),
-      .count_o    (retire_count)
-  );
+  assign pending_mask = pending_valid_q ? refs_mask(pending_refs_q) : '0;
 
   // ==========================================================================
-  // Reference counts
+  // Started frames
   // ==========================================================================
-  buf_mask_t take_refs;
-  buf_mask_t drop_retired;
-  buf_mask_t drop_cancelled;
+  // A frame start numbers its frame started_q, and retires come in the same
+  // order, so the frame that retire_i retires is retired_q. A buffer stays
+  // named until the newest started frame that names it, last_q, retires.
+  frc_seq_frame_no_t                  started_q;
+  frc_seq_frame_no_t                  retired_q;
+  buf_mask_t                          named_q;
+  buf_mask_t                          named_d;
+  frc_seq_frame_no_t [MaxBuffers-1:0] last_q;
+  buf_mask_t                          start_names;
+  buf_mask_t                          last_retired;
+  buf_mask_t                          released;
+  buf_mask_t                          referenced;
 
-  assign take_refs      = commit_i ? refs_mask(commit_refs_i) : '0;
-  assign drop_retired   = retire_i ? refs_mask(retire_refs) : '0;
-  assign drop_cancelled = (cancel_i && pending_valid_q) ? refs_mask(pending_refs_q) : '0;
+  assign start_names = start_i ? pending_mask : '0;
 
+  // The compares against retired_q feed named_q alone. The table and the
+  // invalidation see a release a cycle later through referenced, which keeps
+  // the 64-bit compares out of their paths.
   always_comb begin
     for (int i = 0; i < MaxBuffers; i++) begin
-      count_d[i] = count_q[i] + ref_count_t'(take_refs[i])
-                 - ref_count_t'(drop_retired[i]) - ref_count_t'(drop_cancelled[i]);
+      last_retired[i] = last_q[i] == retired_q;
+    end
+  end
+
+  assign released   = retire_i ? (named_q & last_retired) : '0;
+  assign named_d    = (named_q & ~released) | start_names;
+  assign referenced = named_q | pending_mask;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= '0;
+      retired_q <= '0;
+      named_q   <= '0;
+      for (int i = 0; i < MaxBuffers; i++) begin
+        last_q[i] <= '0;
+      end
+    end else begin
+      if (start_i) begin
+        started_q <= started_q + 1'b1;
+      end
+      if (retire_i) begin
+        retired_q <= retired_q + 1'b1;
+      end
+      named_q <= named_d;
+      for (int i = 0; i < MaxBuffers; i++) begin
+        if (start_names[i]) begin
+          last_q[i] <= started_q;
+        end
+      end
     end
   end
 
@@ -169,7 +182,7 @@ module frc_seq_bufmgr
 
   always_comb begin
     for (int i = 0; i < MaxBuffers; i++) begin
-      inval_eligible[i] = state_q[i] == FRC_BUF_UNLISTED && count_q[i] == '0;
+      inval_eligible[i] = state_q[i] == FRC_BUF_UNLISTED && !referenced[i];
     end
   end
 
@@ -298,13 +311,11 @@ module frc_seq_bufmgr
     if (!rst_ni) begin
       for (int i = 0; i < MaxBuffers; i++) begin
         state_q[i] <= FRC_BUF_FREE;
-        count_q[i] <= '0;
       end
       bank_q     <= '0;
       bank_set_q <= '0;
     end else begin
       state_q    <= state_d;
-      count_q    <= count_d;
       bank_q     <= bank_d;
       bank_set_q <= bank_set_d;
     end
@@ -313,7 +324,9 @@ module frc_seq_bufmgr
   // ==========================================================================
   // Assertions
   // ==========================================================================
-  localparam ref_count_t MaxRefs = ref_count_t'(SeqInFlight + 1);
+  buf_mask_t take_refs;
+
+  assign take_refs = commit_i ? refs_mask(commit_refs_i) : '0;
 
   `FRC_ASSERT(TakeOffered, free_take_i |-> free_valid_o)
   `FRC_ASSERT(SourceInRange, src_accept_i |-> |source_hit)
@@ -322,31 +335,30 @@ module frc_seq_bufmgr
   `FRC_ASSERT(CommitDistinct,
               commit_i && commit_refs_i.has_b |-> commit_refs_i.buf_a != commit_refs_i.buf_b)
   `FRC_ASSERT(CommitNeedsA, commit_i && commit_refs_i.has_b |-> commit_refs_i.has_a)
-  `FRC_ASSERT(StartRoom, start_i |-> retire_in_ready)
-  `FRC_ASSERT(RetireKnown, retire_i |-> retire_out_valid)
+  `FRC_ASSERT(RetireKnown, retire_i |-> started_q != retired_q)
+  `FRC_ASSERT(StartNoWrap, start_i |-> started_q + 1'b1 != retired_q)
   `FRC_ASSERT(InvalReadyValid, inval_ready_i |-> inval_valid_o)
   `FRC_ASSERT_STABLE(InvalStable, inval_valid_o, inval_ready_i, inval_buf_o)
   `FRC_ASSERT(InvalEligible, inval_valid_o |-> |(inval_eligible & buf_onehot(inval_buf_o)))
   `FRC_ASSERT(BanksDiffer,
               commit_i && commit_refs_i.has_b |-> (|(bank_d & mask_a)) != (|(bank_d & mask_b)))
-  `FRC_ASSERT(RetireQueueBound, retire_count <= FifoCountBits'(SeqInFlight))
-  `FRC_COVER(RetireQueueFull, !retire_in_ready)
+  `FRC_COVER(ManyInFlight, started_q - retired_q > SeqFrameBits'(MaxBuffers))
   `FRC_COVER(InvalWait, inval_valid_o && !inval_ready_i)
 
   for (genvar i = 0; i < MaxBuffers; i++) begin : gen_buffer_checks
     `FRC_ASSERT(TakeFreeUnreferenced,
-                take_hit[i] |-> state_q[i] == FRC_BUF_FREE && count_q[i] == '0)
+                take_hit[i] |-> state_q[i] == FRC_BUF_FREE && !referenced[i])
     `FRC_ASSERT(SourceOfWriting, source_hit[i] |-> state_q[i] == FRC_BUF_WRITING)
     `FRC_ASSERT(UnlistOfListed, unlist_hit[i] |-> state_q[i] == FRC_BUF_LISTED)
     `FRC_ASSERT(ReferenceOfListed, take_refs[i] |-> state_q[i] == FRC_BUF_LISTED)
-    `FRC_ASSERT(NoOverflow, take_refs[i] |-> count_q[i] < MaxRefs)
-    `FRC_ASSERT(NoUnderflow,
-                count_q[i] >= ref_count_t'(drop_retired[i]) + ref_count_t'(drop_cancelled[i]))
+    `FRC_ASSERT(NamedListed,
+                named_q[i] |-> state_q[i] inside {FRC_BUF_LISTED, FRC_BUF_UNLISTED})
+    `FRC_ASSERT(LastInFlight, named_q[i] |-> last_q[i] - retired_q < started_q - retired_q)
     `FRC_ASSERT(WrittenUnreferenced,
-                state_q[i] inside {FRC_BUF_FREE, FRC_BUF_WRITING} |-> count_q[i] == '0)
+                state_q[i] inside {FRC_BUF_FREE, FRC_BUF_WRITING} |-> !referenced[i])
     `FRC_ASSERT(FreeWithoutBank,
                 state_q[i] inside {FRC_BUF_FREE, FRC_BUF_WRITING} |-> !bank_set_q[i])
-    `FRC_COVER(Referenced, count_q[i] > ref_count_t'(1))
+    `FRC_COVER(NamedTwice, start_names[i] && named_q[i] && !released[i])
   end
 
 endmodule

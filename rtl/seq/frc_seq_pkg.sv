@@ -17,10 +17,9 @@ package frc_seq_pkg;
   localparam int unsigned SeqPosBits = $clog2(SeqSlots);
   localparam int unsigned SeqCountBits = SeqPosBits + 1;
 
-  // Frames started and not yet retired, and the references one buffer can
-  // hold: one per frame in flight plus one for the scheduled frame.
-  localparam int unsigned SeqInFlight = 4;
-  localparam int unsigned SeqRefBits = $clog2(SeqInFlight + 2);
+  // Numbers of started and retired frames. At this width no hold of the
+  // retires can wrap them.
+  localparam int unsigned SeqFrameBits = 64;
 
   // Rounded quotient q in 0..16 and the divider's raw quotient m in 0..31
   localparam int unsigned SeqQuotBits = 5;
@@ -36,6 +35,9 @@ package frc_seq_pkg;
     FRC_BUF_LISTED   = 2'd2,
     FRC_BUF_UNLISTED = 2'd3
   } frc_buf_state_e;
+
+  // Number of a started frame
+  typedef logic [SeqFrameBits-1:0] frc_seq_frame_no_t;
 
   // References held by one output frame
   typedef struct packed {

@@ -1,5 +1,5 @@
 // ============================================================================
-// frc_seq_bufmgr_tb.sv : buffer manager random traffic against a model
+// frc_seq_bufmgr_tb.sv : buffer manager traffic against a model
 // ============================================================================
 
 module frc_seq_bufmgr_tb;
@@ -8,13 +8,15 @@ module frc_seq_bufmgr_tb;
   import frc_seq_pkg::*;
 
   localparam int unsigned Cycles = 200000;
+  localparam int unsigned HeldFrames = 40;
+  localparam int unsigned DrainLimit = 20000;
 
   logic clk;
   logic rst_n;
 
   int unsigned passed = 0;
   int unsigned failed = 0;
-  longint unsigned rng_state = 64'hB0FF_E125_0000_0002;
+  longint unsigned rng_state;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -93,13 +95,14 @@ module frc_seq_bufmgr_tb;
     int buf_b;
   } model_refs_t;
 
+  // Every started frame keeps its own references until its retire.
   model_state_e m_state        [MaxBuffers];
-  int           m_count        [MaxBuffers];
+  int           m_refs         [MaxBuffers];
   bit           m_bank         [MaxBuffers];
   bit           m_bank_set     [MaxBuffers];
   bit           m_pending;
   model_refs_t  m_pending_refs;
-  model_refs_t  m_retire_queue [         $];
+  model_refs_t  m_started      [         $];
   bit           m_inval_valid;
   int           m_inval_buf;
 
@@ -110,12 +113,12 @@ module frc_seq_bufmgr_tb;
   function automatic void model_reset();
     for (int i = 0; i < MaxBuffers; i++) begin
       m_state[i]    = M_FREE;
-      m_count[i]    = 0;
+      m_refs[i]     = 0;
       m_bank[i]     = 1'b0;
       m_bank_set[i] = 1'b0;
     end
     m_pending = 1'b0;
-    m_retire_queue.delete();
+    m_started.delete();
     m_inval_valid = 1'b0;
     m_inval_buf   = 0;
     m_list.delete();
@@ -135,9 +138,17 @@ module frc_seq_bufmgr_tb;
     return n;
   endfunction
 
-  function automatic void apply_refs(model_refs_t refs, int delta);
-    if (refs.has_a) m_count[refs.buf_a] += delta;
-    if (refs.has_b) m_count[refs.buf_b] += delta;
+  function automatic bit names(model_refs_t refs, int index);
+    return (refs.has_a && refs.buf_a == index) || (refs.has_b && refs.buf_b == index);
+  endfunction
+
+  // References of the scheduled frame and of every started frame not yet
+  // retired
+  function automatic void count_refs();
+    for (int i = 0; i < MaxBuffers; i++) begin
+      m_refs[i] = int'(m_pending && names(m_pending_refs, i));
+      foreach (m_started[j]) m_refs[i] += int'(names(m_started[j], i));
+    end
   endfunction
 
   // Bank rule: set at first scheduling, opposite to the partner, bank 0
@@ -178,19 +189,24 @@ module frc_seq_bufmgr_tb;
   task automatic compare();
     int offer;
     offer = model_offer();
+    count_refs();
     expect_equal("free_valid", int'(free_valid), int'(offer >= 0));
     if (offer >= 0) expect_equal("free_buf", int'(free_buf), offer);
     expect_equal("inval_valid", int'(inval_valid), int'(m_inval_valid));
     if (m_inval_valid) expect_equal("inval_buf", int'(inval_buf), m_inval_buf);
+
+    // Neither an offer nor an invalidation may touch a referenced buffer.
+    if (free_valid) expect_equal("offered references", m_refs[int'(free_buf)], 0);
+    if (inval_valid) expect_equal("invalidated references", m_refs[int'(inval_buf)], 0);
+
     for (int i = 0; i < MaxBuffers; i++) begin
       expect_equal($sformatf("state[%0d]", i), int'(u_dut.state_q[i]), int'(m_state[i]));
-      expect_equal($sformatf("count[%0d]", i), int'(u_dut.count_q[i]), m_count[i]);
       if (m_bank_set[i])
         expect_equal($sformatf("bank[%0d]", i), int'(buf_bank[i]), int'(m_bank[i]));
 
       // A buffer being written is never referenced or listed.
       if (m_state[i] == M_WRITING || u_dut.state_q[i] == FRC_BUF_WRITING) begin
-        expect_equal($sformatf("writing count[%0d]", i), int'(u_dut.count_q[i]), 0);
+        expect_equal($sformatf("writing references[%0d]", i), m_refs[i], 0);
         foreach (m_list[j])
         expect_equal($sformatf("writing listed[%0d]", i), int'(m_list[j] == i), 0);
       end
@@ -208,18 +224,25 @@ module frc_seq_bufmgr_tb;
   int          n_retire;
   int          n_inval;
   int          n_disable;
-  int          max_count;
+  int          n_hold;
+  int          max_refs;
+  int          max_started;
   int          start_gap;
   int          enable_gap;
+  int          hold_gap;
   model_refs_t refs;
 
-  task automatic drive_and_step();
-    int          offer;
-    int          writing    [$];
-    int          eligible;
-    model_refs_t head;
-    bit          inval_fire;
+  // Traffic knobs. The random run toggles the enable and holds the retires
+  // now and then; the held-retire test sets them itself.
+  bit          toggles_on;
+  bit          holds_on;
+  bit          takes_on;
+  bit          starts_on;
+  bit          retires_held;
+  int          start_period;
+  int          retire_percent;
 
+  task automatic idle_inputs();
     free_take    = 1'b0;
     src_accept   = 1'b0;
     src_buf      = '0;
@@ -231,20 +254,41 @@ module frc_seq_bufmgr_tb;
     start        = 1'b0;
     retire       = 1'b0;
     inval_ready  = 1'b0;
+  endtask
+
+  task automatic drive_and_step();
+    int          offer;
+    int          writing    [$];
+    int          eligible;
+    bit          inval_fire;
+
+    idle_inputs();
 
     // Enable toggles now and then, with the buffer count changed while off.
-    enable_gap--;
-    if (enable_gap <= 0) begin
-      enable = !enable;
-      if (!enable) n_disable++;
-      enable_gap = enable ? 2000 + random_below(8000) : 50 + random_below(400);
-      if (!enable)
-        num_buffers = BufCountBits'(MinBuffers + random_below(MaxBuffers - MinBuffers + 1));
+    if (toggles_on) begin
+      enable_gap--;
+      if (enable_gap <= 0) begin
+        enable = !enable;
+        if (!enable) n_disable++;
+        enable_gap = enable ? 2000 + random_below(8000) : 50 + random_below(400);
+        if (!enable)
+          num_buffers = BufCountBits'(MinBuffers + random_below(MaxBuffers - MinBuffers + 1));
+      end
+    end
+
+    // Retires stop for a while, as under a held read, and frames pile up.
+    if (holds_on) begin
+      hold_gap--;
+      if (hold_gap <= 0) begin
+        retires_held = !retires_held;
+        if (retires_held) n_hold++;
+        hold_gap = retires_held ? 300 + random_below(3000) : 5000 + random_below(20000);
+      end
     end
 
     // Capture takes the offered buffer and lists or discards its frames.
     offer = model_offer();
-    if (offer >= 0 && count_in_state(M_WRITING) < 2 && chance(3)) begin
+    if (takes_on && offer >= 0 && count_in_state(M_WRITING) < 2 && chance(3)) begin
       free_take = 1'b1;
     end
     for (int i = 0; i < MaxBuffers; i++) if (m_state[i] == M_WRITING) writing.push_back(i);
@@ -267,9 +311,9 @@ module frc_seq_bufmgr_tb;
 
     // Frame starts, one schedule each, and retires in order
     start_gap--;
-    if (enable && start_gap <= 0 && m_retire_queue.size() < SeqInFlight) begin
+    if (enable && starts_on && start_gap <= 0) begin
       start     = 1'b1;
-      start_gap = 10 + random_below(60);
+      start_gap = start_period + random_below(start_period * 6);
     end else if (enable && !m_pending && m_list.size() != 0 && chance(10)) begin
       int pos;
       pos = random_below(m_list.size() < 3 ? m_list.size() : 3);
@@ -286,7 +330,7 @@ module frc_seq_bufmgr_tb;
       };
       for (int j = 0; j < pos; j++) m_unlist_next.push_back(m_list.pop_front());
     end
-    if (m_retire_queue.size() != 0 && !(start && m_retire_queue.size() == 0) && chance(4)) begin
+    if (m_started.size() != 0 && !retires_held && chance(retire_percent)) begin
       retire = 1'b1;
     end
 
@@ -303,9 +347,10 @@ module frc_seq_bufmgr_tb;
     // ------------------------------------------------------------------------
     // Model step
     // ------------------------------------------------------------------------
+    count_refs();
     eligible = -1;
     for (int i = MaxBuffers - 1; i >= 0; i--) begin
-      if (m_state[i] == M_UNLISTED && m_count[i] == 0) eligible = i;
+      if (m_state[i] == M_UNLISTED && m_refs[i] == 0) eligible = i;
     end
 
     if (free_take) n_take++;
@@ -314,7 +359,8 @@ module frc_seq_bufmgr_tb;
     if (commit) n_commit++;
     if (retire) n_retire++;
     if (inval_fire) n_inval++;
-    for (int i = 0; i < MaxBuffers; i++) if (m_count[i] > max_count) max_count = m_count[i];
+    for (int i = 0; i < MaxBuffers; i++) if (m_refs[i] > max_refs) max_refs = m_refs[i];
+    if (m_started.size() > max_started) max_started = m_started.size();
 
     if (free_take) m_state[offer] = M_WRITING;
     if (src_accept) begin
@@ -341,77 +387,166 @@ module frc_seq_bufmgr_tb;
       inval_wait    = 1 + random_below(12);
     end
 
-    if (retire) begin
-      head = m_retire_queue.pop_front();
-      apply_refs(head, -1);
-    end
-    if (!enable && m_pending) begin
-      apply_refs(m_pending_refs, -1);
-      m_pending = 1'b0;
-    end
+    if (retire) void'(m_started.pop_front());
+    if (!enable) m_pending = 1'b0;
     if (start) begin
-      if (m_pending) m_retire_queue.push_back(m_pending_refs);
-      else m_retire_queue.push_back('{has_a: 1'b0, buf_a: 0, has_b: 1'b0, buf_b: 0});
+      if (m_pending) m_started.push_back(m_pending_refs);
+      else m_started.push_back('{has_a: 1'b0, buf_a: 0, has_b: 1'b0, buf_b: 0});
       m_pending = 1'b0;
     end
     if (commit) begin
-      apply_refs(refs, 1);
       apply_banks(refs);
       m_pending      = 1'b1;
       m_pending_refs = refs;
     end
   endtask
 
-  // ==========================================================================
-  // Run
-  // ==========================================================================
-  initial begin
-    enable       = 1'b0;
-    num_buffers  = BufCountBits'(MaxBuffers);
-    free_take    = 1'b0;
-    src_accept   = 1'b0;
-    src_buf      = '0;
-    src_discard  = 1'b0;
-    unlist_valid = 1'b0;
-    unlist_mask  = '0;
-    commit       = 1'b0;
-    commit_refs  = '0;
-    start        = 1'b0;
-    retire       = 1'b0;
-    inval_ready  = 1'b0;
+  task automatic cycle();
+    @(negedge clk);
+    compare();
+    drive_and_step();
+  endtask
+
+  task automatic reset_all();
+    enable      = 1'b0;
+    num_buffers = BufCountBits'(MaxBuffers);
+    idle_inputs();
     inval_wait   = 0;
     start_gap    = 20;
     enable_gap   = 5;
+    hold_gap     = 5000;
+    retires_held = 1'b0;
     model_reset();
-    n_take    = 0;
-    n_list    = 0;
-    n_discard = 0;
-    n_commit  = 0;
-    n_retire  = 0;
-    n_inval   = 0;
-    n_disable = 0;
-    max_count = 0;
 
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+  endtask
 
-    for (int cycle = 0; cycle < Cycles; cycle++) begin
+  // ==========================================================================
+  // Held retires
+  // ==========================================================================
+  // Retires stop while HeldFrames frames start, then every frame retires
+  // while starts go on for a while. At the end the block is disabled, and
+  // every buffer must come back and be offered once.
+  task automatic held_retires_test();
+    int failed_before;
+    int started;
+    int waited;
+    int taken;
+
+    failed_before = failed;
+    toggles_on     = 1'b0;
+    holds_on       = 1'b0;
+    takes_on       = 1'b1;
+    starts_on      = 1'b1;
+    start_period   = 4;
+    retire_percent = 10;
+    reset_all();
+    enable = 1'b1;
+
+    // Starts with every retire held
+    retires_held = 1'b1;
+    started = 0;
+    while (started < HeldFrames) begin
+      cycle();
+      if (start) started++;
+    end
+    expect_equal("frames held", m_started.size(), HeldFrames);
+
+    // Retires faster than starts, then the remaining frames retire.
+    retires_held = 1'b0;
+    for (int i = 0; i < 4000; i++) cycle();
+    starts_on = 1'b0;
+    waited = 0;
+    while (m_started.size() != 0 && waited < DrainLimit) begin
+      cycle();
+      waited++;
+    end
+    expect_equal("all retired", m_started.size(), 0);
+
+    // Disable, wait for every buffer to return, and take each offer.
+    enable   = 1'b0;
+    takes_on = 1'b0;
+    waited = 0;
+    while (count_in_state(M_FREE) != MaxBuffers && waited < DrainLimit) begin
+      cycle();
+      waited++;
+    end
+    expect_equal("returned to FREE", count_in_state(M_FREE), MaxBuffers);
+
+    taken = 0;
+    for (int i = 0; i < MaxBuffers + 2; i++) begin
       @(negedge clk);
       compare();
-      drive_and_step();
+      idle_inputs();
+      free_take = free_valid;
+      if (free_valid) begin
+        expect_equal("offer order", int'(free_buf), taken);
+        m_state[int'(free_buf)] = M_WRITING;
+        taken++;
+      end
     end
+    @(negedge clk);
+    compare();
+    free_take = 1'b0;
+    expect_equal("buffers offered at the end", taken, MaxBuffers);
+
+    $display("held retires: %0d frames held, %0d checks failed", HeldFrames,
+             failed - failed_before);
+  endtask
+
+  // ==========================================================================
+  // Random traffic
+  // ==========================================================================
+  task automatic random_test();
+    toggles_on     = 1'b1;
+    holds_on       = 1'b1;
+    takes_on       = 1'b1;
+    starts_on      = 1'b1;
+    start_period   = 10;
+    retire_percent = 4;
+    reset_all();
+    n_take      = 0;
+    n_list      = 0;
+    n_discard   = 0;
+    n_commit    = 0;
+    n_retire    = 0;
+    n_inval     = 0;
+    n_disable   = 0;
+    n_hold      = 0;
+    max_refs    = 0;
+    max_started = 0;
+
+    for (int i = 0; i < Cycles; i++) cycle();
     @(negedge clk);
     compare();
 
     $display("takes %0d, listed %0d, discarded %0d, commits %0d, retires %0d, invalidations %0d",
              n_take, n_list, n_discard, n_commit, n_retire, n_inval);
-    $display("disables %0d, largest count %0d", n_disable, max_count);
+    $display("disables %0d, retire holds %0d, most references %0d, most frames started %0d",
+             n_disable, n_hold, max_refs, max_started);
 
     // Traffic too thin to reach the rules is a failure of the test itself.
     expect_equal("enough invalidations", int'(n_inval > 1000), 1);
     expect_equal("enough disables", int'(n_disable > 10), 1);
-    expect_equal("counts above two", int'(max_count > 2), 1);
+    expect_equal("enough retire holds", int'(n_hold > 3), 1);
+    expect_equal("references above two", int'(max_refs > 2), 1);
+    expect_equal("frames beyond the buffers", int'(max_started > MaxBuffers), 1);
+  endtask
+
+  // ==========================================================================
+  // Run
+  // ==========================================================================
+  initial begin
+    int unsigned seed;
+    seed = 2;
+    void'($value$plusargs("SEED=%d", seed));
+    rng_state = {32'hB0FF_E125, seed};
+    $display("seed %0d", seed);
+
+    held_retires_test();
+    random_test();
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

@@ -16,7 +16,6 @@ verilator --binary --timing --assert --timescale 1ns/1ps -O2 -j "${VERILATOR_JOB
   -I"${RTL_ROOT:-rtl}/common" --top-module frc_sequencer_tb \
   -Mdir "${out}/obj" -o sim \
   "${RTL_ROOT:-rtl}/pkg/frc_pkg.sv" "${RTL_ROOT:-rtl}/pkg/frc_reg_pkg.sv" "${RTL_ROOT:-rtl}/seq/frc_seq_pkg.sv" \
-  "${RTL_ROOT:-rtl}/common/frc_ram_1r1w.sv" "${RTL_ROOT:-rtl}/common/frc_fifo.sv" \
   "${RTL_ROOT:-rtl}/seq/frc_seq_divider.sv" "${RTL_ROOT:-rtl}/seq/frc_seq_list.sv" \
   "${RTL_ROOT:-rtl}/seq/frc_seq_bufmgr.sv" \
   "${RTL_ROOT:-rtl}/seq/frc_seq_sched.sv" "${RTL_ROOT:-rtl}/seq/frc_sequencer.sv" \
