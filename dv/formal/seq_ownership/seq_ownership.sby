@@ -8,7 +8,7 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 8
+prove: depth 12
 cover: mode cover
 cover: depth 40
 
