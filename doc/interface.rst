@@ -882,15 +882,17 @@ Buffer Ownership
 ================
 
 The sequencer owns ``NUM_BUF`` frame buffers. Each is FREE, WRITING or
-LISTED and has a reference count. Capture takes only a FREE buffer whose count
-is zero. A buffer becomes LISTED after the write response of its frame's last
-burst. Each scheduled output frame takes one reference on A and one on B (if
-it has B) and drops them when the frame is retired. A frame is retired when
-its last group has been drained to the raster, the next frame has started,
-and no unit can still issue a request for it. A LISTED buffer stays listed while it is A, or newer than A,
-of the newest scheduled frame. It returns to FREE when it is no longer listed,
-its count is zero and the cache has invalidated every line tagged with it. If
-no buffer is FREE at a start of frame, capture discards the frame.
+LISTED. Capture takes only a FREE buffer that no frame names. A buffer becomes
+LISTED after the write response of its frame's last burst. Each scheduled
+output frame takes one reference on A and one on B (if it has B) and drops
+them when the frame is retired. A frame is retired when its last group has
+been drained to the raster, the next frame has started, and no unit can still
+issue a request for it. Any number of started frames can wait to be retired,
+and each keeps its own references until then. A LISTED buffer stays listed
+while it is A, or newer than A, of the newest scheduled frame. It returns to
+FREE when it is no longer listed, no frame references it and the cache has
+invalidated every line tagged with it. If no buffer is FREE at a start of
+frame, capture discards the frame.
 
 The latency and the buffer count must suit the range of input rates. Frame
 n+1 is scheduled at S(n), one output frame before it starts, and its B must
@@ -1503,13 +1505,18 @@ room for every buffer.
 A schedule takes one reference on A and one on B, which count from the cycle
 in which ``next_desc_valid_o`` rises, and trims the list to its final A. Every
 listed frame older than A becomes UNLISTED one cycle later. A black schedule
-trims nothing. At the frame start the references pass to a queue of started frames,
-and each ``retire_i`` drops those of the oldest one. Black frames enter the
-queue without references. The queue holds 4 frames, and a frame start with 4
-frames not yet retired is an error. Every buffer can therefore hold at most 5
-references.
+trims nothing. At the frame start the references pass to the started frame,
+and its ``retire_i`` drops them. Black frames start without references.
 
-An UNLISTED buffer whose count is zero is invalidated. Requests go out one at a
+Because frames retire in the order of their frame starts, the sequencer
+numbers the frame starts and the retires with two counters of 64 bits. Each
+buffer has a flag that is set while a started frame not yet retired names
+it, and the number of the newest such frame. The flag is cleared in the cycle
+after the retire of that frame, unless the frame start of the same cycle
+names the buffer again. A buffer is referenced while its flag is set or the
+scheduled frame names it.
+
+An UNLISTED buffer that is not referenced is invalidated. Requests go out one at a
 time, lowest buffer first, and ``inval_valid_o`` and ``inval_buf_o`` hold until
 the one-cycle ``inval_ready_i``, after which the buffer is FREE. Every buffer
 that leaves the list is invalidated, whether it was scheduled or not. A

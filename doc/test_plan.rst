@@ -143,13 +143,13 @@ The following table covers the units of the picture path in build order.
      - ``unit_seq_phase``, ``top_motion_late``, ``top_motion_field_wresp``
      - ``frc_sequencer.EstimatorReuse``, ``frc_sequencer.EstimatorCopyA``,
        ``frc_sequencer.EstimatorCopyB``, ``frc_tb_cover.EstimatorLateFrame``
-   * - Buffer table with reference counts and bank bits, invalidation on
-       return to FREE
+   * - Buffer table with the references of every started frame and bank
+       bits, invalidation on return to FREE
      - Buffer Ownership, Buffer table
      - ``unit_seq_bufmgr``, ``check_ownership`` in every top-level case
        except ``top_registers``, ``top_throughput`` and
        ``top_throughput_short``, ``seq_ownership`` proof
-     - ``frc_seq_bufmgr.Referenced``, ``frc_seq_bufmgr.RetireQueueFull``,
+     - ``frc_seq_bufmgr.NamedTwice``, ``frc_seq_bufmgr.ManyInFlight``,
        ``frc_seq_bufmgr.InvalWait``
    * - Programmable raster with sync polarity, frame start at the end of the
        last active line, black while the core is in reset
@@ -805,12 +805,12 @@ following table.
      - A frame start meets a schedule in progress
    * - ``frc_seq_sched.Restarted``
      - A restart meets a finished schedule
-   * - ``frc_seq_bufmgr.RetireQueueFull``
-     - The retire queue is full
+   * - ``frc_seq_bufmgr.ManyInFlight``
+     - More frames are started and not yet retired than there are buffers
    * - ``frc_seq_bufmgr.InvalWait``
      - An invalidation waits for the cache
-   * - ``frc_seq_bufmgr.Referenced``
-     - A buffer holds more than one reference
+   * - ``frc_seq_bufmgr.NamedTwice``
+     - A frame start names a buffer that a started frame still names
    * - ``frc_sequencer.EstimatorReuse``
      - A late field is replaced by the newest field of the pair
    * - ``frc_sequencer.EstimatorCopyA``
