@@ -407,6 +407,19 @@ module frc_seq_bufmgr_tb;
     drive_and_step();
   endtask
 
+  task automatic clear_counts();
+    n_take      = 0;
+    n_list      = 0;
+    n_discard   = 0;
+    n_commit    = 0;
+    n_retire    = 0;
+    n_inval     = 0;
+    n_disable   = 0;
+    n_hold      = 0;
+    max_refs    = 0;
+    max_started = 0;
+  endtask
+
   task automatic reset_all();
     enable      = 1'b0;
     num_buffers = BufCountBits'(MaxBuffers);
@@ -443,6 +456,7 @@ module frc_seq_bufmgr_tb;
     start_period   = 4;
     retire_percent = 10;
     reset_all();
+    clear_counts();
     enable = 1'b1;
 
     // Starts with every retire held
@@ -453,6 +467,7 @@ module frc_seq_bufmgr_tb;
       if (start) started++;
     end
     expect_equal("frames held", m_started.size(), HeldFrames);
+    expect_equal("held references above five", int'(max_refs > 5), 1);
 
     // Retires faster than starts, then the remaining frames retire.
     retires_held = 1'b0;
@@ -492,8 +507,9 @@ module frc_seq_bufmgr_tb;
     free_take = 1'b0;
     expect_equal("buffers offered at the end", taken, MaxBuffers);
 
-    $display("held retires: %0d frames held, %0d checks failed", HeldFrames,
-             failed - failed_before);
+    $display("held retires: %0d frames held, most references %0d, invalidations %0d",
+             HeldFrames, max_refs, n_inval);
+    $display("held retires: %0d checks failed", failed - failed_before);
   endtask
 
   // ==========================================================================
@@ -507,16 +523,7 @@ module frc_seq_bufmgr_tb;
     start_period   = 10;
     retire_percent = 4;
     reset_all();
-    n_take      = 0;
-    n_list      = 0;
-    n_discard   = 0;
-    n_commit    = 0;
-    n_retire    = 0;
-    n_inval     = 0;
-    n_disable   = 0;
-    n_hold      = 0;
-    max_refs    = 0;
-    max_started = 0;
+    clear_counts();
 
     for (int i = 0; i < Cycles; i++) cycle();
     @(negedge clk);
