@@ -71,19 +71,25 @@ module frc_interp
   // ==========================================================================
   // Frame starts are counted as they come. A frame begins when the one
   // before it is retired. A start that arrives before then aborts the
-  // running frame, and one of several waiting starts is retired unstarted.
-  // A finished frame still waits for the next start before it retires. Its
-  // buffers may be freed at the retire, and the cache prefetcher follows the
-  // descriptor until that start, so an earlier retire could let a stale tile
-  // be refilled under a freed buffer.
+  // running frame, and every waiting start but the newest is retired
+  // unstarted. A finished frame still waits for the next start before it
+  // retires. Its buffers may be freed at the retire, and the cache
+  // prefetcher follows the descriptor until that start, so an earlier
+  // retire could let a stale tile be refilled under a freed buffer.
   //
   // A frame with A that ends with neither its first word sent nor a give-up
   // is shown black by the raster, so every one of its groups is owed to
   // HARD_UNDERFLOW. This holds for a frame retired unstarted, a frame aborted
   // before its first word and a replay that a frame start cuts off. The
-  // drain counts the owed groups before the retire pulse. The has-A flag of
-  // a waiting start is taken from desc_i in the cycle of the start after it,
-  // the last cycle that still holds its descriptor.
+  // drain counts the owed groups before the retire pulse.
+  //
+  // Reads held by the memory or by CTRL.STOP can keep a frame from retiring
+  // for any length of time, so the waiting starts and those of them that
+  // owe a count are kept as 64-bit counts, which no hold can fill. Only the
+  // number of owing frames is kept, not their order, so the frames retired
+  // unstarted that have A are counted first. The has-A flag of a waiting
+  // start is taken from desc_i in the cycle of the start after it, the last
+  // cycle that still holds its descriptor.
   //
   // An output reset loses the words in the crossing, and the core ignores
   // the first frame start after the raster restarts, so the descriptor does
@@ -105,13 +111,19 @@ module frc_interp
     ST_SKIP  = 3'd4
   } state_e;
 
-  localparam int unsigned PendBits = 4;
-  localparam int unsigned PendMax = (1 << PendBits) - 1;
+  localparam int unsigned WaitBits = 64;
+
+  typedef logic [WaitBits-1:0] wait_count_t;
 
   state_e                         state_q;
-  logic            [PendBits-1:0] pending_q;
-  logic            [ PendMax-1:0] waiting_a_q;
-  logic            [ PendMax-1:0] waiting_a_d;
+  wait_count_t                    pending_q;
+  logic                           pending_any_q;
+  logic                           pending_many_q;
+  logic                           pending_up;
+  logic                           pending_down;
+  wait_count_t                    owed_skips_q;
+  logic                           owed_skips_any_q;
+  logic                           owed_skip_added;
   logic                           owed_q;
   logic                           count_q;
   logic                           setup_step_q;
@@ -159,10 +171,10 @@ module frc_interp
   end
 
   assign ending        = quiet && (((state_q == ST_FLUSH) && discard_q) || (state_q == ST_SKIP));
-  assign start_frame   = (state_q == ST_IDLE) && (pending_q == PendBits'(1)) && !frame_start_i;
-  assign skip_frame    = (state_q == ST_IDLE) && (pending_q > PendBits'(1));
-  assign skip_owed     = skip_frame && waiting_a_q[0];
-  assign start_waiting = (pending_q != '0) || frame_start_i;
+  assign start_frame   = (state_q == ST_IDLE) && pending_any_q && !pending_many_q && !frame_start_i;
+  assign skip_frame    = (state_q == ST_IDLE) && pending_many_q;
+  assign skip_owed     = skip_frame && owed_skips_any_q;
+  assign start_waiting = pending_any_q || frame_start_i;
   assign restart_frame = ending && replay_q && !disabled_q && !start_waiting;
   assign count_frame   = ending && owed_q && start_waiting;
   assign finish_frame  = ending && !owed_q && start_waiting;
@@ -174,7 +186,6 @@ module frc_interp
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q      <= ST_IDLE;
-      pending_q    <= '0;
       setup_step_q <= 1'b0;
       begin_q      <= 1'b0;
       discard_q    <= 1'b0;
@@ -187,12 +198,6 @@ module frc_interp
       retire_q    <= (skip_frame && !skip_owed) || finish_frame;
       count_q     <= count_frame;
       link_down_q <= !link_live;
-
-      if (frame_start_i && !start_frame && !skip_frame && (pending_q != '1)) begin
-        pending_q <= pending_q + PendBits'(1);
-      end else if (!frame_start_i && (start_frame || skip_frame)) begin
-        pending_q <= pending_q - PendBits'(1);
-      end
 
       unique case (state_q)
         ST_IDLE: begin
@@ -266,32 +271,54 @@ module frc_interp
 
   assign link_live = live_q[LossDelay-1];
 
-  // Has-A flags of the waiting starts, oldest first
-  always_comb begin
-    waiting_a_d = waiting_a_q;
-    if (skip_frame) begin
-      waiting_a_d = waiting_a_q >> 1;
+  // Waiting frame starts. The flags are pending_q != 0, pending_q > 1 and
+  // owed_skips_q != 0, kept in registers so that no 64-bit compare lies in
+  // the state decode at 400 MHz.
+  assign pending_up      = frame_start_i && !skip_frame;
+  assign pending_down    = !frame_start_i && (start_frame || skip_frame);
+  assign owed_skip_added = frame_start_i && pending_any_q && desc_i.has_a;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q      <= '0;
+      pending_any_q  <= 1'b0;
+      pending_many_q <= 1'b0;
+    end else if (pending_up) begin
+      pending_q      <= pending_q + WaitBits'(1);
+      pending_any_q  <= 1'b1;
+      pending_many_q <= pending_any_q;
+    end else if (pending_down) begin
+      pending_q      <= pending_q - WaitBits'(1);
+      pending_any_q  <= pending_many_q;
+      pending_many_q <= pending_q > WaitBits'(2);
     end
-    if (frame_start_i && (pending_q != '0)) begin
-      waiting_a_d[pending_q-PendBits'(1)-PendBits'(skip_frame)] = desc_i.has_a;
+  end
+
+  // Waiting frames with A, the newest excluded
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_skips_q     <= '0;
+      owed_skips_any_q <= 1'b0;
+    end else if (owed_skip_added && !skip_owed) begin
+      owed_skips_q     <= owed_skips_q + WaitBits'(1);
+      owed_skips_any_q <= 1'b1;
+    end else if (skip_owed && !owed_skip_added) begin
+      owed_skips_q     <= owed_skips_q - WaitBits'(1);
+      owed_skips_any_q <= owed_skips_q > WaitBits'(1);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      waiting_a_q <= '0;
-      owed_q      <= 1'b0;
-    end else begin
-      waiting_a_q <= waiting_a_d;
-      if (start_frame) begin
-        owed_q <= mode_d != FRC_FRAME_BLACK;
-      end else if (skip_owed) begin
-        owed_q <= 1'b1;
-      end else if (link_lost && !disabled_q && !start_waiting) begin
-        owed_q <= mode_q != FRC_FRAME_BLACK;
-      end else if (count_frame || drain_started) begin
-        owed_q <= 1'b0;
-      end
+      owed_q <= 1'b0;
+    end else if (start_frame) begin
+      owed_q <= mode_d != FRC_FRAME_BLACK;
+    end else if (skip_owed) begin
+      owed_q <= 1'b1;
+    end else if (link_lost && !disabled_q && !start_waiting) begin
+      owed_q <= mode_q != FRC_FRAME_BLACK;
+    end else if (count_frame || drain_started) begin
+      owed_q <= 1'b0;
     end
   end
 
@@ -632,10 +659,10 @@ module frc_interp
   // ==========================================================================
   // Assertions
   // ==========================================================================
-  logic [7:0] started_q;
-  logic [7:0] retired_q;
-  logic [3:0] blending_q;
-  logic       counted_q;
+  wait_count_t started_q;
+  wait_count_t retired_q;
+  logic [3:0]  blending_q;
+  logic        counted_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -660,8 +687,8 @@ module frc_interp
       started_q <= '0;
       retired_q <= '0;
     end else begin
-      started_q <= started_q + 8'(frame_start_i);
-      retired_q <= retired_q + 8'(retire_o);
+      started_q <= started_q + WaitBits'(frame_start_i);
+      retired_q <= retired_q + WaitBits'(retire_o);
     end
   end
 
@@ -670,7 +697,10 @@ module frc_interp
   `FRC_ASSERT(NoWorkSkip, state_q == ST_SKIP |-> !rd_req_valid_o && (win_req_valid_o == '0))
   `FRC_ASSERT(CountAfterFrame, count_q |-> (state_q == ST_FLUSH) || (state_q == ST_SKIP))
   `FRC_ASSERT(OwedWithA, owed_q && (state_q == ST_RUN) |-> !black)
-  `FRC_ASSERT(PendingBound, pending_q != '1)
+  `FRC_ASSERT(PendingNoWrap, pending_up |-> pending_q != '1)
+  `FRC_ASSERT(PendingFlags, pending_any_q == (pending_q != '0) && pending_many_q == (pending_q > 1))
+  `FRC_ASSERT(OwedSkipsFlag, owed_skips_any_q == (owed_skips_q != '0))
+  `FRC_ASSERT(OwedSkipsBound, (owed_skips_q == '0) || (owed_skips_q < pending_q))
   `FRC_ASSERT(EmptyAtBegin, begin_q |-> (blending_q == '0) && !group_valid && !taps_valid)
   `FRC_ASSERT(GroupsInFrame, group_valid |-> (state_q == ST_RUN) || (state_q == ST_FLUSH))
   `FRC_ASSERT(RescueInFrame, rd_rsp_valid_i |-> (state_q == ST_RUN) || (state_q == ST_FLUSH))
@@ -682,5 +712,7 @@ module frc_interp
   `FRC_COVER(HoldDisabled, ending && replay_q && disabled_q && !start_waiting)
   `FRC_COVER(LostAfterCount, link_lost && counted_q)
   `FRC_COVER(SkipFrame, skip_frame)
+  `FRC_COVER(SkipPlainWhileOwed, skip_owed && (owed_skips_q < pending_q - WaitBits'(1)))
+  `FRC_COVER(ManyWaiting, pending_q > WaitBits'(16))
 
 endmodule
