@@ -12,7 +12,7 @@ module frc_interp_tb;
   import frc_interp_tb_pkg::*;
 
   localparam int NumBuffers = 4;
-  localparam int MaxFrames = 16;
+  localparam int MaxFrames = 64;
   localparam int LowWords = 16;
   localparam longint FbBase = 64'h100;
 
@@ -693,6 +693,7 @@ module frc_interp_tb;
     int     cosited;
     int     black;
     int     ambiguous;
+    longint first_word;
     longint last_word;
   } frame_result_t;
 
@@ -813,6 +814,7 @@ module frc_interp_tb;
           identified = candidate;
           out_frame  = candidate;
           out_pos    = 0;
+          results[candidate].first_word = cycle;
         end
         expect_first = 1'b0;
       end else begin
@@ -874,8 +876,12 @@ module frc_interp_tb;
   // ==========================================================================
   int     retired = 0;
   longint retire_cycle[MaxFrames];
+  longint retire_hard [MaxFrames];
+  longint hard_seen = 0;
 
+  // HARD_UNDERFLOW up to each retire pulse, as seen at the pulse
   always @(posedge clk) begin
+    if (rst_n) hard_seen += longint'(events[FRC_EV_HARD_UNDERFLOW]);
     if (retire) begin
       check(retired < started, "retire only for a started frame");
       check(cache_queue[0].size() == 0 && cache_queue[1].size() == 0 && win_req_valid == '0,
@@ -888,6 +894,7 @@ module frc_interp_tb;
       end
       if (debug) $display("%0d: retire %0d", cycle, retired);
       retire_cycle[retired] = cycle;
+      retire_hard[retired]  = hard_seen;
       retired++;
       expect_first = 1'b1;
     end
@@ -1416,6 +1423,90 @@ module frc_interp_tb;
     check_counts();
   endtask
 
+  // Frame 1 is aborted with window responses and rescue reads held, and 48
+  // frame starts arrive before they are released. Frames 2 to 48 then
+  // retire without starting. The frames with A among them are counted
+  // first, so the first of those retire pulses, one for each frame with A,
+  // each follow the count of one frame's groups. Frame 49 then begins with
+  // its own descriptor.
+  localparam int WaitingStarts = 48;
+
+  task automatic scenario_skip_many();
+    frc_frame_spec spec;
+    int            newest;
+    int            owing;
+    int            counted;
+    longint        held;
+    longint        released;
+    longint        frame_groups;
+    bit            seen_a;
+    bit            seen_black;
+    newest       = 1 + WaitingStarts;
+    frame_groups = longint'(group_count) * height;
+    owing        = 0;
+    seen_a       = 1'b0;
+    seen_black   = 1'b0;
+
+    // Frames
+    link_frames(2, -1);
+    for (int i = 2; i < newest; i++) begin
+      if ((i == 2) || (i != 3 && rng.chance(40))) begin
+        void'(add_frame(1'b0, 1'b0, 1'b0, 0, 0, 0));
+        seen_black = 1'b1;
+      end else begin
+        void'(add_frame(1'b1, 1'b1, 1'b1, 0, rng.range(0, NumBuffers - 1), 0));
+        owing++;
+        seen_a = 1'b1;
+      end
+    end
+    spec = add_frame(1'b1, 1'b1, 1'b0, 11, 1, 2);
+    uniform_field(spec, -5, 2, 0, 0);
+    check(seen_a && seen_black, "waiting frames with and without A");
+    given_up_groups = owing * frame_groups;
+
+    // Reads of frame 1 held across the frame starts
+    run_to_middle_of_frame_1();
+    burst_start     = cycle;
+    burst_end       = cycle + 64'd1_000_000_000;
+    mem_stall_start = burst_start;
+    mem_stall_end   = burst_end;
+    repeat (10) @(posedge clk);
+    held = cache_queue[0].size() + cache_queue[1].size() + mem_reads.size();
+    check(held != 0, $sformatf("reads of frame 1 held at its abort (%0d)", held));
+    for (int i = 2; i <= newest; i++) begin
+      start_frame(i);
+      repeat (rng.range(0, 30)) @(posedge clk);
+    end
+    repeat (500) @(posedge clk);
+    check(retired == 1, $sformatf("only frame 0 retired while frame 1 is held (%0d)", retired));
+    check(ev_total[FRC_EV_HARD_UNDERFLOW] == 0, "nothing counted while frame 1 is held");
+
+    // Release
+    released      = cycle;
+    burst_end     = cycle;
+    mem_stall_end = cycle;
+    wait_frame_words(newest, frames_done_timeout);
+    wait_retired(num_frames, 20000);
+
+    check_frame(0, 1'b1);
+    check(results[1].mismatches == 0 && results[1].words < frame_groups, "frame 1 cut");
+    check(retire_cycle[1] > released, "frame 1 retires after its reads return");
+    check(retire_hard[1] == 0, "frame 1 counts nothing");
+    for (int i = 2; i < newest; i++) begin
+      counted = (i - 1 < owing) ? i - 1 : owing;
+      check(results[i].words == 0, $sformatf("frame %0d sends no word (%0d)", i, results[i].words));
+      check(retire_hard[i] == counted * frame_groups, $sformatf(
+            "HARD_UNDERFLOW %0d at the retire of frame %0d, expected %0d", retire_hard[i], i,
+            counted * frame_groups));
+    end
+    check(results[newest].first_word > retire_cycle[newest-1],
+          "newest frame begins after every waiting frame retired");
+    check_frame(newest, 1'b1);
+    check_hard_underflow(owing * frame_groups, $sformatf(
+                         "with every group of the %0d waiting frames with A", owing));
+    check_counts();
+  endtask
+
   // A slow cache keeps the lead below the mark through the blanking. The
   // rescue reader waits for active_soon and then reads.
   task automatic scenario_rescue_soon();
@@ -1676,6 +1767,7 @@ module frc_interp_tb;
       "soon_missed": scenario_soon_missed();
       "rescue_soon": scenario_rescue_soon();
       "skip_count":  scenario_skip_count();
+      "skip_many":   scenario_skip_many();
       "abort_quick", "abort_trickle": begin
         // No rescue reads, so a flush waits only for the interpolator's own
         // pipeline, and frames are cut at many points. Trickling windows

@@ -13,7 +13,8 @@ if [ ${#tests[@]} -eq 0 ]; then
   tests=(zero uniform pan perpixel fade copy_black black abort abort_quick abort_trickle replay
          replay_queued replay_cut lost_counting lost_after_start lost_disabled cache_err throughput
          lead_ok lead_over rescue_stall rescue_err rescue_err_partial cache_err_raster random
-         wide wide_rescue wide_stall soon_late soon_missed rescue_soon hole_queue skip_count)
+         wide wide_rescue wide_stall soon_late soon_missed rescue_soon hole_queue skip_count
+         skip_many)
 fi
 
 mkdir -p "$build"
