@@ -2877,16 +2877,25 @@ without starting, and the newest begins with the descriptor then on ``desc``.
 The drain and the window requests of a new frame start four core cycles after
 the retire pulse of the frame before.
 
-The raster shows a frame that retires without starting black. When its
-descriptor has A, the drain counts each of its ``WIDTH / 4 * HEIGHT`` groups
-once in ``HARD_UNDERFLOW``, seven per core cycle as for a frame that is given
-up, and the frame retires when the count is complete. The descriptor of a
-waiting frame is the one on ``desc`` in the cycle in which the next frame
-start arrives, and its picture size is taken from the active configuration
-when its count begins. A frame with A that a frame start aborts before the
-drain has sent its first word or given it up is shown black as well and is
-counted in the same way before it retires. A frame without A, such as frame
-0, is black by rule and counts nothing.
+The raster shows a frame that retires without starting black. A frame whose
+descriptor has A owes each of its ``WIDTH / 4 * HEIGHT`` groups once to
+``HARD_UNDERFLOW``. The descriptor of a waiting frame is the one on ``desc``
+in the cycle in which the next frame start arrives. The interpolator holds
+the number of waiting frame starts and the number of waiting frames with A
+other than the newest in two counts of 64 bits, which no hold of the frame
+before them can fill. Only the number of frames with A is kept, not their
+places, so they are counted first. As long as frames with A are owed, the
+drain counts the groups of one frame before each retire pulse of a frame
+that retires without starting, seven per core cycle as for a frame that is
+given up, and the pulse comes when the count is complete. The frames after
+that retire at once. When n of the frames that retire without starting have
+A, the first n of their retire pulses each follow one count, so every frame
+with A is counted before its own retire pulse. The picture size of a count
+is taken from the active configuration when the count begins. A frame with A
+that a frame start aborts before the drain has sent its first word or given
+it up is shown black as well and is counted in the same way before it
+retires. A frame without A, such as frame 0, is black by rule and counts
+nothing.
 
 An output reset flushes the word crossing, so the words of the running frame
 that were in it are lost, and the core ignores the first frame start after
