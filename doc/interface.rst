@@ -1510,8 +1510,8 @@ and its ``retire_i`` drops them. Black frames start without references.
 
 Because frames retire in the order of their frame starts, the sequencer
 numbers the frame starts and the retires with two counters of 64 bits. Each
-buffer has a flag that is set while a started frame not yet retired names
-it, and the number of the newest such frame. The flag is cleared in the cycle
+buffer keeps a flag, set while a started frame not yet retired names it, and
+the number of the newest such frame. The flag is cleared in the cycle
 after the retire of that frame, unless the frame start of the same cycle
 names the buffer again. A buffer is referenced while its flag is set or the
 scheduled frame names it.
