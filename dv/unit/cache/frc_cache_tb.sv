@@ -2044,6 +2044,57 @@ module frc_cache_tb;
     check_counters(0);
   endtask
 
+  // A read of buffer 0 left from an earlier frame finds no fill tag, because
+  // the memory holds every tag with reads of buffer 6. The invalidation of
+  // buffer 0 must wait for that read, and once it is acknowledged no line of
+  // buffer 0 may outlive the sweep.
+  task automatic test_tile_inval();
+    longint taken;
+    bit     acked;
+
+    tile_setup(512, 64, 300);
+    tile_credit = TileTags;
+
+    // every fill tag held by reads of buffer 6
+    mem_stop = 1'b1;
+    for (int i = 0; i < CacheTags; i++) begin
+      push_tile(0, 6, i % 16, i / 16);
+    end
+    wait_cycles(200);
+    check(tile_open[0].size() == CacheTags, "reads of buffer 6 waiting");
+
+    push_tile(1, 0, 3, 5);
+    wait_cycles(200);
+    check(tile_open[1].size() == 1, "read of buffer 0 waits for a fill tag");
+
+    acked = 1'b0;
+    fork
+      begin
+        invalidate(0, 20000, taken);
+        acked = 1'b1;
+      end
+      begin
+        wait_cycles(500);
+        check(!acked, "buffer 0 waits for its read");
+        mem_stop = 1'b0;
+      end
+    join
+    $display("tile_inval: buffer 0 invalidated %0d cycles after the request", taken);
+    check(taken > 500, $sformatf("buffer 0 freed after its read was answered (%0d)", taken));
+    wait_tiles(20000);
+    wait_memory(100, 20000);
+
+    // buffer 0 is written again, then a later frame reads the same tile
+    gen[0]++;
+    push_tile(1, 0, 3, 5);
+    wait_tiles(20000);
+    wait_memory(100, 20000);
+    check(tile_answers[1] == 2, $sformatf("both reads of buffer 0 answered (%0d)", tile_answers[1]));
+    check(fills_of(0, 3, 5) == 2, $sformatf("tile of buffer 0 filled again after the sweep (%0d)",
+                                            fills_of(0, 3, 5)));
+    check_tile_counters();
+  endtask
+
   // Reset with tiles in flight, and a request presented in the first cycle
   // after it, which must wait for ready.
   task automatic test_tile_reset();
@@ -3287,6 +3338,7 @@ module frc_cache_tb;
       "tile_reset":   test_tile_reset();
       "tile_clash":   test_tile_clash();
       "tile_pending": test_tile_pending();
+      "tile_inval":   test_tile_inval();
       "tile_random":  test_tile_random();
       "tile_reach":   test_tile_reach(5, 40, 24);
       "tile_reach_k15": test_tile_reach(15, -128, -64);

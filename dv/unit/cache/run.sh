@@ -21,7 +21,7 @@ if [ ${#tests[@]} -eq 0 ]; then
   case "$group" in
     base)
       tests=(ooo rresp frames ahead inval dr02_valid dr02_pending dr02_current reset random perf perf4k pan pan4k
-        tile_hits tile_miss tile_pressure tile_pressure_80 tile_rresp tile_frame tile_reset tile_clash tile_pending tile_random tile_reach tile_reach_k15) ;;
+        tile_hits tile_miss tile_pressure tile_pressure_80 tile_rresp tile_frame tile_reset tile_clash tile_pending tile_inval tile_random tile_reach tile_reach_k15) ;;
     touch)
       tests=(touch_hit touch_miss touch_window touch_prefetch touch_unread touch_later touch_oldest
         touch_ahead touch_pinned touch_take touch_rresp touch_stop touch_frame touch_replay touch_reset
