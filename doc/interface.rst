@@ -3461,8 +3461,9 @@ Read or take in assembly       Free row banks                                  W
 Fill row write                 Its bank, at most 16 cycles                     Forced write
 Walk of the next frame         An empty or consumed way and a fifth free       Rows consumed, the frame start, a
                                fill tag                                        fill completing
-Invalidation                   Fills of the buffer and requests of the         Fills landing, the requests being
-                               buffer waiting in the allocator or prefetcher   placed or dropped
+Invalidation                   Fills of the buffer, tile requests of the       Fills landing, the tile requests
+                               buffer and requests of the buffer waiting in    being answered or dropped, the
+                               the allocator or prefetcher                     requests being placed or dropped
 =============================  ==============================================  ==================================
 
 No wait can deadlock, because every chain of waits ends at an event that
@@ -3486,8 +3487,10 @@ needs no further wait:
    below).
 5. The walk of the next frame waits for lines to be consumed, which the
    interpolator does without it, and at the latest for the frame start.
-6. An invalidation waits for fills and for requests that are placed or
-   dropped at a frame start.
+6. An invalidation waits for fills, for tile requests and for requests
+   that are placed or dropped at a frame start. Of the tile requests,
+   touches are dropped at a frame start, and reads and takes wait only for
+   fills.
 
 Item 4 rests on the following rules of the requester: it issues touches in
 step order, it issues takes no later than step order, and the window fill
@@ -3515,14 +3518,16 @@ Invalidation
 
 The sequencer asks for the invalidation of a buffer with ``inval_valid`` and
 ``inval_buf``, held until ``inval_ready``. The cache first waits until no
-fill of that buffer is outstanding and no request for it waits in the
-allocator or in the prefetcher's queue. It then holds the allocator and reads
-every set of every tag bank once, clearing each line of the buffer.
-``inval_ready`` is high for one cycle when the sweep is complete, 68 cycles
-after the first cycle of the request when no fill of the buffer is
-outstanding. Window and tile hits go on during the sweep, and misses wait
-for it. Lines
-of other buffers are untouched. A buffer is invalidated only on its way to
+fill of that buffer is outstanding, no tile request of it is open and no
+request for it waits in the allocator or in the prefetcher's queue. A tile
+read accepted before a frame start is still answered after it, and while the
+memory holds every fill tag it waits for one, so the invalidation waits with
+it. The cache then holds the allocator and reads every set of every tag
+bank once, clearing each line of the buffer. ``inval_ready`` is high for one
+cycle when the sweep is complete, 68 cycles after the first cycle of the
+request when no fill or tile request of the buffer is outstanding. Window and
+tile hits go on during the sweep, and misses wait for it. Lines of other
+buffers are untouched. A buffer is invalidated only on its way to
 FREE, never when a frame drops its reference, so consecutive frames of one
 pair keep their lines.
 

@@ -693,9 +693,10 @@ is listed. A row that rests on ``make throughput``, ``make lock`` or
      - ``top_throughput`` listed and not run in this release
    * - R4-2
      - ``unit_cache_touch`` (touch_frame, touch_replay, touch_reset,
-       touch_inval), ``cache_set`` proof (no fill or line of a buffer after
-       its invalidation), ``top_late_reset_out`` for the estimator-late frame
-       and the output reset at the top level
+       touch_inval), ``unit_cache`` (tile_inval), ``cache_set`` proof (no
+       fill or line of a buffer after its invalidation),
+       ``top_late_reset_out`` for the estimator-late frame and the output
+       reset at the top level
      - Pass
    * - R4-3
      - ``unit_cache_touch`` (touch_hit, touch_take), ``unit_refine``

@@ -205,6 +205,7 @@ module frc_cache
   logic             [   TilePorts-1:0][        Ways-1:0] tile_line_pinned;
   logic             [   TilePorts-1:0]                   tile_hit;
   logic             [   TilePorts-1:0]                   tile_miss;
+  logic             [   TilePorts-1:0][  MaxBuffers-1:0] tile_buf_open;
   logic             [    NumQuads-1:0]                   window_near;
 
   logic                                                  claim;
@@ -265,6 +266,7 @@ module frc_cache
         .bank_gnt_i     (tile_bank_gnt[port]),
         .window_near_i  (window_near),
         .bank_data_i    (read_data),
+        .buf_open_o     (tile_buf_open[port]),
         .hit_o          (tile_hit[port]),
         .miss_o         (tile_miss[port])
     );
@@ -611,11 +613,12 @@ module frc_cache
       .wait_drop_o     (wait_drop)
   );
 
-  // A buffer is invalidated only when no fill and no waiting request of it
-  // is left.
+  // A buffer is invalidated only when no fill, no tile request and no
+  // waiting request of it is left.
   always_comb begin
     for (int index = 0; index < MaxBuffers; index++) begin
-      buf_wait[index] = fill_busy[index] || (parked && parked_buf == frc_buf_t'(index))
+      buf_wait[index] = fill_busy[index] || tile_buf_open[0][index] || tile_buf_open[1][index]
+                        || (parked && parked_buf == frc_buf_t'(index))
                         || (a1_valid && a1_buf == frc_buf_t'(index))
                         || (pf_valid && pf.tile.buf_idx == frc_buf_t'(index));
     end

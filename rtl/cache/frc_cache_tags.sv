@@ -659,9 +659,12 @@ module frc_cache_tags
   `FRC_ASSERT(SweepLeavesPending, compare_q |-> !sweep_pending)
   `FRC_ASSERT(NoAllocDuringSweep,
               alloc_block_o && inv_state_q != InvBlock |-> !alloc_read_i && !write_i)
+  // A tile read left from an earlier frame may still claim a line of the
+  // buffer while the sweep waits for it, but never from the sweep on.
   `FRC_ASSERT(
       NoClaimOfInvalBuffer,
-      claim_i && inv_state_q != InvIdle |-> write_tag_i[claim_way_i].tile.buf_idx != inval_buf_q)
+      claim_i && !(inv_state_q inside {InvIdle, InvWait})
+      |-> write_tag_i[claim_way_i].tile.buf_idx != inval_buf_q)
   `FRC_ASSERT(NoReadDuringCompare, alloc_read_i |-> !compare_q)
   `FRC_ASSERT(
       AllocStateCurrent,

@@ -81,6 +81,9 @@ module frc_cache_tport
     input  logic             [    NumQuads-1:0] window_near_i,
     input  frc_cache_row_t   [NumDataBanks-1:0] bank_data_i,
 
+    // buffers named by a request not yet answered or dropped
+    output logic [MaxBuffers-1:0] buf_open_o,
+
     // events
     output logic hit_o,
     output logic miss_o
@@ -527,6 +530,25 @@ module frc_cache_tport
     end
     if (take_new_q) begin
       bad_q[take_tag_q] <= take_bad_i;
+    end
+  end
+
+  // ==========================================================================
+  // Open buffers
+  // ==========================================================================
+  // A read accepted before a frame start is still answered after it, and it
+  // can wait for a fill tag or a way for as long as the memory holds other
+  // reads. Its buffer is kept from invalidation until then, because a fill
+  // it starts after the sweep would leave a line of a freed buffer.
+  always_comb begin
+    buf_open_o = '0;
+    for (int entry = 0; entry < TileTags; entry++) begin
+      if (state_q[entry] != EntFree) begin
+        buf_open_o[BufSelBits'(tile_q[entry].buf_idx)] = 1'b1;
+      end
+    end
+    if (accept) begin
+      buf_open_o[BufSelBits'(req_i.tile.buf_idx)] = 1'b1;
     end
   end
 
