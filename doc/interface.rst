@@ -1509,7 +1509,9 @@ trims nothing. At the frame start the references pass to the started frame,
 and its ``retire_i`` drops them. Black frames start without references.
 
 Because frames retire in the order of their frame starts, the sequencer
-numbers the frame starts and the retires with two counters of 64 bits. Each
+numbers the frame starts and the retires with two counters of 64 bits, as
+wide as the interpolator's counts of waiting frames (section "Frame
+retirement"). Each
 buffer keeps a flag, set while a started frame not yet retired names it, and
 the number of the newest such frame. The flag is cleared in the cycle
 after the retire of that frame, unless the frame start of the same cycle
@@ -2889,8 +2891,9 @@ descriptor has A owes each of its ``WIDTH / 4 * HEIGHT`` groups once to
 ``HARD_UNDERFLOW``. The descriptor of a waiting frame is the one on ``desc``
 in the cycle in which the next frame start arrives. The interpolator holds
 the number of waiting frame starts and the number of waiting frames with A
-other than the newest in two counts of 64 bits, which no hold of the frame
-before them can fill. Only the number of frames with A is kept, not their
+other than the newest in two counts of 64 bits. The shortest frame that the
+raster allows (section "Output raster") is 289 ``clk_out_i`` cycles, so 2^64 frames
+take about 569,000 years at 297 MHz. Only the number of frames with A is kept, not their
 places, so they are counted first. As long as frames with A are owed, the
 drain counts the groups of one frame before each retire pulse of a frame
 that retires without starting, seven per core cycle as for a frame that is
