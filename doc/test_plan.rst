@@ -267,6 +267,20 @@ The following table covers the units of the picture path in build order.
        ``frc_interp.HoldDisabled``, ``frc_interp.LostAfterCount``,
        ``frc_interp.SkipFrame``, ``frc_seq_sched.Abandoned``,
        ``frc_seq_sched.Restarted``, ``frc_sequencer.RestartScheduled``
+   * - Frames that wait behind a frame whose reads are held, for many output
+       frames, by ``CTRL.STOP`` with the block enabled or by the memory, each
+       retired in turn and shown black and counted when it has A, no buffer
+       written while a frame names it, and capture and the picture back on the
+       source after the release without a reset
+     - Frame retirement, Buffer Ownership, Stop and idle
+     - ``top_stop_held`` and ``top_stop_held_long`` (``CTRL.STOP`` held for
+       8 and 12 output frames), ``top_read_held`` and ``top_read_held_long``
+       (read data held for 17.3 and 20.6 output frames), each with
+       ``check_pixels --black-from-panel`` and ``check_ownership``, and with
+       no frame dropped for want of a buffer from two output frames after
+       the release
+     - ``frc_interp.AbortRun``, ``frc_memport_rd.StoppedWithRequest``,
+       ``frc_tb_cover.NoBufferDrop``
    * - The last frame before a disable drained as any other frame, its late
        groups co-sited or black and counted, and none of its words shown
        after the next enable
@@ -357,7 +371,7 @@ and the resets.
    * - Stop bit and idle status
      - Stop and idle
      - ``unit_memport``, ``top_stop_idle``, ``top_quiesce``,
-       ``top_retire_stop``
+       ``top_retire_stop``, ``top_stop_held``, ``top_stop_held_long``
      - ``frc_memport_rd.StoppedWithRequest``
    * - Read response errors on fills, coarse reads and rescue reads
      - Fill read errors, Rescue reads

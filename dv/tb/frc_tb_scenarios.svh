@@ -1335,11 +1335,30 @@ class frc_tb_scenario_lib;
   // n = HOLD_FRAME, for HOLD_CYCLES cycles, and then returns every held read
   // in full. AR is accepted throughout. With HOLD_STOP set, CTRL.STOP is set
   // that many cycles after the first read is held and cleared
-  // HOLD_STOP_FRAMES output frames later.
+  // HOLD_STOP_FRAMES output frames later. With HOLD_SETTLE_FRAMES set, no
+  // frame may be dropped for want of a buffer from that many output frames
+  // after the release on.
   task automatic wait_desc_seq(int unsigned seq);
     while (!(u_apb.desc_seen && u_apb.desc_seq >= seq)) @(u_apb.desc_changed);
     check(u_apb.desc_seq == seq, $sformatf("frame %0d shown, %0d was awaited", u_apb.desc_seq,
                                            seq));
+  endtask
+
+  // Once the held frames have retired, every start of frame finds a free
+  // buffer again, so IN_DROP_NOBUF may step only before the settle point.
+  task automatic settle_drops(int unsigned settle, output int unsigned nobuf);
+    wait_out_frames(settle);
+    read_stat(FRC_EV_IN_DROP_NOBUF, nobuf);
+    info("drops_settled", $sformatf("%0d %0d", core_cycles, nobuf));
+  endtask
+
+  task automatic check_settled_drops(int unsigned settle, int unsigned settled);
+    int unsigned nobuf;
+    if (settle == 0) return;
+    read_stat(FRC_EV_IN_DROP_NOBUF, nobuf);
+    check(nobuf == settled, $sformatf(
+          "IN_DROP_NOBUF stepped from %0d to %0d after the held frames had retired", settled,
+          nobuf));
   endtask
 
   task automatic test_read_hold();
@@ -1347,6 +1366,9 @@ class frc_tb_scenario_lib;
     int unsigned     delay;
     int unsigned     cycles;
     int unsigned     stop_after;
+    int unsigned     settle;
+    int unsigned     settled;
+    int unsigned     target;
     int unsigned     sent;
     int unsigned     waited;
     longint unsigned hold_at;
@@ -1354,6 +1376,8 @@ class frc_tb_scenario_lib;
     delay      = frc_tb_arg_int("+HOLD_DELAY", 940);
     cycles     = frc_tb_arg_int("+HOLD_CYCLES", 3682);
     stop_after = frc_tb_arg_int("+HOLD_STOP", 0);
+    settle     = frc_tb_arg_int("+HOLD_SETTLE_FRAMES", 0);
+    settled    = 0;
     start_run();
 
     // S(n) shows at line HEIGHT of the panel frame that shows frame n-1.
@@ -1388,9 +1412,112 @@ class frc_tb_scenario_lib;
       info("stop_cleared", $sformatf("%0d", core_cycles));
       u_src.start(start_delay());
     end
-    wait_out_frames(cfg_out_frames);
+
+    // The run length still counts from the hold.
+    target = u_panel.frames + cfg_out_frames;
+    if (settle != 0) begin
+      while (u_dram.cycle_q < hold_at + cycles) @(posedge clk_core);
+      settle_drops(settle, settled);
+    end
+    while (u_panel.frames < target) @(u_panel.frame_captured);
     end_run();
     check_input_counts(0, 0, 1'b1);
+    check_settled_drops(settle, settled);
+    check_output_counts(1);
+  endtask
+
+  // ==========================================================================
+  // CTRL.STOP held with the block enabled
+  // ==========================================================================
+  // CTRL.STOP is set STOP_DELAY core cycles after S(n), for n = STOP_FRAME,
+  // with no read held, and cleared STOP_FRAMES output frames later. The
+  // source is stopped by then and starts again once STOP is cleared.
+  // HOLD_SETTLE_FRAMES counts from the clear.
+  task automatic test_stop_hold();
+    logic            [31:0] status;
+    int unsigned            frame;
+    int unsigned            delay;
+    int unsigned            periods;
+    int unsigned            settle;
+    int unsigned            settled;
+    int unsigned            source_cycles;
+    int unsigned            ahead;
+    int unsigned            sent;
+    int unsigned            target;
+    int unsigned            lowered;
+    int unsigned            aw_count;
+    int unsigned            ar_count;
+    longint unsigned        stop_cycle;
+    longint unsigned        idle_cycle;
+    longint unsigned        bound;
+    bit                     idle_seen;
+    frame   = frc_tb_arg_int("+STOP_FRAME", 5);
+    delay   = frc_tb_arg_int("+STOP_DELAY", 270);
+    periods = frc_tb_arg_int("+STOP_FRAMES", 8);
+    settle  = frc_tb_arg_int("+HOLD_SETTLE_FRAMES", 0);
+    settled = 0;
+    start_run();
+
+    // The source is asked to stop one source frame ahead of STOP, so that it
+    // sends its last start of frame before STOP. A start of frame that STOP
+    // ignores would leave an intact frame uncaptured.
+    source_cycles = int'(real'(cfg_in_h_total * cfg_in_v_total) * clk_in_ps / clk_core_ps);
+    ahead = (source_cycles + frame_core_cycles() - 1) / frame_core_cycles();
+    wait_desc_seq(frame - 1 - ahead);
+    wait_panel_position(cfg_height);
+    wait_core(ahead * frame_core_cycles() + delay - source_cycles);
+    fork
+      u_src.stop();
+    join_none
+    wait_desc_seq(frame - 1);
+    wait_panel_position(cfg_height);
+    wait_core(delay);
+    check(!u_src.running || u_src.in_frame, "the source sends no start of frame after CTRL.STOP");
+    sent = u_src.frames_sent + u_src.in_frame;
+    write_reg("CTRL", cfg_ctrl | 32'h2);
+    stop_cycle = core_cycles;
+    info("stop_set", $sformatf("%0d", stop_cycle));
+
+    // IDLE within the bound, then high until the clear. The reads leave
+    // gaps, because back-to-back reads keep the descriptor poller off the
+    // bus and a frame start would go unlogged.
+    bound     = idle_bound();
+    target    = u_panel.frames + periods;
+    idle_seen = 1'b0;
+    lowered   = 0;
+    while (u_panel.frames < target) begin
+      u_apb.read_reg("STATUS", status);
+      wait_core(4);
+      if (idle_seen) begin
+        lowered += !status[0];
+      end else if (status[0] && core_cycles - stop_cycle > stop_reach()) begin
+        idle_seen  = 1'b1;
+        idle_cycle = core_cycles;
+        aw_count   = u_dram.aw_accepted;
+        ar_count   = u_dram.ar_accepted;
+      end
+    end
+    check(idle_seen && idle_cycle - stop_cycle <= bound, $sformatf(
+          "STATUS.IDLE set within %0d core cycles of CTRL.STOP", bound));
+    if (idle_seen) info("idle_after_stop", $sformatf("%0d %0d", idle_cycle - stop_cycle, bound));
+    check(lowered == 0, $sformatf("STATUS.IDLE fell in %0d reads while CTRL.STOP was set",
+                                  lowered));
+    if (idle_seen)
+      check(u_dram.aw_accepted == aw_count && u_dram.ar_accepted == ar_count,
+            "no AXI request granted while stopped");
+    check(!u_src.running && u_src.frames_sent == sent,
+          "no start of frame was sent while CTRL.STOP was set");
+
+    // Released without a reset, the picture must follow the source again.
+    write_reg("CTRL", cfg_ctrl);
+    info("stop_cleared", $sformatf("%0d", core_cycles));
+    u_src.start(start_delay());
+    target = u_panel.frames + cfg_out_frames;
+    if (settle != 0) settle_drops(settle, settled);
+    while (u_panel.frames < target) @(u_panel.frame_captured);
+    end_run();
+    check_input_counts(0, 0, 1'b1);
+    check_settled_drops(settle, settled);
     check_output_counts(1);
   endtask
 
@@ -1569,6 +1696,7 @@ class frc_tb_scenario_lib;
       "quiesce":            test_quiesce();
       "registers":          test_registers();
       "read_hold":          test_read_hold();
+      "stop_hold":          test_stop_hold();
       "throughput":         test_throughput();
       "shadow_midframe":    test_shadow_midframe();
       "shadow_hold":        test_shadow_hold();
