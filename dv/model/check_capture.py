@@ -6,8 +6,11 @@ import numpy as np
 
 from capture import capture_bursts, layout_name, TILE_ROW_BYTES, TILE_WIDTH, TILE_HEIGHT
 from checklib import run_checker
+from holds import HeldFrames
 from runlog import STAMP_SYNC_MAX, RunError, Timeline, build_sessions
 from shadow import FOLLOWED_REGISTERS, ShadowError, ShadowHistory
+
+CAPTURE_SLACK = 256
 
 
 def describe_mismatch(layout, kind, expected, observed):
@@ -90,6 +93,14 @@ def check_capture_layouts(run, sessions, tally):
     tally.note(f"{checked} captures checked against the layout active at their take")
 
 
+def drop_windows(run, held):
+    """Core cycles in which a start of frame may find no FREE buffer, from a
+    source frame before each held span to the cycle by which the frames it
+    held can have retired."""
+    return [(begin - round(run.in_frame_cycles()), settled)
+            for begin, _, settled in held.settled()]
+
+
 def check(run, options, tally):
     run.require_fixed_registers(FOLLOWED_REGISTERS)
     layout = run.layout
@@ -167,20 +178,41 @@ def check(run, options, tally):
             else:
                 tally.fail(f"{label}: partial capture of an intact frame, {reason}")
 
-    # intact frames between the first and last capture of an epoch
-    if not options.allow_drops:
-        for indexes in captured.values():
-            for index in range(min(indexes), max(indexes) + 1):
-                record = sources.get(index)
-                if record is None or index in indexes:
-                    continue
-                if record.capturable:
-                    tally.fail(f"intact source frame {index} was not captured")
-
     # descriptors name the frames their buffers hold
     timeline = Timeline(run, sessions)
     for problem in timeline.problems:
         tally.fail(problem)
+
+    # intact frames between the first and last capture of an epoch, and
+    # after it once held reads are let go
+    if not options.allow_drops:
+        held = HeldFrames(run, timeline)
+        windows = drop_windows(run, held) if options.allow_held_drops else []
+        if options.allow_held_drops:
+            tally.check(bool(held.spans), "--allow-held-drops given, but no read was held")
+        for epoch, indexes in captured.items():
+            last = max(indexes)
+            if held.spans:
+                last_cycle = max([record.cycle for record in run.descriptors]
+                                 + [int(record.first_de_ps // run.clk_core_ps)
+                                    for record, _ in run.outputs()])
+                capture_cycles = max(session.last_cycle - sources[session.source].sof_core
+                                     for session in sessions if session.complete(layout)
+                                     and session.source in sources)
+                later = [index for index, record in sources.items() if index > last
+                         and run.epoch_of(record.sof_core) == epoch
+                         and record.sof_core + capture_cycles + CAPTURE_SLACK < last_cycle]
+                last = max(later, default=last)
+            for index in range(min(indexes), last + 1):
+                record = sources.get(index)
+                if record is None or index in indexes or not record.capturable:
+                    continue
+                window = next((w for w in windows if w[0] <= record.sof_core <= w[1]), None)
+                if window is not None:
+                    tally.note(f"intact source frame {index} not captured while held frames "
+                               f"could be in flight (core cycles {window[0]} to {window[1]})")
+                else:
+                    tally.fail(f"intact source frame {index} was not captured")
     named = len(timeline.frame_source)
     tally.check(named > 0, "no descriptor names a captured frame")
     tally.note(f"{sum(len(v) for v in captured.values())} captures compared, "
@@ -190,6 +222,9 @@ def check(run, options, tally):
 def options(parser):
     parser.add_argument("--allow-drops", action="store_true",
                         help="an intact source frame may be dropped")
+    parser.add_argument("--allow-held-drops", action="store_true",
+                        help="an intact source frame may be dropped while frames held "
+                             "by their reads can still be in flight, and no later")
 
 
 if __name__ == "__main__":

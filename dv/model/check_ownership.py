@@ -5,11 +5,13 @@
 from capture import layout_name
 from checklib import run_checker
 from estimation import COARSE_READ_CLIENT, field_bases
+from holds import HeldFrames, held_spans, read_slack
 from runlog import Timeline, build_sessions, last_capture
 from shadow import FOLLOWED_REGISTERS
 
 # A frame is certainly in flight from its scheduling deadline after S(n-1)
-# to a little before S(n+1), when its last group can already be drained.
+# to a little before S(n+1), when its last group can already be drained, and
+# until the end of a held span when a held read keeps it from retiring.
 SCHEDULE_LIMIT = 256 + 64
 RETIRE_MARGIN = 64
 
@@ -23,19 +25,6 @@ def read_bursts(run):
             bursts.append(first)
             del pending[beat.ident]
     return bursts
-
-
-def held_spans(run):
-    """Core cycles in which reads were held, by the memory (read_hold) or by
-    CTRL.STOP (stop_set to stop_cleared)."""
-    spans = []
-    if "read_hold" in run.info:
-        start, cycles = (int(word) for word in run.info["read_hold"].split()[:2])
-        spans.append((start, start + cycles))
-    if "stop_set" in run.info:
-        end = run.info.get("stop_cleared")
-        spans.append((int(run.info["stop_set"]), int(end) if end else 1 << 62))
-    return spans
 
 
 def check(run, options, tally):
@@ -52,9 +41,9 @@ def check(run, options, tally):
         if region is not None and burst.response == 0:
             writes.setdefault(region[0], []).append(burst.cycle)
 
-    read_slack = (4 * int(float(run.info.get("dram_latency", 250))) + 1024
-                  + int(run.info.get("dram_coarse_slow", 0)))
+    slack = read_slack(run)
     held = held_spans(run)
+    held_frames = HeldFrames(run, timeline)
     read_windows = {}
     for epoch, records in run.epochs().items():
         low, high = timeline.offset(epoch)
@@ -80,7 +69,10 @@ def check(run, options, tally):
             first_read = descriptor.start + low
             if timeline.restart_of(epoch, seq) is not None and before is not None:
                 first_read = before.descriptor.start + before.descriptor.length + low
-            retired = next_start + low - RETIRE_MARGIN
+            # A frame held by a read, or started behind one, keeps its
+            # references past the next frame start.
+            retired = max(next_start + low - RETIRE_MARGIN,
+                          held_frames.retire.get((epoch, seq), next_start + low - RETIRE_MARGIN))
             if epoch_end is not None:
                 retired = min(retired, epoch_end)
 
@@ -99,12 +91,12 @@ def check(run, options, tally):
                             f"scheduling deadline {scheduled}")
                 # a frame is read where it was written
                 where = session.layouts if session is not None else None
-                last_read = next_start + high + read_slack
+                last_read = next_start + high + slack
                 # A frame retires only once its reads are answered, so reads
                 # held past its end keep it in flight until they are let go.
                 for begin, end in held:
                     if first_read <= end and begin <= last_read:
-                        last_read = max(last_read, end + read_slack)
+                        last_read = max(last_read, end + slack)
                 read_windows.setdefault(buffer, []).append((first_read, last_read, where))
 
     # reads only from buffers that a frame in flight names

@@ -6,8 +6,9 @@ import itertools
 import math
 from dataclasses import replace
 
-from cadence import detect, film_time, source_differences
+from cadence import detect, detector_active, film_time, source_differences
 from checklib import run_checker
+from holds import HeldFrames
 from runlog import RunError, Timeline, build_sessions, STAMP_SYNC_MAX
 from schedule import (Source, at_or_before, descriptor_differences, expected_length,
                       schedule_frame, signed_time, source_instant, step_divisor, wrap_time)
@@ -397,6 +398,7 @@ def check(run, options, tally):
 
     tally.note(f"{kinds['black']} black, {kinds['copy']} copy and "
                f"{kinds['interpolated']} interpolated frames")
+    check_recovery(run, tally, sessions, timeline)
     schedule_written = history is not None and any(
         write.name in SCHEDULE_REGISTERS for write in history.writes)
     if schedule_written:
@@ -421,6 +423,55 @@ def check(run, options, tally):
                 tally.check(len(writes) >= boundary_minimum,
                             f"{len(writes)} writes of {kind} {when}, at least "
                             f"{boundary_minimum} needed")
+
+
+def check_recovery(run, tally, sessions, timeline):
+    """Once the frames held by their reads can have retired, capture must take
+    every intact source frame again, so the schedule must reach each one.
+    A frame whose capture would be listed before the schedule and whose
+    stamp is at or before T makes A that frame or a newer one, under every
+    special case. The frames that capture did take give the capture time."""
+    held = HeldFrames(run, timeline)
+    if not held.spans:
+        return
+    if detector_active(run.registers):
+        tally.note("CTRL.FILM is set, so the pictures after the held reads are not "
+                   "followed to the source")
+        return
+    durations = [session.last_cycle - run.sources[session.source].sof_core
+                 for session in sessions
+                 if session.source in run.sources and session.complete(run.layout)]
+    if not tally.check(bool(durations), "no complete capture gives the capture time"):
+        return
+    capture_cycles = max(durations)
+    windows = [(begin - round(run.in_frame_cycles()), settled)
+               for begin, _, settled in held.settled()]
+    settled = max(end for _, end in windows)
+    due = [record for record in run.sources.values()
+           if record.capturable and record.sof_core > settled]
+    checked = 0
+    for epoch, records in run.epochs().items():
+        low, high = timeline.offset(epoch)
+        for seq in sorted(records):
+            descriptor = records[seq].descriptor
+            schedule_low = descriptor.start + low
+            listed = [record.index for record in due
+                      if run.epoch_of(record.sof_core) == epoch
+                      and record.sof_core + capture_cycles + LIST_SLACK < schedule_low
+                      and at_or_before(wrap_time(record.sof_core - low + STAMP_SYNC_MAX + 1),
+                                       descriptor.t)]
+            if not listed:
+                continue
+            checked += 1
+            newest = max(listed)
+            source = (timeline.source_of(epoch, descriptor.frame_a)
+                      if descriptor.has_a else None)
+            tally.check(source is not None and source >= newest,
+                        f"epoch {epoch} seq {seq}: A is source frame {source}, but source "
+                        f"frame {newest} was due to be listed by core cycle "
+                        f"{run.sources[newest].sof_core + capture_cycles + LIST_SLACK} "
+                        f"after the held frames could retire at {settled}")
+    tally.note(f"{checked} frames after the held reads followed to the source")
 
 
 def options(parser):

@@ -18,7 +18,8 @@ from checklib import Tally
 from make_clip import film_clip, flat_clip, noise_clip, pan_clip
 from pipeline import Pipeline, PipelineConfig, array_registers, run_pipeline
 from pipeline import write_run as write_model_run
-from runlog import Run
+from check_pixels import find_frame
+from runlog import Run, Timeline, build_sessions
 from schedule import quantize, wrap_time
 from video import read_clip, write_clip
 
@@ -520,6 +521,143 @@ def test_held_frames(work):
         add_info(held, f"stop_set {by_seq[last].cycle}", f"stop_cleared {free_from - 2000}")
         expect(held, "check_ownership", False, "a read long after CTRL.STOP was cleared",
                reason="that no frame in flight names")
+
+
+def capture_run(directory, output_frames):
+    """The baseline with a run longer than its source, so the last source
+    frames are captured and never named."""
+    config = PipelineConfig(clip=pan_clip(128, 32, 6, 4, 0, seed=21),
+                            registers=array_registers(128, 32, SEQ_LATENCY=12000, SEQ_CTRL=2,
+                                                      H_TOTAL=160, V_TOTAL=40, NUM_BUF=6),
+                            source_frames=14, output_frames=output_frames, in_htotal=40,
+                            in_vtotal=42)
+    write_run(directory, run_pipeline(config))
+
+
+def blacken_group(directory, position):
+    """Shows group 0 of line 0 of a raster frame black."""
+    path = os.path.join(directory, "out_frames.yuv")
+    frames = read_clip(path, 128, 32)
+    frames[position].luma[0, 0:4] = 64
+    frames[position].chroma[0, 0:4] = 512
+    write_clip(path, frames)
+
+
+def shown_position(run, seq):
+    """Raster frame that shows an output frame, and its first active cycle."""
+    timeline = Timeline(run, build_sessions(run)[0])
+    for position, (record, _) in enumerate(run.outputs()):
+        cycle = int(record.first_de_ps // run.clk_core_ps)
+        if find_frame(run, timeline, cycle) == (0, seq):
+            return position, cycle
+    raise AssertionError(f"no raster frame shows output frame {seq}")
+
+
+def drop_captures(directory, from_cycle):
+    """Removes every capture burst from a core cycle on."""
+    def change(lines):
+        return [line for line in lines
+                if line.split()[0] not in "WB" or int(line.split()[1]) < from_cycle
+                or int(line.split()[2], 16) >> 4 == 1]
+    edit_lines(os.path.join(directory, "axi_wr.log"), change)
+
+
+def test_held_checks(work):
+    clean = os.path.join(work, "holds_clean")
+    baseline(clean, pan_clip(128, 32, 6, 4, 0, seed=21))
+    run = Run(clean)
+    index, record = interpolated_row(clean)
+    by_seq = {row.descriptor.seq: row for row in run.descriptors}
+
+    # ownership: capture takes a buffer that a held frame still names, after
+    # the next frame start
+    buffer = record.descriptor.buffer_a
+    last = record.descriptor.seq
+    while by_seq[last + 1].descriptor.buffer_a == buffer:
+        last += 1
+    sessions, _ = build_sessions(run)
+    taken = min(session.first_cycle for session in sessions
+                if session.buffer == buffer and session.first_cycle > by_seq[last].cycle)
+    if tally.check(by_seq[last + 1].cycle + 500 < taken,
+                   f"buffer {buffer} is taken again too soon for the held write test"):
+        position, shown = shown_position(run, last)
+        begin = min(shown, by_seq[last].cycle) - 200
+        expect(clean, "check_ownership", True, "a buffer taken after the frames naming it")
+        held = fresh(clean, os.path.join(work, "held_write"))
+        add_info(held, f"read_hold {begin} {taken + 1000 - begin} 0")
+        blacken_group(held, position)
+        expect(held, "check_ownership", False, "a buffer taken while a frame naming it is "
+                                               "held by a read hold",
+               reason=f"buffer {buffer} written at cycle {taken} while the frame names it")
+        held = fresh(clean, os.path.join(work, "held_write_stop"))
+        add_info(held, f"stop_set {begin}", f"stop_cleared {taken + 1000}")
+        blacken_group(held, position)
+        expect(held, "check_ownership", False, "a buffer taken while a frame naming it is "
+                                               "held by CTRL.STOP",
+               reason=f"buffer {buffer} written at cycle {taken} while the frame names it")
+        held = fresh(clean, os.path.join(work, "held_write_shown"))
+        add_info(held, f"read_hold {begin} {taken + 1000 - begin} 0")
+        expect(held, "check_ownership", True, "a buffer taken during a read hold, the frame "
+                                              "naming it shown whole")
+        held = fresh(clean, os.path.join(work, "held_write_after"))
+        add_info(held, f"read_hold {begin} {by_seq[last + 1].cycle + 500 - begin} 0")
+        blacken_group(held, position)
+        expect(held, "check_ownership", True, "a buffer taken after the read hold of a frame "
+                                              "shown black")
+
+    # capture: source frames dropped after the held frames can have retired
+    longer = os.path.join(work, "holds_capture")
+    capture_run(longer, 26)
+    sessions, _ = build_sessions(Run(longer))
+    named = max(r.descriptor.frame_a for r in Run(longer).descriptors if r.descriptor.has_a)
+    dropped = [session for session in sessions if session.source > named + 1]
+    if tally.check(len(dropped) >= 2, "the model run names its last captures"):
+        first = min(session.first_cycle for session in dropped)
+        source = min(session.source for session in dropped)
+        sof = Run(longer).sources[source].sof_core
+        run_dir = fresh(longer, os.path.join(work, "held_drops"))
+        drop_captures(run_dir, first - 100)
+        expect(run_dir, "check_capture", True, "frames dropped at the end without a hold")
+        early = fresh(run_dir, os.path.join(work, "held_drops_early"))
+        add_info(early, "read_hold 1000 3000 0")
+        expect(early, "check_capture", False, "frames dropped long after a read hold",
+               reason=f"intact source frame {source} was not captured")
+        expect(early, "check_capture", False, "frames dropped long after a read hold",
+               "--allow-held-drops", reason=f"intact source frame {source} was not captured")
+        late = fresh(run_dir, os.path.join(work, "held_drops_late"))
+        add_info(late, f"read_hold {sof - 2000} 3000 0")
+        expect(late, "check_capture", False, "frames dropped during a read hold",
+               reason=f"intact source frame {source} was not captured")
+        expect(late, "check_capture", True, "frames dropped during a read hold",
+               "--allow-held-drops", reason="not captured while held frames")
+        expect(clean, "check_capture", False, "a run without a held read", "--allow-held-drops",
+               reason="no read was held")
+
+    # phase: after a hold, A follows the source frames due to be listed
+    run_dir = fresh(clean, os.path.join(work, "held_phase"))
+    add_info(run_dir, "read_hold 1000 2000 0")
+    code, _, output = run_checker("check_phase", run_dir)
+    followed = [line for line in output.splitlines() if "after the held reads followed" in line]
+    tally.check(code == 0 and followed and not followed[0].split()[1] == "0",
+                f"check_phase follows no frame after an early read hold: {followed}")
+    records = Run(run_dir).descriptors
+    row = next(i for i, r in enumerate(records) if r.descriptor.seq > 12 and r.descriptor.has_a
+               and records[i - 2].descriptor.has_a
+               and records[i - 2].descriptor.frame_a != r.descriptor.frame_a)
+    older = records[row - 2].descriptor
+    d = replace(records[row].descriptor, frame_a=older.frame_a, buffer_a=older.buffer_a,
+                t_a=older.t_a)
+    d.num = wrap_time(d.t - d.t_a)
+    def older_a(lines):
+        target = descriptor_lines(lines)[row]
+        words = lines[target].split()[:2] + [f"{w:x}" for w in (
+            d.seq, d.flags_word(), d.frames_word(), d.start, d.length, d.t, d.t_a, d.t_b,
+            d.num, d.den)]
+        lines[target] = " ".join(words) + "\n"
+        return lines
+    edit_lines(os.path.join(run_dir, "desc.log"), older_a)
+    expect(run_dir, "check_phase", False, "A older than a frame due after a read hold",
+           reason="was due to be listed")
 
 
 def field_write_lines(lines):
@@ -1402,7 +1540,7 @@ def main():
              test_core_reset, test_shadow, test_shadow_motion, test_shadow_raster,
              test_shadow_buffers, test_shadow_fields, test_shadow_layout, test_enable_restart,
              test_vrr,
-             test_start_window, test_held_frames)
+             test_start_window, test_held_frames, test_held_checks)
     if options.only:
         tests = [test for test in tests if test.__name__[5:] in options.only]
         tally.check(len(tests) == len(options.only), f"unknown test in {options.only}")
