@@ -5,8 +5,8 @@
 from capture import layout_name
 from checklib import run_checker
 from estimation import COARSE_READ_CLIENT, field_bases
-from holds import HeldFrames, held_spans, read_slack
-from runlog import Timeline, build_sessions, last_capture
+from holds import HeldFrames
+from runlog import Timeline, build_sessions, held_spans, last_capture, read_slack
 from shadow import FOLLOWED_REGISTERS
 
 # A frame is certainly in flight from its scheduling deadline after S(n-1)

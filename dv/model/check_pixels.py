@@ -2,6 +2,7 @@
 # check_pixels.py : output frames against the interpolation model
 # ============================================================================
 
+import os
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -9,7 +10,8 @@ import numpy as np
 from checklib import run_checker
 from estimation import Estimation, interpolated, period_bounds, with_reset_value
 from interp import expected_output
-from runlog import Timeline, build_sessions, last_capture
+from runlog import (COUNT_GAP, COUNT_RATE, RunError, Timeline, build_sessions,
+                    last_capture, settled_spans)
 from schedule import signed_time
 from shadow import FOLLOWED_REGISTERS
 from video import BLACK_CHROMA, BLACK_LUMA, Frame, black_frame
@@ -431,6 +433,7 @@ def check_underflow_counts(run, tally, drain, panel=None):
         frames_counted = len({frame.index for frame in frames if restart < frame.cycle < cycle})
         if name == "HARD_UNDERFLOW" and panel is not None:
             check_panel_black(tally, panel, restart, cycle, value, counted)
+            check_black_deltas(run, tally, panel, restart, cycle)
             continue
         tally.check(value == counted, f"{name} counted {value} groups, the drain flagged "
                                       f"{counted} between core cycles {restart} and {cycle}")
@@ -460,6 +463,73 @@ def check_panel_black(tally, panel, restart, cycle, value, flagged):
     tally.note(f"HARD_UNDERFLOW {value} at core cycle {cycle}, {black} black groups shown in "
                f"{len(shown)} frames with A, {flagged} flagged by the drain, from core cycle "
                f"{restart}")
+
+
+def read_black_counts(run):
+    """HARD_UNDERFLOW after the last active beat of every raster frame, as
+    (first read cycle, last read cycle, value), or None without
+    active_stats.log."""
+    path = run.path("active_stats.log")
+    if not os.path.exists(path):
+        return None
+    names = None
+    counts = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            words = line.split()
+            if not words:
+                continue
+            if words[0] == "#":
+                names = [word.removeprefix("FRC_EV_") for word in words[5:]]
+                continue
+            if (names is None or "HARD_UNDERFLOW" not in names
+                    or len(words) != 4 + len(names)):
+                raise RunError(f"active_stats.log line {number} cannot be parsed")
+            if words[1] == "end":
+                counts.append((int(words[2]), int(words[3]),
+                               int(words[4 + names.index("HARD_UNDERFLOW")])))
+    return counts
+
+
+def check_black_deltas(run, tally, panel, restart, cycle):
+    """HARD_UNDERFLOW after every raster frame against the black groups shown
+    in the frames with A. The count holds at most the groups of the frames
+    shown by the read, and one line more for a frame given up at its
+    active_soon. It holds at least those of the frames that the drain sent
+    before the read, and of the frames it never began once they can have
+    retired. Such a frame retires at the latest two frames after it is
+    shown, or once the frames held by a held read can have retired."""
+    counts = read_black_counts(run)
+    if counts is None:
+        return
+    groups = run.width // GROUP * run.height
+    line = run.longest_line_cycles()
+    frame = run.longest_frame_cycles()
+    count_cycles = -(-groups // COUNT_RATE) + COUNT_GAP
+    settled = settled_spans(run)
+
+    def retired_by(at):
+        latest = at + 2 * frame + count_cycles
+        for begin, _, end in settled:
+            if begin - frame <= at <= end:
+                latest = max(latest, end)
+        return latest
+
+    checked = 0
+    for first, last, value in counts:
+        if not restart < first or last >= cycle:
+            continue
+        reach = last + line + EVENT_MARGIN
+        most = sum(black for at, black, _ in panel.shown if restart < at < reach)
+        most += groups * sum(1 for at in panel.unjudged if restart < at < reach)
+        least = sum(black for at, black, begun in panel.shown if restart < at
+                    and (at + run.height * line < first if begun else retired_by(at) < first))
+        checked += 1
+        tally.check(least <= value <= most,
+                    f"HARD_UNDERFLOW read {value} at core cycle {first}, while the frames "
+                    f"with A shown by then give {least} to {most} black groups")
+    tally.check(checked > 0, "active_stats.log holds no HARD_UNDERFLOW read between the "
+                             "restart of the counters and their last read")
 
 
 # ============================================================================

@@ -3,34 +3,13 @@
 # ============================================================================
 
 from check_pixels import find_frame, group_matches
+from runlog import held_spans, settled_spans
 from video import black_frame
 
-GROUP = 4
 # The drain decides a group at most the output FIFO and its crossing ahead of
 # the beat that shows it.
 DECISION_LEAD = 64
 RETIRE_MARGIN = 64
-COUNT_RATE = 7
-COUNT_GAP = 8
-
-
-def held_spans(run):
-    """Core cycles in which reads were held, by the memory (read_hold) or by
-    CTRL.STOP (stop_set to stop_cleared)."""
-    spans = []
-    if "read_hold" in run.info:
-        start, cycles = (int(word) for word in run.info["read_hold"].split()[:2])
-        spans.append((start, start + cycles))
-    if "stop_set" in run.info:
-        end = run.info.get("stop_cleared")
-        spans.append((int(run.info["stop_set"]), int(end) if end else 1 << 62))
-    return sorted(spans)
-
-
-def read_slack(run):
-    """Longest wait from a grant to the last beat of a read."""
-    return (4 * int(float(run.info.get("dram_latency", 250))) + 1024
-            + int(run.info.get("dram_coarse_slow", 0)))
 
 
 class HeldFrames:
@@ -90,18 +69,4 @@ class HeldFrames:
                 self.retire[(epoch, seq)] = earliest
 
     def settled(self):
-        """(begin, end) of each held span with the core cycle by which every
-        frame it held can have retired and freed its buffers: the held reads
-        are answered, each waiting frame counts its groups, and two frame
-        starts trim the list and return the buffers to FREE."""
-        run = self.run
-        groups = run.width // GROUP * run.height
-        count_cycles = -(-groups // COUNT_RATE) + COUNT_GAP
-        starts = sorted(record.cycle for record in run.descriptors)
-        found = []
-        for begin, end in self.spans:
-            answered = end + read_slack(run)
-            waiting = sum(1 for cycle in starts if begin <= cycle <= answered)
-            found.append((begin, end, answered + waiting * count_cycles
-                          + 2 * round(run.longest_frame_cycles())))
-        return found
+        return settled_spans(self.run)

@@ -18,6 +18,8 @@ POSITION_DROP = 12
 STAMP_SYNC_MAX = 8
 DESC_SNAPSHOT_CYCLES = 64
 COARSE_WRITE_CLIENT = 0b01
+COUNT_RATE = 7
+COUNT_GAP = 8
 
 
 class RunError(Exception):
@@ -484,6 +486,45 @@ class Run:
             else:
                 log.strays.append(tuple(values))
         return log
+
+
+# ============================================================================
+# Held reads
+# ============================================================================
+def held_spans(run):
+    """Core cycles in which reads were held, by the memory (read_hold) or by
+    CTRL.STOP (stop_set to stop_cleared)."""
+    spans = []
+    if "read_hold" in run.info:
+        start, cycles = (int(word) for word in run.info["read_hold"].split()[:2])
+        spans.append((start, start + cycles))
+    if "stop_set" in run.info:
+        end = run.info.get("stop_cleared")
+        spans.append((int(run.info["stop_set"]), int(end) if end else 1 << 62))
+    return sorted(spans)
+
+
+def read_slack(run):
+    """Longest wait from a grant to the last beat of a read."""
+    return (4 * int(float(run.info.get("dram_latency", 250))) + 1024
+            + int(run.info.get("dram_coarse_slow", 0)))
+
+
+def settled_spans(run):
+    """(begin, end) of each held span with the core cycle by which every
+    frame it held can have retired and freed its buffers: the held reads
+    are answered, each waiting frame counts its groups, and two frame
+    starts trim the list and return the buffers to FREE."""
+    groups = run.width // 4 * run.height
+    count_cycles = -(-groups // COUNT_RATE) + COUNT_GAP
+    starts = sorted(record.cycle for record in run.descriptors)
+    found = []
+    for begin, end in held_spans(run):
+        answered = end + read_slack(run)
+        waiting = sum(1 for cycle in starts if begin <= cycle <= answered)
+        found.append((begin, end, answered + waiting * count_cycles
+                      + 2 * round(run.longest_frame_cycles())))
+    return found
 
 
 # ============================================================================

@@ -488,6 +488,33 @@ def test_held_frames(work):
     expect(run_dir, "check_pixels", False, "an unstarted frame shown half black",
            "--black-from-panel", reason="the drain began no frame")
 
+    # pixels: HARD_UNDERFLOW after every raster frame follows the black
+    # groups shown, counted once the unstarted frame can have retired
+    run_dir = fresh(os.path.join(work, "unstarted"), os.path.join(work, "unstarted_deltas"))
+    set_count(run_dir, "HARD_UNDERFLOW", 1024)
+    run = Run(run_dir)
+    line = run.longest_line_cycles()
+    def snapshots(value_of):
+        lines = ["# desc_seq phase first_cycle last_cycle FRC_EV_HARD_UNDERFLOW\n"]
+        for position, (shown, _) in enumerate(run.outputs()):
+            first = int(shown.first_de_ps // run.clk_core_ps + run.height * line + 20)
+            lines.append(f"{position} end {first} {first + 60} {value_of(position, first)}\n")
+        with open(os.path.join(run_dir, "active_stats.log"), "w") as handle:
+            handle.writelines(lines)
+    snapshots(lambda position, first: 1024 if position > index else 0)
+    expect(run_dir, "check_pixels", True, "HARD_UNDERFLOW rising after an unstarted frame",
+           "--black-from-panel")
+    snapshots(lambda position, first: 1024 if position >= index - 1 else 0)
+    expect(run_dir, "check_pixels", False, "HARD_UNDERFLOW rising before the frame is shown",
+           "--black-from-panel", reason="HARD_UNDERFLOW read 1024")
+    snapshots(lambda position, first: 1024 if position > index + 4 else 0)
+    expect(run_dir, "check_pixels", False, "HARD_UNDERFLOW rising frames after the unstarted "
+                                           "frame can have retired",
+           "--black-from-panel", reason="HARD_UNDERFLOW read 0")
+    edit_lines(os.path.join(run_dir, "active_stats.log"),
+               lambda lines: lines[:-1] + [" ".join(lines[-1].split()[:4]) + "\n"])
+    expect(run_dir, "check_pixels", False, "an active_stats.log line without its count",
+           "--black-from-panel", reason="cannot be parsed")
     # ownership: a read of a buffer after the frames naming it have retired,
     # accepted only while reads were held up to shortly before it
     run = Run(clean)
