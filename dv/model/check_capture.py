@@ -6,8 +6,7 @@ import numpy as np
 
 from capture import capture_bursts, layout_name, TILE_ROW_BYTES, TILE_WIDTH, TILE_HEIGHT
 from checklib import run_checker
-from holds import HeldFrames
-from runlog import STAMP_SYNC_MAX, RunError, Timeline, build_sessions
+from runlog import STAMP_SYNC_MAX, RunError, Timeline, build_sessions, settled_spans
 from shadow import FOLLOWED_REGISTERS, ShadowError, ShadowHistory
 
 CAPTURE_SLACK = 256
@@ -93,12 +92,12 @@ def check_capture_layouts(run, sessions, tally):
     tally.note(f"{checked} captures checked against the layout active at their take")
 
 
-def drop_windows(run, held):
+def drop_windows(run):
     """Core cycles in which a start of frame may find no FREE buffer, from a
     source frame before each held span to the cycle by which the frames it
     held can have retired."""
     return [(begin - round(run.in_frame_cycles()), settled)
-            for begin, _, settled in held.settled()]
+            for begin, _, settled in settled_spans(run)]
 
 
 def check(run, options, tally):
@@ -186,13 +185,13 @@ def check(run, options, tally):
     # intact frames between the first and last capture of an epoch, and
     # after it once held reads are let go
     if not options.allow_drops:
-        held = HeldFrames(run, timeline)
-        windows = drop_windows(run, held) if options.allow_held_drops else []
+        held = bool(settled_spans(run))
+        windows = drop_windows(run) if options.allow_held_drops else []
         if options.allow_held_drops:
-            tally.check(bool(held.spans), "--allow-held-drops given, but no read was held")
+            tally.check(held, "--allow-held-drops given, but no read was held")
         for epoch, indexes in captured.items():
             last = max(indexes)
-            if held.spans:
+            if held:
                 last_cycle = max([record.cycle for record in run.descriptors]
                                  + [int(record.first_de_ps // run.clk_core_ps)
                                     for record, _ in run.outputs()])

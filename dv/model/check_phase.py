@@ -8,8 +8,7 @@ from dataclasses import replace
 
 from cadence import detect, detector_active, film_time, source_differences
 from checklib import run_checker
-from holds import HeldFrames
-from runlog import RunError, Timeline, build_sessions, STAMP_SYNC_MAX
+from runlog import RunError, Timeline, build_sessions, settled_spans, STAMP_SYNC_MAX
 from schedule import (Source, at_or_before, descriptor_differences, expected_length,
                       schedule_frame, signed_time, source_instant, step_divisor, wrap_time)
 from shadow import (CTRL_ENABLE, FOLLOWED_REGISTERS, SCHEDULE_REGISTERS, ShadowError,
@@ -431,8 +430,8 @@ def check_recovery(run, tally, sessions, timeline):
     A frame whose capture would be listed before the schedule and whose
     stamp is at or before T makes A that frame or a newer one, under every
     special case. The frames that capture did take give the capture time."""
-    held = HeldFrames(run, timeline)
-    if not held.spans:
+    spans = settled_spans(run)
+    if not spans:
         return
     if detector_active(run.registers):
         tally.note("CTRL.FILM is set, so the pictures after the held reads are not "
@@ -444,14 +443,12 @@ def check_recovery(run, tally, sessions, timeline):
     if not tally.check(bool(durations), "no complete capture gives the capture time"):
         return
     capture_cycles = max(durations)
-    windows = [(begin - round(run.in_frame_cycles()), settled)
-               for begin, _, settled in held.settled()]
-    settled = max(end for _, end in windows)
+    settled = max(end for _, _, end in spans)
     due = [record for record in run.sources.values()
            if record.capturable and record.sof_core > settled]
     checked = 0
     for epoch, records in run.epochs().items():
-        low, high = timeline.offset(epoch)
+        low, _ = timeline.offset(epoch)
         for seq in sorted(records):
             descriptor = records[seq].descriptor
             schedule_low = descriptor.start + low

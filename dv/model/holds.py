@@ -3,7 +3,7 @@
 # ============================================================================
 
 from check_pixels import find_frame, group_matches
-from runlog import held_spans, settled_spans
+from runlog import held_spans
 from video import black_frame
 
 # The drain decides a group at most the output FIFO and its crossing ahead of
@@ -40,8 +40,8 @@ class HeldFrames:
                 continue
             first = record.first_de_ps / run.clk_core_ps
             epoch, seq = find_frame(run, self.timeline, int(first))
-            descriptor = run.epochs().get(epoch, {}).get(seq)
-            if seq is None or descriptor is None or not descriptor.descriptor.has_a:
+            shown_record = run.epochs().get(epoch, {}).get(seq)
+            if seq is None or shown_record is None or not shown_record.descriptor.has_a:
                 continue
             rows, columns = group_matches(observed, black).nonzero()
             if not len(rows):
@@ -67,6 +67,3 @@ class HeldFrames:
                     earliest = max(earliest, following + low - RETIRE_MARGIN)
                 earliest = max(earliest, self.held.get((epoch, seq), earliest))
                 self.retire[(epoch, seq)] = earliest
-
-    def settled(self):
-        return settled_spans(self.run)
