@@ -649,7 +649,17 @@ class Timeline:
                                      f"source frames (offsets {sorted(offsets)})")
 
     def _input_trouble(self):
-        return any(r.lost_beats for r in self.run.sources.values())
+        """Lost beats, or a start of frame that can have found CTRL.STOP set
+        in the input domain, which capture ignores without a frame number."""
+        run = self.run
+        if any(r.lost_beats for r in run.sources.values()):
+            return True
+        if "stop_set" not in run.info:
+            return False
+        reach = 16 * run.clk_in_ps / run.clk_core_ps + 24
+        begin = int(run.info["stop_set"]) - reach
+        end = int(run.info.get("stop_cleared", 1 << 62)) + reach
+        return any(begin <= r.sof_core <= end for r in run.sources.values())
 
     def source_of(self, epoch, frame):
         return self.frame_source.get((epoch, frame))

@@ -660,6 +660,39 @@ def test_held_checks(work):
         expect(clean, "check_capture", False, "a run without a held read", "--allow-held-drops",
                reason="no read was held")
 
+    # capture: a start of frame that finds CTRL.STOP set gets no frame number
+    records = Run(clean).descriptors
+    named = sorted({r.descriptor.frame_a for r in records if r.descriptor.has_a})
+    skipped = named[len(named) // 2]
+    def renumber(lines):
+        changed = []
+        for line in lines:
+            words = line.split()
+            if line.startswith("#"):
+                changed.append(line)
+                continue
+            flags, frames = int(words[3], 16), int(words[4], 16)
+            low, high = frames & 0xFFFF, frames >> 16
+            low += flags & 1 and low >= skipped
+            high += flags >> 1 & 1 and high >= skipped
+            words[4] = f"{high << 16 | low:08x}"
+            changed.append(" ".join(words) + "\n")
+        return changed
+    run_dir = fresh(clean, os.path.join(work, "stop_numbers"))
+    edit_lines(os.path.join(run_dir, "desc.log"), renumber)
+    expect(run_dir, "check_capture", False, "frame numbers that skip a source frame",
+           reason="frame numbers do not follow the source frames")
+    sof = Run(clean).sources[skipped].sof_core
+    stopped = fresh(run_dir, os.path.join(work, "stop_numbers_ignored"))
+    add_info(stopped, f"stop_set {sof - 20}", f"stop_cleared {sof + 100}")
+    expect(stopped, "check_capture", True, "a frame number skipped at a start of frame just "
+                                           "after CTRL.STOP was set")
+    stopped = fresh(run_dir, os.path.join(work, "stop_numbers_late"))
+    add_info(stopped, f"stop_set {sof + 1000}", f"stop_cleared {sof + 2000}")
+    expect(stopped, "check_capture", False, "a frame number skipped with CTRL.STOP set after "
+                                            "every start of frame",
+           reason="frame numbers do not follow the source frames")
+
     # phase: after a hold, A follows the source frames due to be listed
     run_dir = fresh(clean, os.path.join(work, "held_phase"))
     add_info(run_dir, "read_hold 1000 2000 0")
