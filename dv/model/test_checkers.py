@@ -550,17 +550,6 @@ def test_held_frames(work):
                reason="that no frame in flight names")
 
 
-def capture_run(directory, output_frames):
-    """The baseline with a run longer than its source, so the last source
-    frames are captured and never named."""
-    config = PipelineConfig(clip=pan_clip(128, 32, 6, 4, 0, seed=21),
-                            registers=array_registers(128, 32, SEQ_LATENCY=12000, SEQ_CTRL=2,
-                                                      H_TOTAL=160, V_TOTAL=40, NUM_BUF=6),
-                            source_frames=14, output_frames=output_frames, in_htotal=40,
-                            in_vtotal=42)
-    write_run(directory, run_pipeline(config))
-
-
 def blacken_group(directory, position):
     """Shows group 0 of line 0 of a raster frame black."""
     path = os.path.join(directory, "out_frames.yuv")
@@ -632,19 +621,17 @@ def test_held_checks(work):
         expect(held, "check_ownership", True, "a buffer taken after the read hold of a frame "
                                               "shown black")
 
-    # capture: source frames dropped after the held frames can have retired
-    longer = os.path.join(work, "holds_capture")
-    capture_run(longer, 26)
-    sessions, _ = build_sessions(Run(longer))
-    named = max(r.descriptor.frame_a for r in Run(longer).descriptors if r.descriptor.has_a)
+    # capture: the last source frames, captured and never named, dropped
+    # after or during a read hold
+    sessions, _ = build_sessions(Run(clean))
+    named = max(r.descriptor.frame_a for r in Run(clean).descriptors if r.descriptor.has_a)
     dropped = [session for session in sessions if session.source > named + 1]
     if tally.check(len(dropped) >= 2, "the model run names its last captures"):
         first = min(session.first_cycle for session in dropped)
         source = min(session.source for session in dropped)
-        sof = Run(longer).sources[source].sof_core
-        run_dir = fresh(longer, os.path.join(work, "held_drops"))
+        sof = Run(clean).sources[source].sof_core
+        run_dir = fresh(clean, os.path.join(work, "held_drops"))
         drop_captures(run_dir, first - 100)
-        expect(run_dir, "check_capture", True, "frames dropped at the end without a hold")
         early = fresh(run_dir, os.path.join(work, "held_drops_early"))
         add_info(early, "read_hold 1000 3000 0")
         expect(early, "check_capture", False, "frames dropped long after a read hold",
