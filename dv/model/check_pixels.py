@@ -2,7 +2,6 @@
 # check_pixels.py : output frames against the interpolation model
 # ============================================================================
 
-import os
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -11,7 +10,7 @@ from checklib import run_checker
 from estimation import Estimation, interpolated, period_bounds, with_reset_value
 from interp import expected_output
 from runlog import (COUNT_GAP, COUNT_RATE, RunError, Timeline, build_sessions,
-                    last_capture, settled_spans)
+                    last_capture, read_active_stats, settled_spans)
 from schedule import signed_time
 from shadow import FOLLOWED_REGISTERS
 from video import BLACK_CHROMA, BLACK_LUMA, Frame, black_frame
@@ -469,26 +468,15 @@ def read_black_counts(run):
     """HARD_UNDERFLOW after the last active beat of every raster frame, as
     (first read cycle, last read cycle, value), or None without
     active_stats.log."""
-    path = run.path("active_stats.log")
-    if not os.path.exists(path):
+    stats = read_active_stats(run)
+    if stats is None:
         return None
-    names = None
-    counts = []
-    with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            words = line.split()
-            if not words:
-                continue
-            if words[0] == "#":
-                names = [word.removeprefix("FRC_EV_") for word in words[5:]]
-                continue
-            if (names is None or "HARD_UNDERFLOW" not in names
-                    or len(words) != 4 + len(names)):
-                raise RunError(f"active_stats.log line {number} cannot be parsed")
-            if words[1] == "end":
-                counts.append((int(words[2]), int(words[3]),
-                               int(words[4 + names.index("HARD_UNDERFLOW")])))
-    return counts
+    names, snapshots = stats
+    if "HARD_UNDERFLOW" not in names:
+        raise RunError("active_stats.log has no HARD_UNDERFLOW column")
+    column = names.index("HARD_UNDERFLOW")
+    return [(phases["end"][0], phases["end"][1], phases["end"][2][column])
+            for _, phases in sorted(snapshots.items()) if "end" in phases]
 
 
 def check_black_deltas(run, tally, panel, restart, cycle):

@@ -2,11 +2,10 @@
 # check_throughput.py : interpolator rate and memory traffic of a window
 # ============================================================================
 
-import os
 
 from checklib import run_checker
 from estimation import COARSE_READ_CLIENT, COARSE_WRITE_CLIENT, interpolated
-from runlog import RunError, Timeline, build_sessions
+from runlog import RunError, Timeline, build_sessions, read_active_stats
 
 FULL_WIDTH = 3840
 FULL_HEIGHT = 2160
@@ -62,31 +61,10 @@ class ActiveFrame:
 
 
 def read_snapshots(run):
-    """Counter names and the snapshots at the first and after the last active
-    beat of each raster frame, as {seq: {"begin" or "end": (cycle, word,
-    values)}}."""
-    path = run.path("active_stats.log")
-    if not os.path.exists(path):
+    stats = read_active_stats(run)
+    if stats is None:
         raise RunError("active_stats.log is missing; run the case with +ACTIVE_STATS=1")
-    names = None
-    snapshots = {}
-    with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            words = line.split()
-            if not words:
-                continue
-            if words[0] == "#":
-                names = [word.removeprefix("FRC_EV_") for word in words[5:]]
-                continue
-            if names is None or len(words) != 4 + len(names) or words[1] not in ("begin",
-                                                                                   "end"):
-                raise RunError(f"active_stats.log line {number} cannot be parsed")
-            seq, phase = int(words[0]), words[1]
-            snapshots.setdefault(seq, {})[phase] = (int(words[2]), int(words[3]),
-                                                     [int(word) for word in words[4:]])
-    if names is None:
-        raise RunError("active_stats.log has no header")
-    return names, snapshots
+    return stats
 
 
 def read_active(run):

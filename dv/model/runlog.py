@@ -491,6 +491,34 @@ class Run:
 # ============================================================================
 # Held reads
 # ============================================================================
+def read_active_stats(run):
+    """Counter names and the snapshots at the first and after the last active
+    beat of each raster frame, as {seq: {"begin" or "end": (cycle, word,
+    values)}}, or None without active_stats.log."""
+    path = run.path("active_stats.log")
+    if not os.path.exists(path):
+        return None
+    names = None
+    snapshots = {}
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            words = line.split()
+            if not words:
+                continue
+            if words[0] == "#":
+                names = [word.removeprefix("FRC_EV_") for word in words[5:]]
+                continue
+            if names is None or len(words) != 4 + len(names) or words[1] not in ("begin",
+                                                                                   "end"):
+                raise RunError(f"active_stats.log line {number} cannot be parsed")
+            seq, phase = int(words[0]), words[1]
+            snapshots.setdefault(seq, {})[phase] = (int(words[2]), int(words[3]),
+                                                     [int(word) for word in words[4:]])
+    if names is None:
+        raise RunError("active_stats.log has no header")
+    return names, snapshots
+
+
 def held_spans(run):
     """Core cycles in which reads were held, by the memory (read_hold) or by
     CTRL.STOP (stop_set to stop_cleared)."""
