@@ -80,13 +80,13 @@ known issues).
 |---|---|---|
 | AXI4-Stream capture into 32x8 tiles, quarter-resolution copy, tile signatures and frame difference, stream format errors, a page table that keeps each buffer's tile and quarter pages from its take, so every frame is read at the layout it was captured with | capture, buffer pages | `unit_capture`, `top_format_errors`, `top_shadow_layout`, `top_enable_restart_layout`, `check_capture` and `check_ownership` in the top-level cases named in the test plan's section "Features" |
 | 3:2 and 2:2 lock from frame differences, film times, repeats freed at once, release within one frame (television build) | cadence detector | `unit_cadence`, `top_film_*` |
-| Source list, exact rational phase by sequential divider, step 1/2 to 1/16, special cases, estimator-late rule, buffer ownership with reference counts and bank bits | sequencer | `unit_seq_*`, `check_phase`, `check_ownership` |
+| Source list, exact rational phase by sequential divider, step 1/2 to 1/16, special cases, estimator-late rule, buffer ownership that numbers started and retired frames, so that any number of frames can wait to retire behind one whose reads are held, and bank bits | sequencer | `unit_seq_*`, `seq_ownership` proof, `check_phase`, `check_ownership`, `top_stop_held`, `top_read_held` |
 | Programmable raster, frame-start stamps, per-frame release of the vertical total, PI lock servo measured at every input frame with a gain schedule and fractional line accumulator and restarted by a new N or M (television build), variable refresh between panel limits (gaming build), the last frame before a disable drained as any other, no word from before a stop shown after the next enable | output timing | `unit_output`, `unit_lock`, `model_lock`, `top_lock_*`, `top_servo_ratio_change`, `top_disable_*`, `top_vrr_*`, `check_vrr` in every `top_vrr_*` run but `top_vrr_rule` |
-| 2,048-tile cache with two window ports and two tile ports, out-of-order fills by tag, a demand miss of the current row that may take a way reserved for a later row and never the reverse, a touch victim order that takes lines of rows after the touch's rank before unread lines and the oldest unread line last, touches that pin a line until its take (at most three pinned lines per set), six tiles in assembly per tile port, invalidation, prefetch along coarse vectors and the refinement's reach, a next-frame walk that survives the frame start | reference cache | `unit_cache`, `unit_cache_touch`, `unit_cache_rate`, `cache_alloc` and `cache_set` proofs, `top_walk_after_copy` (`check_start_window`) |
+| 2,048-tile cache with two window ports and two tile ports, out-of-order fills by tag, a demand miss of the current row that may take a way reserved for a later row and never the reverse, a touch victim order that takes lines of rows after the touch's rank before unread lines and the oldest unread line last, touches that pin a line until its take (at most three pinned lines per set), six tiles in assembly per tile port, invalidation that waits for every fill and open tile read of its buffer, prefetch along coarse vectors and the refinement's reach, a next-frame walk that survives the frame start | reference cache | `unit_cache`, `unit_cache_touch`, `unit_cache_rate`, `cache_alloc` and `cache_set` proofs, `top_walk_after_copy` (`check_start_window`) |
 | Two-pass 3D recursive search on 4x4 quarter-resolution blocks, eight candidates with a programmed penalty per kind, symmetric about the phase, fields in memory, global median | coarse estimator | `unit_coarse`, `check_fields` in every `top_motion_*` run |
 | Per-pixel search of the reference paper, four lanes of four segments, 32x32 register windows filled a tile at a time with reuse, touches sixteen steps ahead of the fill with 128 pins per port and takes by way, patch reads around the clamped left result, C, H and V scored from bands, flat all-pairs compare | refinement | `unit_refine`, `unit_refine_fill` |
 | 3x3 componentwise vector median, divergence and residual occlusion decision, fade | median, occlusion | `unit_median` |
-| Bilinear 1/8-pixel interpolation with chroma on the chroma grid, six-slot output line buffer, drain, rescue reader whose first band of a frame ends at its half tile row, replay after an output reset, given up and counted when it misses the first active beat of the restarted raster, every group of a frame with A that retires without starting counted as a hard underflow | interpolator | `unit_interp`, `check_pixels`, `top_reset_out_late_replay`, `top_retire_unstarted`, `top_retire_stop` |
+| Bilinear 1/8-pixel interpolation with chroma on the chroma grid, six-slot output line buffer, drain, rescue reader whose first band of a frame ends at its half tile row, replay after an output reset, given up and counted when it misses the first active beat of the restarted raster, every group of a frame with A that retires without starting counted as a hard underflow, however many frame starts wait behind a frame whose reads are held | interpolator | `unit_interp`, `check_pixels`, `top_reset_out_late_replay`, `top_retire_unstarted`, `top_retire_stop`, `top_stop_held`, `top_stop_held_long`, `top_read_held`, `top_read_held_long` |
 | AXI4 master with QoS, per-client limits, 32 reads, read-after-write ordering, cache held to four reads while a rescue read of a frame's first band waits, stop with drain of accepted work, and idle, which `STATUS.IDLE` combines with capture's, beat counters | memory port | `unit_memport`, `top_stop_idle`, `top_quiesce`, DRAM model in every `top_*` run |
 | APB4 registers with shadow and active copies, 47 counters, per-frame statistics, 13 interrupts, C header checked against the specification's tables | registers | `unit_regs*`, `top_registers`, `top_shadow_*` (among them `top_shadow_random`), `top_enable_restart` |
 | Crossings that flush both halves on a one-sided reset, the far half entering reset on an edge of its own clock, the frame start and the mark of a restarted raster's first frame start carried as data bits of the raster's line start, a reset synchronizer per clock domain | common wrappers in capture and output timing, synchronizers in the top level | `unit_common`, `unit_output` (with a synchronizer model whose first stage resolves a cycle late at random), `top_reset_*` |
@@ -322,6 +322,7 @@ target and every weakness found so far.
 | Register shadowing at the top level | The `top_shadow_*` cases and `top_enable_restart` run at the start-time blanking with no underflow allowed and compare every field and pixel with the registers active in each frame. `top_shadow_random_all` (seed 73) also writes `NUM_BUF`, `FIELD_BASE`, `H_TOTAL`, `V_TOTAL` and `SERVO_CTRL` at random instants. It found that the coarse estimator read the previous and current fields from the active `FIELD_BASE` rather than from the base each field was written at, which the specification's section "Vector fields" requires. The estimator now keeps the page of each field. The model also follows writes of `FB_BASE`, `FB_STRIDE`, `QTR_BASE` and `QTR_STRIDE`. `top_shadow_layout` (seed 83) moves each of them in the active lines, under `CTRL.HOLD`, in the copy cycle, one cycle before and after it and in the blanking, and `top_enable_restart_layout` (seed 59) moves all four while the block is stopped. Both pass, with every frame written and read at the layout it was captured with. Capture writes the tile page and quarter page of each buffer it takes into a page table (`frc_buf_pages`), and the cache, the coarse estimator and the rescue reader address a buffer through that table. A new picture size is allowed only while the block is stopped (the specification's section "Layout and size changes"), and the testbench's logs hold one picture size, so the checkers refuse a run that writes another `PIC_SIZE` and no case changes it. Of the lock servo the checkers follow only the bound of `TRIM` lines on each frame's total, and no checker compares the panel's measured vertical total with the model. A write between an enable and the first frame start, which the core ignores and which makes no shadow copy, cannot be placed by the testbench, so that rule is not tested. |
 | Level synchronizer | `frc_sync_2ff` takes its destination reset only and is used for static configuration levels. |
 | One-sided resets | A reset of one domain enters the halves of the crossings in the other domains on the third edge of their own clocks (the specification's section "Reset of one domain"), so that every signal that reaches their logic changes on their own edge. After a core reset `TREADY` therefore stays high until the third `clk_in_i` edge, and beats accepted before it are lost with the frame. The requirement that no port accepts a transfer while the logic behind it is in reset is met from that edge on, not from the instant the core reset asserts. The raster shows up to about three words already in the word FIFO before it goes black. Both clocks of a crossing must run for a reset to flush and release it, so a core reset while `clk_in_i` is stopped between frames holds capture's core half of the setup crossing in reset until `clk_in_i` runs again. A start of frame accepted at the last clk_in edge before an input reset has not reached the capture FIFO, so it is lost with the input domain's state and its frame is neither opened nor counted (the specification's section "Capture resets"). |
-| Counts of frames that end unstarted | A frame with A that retires without starting counts every group in `HARD_UNDERFLOW` when it retires, which can be after its raster frame has been shown, so `top_retire_unstarted` and `top_retire_stop` read the counter after the following frame. An output reset is seen by the interpolator four core cycles after the word FIFO's live level falls, so a frame start that the raster sent before the reset reaches it first, and `top_reset_out_at_start`, `top_reset_out_after_start`, `top_reset_out_start` and `top_reset_out_start_late` reset the output domain 0.8 to 6.3 clk_out cycles after a frame start with no group counted and every raster frame of a restart showing its frame whole. The interpolator counts at most 15 waiting frame starts. Memory that holds reads for more than 15 output frames (for example under `CTRL.STOP`) saturates that count, later frames are lost without a retire or a count, and the assertion `PendingBound` fires. The saturation of the count of waiting frame starts is not tested. |
+| Counts of frames that end unstarted | A frame with A that retires without starting counts every group in `HARD_UNDERFLOW` when it retires, which can be after its raster frame has been shown, so `top_retire_unstarted` and `top_retire_stop` read the counter after the following frame. An output reset is seen by the interpolator four core cycles after the word FIFO's live level falls, so a frame start that the raster sent before the reset reaches it first, and `top_reset_out_at_start`, `top_reset_out_after_start`, `top_reset_out_start` and `top_reset_out_start_late` reset the output domain 0.8 to 6.3 clk_out cycles after a frame start with no group counted and every raster frame of a restart showing its frame whole. Frames that wait behind a frame whose reads are held are kept in counts of 64 bits, and the top-level cases hold reads for at most 20.6 output frames and `CTRL.STOP` for at most 12. The frames with A among those that retire without starting are counted first, so a frame without A can retire a count later than its own turn. The retire pulse is internal, and the checkers judge it only through what it causes at the ports: the counts of `HARD_UNDERFLOW`, writes into buffers that a frame not yet retired names, and drops and stale pictures after a hold. A frame held without showing a black group is judged with the usual window of one output frame. The stop branch of the scenario `read_hold` checks that no start of frame is sent while `CTRL.STOP` is set, and with `+HOLD_STOP=70`, `+HOLD_DELAY=200` and seed 11 it fails when the write that sets the bit comes 49 core cycles before a start of frame, which the specification lets capture ignore. No case runs that setting. |
+| Coarse field slot after a withdrawn schedule | A reading of `frc_coarse` suggests that a schedule withdrawn after its field is done clears the field's ready flag but keeps the previous slot, so that the next field can be written into the slot that the coarse vector ports still read. This would follow an output reset. It was not simulated and is not mended |
 | Hold at unit boundaries | Each unit is laid out and timed alone with port delays measured from the clock at one of its own flops (`syn/frc.sdc`), with inputs that change no earlier than 5% of the cycle after that edge and outputs held for as long. The budgets of two units therefore compose only in a chip whose clock tree brings the flops of every unit to one insertion delay, within the 10 ps hold uncertainty. The reference flop is the first of the unit's flops by name, and its insertion can differ from the tree's typical one by its skew (about 15 ps in `frc_output`), which moves every port budget of the unit by as much. Hold repair aims 20 ps above the requirement and sees early data delays derated to 90% (`syn/repair.tcl`), because extraction made hold-buffer chains 3 to 12% and clock trees 12 to 17% faster than the repair's estimate. `frc_regs` and `frc_sequencer` were laid out before the derate, and extraction took 13.7 ps from the sequencer's worst hold, which ends at +6.8 ps. The stitched chip was timed before placement with ideal clocks, where the paths between units have a row of their own in the report of `make synth`, and not with the units' layouts, because this machine's flow cannot hold the chip's 3.4 million cells The chip was also timed before placement with the final netlists and extracted parasitics of the four units laid out to the end in this release in place of their synthesized netlists (`syn/layout_sta.py`, with the clock ports of the laid-out units at the chip's clock edge and the other units on ideal clocks), so that the laid-out units' own clock insertion meets units without a clock tree. Hold into the laid-out units then fails by -51.7 ps on 1,706 endpoints of `frc_output`, -40.8 ps on 39 of `frc_sequencer`, -33.5 ps on 32 of `frc_regs` and -16.6 ps on 101 of `frc_cadence`, and holds out of them (+26.7 ps at the least), and clk_core setup falls to -280.8 ps on 718 endpoints, because the output unit's insertion of 215 to 248 ps at the slow corner delays its outputs into the cache. These figures measure the unbalanced trees of that mix rather than a chip, and a chip tree balanced to one insertion was not built. OpenSTA's `write_timing_model` was not used, because its models carry only the latest arrival of each output arc, and the fast corner's model takes the slow corner's arrivals when both corners are defined |
 | Idle under stop | A start of frame that reaches the input domain before `CTRL.STOP` does, within 16 clk_in plus 24 core cycles of the write, is still taken and holds `STATUS.IDLE` low until its frame is written. Software reads IDLE after that time. `top_quiesce` sets `CTRL.STOP` with a coarse burst held in the memory port, waits for IDLE within the specified bound and resets the core in mid-run. |
