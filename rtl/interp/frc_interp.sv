@@ -116,12 +116,16 @@ module frc_interp
   typedef logic [WaitBits-1:0] wait_count_t;
 
   state_e                         state_q;
-  wait_count_t                    pending_q;
+  wait_count_t                    starts_q;
+  wait_count_t                    taken_q;
+  wait_count_t                    pending;
   logic                           pending_any_q;
   logic                           pending_many_q;
   logic                           pending_up;
   logic                           pending_down;
-  wait_count_t                    owed_skips_q;
+  wait_count_t                    owed_added_q;
+  wait_count_t                    owed_taken_q;
+  wait_count_t                    owed_skips;
   logic                           owed_skips_any_q;
   logic                           owed_skip_added;
   logic                           owed_q;
@@ -271,40 +275,60 @@ module frc_interp
 
   assign link_live = live_q[LossDelay-1];
 
-  // Waiting frame starts. The flags are pending_q != 0, pending_q > 1 and
-  // owed_skips_q != 0, kept in registers so that no 64-bit compare lies in
-  // the state decode at 400 MHz.
+  // Waiting frame starts. Each count only rises, enabled by its own event,
+  // because an up and down counter shares one adder whose operand then
+  // follows the frame start port, a 64-bit carry chain behind an input. The
+  // flags pending != 0, pending > 1 and owed_skips != 0 are kept in
+  // registers, so that no 64-bit compare lies in the state decode.
   assign pending_up      = frame_start_i && !skip_frame;
   assign pending_down    = !frame_start_i && (start_frame || skip_frame);
   assign owed_skip_added = frame_start_i && pending_any_q && desc_i.has_a;
+  assign pending         = starts_q - taken_q;
+  assign owed_skips      = owed_added_q - owed_taken_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q      <= '0;
+      starts_q       <= '0;
+      taken_q        <= '0;
       pending_any_q  <= 1'b0;
       pending_many_q <= 1'b0;
-    end else if (pending_up) begin
-      pending_q      <= pending_q + WaitBits'(1);
-      pending_any_q  <= 1'b1;
-      pending_many_q <= pending_any_q;
-    end else if (pending_down) begin
-      pending_q      <= pending_q - WaitBits'(1);
-      pending_any_q  <= pending_many_q;
-      pending_many_q <= pending_q > WaitBits'(2);
+    end else begin
+      if (frame_start_i) begin
+        starts_q <= starts_q + WaitBits'(1);
+      end
+      if (start_frame || skip_frame) begin
+        taken_q <= taken_q + WaitBits'(1);
+      end
+
+      if (pending_up) begin
+        pending_any_q  <= 1'b1;
+        pending_many_q <= pending_any_q;
+      end else if (pending_down) begin
+        pending_any_q  <= pending_many_q;
+        pending_many_q <= pending > WaitBits'(2);
+      end
     end
   end
 
   // Waiting frames with A, the newest excluded
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      owed_skips_q     <= '0;
+      owed_added_q     <= '0;
+      owed_taken_q     <= '0;
       owed_skips_any_q <= 1'b0;
-    end else if (owed_skip_added && !skip_owed) begin
-      owed_skips_q     <= owed_skips_q + WaitBits'(1);
-      owed_skips_any_q <= 1'b1;
-    end else if (skip_owed && !owed_skip_added) begin
-      owed_skips_q     <= owed_skips_q - WaitBits'(1);
-      owed_skips_any_q <= owed_skips_q > WaitBits'(1);
+    end else begin
+      if (owed_skip_added) begin
+        owed_added_q <= owed_added_q + WaitBits'(1);
+      end
+      if (skip_owed) begin
+        owed_taken_q <= owed_taken_q + WaitBits'(1);
+      end
+
+      if (owed_skip_added && !skip_owed) begin
+        owed_skips_any_q <= 1'b1;
+      end else if (skip_owed && !owed_skip_added) begin
+        owed_skips_any_q <= owed_skips > WaitBits'(1);
+      end
     end
   end
 
@@ -697,10 +721,10 @@ module frc_interp
   `FRC_ASSERT(NoWorkSkip, state_q == ST_SKIP |-> !rd_req_valid_o && (win_req_valid_o == '0))
   `FRC_ASSERT(CountAfterFrame, count_q |-> (state_q == ST_FLUSH) || (state_q == ST_SKIP))
   `FRC_ASSERT(OwedWithA, owed_q && (state_q == ST_RUN) |-> !black)
-  `FRC_ASSERT(PendingNoWrap, pending_up |-> pending_q != '1)
-  `FRC_ASSERT(PendingFlags, pending_any_q == (pending_q != '0) && pending_many_q == (pending_q > 1))
-  `FRC_ASSERT(OwedSkipsFlag, owed_skips_any_q == (owed_skips_q != '0))
-  `FRC_ASSERT(OwedSkipsBound, (owed_skips_q == '0) || (owed_skips_q < pending_q))
+  `FRC_ASSERT(PendingNoWrap, pending_up |-> pending != '1)
+  `FRC_ASSERT(PendingFlags, pending_any_q == (pending != '0) && pending_many_q == (pending > 1))
+  `FRC_ASSERT(OwedSkipsFlag, owed_skips_any_q == (owed_skips != '0))
+  `FRC_ASSERT(OwedSkipsBound, (owed_skips == '0) || (owed_skips < pending))
   `FRC_ASSERT(EmptyAtBegin, begin_q |-> (blending_q == '0) && !group_valid && !taps_valid)
   `FRC_ASSERT(GroupsInFrame, group_valid |-> (state_q == ST_RUN) || (state_q == ST_FLUSH))
   `FRC_ASSERT(RescueInFrame, rd_rsp_valid_i |-> (state_q == ST_RUN) || (state_q == ST_FLUSH))
@@ -712,7 +736,7 @@ module frc_interp
   `FRC_COVER(HoldDisabled, ending && replay_q && disabled_q && !start_waiting)
   `FRC_COVER(LostAfterCount, link_lost && counted_q)
   `FRC_COVER(SkipFrame, skip_frame)
-  `FRC_COVER(SkipPlainWhileOwed, skip_owed && (owed_skips_q < pending_q - WaitBits'(1)))
-  `FRC_COVER(ManyWaiting, pending_q > WaitBits'(16))
+  `FRC_COVER(SkipPlainWhileOwed, skip_owed && (owed_skips < pending - WaitBits'(1)))
+  `FRC_COVER(ManyWaiting, pending > WaitBits'(16))
 
 endmodule
