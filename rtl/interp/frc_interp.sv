@@ -116,16 +116,18 @@ module frc_interp
   typedef logic [WaitBits-1:0] wait_count_t;
 
   state_e                         state_q;
-  wait_count_t                    starts_q;
-  wait_count_t                    taken_q;
-  wait_count_t                    pending;
+  logic                           start_seen_q;
+  logic                           start_taken_q;
+  wait_count_t                    pending_q;
+  logic                           pending_above;
   logic                           pending_any_q;
   logic                           pending_many_q;
   logic                           pending_up;
   logic                           pending_down;
-  wait_count_t                    owed_added_q;
-  wait_count_t                    owed_taken_q;
-  wait_count_t                    owed_skips;
+  logic                           owed_seen_q;
+  logic                           owed_taken_q;
+  wait_count_t                    owed_skips_q;
+  logic                           owed_skips_above;
   logic                           owed_skips_any_q;
   logic                           owed_skip_added;
   logic                           owed_q;
@@ -275,29 +277,44 @@ module frc_interp
 
   assign link_live = live_q[LossDelay-1];
 
-  // Waiting frame starts. Each count only rises, enabled by its own event,
-  // because an up and down counter shares one adder whose operand then
-  // follows the frame start port, a 64-bit carry chain behind an input. The
-  // flags pending != 0, pending > 1 and owed_skips != 0 are kept in
-  // registers, so that no 64-bit compare lies in the state decode.
+  // Waiting frame starts. The counts take their events a cycle late from
+  // registers, because an update in the cycle of the event puts the frame
+  // start port on a 64-bit carry chain. The flags pending != 0,
+  // pending > 1 and owed skips != 0 are kept in registers and move at once.
+  // Where a fall must know more, the compare on the late count is shifted by
+  // the event still on its way.
   assign pending_up      = frame_start_i && !skip_frame;
   assign pending_down    = !frame_start_i && (start_frame || skip_frame);
   assign owed_skip_added = frame_start_i && pending_any_q && desc_i.has_a;
-  assign pending         = starts_q - taken_q;
-  assign owed_skips      = owed_added_q - owed_taken_q;
+
+  always_comb begin
+    unique case ({start_seen_q, start_taken_q})
+      2'b10:   pending_above = pending_q > WaitBits'(1);
+      2'b01:   pending_above = pending_q > WaitBits'(3);
+      default: pending_above = pending_q > WaitBits'(2);
+    endcase
+
+    unique case ({owed_seen_q, owed_taken_q})
+      2'b10:   owed_skips_above = owed_skips_q > WaitBits'(0);
+      2'b01:   owed_skips_above = owed_skips_q > WaitBits'(2);
+      default: owed_skips_above = owed_skips_q > WaitBits'(1);
+    endcase
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      starts_q       <= '0;
-      taken_q        <= '0;
+      start_seen_q   <= 1'b0;
+      start_taken_q  <= 1'b0;
+      pending_q      <= '0;
       pending_any_q  <= 1'b0;
       pending_many_q <= 1'b0;
     end else begin
-      if (frame_start_i) begin
-        starts_q <= starts_q + WaitBits'(1);
-      end
-      if (start_frame || skip_frame) begin
-        taken_q <= taken_q + WaitBits'(1);
+      start_seen_q  <= frame_start_i;
+      start_taken_q <= start_frame || skip_frame;
+      if (start_seen_q && !start_taken_q) begin
+        pending_q <= pending_q + WaitBits'(1);
+      end else if (start_taken_q && !start_seen_q) begin
+        pending_q <= pending_q - WaitBits'(1);
       end
 
       if (pending_up) begin
@@ -305,7 +322,7 @@ module frc_interp
         pending_many_q <= pending_any_q;
       end else if (pending_down) begin
         pending_any_q  <= pending_many_q;
-        pending_many_q <= pending > WaitBits'(2);
+        pending_many_q <= pending_above;
       end
     end
   end
@@ -313,21 +330,23 @@ module frc_interp
   // Waiting frames with A, the newest excluded
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      owed_added_q     <= '0;
-      owed_taken_q     <= '0;
+      owed_seen_q      <= 1'b0;
+      owed_taken_q     <= 1'b0;
+      owed_skips_q     <= '0;
       owed_skips_any_q <= 1'b0;
     end else begin
-      if (owed_skip_added) begin
-        owed_added_q <= owed_added_q + WaitBits'(1);
-      end
-      if (skip_owed) begin
-        owed_taken_q <= owed_taken_q + WaitBits'(1);
+      owed_seen_q  <= owed_skip_added;
+      owed_taken_q <= skip_owed;
+      if (owed_seen_q && !owed_taken_q) begin
+        owed_skips_q <= owed_skips_q + WaitBits'(1);
+      end else if (owed_taken_q && !owed_seen_q) begin
+        owed_skips_q <= owed_skips_q - WaitBits'(1);
       end
 
       if (owed_skip_added && !skip_owed) begin
         owed_skips_any_q <= 1'b1;
       end else if (skip_owed && !owed_skip_added) begin
-        owed_skips_any_q <= owed_skips > WaitBits'(1);
+        owed_skips_any_q <= owed_skips_above;
       end
     end
   end
@@ -685,6 +704,11 @@ module frc_interp
   // ==========================================================================
   wait_count_t started_q;
   wait_count_t retired_q;
+  wait_count_t pending;
+  wait_count_t owed_skips;
+
+  assign pending    = pending_q + WaitBits'(start_seen_q) - WaitBits'(start_taken_q);
+  assign owed_skips = owed_skips_q + WaitBits'(owed_seen_q) - WaitBits'(owed_taken_q);
   logic [3:0]  blending_q;
   logic        counted_q;
 
