@@ -119,11 +119,23 @@ module frc_seq_bufmgr
   // ==========================================================================
   // Started frames
   // ==========================================================================
-  // A frame start numbers its frame started_q, and retires come in the same
-  // order, so the frame that retire_i retires is retired_q. A buffer stays
-  // named until the newest started frame that names it, last_q, retires.
+  // A frame start numbers its frame start_number, and retires come in the
+  // same order, so the frame that retire_i retires is retire_number. A
+  // buffer stays named until the newest started frame that names it, last_q,
+  // retires.
+  //
+  // Each number advances a cycle after its event, from a register that
+  // already holds the number after it. The event then only selects between
+  // two registers, because an increment in the cycle of the event puts
+  // start_i or retire_i on a 64-bit carry chain.
+  logic                               start_seen_q;
+  logic                               retire_seen_q;
   frc_seq_frame_no_t                  started_q;
+  frc_seq_frame_no_t                  started_next_q;
   frc_seq_frame_no_t                  retired_q;
+  frc_seq_frame_no_t                  retired_next_q;
+  frc_seq_frame_no_t                  start_number;
+  frc_seq_frame_no_t                  retire_number;
   buf_mask_t                          named_q;
   buf_mask_t                          named_d;
   frc_seq_frame_no_t [MaxBuffers-1:0] last_q;
@@ -132,14 +144,16 @@ module frc_seq_bufmgr
   buf_mask_t                          released;
   buf_mask_t                          referenced;
 
-  assign start_names = start_i ? pending_mask : '0;
+  assign start_number  = start_seen_q ? started_next_q : started_q;
+  assign retire_number = retire_seen_q ? retired_next_q : retired_q;
+  assign start_names   = start_i ? pending_mask : '0;
 
-  // The compares against retired_q feed named_q alone. The table and the
+  // The compares against retire_number feed named_q alone. The table and the
   // invalidation see a release a cycle later through referenced, which keeps
   // the 64-bit compares out of their paths.
   always_comb begin
     for (int i = 0; i < MaxBuffers; i++) begin
-      last_retired[i] = last_q[i] == retired_q;
+      last_retired[i] = last_q[i] == retire_number;
     end
   end
 
@@ -149,23 +163,31 @@ module frc_seq_bufmgr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      started_q <= '0;
-      retired_q <= '0;
-      named_q   <= '0;
+      start_seen_q   <= 1'b0;
+      retire_seen_q  <= 1'b0;
+      started_q      <= '0;
+      started_next_q <= SeqFrameBits'(1);
+      retired_q      <= '0;
+      retired_next_q <= SeqFrameBits'(1);
+      named_q        <= '0;
       for (int i = 0; i < MaxBuffers; i++) begin
         last_q[i] <= '0;
       end
     end else begin
-      if (start_i) begin
-        started_q <= started_q + 1'b1;
+      start_seen_q  <= start_i;
+      retire_seen_q <= retire_i;
+      if (start_seen_q) begin
+        started_q      <= started_next_q;
+        started_next_q <= started_next_q + 1'b1;
       end
-      if (retire_i) begin
-        retired_q <= retired_q + 1'b1;
+      if (retire_seen_q) begin
+        retired_q      <= retired_next_q;
+        retired_next_q <= retired_next_q + 1'b1;
       end
       named_q <= named_d;
       for (int i = 0; i < MaxBuffers; i++) begin
         if (start_names[i]) begin
-          last_q[i] <= started_q;
+          last_q[i] <= start_number;
         end
       end
     end
@@ -335,14 +357,14 @@ module frc_seq_bufmgr
   `FRC_ASSERT(CommitDistinct,
               commit_i && commit_refs_i.has_b |-> commit_refs_i.buf_a != commit_refs_i.buf_b)
   `FRC_ASSERT(CommitNeedsA, commit_i && commit_refs_i.has_b |-> commit_refs_i.has_a)
-  `FRC_ASSERT(RetireKnown, retire_i |-> started_q != retired_q)
-  `FRC_ASSERT(StartNoWrap, start_i |-> started_q + 1'b1 != retired_q)
+  `FRC_ASSERT(RetireKnown, retire_i |-> start_number != retire_number)
+  `FRC_ASSERT(StartNoWrap, start_i |-> start_number + 1'b1 != retire_number)
   `FRC_ASSERT(InvalReadyValid, inval_ready_i |-> inval_valid_o)
   `FRC_ASSERT_STABLE(InvalStable, inval_valid_o, inval_ready_i, inval_buf_o)
   `FRC_ASSERT(InvalEligible, inval_valid_o |-> |(inval_eligible & buf_onehot(inval_buf_o)))
   `FRC_ASSERT(BanksDiffer,
               commit_i && commit_refs_i.has_b |-> (|(bank_d & mask_a)) != (|(bank_d & mask_b)))
-  `FRC_COVER(ManyInFlight, started_q - retired_q > SeqFrameBits'(MaxBuffers))
+  `FRC_COVER(ManyInFlight, start_number - retire_number > SeqFrameBits'(MaxBuffers))
   `FRC_COVER(InvalWait, inval_valid_o && !inval_ready_i)
 
   for (genvar i = 0; i < MaxBuffers; i++) begin : gen_buffer_checks
@@ -353,7 +375,7 @@ module frc_seq_bufmgr
     `FRC_ASSERT(ReferenceOfListed, take_refs[i] |-> state_q[i] == FRC_BUF_LISTED)
     `FRC_ASSERT(NamedListed,
                 named_q[i] |-> state_q[i] inside {FRC_BUF_LISTED, FRC_BUF_UNLISTED})
-    `FRC_ASSERT(LastInFlight, named_q[i] |-> last_q[i] - retired_q < started_q - retired_q)
+    `FRC_ASSERT(LastInFlight, named_q[i] |-> last_q[i] - retire_number < start_number - retire_number)
     `FRC_ASSERT(WrittenUnreferenced,
                 state_q[i] inside {FRC_BUF_FREE, FRC_BUF_WRITING} |-> !referenced[i])
     `FRC_ASSERT(FreeWithoutBank,

@@ -384,7 +384,7 @@ module frc_seq_bufmgr_fv
   // ==========================================================================
   // These link the model to the buffer table, the scheduled frame and the
   // frame numbers, which makes the properties inductive. The frame in queue
-  // slot s carries the number retired_q + s. Only differences of frame
+  // slot s carries the number retire_number + s. Only differences of frame
   // numbers are tied to the model, so the induction covers every value of
   // the counters, their wrap included.
   logic states_match;
@@ -412,7 +412,7 @@ module frc_seq_bufmgr_fv
         states_match = 1'b0;
       end
       if (named[i] && u_bufmgr.last_q[i]
-          != u_bufmgr.retired_q + frc_seq_frame_no_t'(newest[i])) begin
+          != u_bufmgr.retire_number + frc_seq_frame_no_t'(newest[i])) begin
         newest_match = 1'b0;
       end
       if (referenced[i] && !owed_q[i]) begin
@@ -430,7 +430,10 @@ module frc_seq_bufmgr_fv
       end
     end
 
-    frames_match = u_bufmgr.started_q - u_bufmgr.retired_q == frc_seq_frame_no_t'(queue_count_q)
+    frames_match = u_bufmgr.start_number - u_bufmgr.retire_number
+                   == frc_seq_frame_no_t'(queue_count_q)
+                   && u_bufmgr.started_next_q == u_bufmgr.started_q + 1'b1
+                   && u_bufmgr.retired_next_q == u_bufmgr.retired_q + 1'b1
                    && 32'(queue_count_q) <= ModelDepth
                    && pending_valid_q == u_bufmgr.pending_valid_q
                    && pending_refs_q == u_bufmgr.pending_refs_q
