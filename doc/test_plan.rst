@@ -279,7 +279,8 @@ The following table covers the units of the picture path in build order.
        ``check_pixels --black-from-panel`` and ``check_ownership``, and with
        no frame dropped for want of a buffer from two output frames after
        the release
-     - ``frc_interp.AbortRun``, ``frc_memport_rd.StoppedWithRequest``,
+     - ``frc_interp.AbortRun``, ``frc_interp.ManyWaiting``,
+       ``frc_interp.SkipPlainWhileOwed``, ``frc_memport_rd.StoppedWithRequest``,
        ``frc_tb_cover.NoBufferDrop``
    * - The last frame before a disable drained as any other frame, its late
        groups co-sited or black and counted, and none of its words shown
@@ -1041,6 +1042,11 @@ own, and its behaviour is shown by the top-level points of section 7.5.
      - The link is lost after a cut-off frame has begun its count
    * - ``frc_interp.SkipFrame``
      - A frame is skipped
+   * - ``frc_interp.ManyWaiting``
+     - More than 16 frame starts wait behind a frame that has not retired
+   * - ``frc_interp.SkipPlainWhileOwed``
+     - A count for a frame with A is taken while frames without A also wait
+       to retire unstarted
    * - ``frc_interp_fetch.SplitGroup``
      - A group needs several windows
    * - ``frc_interp_fetch.CositedWindow``
