@@ -196,27 +196,24 @@ the make target that ran it.
 | PSNR of interpolated frames against rendered truth, model | point-rendered 26.74 to 63.08 dB worst frame, 8 of 11 clips below target; camera-like 27.37 to 68.54 dB, 9 of 11 below | 38 dB | `make quality` |
 | PSNR against minterpolate | within 1 dB or better on all 22 clips | within 1 dB | `make quality` |
 | Mutants killed, proved equivalent or waived | 31 in the table: 27 killed, 2 proved equivalent by eqy (M06, M14), 2 waived (M19 only adds field-row reads, M31 only adds row-store reads), in `make mutants` run alone on a clean clone after M34 left the table. Rows have since been moved to the lines their text moved to, and `make mutants` was not run on the current table. M05, M21 and M30 left the table earlier when their lines were rewritten, and M34 left it when the touch walker's fill handshake was rewritten for timing. M06, M07 and M35 point at the files that the cache's tile port and prefetcher were split into | 30 | `make mutants` |
-| Proofs: cache fill lands only in the set and way recorded for its tag, memory port limits and routing, raster counters in bounds, sequencer ownership and monotonic displayed instant | passed, unbounded (k-induction), in the run of `.ci/run` on this release | | `make formal` |
+| Proofs: cache fill lands only in the set and way recorded for its tag, memory port limits and routing, raster counters in bounds, sequencer ownership with up to 32 frames started and not retired (the harness's own bound) and monotonic displayed instant | passed, unbounded (k-induction), in the run of `.ci/run` on this release | | `make formal` |
 | Proofs of the cache allocator with touches, pins and the waiting walk (`cache_alloc`) | bounded, depth 4 (abc bmc3), with its cover at depth 6 and the 200,000-cycle simulation twin (see the known issues) | | `make formal` |
 | Proofs of the allocator and the tag store together (`cache_set`): a tile in at most one way of a set, every fill into the set of its tile and the only fill of that tile in flight, no pinned way claimed, at most three pinned lines per set, no fill or line of a buffer after its invalidation until it is requested again | bounded, depth 8 (yices, 369 s), passed, and its cover of a shared set, a waiting walk request and one that finds its tile passed at depth 8; the twin passes 200,000 cycles with 17,783 full sets probed, 2,474 invalidations and 47 waiting walk requests that found their tile on their own compare. A sweep takes 68 cycles, so the last property is reached only by the twin | | `make formal` |
 
 Full-size synthesis (`make synth`) of the television build (`syn/synth.sh
-tv`) ran to the end in this release, on the RTL before this release's last
-mends of capture, output timing and the interpolator (the input reset, the
-output reset's order and the restarted raster's first frame start), which
-change a few flops of those three units. The gaming build was not run again,
-and its figures are of the RTL before the touch change of the refinement and
+tv`) ran to the end in this release, on its final RTL. The gaming build was
+not run again as a whole, and its figures are of the RTL before the touch change of the refinement and
 the cache. The following table gives the chip figures of each build from the
 report of `make synth`, before placement.
 
 | Figure | Television build | Gaming build, earlier RTL |
 |---|---|---|
-| Cells | 3,393,859 | 2,652,968 |
-| Flops | 388,900 | 312,330 |
-| Area, standard cells and macros (um2) | 434,210 and 826,270 | 343,764 and 784,499 |
+| Cells | 3,398,267 | 2,652,968 |
+| Flops | 389,729 | 312,330 |
+| Area, standard cells and macros (um2) | 435,331 and 826,270 | 343,764 and 784,499 |
 | Macros | 767 | 682 |
-| Worst setup slack at the slow corner, clk_core | +71.7 ps, the frame timer's start register to the cache's tag forward register | +194.9 ps |
-| Worst setup slack, clk_in and clk_out | +2,334.9 ps and +1,719.5 ps | +1,703.2 ps (297 MHz) and +1,852.1 ps |
+| Worst setup slack at the slow corner, clk_core | +44.3 ps, the frame timer's start register to the read enable of the cache's tag macros | +194.9 ps |
+| Worst setup slack, clk_in and clk_out | +2,334.9 ps and +1,757.5 ps | +1,703.2 ps (297 MHz) and +1,852.1 ps |
 | Worst hold slack at the fast corner between units, clk_core | -12.0 ps on 640 endpoints, cache response flops to the interpolator's macro write data | -12.0 ps on 2,521 endpoints |
 | Worst hold slack at the fast corner at the chip's outputs | -86.0 ps (clk_core, `irq_o`), -240.8 ps (clk_in, `s_axis_tready_o`), -129.4 ps (clk_out, `vid_data_o`) | not timed then |
 
@@ -260,13 +257,13 @@ every unit had positive slack alone, the least +76.6 ps in `frc_output`.
 | Unit | Cells | Flops | Area with macros (um2) | Macros | Worst clk_core setup slack alone | Worst path |
 |---|---|---|---|---|---|---|
 | `frc_refine` | 1,899,047 | 263,423 | 260,109 | 2 | +28.0 ps | `frame_start_i` to `events_o`, port to port |
-| `frc_cache` | 1,009,051 | 67,349 | 572,634 | 270 | -355.4 ps on 848 endpoints | `motion_start_i` to the tag forward register, port to register |
-| `frc_interp` | 166,108 | 17,826 | 50,625 | 110 | +272.4 ps | `frame_start_i` to `replay_o`, port to port |
+| `frc_cache` | 1,007,706 | 67,349 | 572,935 | 270 | -321.4 ps on 832 endpoints | `motion_start_i` to the read enable of the tag macros, port to macro |
+| `frc_interp` | 169,406 | 17,946 | 50,967 | 110 | +210.4 ps | `frame_start_i` to `replay_o`, port to port |
 | `frc_coarse` | 118,190 | 8,649 | 87,752 | 272 | +158.5 ps | the field writer's `qh_q` to `wr_req_o` |
-| `frc_capture` | 50,971 | 9,155 | 112,118 | 35 | +183.4 ps (clk_in +2,334.9 ps) | `free_valid_i` to `free_take_o`, port to port |
-| `frc_output` | 44,448 | 5,463 | 5,946 | 0 | +88.5 ps (clk_out +1,719.5 ps) | `cfg_i` to the frame timer's `soon_line_q` |
+| `frc_capture` | 50,782 | 9,153 | 112,135 | 35 | +180.8 ps (clk_in +2,334.9 ps) | `free_valid_i` to `free_take_o`, port to port |
+| `frc_output` | 44,144 | 5,467 | 5,909 | 0 | -15.5 ps on 1 endpoint (clk_out +1,757.5 ps) | `in_frame_stamp_i` to the servo's `push_target_q`, port to register |
 | `frc_median` | 26,505 | 3,343 | 150,948 | 44 | +771.2 ps | `rd_line_q` to `in_ready_o` |
-| `frc_sequencer` | 22,261 | 3,531 | 3,076 | 0 | +754.2 ps | `frame_start_i` to the list's unlist mask |
+| `frc_sequencer` | 25,209 | 4,238 | 3,572 | 0 | +734.6 ps | `frame_start_i` to the list's unlist mask |
 | `frc_regs` | 17,846 | 3,124 | 2,584 | 0 | +372.5 ps | `psel_i` to `pslverr_o`, port to port |
 | `frc_occlusion` | 17,117 | 2,724 | 8,933 | 24 | +909.1 ps | `frame_start_i` to `line_q` |
 | `frc_memport` | 16,992 | 3,520 | 5,038 | 10 | +56.8 ps | `rd_req_valid_i` of one client to `rd_req_ready_o` of another, port to port |
@@ -287,13 +284,14 @@ shift across the whole store, which removed about 600,000 generic cells.
 `make pnr` ran in this release on the RTL and SDC of this release for the
 units of the following table, each alone (`PNR_UNITS=<unit>`, television
 build). Slack is after extraction at the slow and fast corners, and every
-netlist passes the gate-level reset check. `frc_regs` and `frc_sequencer`
-ran before the hold repair's derate of `syn/repair.tcl`.
+netlist passes the gate-level reset check. `frc_regs` ran before the hold
+repair's derate of `syn/repair.tcl`. `frc_sequencer` was laid out again on
+its final RTL, with the derate.
 
 | Unit | Setup slack, slow and fast (ps) | Hold slack, slow and fast (ps) | Router DRC | Cells | Area (um2) | Utilization | Flow time | Peak memory |
 |---|---|---|---|---|---|---|---|---|
 | `frc_output` | +22.0 and +252.0 | +67.3 and +24.3 | 0 | 50,356 | 6,371 | 0.433 | 79 min | 13.1 GB |
-| `frc_sequencer` | +525.5 and +1,020.1 | +64.3 and +6.8 | 0 | 31,435 | 3,756 | 0.490 | 46 min | 7.9 GB |
+| `frc_sequencer` | +547.5 and +972.4 | +71.0 and +24.3 | 0 | 36,624 | 4,413 | 0.496 | 75 min | 9.5 GB |
 | `frc_regs` | +218.9 and +347.0 | +78.6 and +16.7 | 0 | 28,337 | 3,298 | 0.512 | 54 min | 7.2 GB |
 | `frc_cadence` | +90.4 and +292.4 | +67.5 and +25.6 | 0 | 4,710 | 494 | 0.526 | 14 min | 1.9 GB |
 
@@ -315,14 +313,14 @@ target and every weakness found so far.
 | Lock jitter | Missed after two gain schedules. With one input line of uniform jitter at 24 to 120 the worst output frame start is 1.422 (+100 ppm) and 1.098 (-100 ppm) lines from its ideal instant in `make lock`, and the loop model meets the target in only 11 to 13 of 200 seeds (`model_lock`, listed). By input frame 16 only about 14 measurements exist, and their least-squares phase error at 24 to 120 is about 0.7 lines RMS before the half-line quantization of frame starts. Uniform jitter at the other conversions also misses in 4% to 38% of the loop model's seeds, although every `make lock` run of them passes. |
 | Lock after a rate change | `make lock` (loss) settles to 1.123 lines after a +500 ppm rate change under one input line of jitter, against 1 line. The schedule returns to a high gain only when an error passes the lock threshold, and its integral steps then overshoot the new rate. This rate change is outside the requirement's 100 ppm. |
 | Variable refresh alignment | `make lock` (vrr) has 2 of 9,801 aligned frames at 0.87 and 0.79 lines from their source against 0.75. The line period P64 has a resolution of one core cycle, and the commanded length and its prediction can round it in the same direction. A finer line period is the fix, not made. |
-| Timing before placement | In the report of `make synth` on this release, `frc_cache` timed alone misses setup at the slow corner by -355.4 ps on 848 endpoints, on the path from the port `motion_start_i` to the tag store's forward register, which the unit SDC gives 60% of the cycle. In the stitched chip the same endpoint meets with +71.7 ps. The miss is a unit-boundary budget and was not fixed. Before placement, hold at the fast corner fails on the outputs of every unit by about -85 ps (-240.8 ps on clk_in and -129.4 ps on clk_out), which the SDC asks to hold for 5% of the cycle and which layout repairs, and by -12.0 ps on 640 endpoints from the cache's response flops to the interpolator's macro write data. The netlists of capture, output timing and the interpolator in that report are of the RTL before this release's last mends of the input reset, the order of the output reset and the restarted raster's first frame start |
+| Timing before placement | In the report of `make synth` on this release, `frc_cache` timed alone misses setup at the slow corner by -321.4 ps on 832 endpoints, on the path from the port `motion_start_i` to the read enable of the tag macros, which the unit SDC gives 60% of the cycle. In the stitched chip the same endpoint meets with +44.3 ps. `frc_output` timed alone misses by -15.5 ps on one endpoint, from the port `in_frame_stamp_i` to the servo's `push_target_q`, and its layout on the same RTL meets setup with +22.0 ps. Both misses are unit-boundary budgets and were not fixed. Before placement, hold at the fast corner fails on the outputs of every unit by about -85 ps (-240.8 ps on clk_in and -129.4 ps on clk_out), which the SDC asks to hold for 5% of the cycle and which layout repairs, and by -12.0 ps on 640 endpoints from the cache's response flops to the interpolator's macro write data |
 | Layout | `frc_capture` (`PNR_UNITS=frc_capture`, second attempt) has a floorplan of its own, with its 35 macros in two hand-placed rows whose pin sides face channels (`syn/capture_macros.tcl`, `syn/capture_pins.tcl`). It reached global route with no overflow, 5,003 hold buffers against 16,927 in the first attempt, a clock insertion of 884 ps at the slow corner, +62.7 and +260.4 ps setup and +58.4 and +19.3 ps hold at the slow and fast corners on global-route parasitics, 85,453 cells, 114,783 um2 and utilization 0.655 with macros, in 40 minutes at 2.8 GB. Its detailed router needs about 16 GB for about three hours. Two router runs were killed for lack of memory at 12.4 and 15.5 GB while other runs shared the machine, the second with 6,650 violations left in its second iteration, and a third was stopped in its first iteration for lack of time. Capture therefore has no final figures, and it is listed after these two attempts. The attempt ran on the RTL before this release's mend of the input reset in capture (`frc_cap_frame`, `frc_cap_stream`, `frc_capture` and the FIFO's `rd_live_o`). `frc_memport`, `frc_occlusion`, `frc_median` and `frc_refine_patch` were not laid out in this release. In earlier releases, on earlier RTL and SDC, memport and occlusion reached global route, median reached it with -445.2 ps setup, and the patch cut stopped at pin placement. `frc_refine`, `frc_cache`, `frc_interp`, `frc_coarse` and the chip are beyond this machine's flow capacity and have synthesis figures only. A gate-level test of the whole chip in Icarus is not feasible at 3.4 million cells and was not run |
-| Full-size synthesis | The report of `make synth` on this release comes from the television build synthesized afresh in this release, in two runs of which the second reused the first run's netlists, beside layout runs, so its run times are not those of a run alone. `frc_cache` took 141 minutes at 3.7 GB and `frc_refine` 39 minutes at 2.2 GB. The gaming build was not synthesized again. The refinement sets `Tags` of its window fill to 32 against the fill's default of 16, so the stitch refused the fill's own run, and the fill is now synthesized inside the refinement (`syn/modules.txt`). The report above comes from the run made after that change. The chip's timing took about 6 minutes at 13.4 GB |
+| Full-size synthesis | The report of `make synth` on this release comes from the television build, in runs that reused the netlists of unchanged modules and shared the machine with layout runs and the test suite, so its run times are not those of a run alone. `frc_cache` took 174 minutes at 3.6 GB and `frc_refine` 65 minutes at 2.1 GB. The gaming build was not synthesized again as a whole. Its sequencer and interpolator were synthesized alone and flat (`FRC_UNIT`) on this release's RTL, with +763.6 ps and +239.5 ps setup slack at the slow corner. The refinement sets `Tags` of its window fill to 32 against the fill's default of 16, so the fill is synthesized inside the refinement (`syn/modules.txt`). The chip's timing took about 7 minutes |
 | CI time | `.ci/run` on a clean clone with an empty HOME took 2,351 s with coverage, while a layout run of `frc_output` through global route shared the 8-core machine for its first 20 minutes. Its targets took: lint 63 and 68 s, elab 199 and 204 s, formal 195 s, the instrumented `make test` of `make coverage` 2,345 s (109 passed, 3 listed) and `make mutants` 967 s beside it (29 passed). Its longest test was `top_throughput_short` (1,423 s), so the run cannot end before it does. The half hour is missed after these attempts and is listed |
 | Register shadowing at the top level | The `top_shadow_*` cases and `top_enable_restart` run at the start-time blanking with no underflow allowed and compare every field and pixel with the registers active in each frame. `top_shadow_random_all` (seed 73) also writes `NUM_BUF`, `FIELD_BASE`, `H_TOTAL`, `V_TOTAL` and `SERVO_CTRL` at random instants. It found that the coarse estimator read the previous and current fields from the active `FIELD_BASE` rather than from the base each field was written at, which the specification's section "Vector fields" requires. The estimator now keeps the page of each field. The model also follows writes of `FB_BASE`, `FB_STRIDE`, `QTR_BASE` and `QTR_STRIDE`. `top_shadow_layout` (seed 83) moves each of them in the active lines, under `CTRL.HOLD`, in the copy cycle, one cycle before and after it and in the blanking, and `top_enable_restart_layout` (seed 59) moves all four while the block is stopped. Both pass, with every frame written and read at the layout it was captured with. Capture writes the tile page and quarter page of each buffer it takes into a page table (`frc_buf_pages`), and the cache, the coarse estimator and the rescue reader address a buffer through that table. A new picture size is allowed only while the block is stopped (the specification's section "Layout and size changes"), and the testbench's logs hold one picture size, so the checkers refuse a run that writes another `PIC_SIZE` and no case changes it. Of the lock servo the checkers follow only the bound of `TRIM` lines on each frame's total, and no checker compares the panel's measured vertical total with the model. A write between an enable and the first frame start, which the core ignores and which makes no shadow copy, cannot be placed by the testbench, so that rule is not tested. |
 | Level synchronizer | `frc_sync_2ff` takes its destination reset only and is used for static configuration levels. |
 | One-sided resets | A reset of one domain enters the halves of the crossings in the other domains on the third edge of their own clocks (the specification's section "Reset of one domain"), so that every signal that reaches their logic changes on their own edge. After a core reset `TREADY` therefore stays high until the third `clk_in_i` edge, and beats accepted before it are lost with the frame. The requirement that no port accepts a transfer while the logic behind it is in reset is met from that edge on, not from the instant the core reset asserts. The raster shows up to about three words already in the word FIFO before it goes black. Both clocks of a crossing must run for a reset to flush and release it, so a core reset while `clk_in_i` is stopped between frames holds capture's core half of the setup crossing in reset until `clk_in_i` runs again. A start of frame accepted at the last clk_in edge before an input reset has not reached the capture FIFO, so it is lost with the input domain's state and its frame is neither opened nor counted (the specification's section "Capture resets"). |
 | Counts of frames that end unstarted | A frame with A that retires without starting counts every group in `HARD_UNDERFLOW` when it retires, which can be after its raster frame has been shown, so `top_retire_unstarted` and `top_retire_stop` read the counter after the following frame. An output reset is seen by the interpolator four core cycles after the word FIFO's live level falls, so a frame start that the raster sent before the reset reaches it first, and `top_reset_out_at_start`, `top_reset_out_after_start`, `top_reset_out_start` and `top_reset_out_start_late` reset the output domain 0.8 to 6.3 clk_out cycles after a frame start with no group counted and every raster frame of a restart showing its frame whole. Frames that wait behind a frame whose reads are held are kept in counts of 64 bits, and the top-level cases hold reads for at most 20.6 output frames and `CTRL.STOP` for at most 12. The frames with A among those that retire without starting are counted first, so a frame without A can retire a count later than its own turn. The retire pulse is internal, and the checkers judge it only through what it causes at the ports: the counts of `HARD_UNDERFLOW`, writes into buffers that a frame not yet retired names, and drops and stale pictures after a hold. A frame held without showing a black group is judged with the usual window of one output frame. The stop branch of the scenario `read_hold` checks that no start of frame is sent while `CTRL.STOP` is set, and with `+HOLD_STOP=70`, `+HOLD_DELAY=200` and seed 11 it fails when the write that sets the bit comes 49 core cycles before a start of frame, which the specification lets capture ignore. No case runs that setting. |
 | Coarse field slot after a withdrawn schedule | A reading of `frc_coarse` suggests that a schedule withdrawn after its field is done clears the field's ready flag but keeps the previous slot, so that the next field can be written into the slot that the coarse vector ports still read. This would follow an output reset. It was not simulated and is not mended |
-| Hold at unit boundaries | Each unit is laid out and timed alone with port delays measured from the clock at one of its own flops (`syn/frc.sdc`), with inputs that change no earlier than 5% of the cycle after that edge and outputs held for as long. The budgets of two units therefore compose only in a chip whose clock tree brings the flops of every unit to one insertion delay, within the 10 ps hold uncertainty. The reference flop is the first of the unit's flops by name, and its insertion can differ from the tree's typical one by its skew (about 15 ps in `frc_output`), which moves every port budget of the unit by as much. Hold repair aims 20 ps above the requirement and sees early data delays derated to 90% (`syn/repair.tcl`), because extraction made hold-buffer chains 3 to 12% and clock trees 12 to 17% faster than the repair's estimate. `frc_regs` and `frc_sequencer` were laid out before the derate, and extraction took 13.7 ps from the sequencer's worst hold, which ends at +6.8 ps. The stitched chip was timed before placement with ideal clocks, where the paths between units have a row of their own in the report of `make synth`, and not with the units' layouts, because this machine's flow cannot hold the chip's 3.4 million cells The chip was also timed before placement with the final netlists and extracted parasitics of the four units laid out to the end in this release in place of their synthesized netlists (`syn/layout_sta.py`, with the clock ports of the laid-out units at the chip's clock edge and the other units on ideal clocks), so that the laid-out units' own clock insertion meets units without a clock tree. Hold into the laid-out units then fails by -51.7 ps on 1,706 endpoints of `frc_output`, -40.8 ps on 39 of `frc_sequencer`, -33.5 ps on 32 of `frc_regs` and -16.6 ps on 101 of `frc_cadence`, and holds out of them (+26.7 ps at the least), and clk_core setup falls to -280.8 ps on 718 endpoints, because the output unit's insertion of 215 to 248 ps at the slow corner delays its outputs into the cache. These figures measure the unbalanced trees of that mix rather than a chip, and a chip tree balanced to one insertion was not built. OpenSTA's `write_timing_model` was not used, because its models carry only the latest arrival of each output arc, and the fast corner's model takes the slow corner's arrivals when both corners are defined |
+| Hold at unit boundaries | Each unit is laid out and timed alone with port delays measured from the clock at one of its own flops (`syn/frc.sdc`), with inputs that change no earlier than 5% of the cycle after that edge and outputs held for as long. The budgets of two units therefore compose only in a chip whose clock tree brings the flops of every unit to one insertion delay, within the 10 ps hold uncertainty. The reference flop is the first of the unit's flops by name, and its insertion can differ from the tree's typical one by its skew (about 15 ps in `frc_output`), which moves every port budget of the unit by as much. Hold repair aims 20 ps above the requirement and sees early data delays derated to 90% (`syn/repair.tcl`), because extraction made hold-buffer chains 3 to 12% and clock trees 12 to 17% faster than the repair's estimate. `frc_regs` was laid out before the derate. The stitched chip was timed before placement with ideal clocks, where the paths between units have a row of their own in the report of `make synth`, and not with the units' layouts, because this machine's flow cannot hold the chip's 3.4 million cells In the previous release the chip was also timed before placement with the final netlists and extracted parasitics of the four units then laid out to the end in place of their synthesized netlists (`syn/layout_sta.py`, with the clock ports of the laid-out units at the chip's clock edge and the other units on ideal clocks), so that the laid-out units' own clock insertion meets units without a clock tree. Hold into the laid-out units then fails by -51.7 ps on 1,706 endpoints of `frc_output`, -40.8 ps on 39 of `frc_sequencer`, -33.5 ps on 32 of `frc_regs` and -16.6 ps on 101 of `frc_cadence`, and holds out of them (+26.7 ps at the least), and clk_core setup falls to -280.8 ps on 718 endpoints, because the output unit's insertion of 215 to 248 ps at the slow corner delays its outputs into the cache. These figures measure the unbalanced trees of that mix rather than a chip, and a chip tree balanced to one insertion was not built. That timing used the sequencer's earlier layout and netlists from before this release's mend, and it was not run again, because the layouts of output timing, the registers and the cadence detector were not kept on this machine. OpenSTA's `write_timing_model` was not used, because its models carry only the latest arrival of each output arc, and the fast corner's model takes the slow corner's arrivals when both corners are defined |
 | Idle under stop | A start of frame that reaches the input domain before `CTRL.STOP` does, within 16 clk_in plus 24 core cycles of the write, is still taken and holds `STATUS.IDLE` low until its frame is written. Software reads IDLE after that time. `top_quiesce` sets `CTRL.STOP` with a coarse burst held in the memory port, waits for IDLE within the specified bound and resets the core in mid-run. |
