@@ -287,19 +287,19 @@ module frc_interp
   assign pending_down    = !frame_start_i && (start_frame || skip_frame);
   assign owed_skip_added = frame_start_i && pending_any_q && desc_i.has_a;
 
-  always_comb begin
-    unique case ({start_seen_q, start_taken_q})
-      2'b10:   pending_above = pending_q > WaitBits'(1);
-      2'b01:   pending_above = pending_q > WaitBits'(3);
-      default: pending_above = pending_q > WaitBits'(2);
+  // Whether a late count, with a rise (seen) or a fall (taken) still on its
+  // way, is above limit in this cycle
+  function automatic logic above_late(wait_count_t count, logic seen, logic taken,
+                                      wait_count_t limit);
+    unique case ({seen, taken})
+      2'b10:   return count >= limit;
+      2'b01:   return count > limit + WaitBits'(1);
+      default: return count > limit;
     endcase
+  endfunction
 
-    unique case ({owed_seen_q, owed_taken_q})
-      2'b10:   owed_skips_above = owed_skips_q > WaitBits'(0);
-      2'b01:   owed_skips_above = owed_skips_q > WaitBits'(2);
-      default: owed_skips_above = owed_skips_q > WaitBits'(1);
-    endcase
-  end
+  assign pending_above    = above_late(pending_q, start_seen_q, start_taken_q, WaitBits'(2));
+  assign owed_skips_above = above_late(owed_skips_q, owed_seen_q, owed_taken_q, WaitBits'(1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -706,11 +706,11 @@ module frc_interp
   wait_count_t retired_q;
   wait_count_t pending;
   wait_count_t owed_skips;
+  logic [3:0]  blending_q;
+  logic        counted_q;
 
   assign pending    = pending_q + WaitBits'(start_seen_q) - WaitBits'(start_taken_q);
   assign owed_skips = owed_skips_q + WaitBits'(owed_seen_q) - WaitBits'(owed_taken_q);
-  logic [3:0]  blending_q;
-  logic        counted_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
