@@ -489,7 +489,7 @@ class Run:
 
 
 # ============================================================================
-# Held reads
+# Counters at the active picture
 # ============================================================================
 def read_active_stats(run):
     """Counter names and the snapshots at the first and after the last active
@@ -519,6 +519,9 @@ def read_active_stats(run):
     return names, snapshots
 
 
+# ============================================================================
+# Held reads
+# ============================================================================
 def held_spans(run):
     """Core cycles in which reads were held, by the memory (read_hold) or by
     CTRL.STOP (stop_set to stop_cleared)."""
