@@ -201,7 +201,9 @@ the make target that ran it.
 | Proofs of the allocator and the tag store together (`cache_set`): a tile in at most one way of a set, every fill into the set of its tile and the only fill of that tile in flight, no pinned way claimed, at most three pinned lines per set, no fill or line of a buffer after its invalidation until it is requested again | bounded, depth 8 (yices, 369 s), passed, and its cover of a shared set, a waiting walk request and one that finds its tile passed at depth 8; the twin passes 200,000 cycles with 17,783 full sets probed, 2,474 invalidations and 47 waiting walk requests that found their tile on their own compare. A sweep takes 68 cycles, so the last property is reached only by the twin | | `make formal` |
 
 Full-size synthesis (`make synth`) of the television build (`syn/synth.sh
-tv`) ran to the end in this release, on its final RTL. The gaming build was
+tv`) ran to the end in this release, on its final RTL but for a later
+rewrite of the interpolator's waiting counts with the same logic (see the
+known issues). The gaming build was
 not run again as a whole, and its figures are of the RTL before the touch change of the refinement and
 the cache. The following table gives the chip figures of each build from the
 report of `make synth`, before placement.
@@ -315,7 +317,7 @@ target and every weakness found so far.
 | Variable refresh alignment | `make lock` (vrr) has 2 of 9,801 aligned frames at 0.87 and 0.79 lines from their source against 0.75. The line period P64 has a resolution of one core cycle, and the commanded length and its prediction can round it in the same direction. A finer line period is the fix, not made. |
 | Timing before placement | In the report of `make synth` on this release, `frc_cache` timed alone misses setup at the slow corner by -321.4 ps on 832 endpoints, on the path from the port `motion_start_i` to the read enable of the tag macros, which the unit SDC gives 60% of the cycle. In the stitched chip the same endpoint meets with +44.3 ps. `frc_output` timed alone misses by -15.5 ps on one endpoint, from the port `in_frame_stamp_i` to the servo's `push_target_q`, and its layout on the same RTL meets setup with +22.0 ps. Both misses are unit-boundary budgets and were not fixed. Before placement, hold at the fast corner fails on the outputs of every unit by about -85 ps (-240.8 ps on clk_in and -129.4 ps on clk_out), which the SDC asks to hold for 5% of the cycle and which layout repairs, and by -12.0 ps on 640 endpoints from the cache's response flops to the interpolator's macro write data |
 | Layout | `frc_capture` (`PNR_UNITS=frc_capture`, second attempt) has a floorplan of its own, with its 35 macros in two hand-placed rows whose pin sides face channels (`syn/capture_macros.tcl`, `syn/capture_pins.tcl`). It reached global route with no overflow, 5,003 hold buffers against 16,927 in the first attempt, a clock insertion of 884 ps at the slow corner, +62.7 and +260.4 ps setup and +58.4 and +19.3 ps hold at the slow and fast corners on global-route parasitics, 85,453 cells, 114,783 um2 and utilization 0.655 with macros, in 40 minutes at 2.8 GB. Its detailed router needs about 16 GB for about three hours. Two router runs were killed for lack of memory at 12.4 and 15.5 GB while other runs shared the machine, the second with 6,650 violations left in its second iteration, and a third was stopped in its first iteration for lack of time. Capture therefore has no final figures, and it is listed after these two attempts. The attempt ran on the RTL before this release's mend of the input reset in capture (`frc_cap_frame`, `frc_cap_stream`, `frc_capture` and the FIFO's `rd_live_o`). `frc_memport`, `frc_occlusion`, `frc_median` and `frc_refine_patch` were not laid out in this release. In earlier releases, on earlier RTL and SDC, memport and occlusion reached global route, median reached it with -445.2 ps setup, and the patch cut stopped at pin placement. `frc_refine`, `frc_cache`, `frc_interp`, `frc_coarse` and the chip are beyond this machine's flow capacity and have synthesis figures only. A gate-level test of the whole chip in Icarus is not feasible at 3.4 million cells and was not run |
-| Full-size synthesis | The report of `make synth` on this release comes from the television build, in runs that reused the netlists of unchanged modules and shared the machine with layout runs and the test suite, so its run times are not those of a run alone. `frc_cache` took 174 minutes at 3.6 GB and `frc_refine` 65 minutes at 2.1 GB. The gaming build was not synthesized again as a whole. Its sequencer and interpolator were synthesized alone and flat (`FRC_UNIT`) on this release's RTL, with +763.6 ps and +239.5 ps setup slack at the slow corner. The refinement sets `Tags` of its window fill to 32 against the fill's default of 16, so the fill is synthesized inside the refinement (`syn/modules.txt`). The chip's timing took about 7 minutes |
+| Full-size synthesis | The report of `make synth` on this release comes from the television build, in runs that reused the netlists of unchanged modules and shared the machine with layout runs and the test suite, so its run times are not those of a run alone. `frc_cache` took 174 minutes at 3.6 GB and `frc_refine` 65 minutes at 2.1 GB. The gaming build was not synthesized again as a whole. Its sequencer and interpolator were synthesized alone and flat (`FRC_UNIT`) on this release's RTL, with +763.6 ps and +239.5 ps setup slack at the slow corner. After the full run, the interpolator's compares of its waiting counts were taken from one function with the same logic, and the television interpolator synthesized alone and flat on that RTL gives 168,150 cells, 17,946 flops and +264.9 ps, against 169,406 cells and +210.4 ps in the table. The refinement sets `Tags` of its window fill to 32 against the fill's default of 16, so the fill is synthesized inside the refinement (`syn/modules.txt`). The chip's timing took about 7 minutes |
 | CI time | `.ci/run` on a clean clone with an empty HOME took 2,737 s with coverage, and the television build's chip timing of `make synth` shared the 8-core machine for its first 8 minutes. Its targets took: lint 104 and 99 s, elab 273 and 270 s, formal 265 s, the instrumented `make test` of `make coverage` 2,730 s (113 passed, 3 listed) and `make mutants` 1,189 s beside it (29 passed). Its longest test was `top_throughput_short` (1,577 s), so the run cannot end before it does. The half hour is missed after these attempts and is listed |
 | Register shadowing at the top level | The `top_shadow_*` cases and `top_enable_restart` run at the start-time blanking with no underflow allowed and compare every field and pixel with the registers active in each frame. `top_shadow_random_all` (seed 73) also writes `NUM_BUF`, `FIELD_BASE`, `H_TOTAL`, `V_TOTAL` and `SERVO_CTRL` at random instants. It found that the coarse estimator read the previous and current fields from the active `FIELD_BASE` rather than from the base each field was written at, which the specification's section "Vector fields" requires. The estimator now keeps the page of each field. The model also follows writes of `FB_BASE`, `FB_STRIDE`, `QTR_BASE` and `QTR_STRIDE`. `top_shadow_layout` (seed 83) moves each of them in the active lines, under `CTRL.HOLD`, in the copy cycle, one cycle before and after it and in the blanking, and `top_enable_restart_layout` (seed 59) moves all four while the block is stopped. Both pass, with every frame written and read at the layout it was captured with. Capture writes the tile page and quarter page of each buffer it takes into a page table (`frc_buf_pages`), and the cache, the coarse estimator and the rescue reader address a buffer through that table. A new picture size is allowed only while the block is stopped (the specification's section "Layout and size changes"), and the testbench's logs hold one picture size, so the checkers refuse a run that writes another `PIC_SIZE` and no case changes it. Of the lock servo the checkers follow only the bound of `TRIM` lines on each frame's total, and no checker compares the panel's measured vertical total with the model. A write between an enable and the first frame start, which the core ignores and which makes no shadow copy, cannot be placed by the testbench, so that rule is not tested. |
 | Level synchronizer | `frc_sync_2ff` takes its destination reset only and is used for static configuration levels. |
