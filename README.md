@@ -178,7 +178,7 @@ the make target that ran it.
 | Refinement, median and occlusion on a pair of each short quality clip | 32,768 vectors and 8,192 median and motion groups per clip match the model, refinement at 3.510 (pan) and 3.645 (crossing) pixels per clock | bit-exact | `make test`, `unit_refine` and `unit_median` (clip_pan, clip_cross) |
 | Tile port of the cache | a hit is answered 5 cycles after acceptance, one tile per cycle; 0.966 tiles per cycle with the interpolator's windows on the same side in 80% of cycles, 0.870 with windows in every cycle | 0.8 | `make test`, `unit_cache` (tile_hits, tile_pressure_80, tile_pressure) |
 | Tile port touches | a touch of a valid line that raises no reservation is answered 4 cycles after acceptance, and its take within 5 cycles | | `make test`, `unit_cache_touch` (touch_hit) |
-| Coverage over the instrumented `make test`, each build over its own file list | television 99.2% of 7,990 lines and 98.6% of 2,428 branches, gaming 99.1% of 7,823 lines and 98.6% of 2,378 branches, 184 of the 184 cover points of `doc/test_plan.rst` hit, every exclusion of `dv/coverage/exclusions.txt` with its reason | 90%, 90%, every planned point | `make coverage` (in `.ci/run`) |
+| Coverage over the instrumented `make test`, each build over its own file list | television 99.2% of 7,986 lines and 98.6% of 2,428 branches, gaming 99.1% of 7,819 lines and 98.6% of 2,378 branches, 184 of the 184 cover points of `doc/test_plan.rst` hit, every exclusion of `dv/coverage/exclusions.txt` with its reason | 90%, 90%, every planned point | `make coverage` (in `.ci/run`) |
 | Top level, cases that match the model in every vector field and output pixel | every top-level case of `make test` except `top_throughput_short`, the one listed in `dv/known_failures.txt`, among them the estimator-late cases `top_motion_late` and `top_late_reset_out`, the two-object example of the reference paper, 50 to 75 at half step, the 3:2 break, the thin line, ends leaving the picture, every `top_film_*` case, the variable-refresh cases with interpolated inserted frames, eight random motion cases, the last frame before a disable (`top_disable_late_fills`, `top_disable_fill_errors`), frames that retire without starting (`top_retire_unstarted`, `top_retire_stop`) and a new servo ratio (`top_servo_ratio_change`). | bit-exact | `make test` |
 | Median and occlusion rate | 4.000 pixels per clock each | 4 | `make test`, `unit_median` |
 | Interpolator rate, uniform vectors, 6-cycle cache hit | 3.908 pixels per clock | 3.2 | `make test`, `unit_interp` (throughput) |
@@ -318,7 +318,7 @@ target and every weakness found so far.
 | Timing before placement | In the report of `make synth` on this release, `frc_cache` timed alone misses setup at the slow corner by -321.4 ps on 832 endpoints, on the path from the port `motion_start_i` to the read enable of the tag macros, which the unit SDC gives 60% of the cycle. In the stitched chip the same endpoint meets with +44.3 ps. `frc_output` timed alone misses by -15.5 ps on one endpoint, from the port `in_frame_stamp_i` to the servo's `push_target_q`, and its layout on the same RTL meets setup with +22.0 ps. Both misses are unit-boundary budgets and were not fixed. Before placement, hold at the fast corner fails on the outputs of every unit by about -85 ps (-240.8 ps on clk_in and -129.4 ps on clk_out), which the SDC asks to hold for 5% of the cycle and which layout repairs, and by -12.0 ps on 640 endpoints from the cache's response flops to the interpolator's macro write data |
 | Layout | `frc_capture` (`PNR_UNITS=frc_capture`, second attempt) has a floorplan of its own, with its 35 macros in two hand-placed rows whose pin sides face channels (`syn/capture_macros.tcl`, `syn/capture_pins.tcl`). It reached global route with no overflow, 5,003 hold buffers against 16,927 in the first attempt, a clock insertion of 884 ps at the slow corner, +62.7 and +260.4 ps setup and +58.4 and +19.3 ps hold at the slow and fast corners on global-route parasitics, 85,453 cells, 114,783 um2 and utilization 0.655 with macros, in 40 minutes at 2.8 GB. Its detailed router needs about 16 GB for about three hours. Two router runs were killed for lack of memory at 12.4 and 15.5 GB while other runs shared the machine, the second with 6,650 violations left in its second iteration, and a third was stopped in its first iteration for lack of time. Capture therefore has no final figures, and it is listed after these two attempts. The attempt ran on the RTL before this release's mend of the input reset in capture (`frc_cap_frame`, `frc_cap_stream`, `frc_capture` and the FIFO's `rd_live_o`). `frc_memport`, `frc_occlusion`, `frc_median` and `frc_refine_patch` were not laid out in this release. In earlier releases, on earlier RTL and SDC, memport and occlusion reached global route, median reached it with -445.2 ps setup, and the patch cut stopped at pin placement. `frc_refine`, `frc_cache`, `frc_interp`, `frc_coarse` and the chip are beyond this machine's flow capacity and have synthesis figures only. A gate-level test of the whole chip in Icarus is not feasible at 3.4 million cells and was not run |
 | Full-size synthesis | The report of `make synth` on this release comes from the television build, in runs that reused the netlists of unchanged modules and shared the machine with layout runs and the test suite, so its run times are not those of a run alone. `frc_cache` took 174 minutes at 3.6 GB and `frc_refine` 65 minutes at 2.1 GB. The gaming build was not synthesized again as a whole. Its sequencer and interpolator were synthesized alone and flat (`FRC_UNIT`) on this release's RTL, with +763.6 ps and +239.5 ps setup slack at the slow corner. After the full run, the interpolator's compares of its waiting counts were taken from one function with the same logic, and the television interpolator synthesized alone and flat on that RTL gives 168,150 cells, 17,946 flops and +264.9 ps, against 169,406 cells and +210.4 ps in the table. The refinement sets `Tags` of its window fill to 32 against the fill's default of 16, so the fill is synthesized inside the refinement (`syn/modules.txt`). The chip's timing took about 7 minutes |
-| CI time | `.ci/run` on a clean clone with an empty HOME took 2,737 s with coverage, and the television build's chip timing of `make synth` shared the 8-core machine for its first 8 minutes. Its targets took: lint 104 and 99 s, elab 273 and 270 s, formal 265 s, the instrumented `make test` of `make coverage` 2,730 s (113 passed, 3 listed) and `make mutants` 1,189 s beside it (29 passed). Its longest test was `top_throughput_short` (1,577 s), so the run cannot end before it does. The half hour is missed after these attempts and is listed |
+| CI time | `.ci/run` on a clean clone with an empty HOME took 2,541 s with coverage, with the 8-core machine to itself. Its targets took: lint 93 and 90 s, elab 233 and 241 s, formal 234 s, the instrumented `make test` of `make coverage` 2,535 s (113 passed, 3 listed) and `make mutants` 1,145 s beside it (29 passed). Its longest test was `top_throughput_short` (1,476 s), so the run cannot end before it does. The half hour is missed after these attempts and is listed |
 | Register shadowing at the top level | The `top_shadow_*` cases and `top_enable_restart` run at the start-time blanking with no underflow allowed and compare every field and pixel with the registers active in each frame. `top_shadow_random_all` (seed 73) also writes `NUM_BUF`, `FIELD_BASE`, `H_TOTAL`, `V_TOTAL` and `SERVO_CTRL` at random instants. It found that the coarse estimator read the previous and current fields from the active `FIELD_BASE` rather than from the base each field was written at, which the specification's section "Vector fields" requires. The estimator now keeps the page of each field. The model also follows writes of `FB_BASE`, `FB_STRIDE`, `QTR_BASE` and `QTR_STRIDE`. `top_shadow_layout` (seed 83) moves each of them in the active lines, under `CTRL.HOLD`, in the copy cycle, one cycle before and after it and in the blanking, and `top_enable_restart_layout` (seed 59) moves all four while the block is stopped. Both pass, with every frame written and read at the layout it was captured with. Capture writes the tile page and quarter page of each buffer it takes into a page table (`frc_buf_pages`), and the cache, the coarse estimator and the rescue reader address a buffer through that table. A new picture size is allowed only while the block is stopped (the specification's section "Layout and size changes"), and the testbench's logs hold one picture size, so the checkers refuse a run that writes another `PIC_SIZE` and no case changes it. Of the lock servo the checkers follow only the bound of `TRIM` lines on each frame's total, and no checker compares the panel's measured vertical total with the model. A write between an enable and the first frame start, which the core ignores and which makes no shadow copy, cannot be placed by the testbench, so that rule is not tested. |
 | Level synchronizer | `frc_sync_2ff` takes its destination reset only and is used for static configuration levels. |
 | One-sided resets | A reset of one domain enters the halves of the crossings in the other domains on the third edge of their own clocks (the specification's section "Reset of one domain"), so that every signal that reaches their logic changes on their own edge. After a core reset `TREADY` therefore stays high until the third `clk_in_i` edge, and beats accepted before it are lost with the frame. The requirement that no port accepts a transfer while the logic behind it is in reset is met from that edge on, not from the instant the core reset asserts. The raster shows up to about three words already in the word FIFO before it goes black. Both clocks of a crossing must run for a reset to flush and release it, so a core reset while `clk_in_i` is stopped between frames holds capture's core half of the setup crossing in reset until `clk_in_i` runs again. A start of frame accepted at the last clk_in edge before an input reset has not reached the capture FIFO, so it is lost with the input domain's state and its frame is neither opened nor counted (the specification's section "Capture resets"). |
