@@ -1390,7 +1390,10 @@ case 1, which gives a black frame when the last A has been trimmed. The
 estimator abandons the field of the dropped schedule when
 ``next_desc_valid_o`` falls, as it does at a frame start, and estimates the
 field of the new schedule, so the first frame after the replay is usually
-shown under the estimator-late rule.
+shown under the estimator-late rule. A field that the dropped schedule
+completed is abandoned as well and does not become the previous final field,
+so the new field is written to its slot. It is still counted in
+``COARSE_FIELD``, and its unreliable blocks in ``COARSE_UNRELIABLE``.
 
 Pair and phase rules
 --------------------
@@ -1634,8 +1637,9 @@ table ``D = (-3, -2, -1, 0, 0, 1, 2, 3)``.
 The global vector G of a field is the componentwise lower median of the
 previous final field, the value of rank ``floor((BW * BH - 1) / 2)`` among
 its x components in ascending order, and the same for y. The previous final
-field is the last final field whose every write was answered without error,
-whatever frame used it. A core reset or a cleared ``CTRL.ENABLE`` forgets it.
+field is the current field of the coarse-vector ports (section "Coarse-vector
+ports"), which is the last final field made current at a frame start. A core
+reset or a cleared ``CTRL.ENABLE`` forgets it.
 ``GLOBAL_VEC`` shows G of the last field started, doubled to full-resolution
 pixels.
 
@@ -1691,7 +1695,9 @@ applies from the next field. ``field_ready`` rises in the cycle after the last
 write response of the final field has arrived, when none of the field's writes
 had an error response, and falls at the next frame start. A frame start that
 arrives before the field is complete abandons it, and a schedule withdrawn
-without a frame start abandons its field in the same way. Reads and writes
+without a frame start abandons its field in the same way. When that field is
+already complete, ``field_ready`` falls in the cycle after ``next_desc_valid``
+falls. Reads and writes
 already issued complete, no further request is made for it, and the next
 estimation starts with the next schedule. A write with an error
 response makes the field not ready and is counted once per field in
@@ -1797,9 +1803,9 @@ Field start and abandon
 
 When ``next_desc_valid`` rises for an interpolated frame, the first read
 request of the field is presented five cycles later. The field waits longer
-while reads or writes of an abandoned field are unanswered, or while the
-median of the last final field is being formed, which ends at most 131 cycles
-after that field's last block. ``GLOBAL_VEC`` takes its new value when the
+while reads or writes of an abandoned field are unanswered, or while a median
+is being formed, which ends at most 131 cycles after the last block of its
+field. ``GLOBAL_VEC`` takes its new value when the
 field begins, two cycles before its first read request, so it waits with the
 field. ``GLOBAL_VEC`` is twice the median of the previous final field before
 clamping, or zero without one.

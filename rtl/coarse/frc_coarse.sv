@@ -97,7 +97,7 @@ module frc_coarse
   // ==========================================================================
   // A schedule of an interpolated frame is taken when next_desc_valid
   // rises. The field begins once every read and write of an abandoned field
-  // has been answered and the median of the last final field is known.
+  // has been answered and the median unit is idle.
   logic                                desc_valid_q;
   logic                                pending_q;
   frc_phase_t                          desc_k_q;
@@ -107,11 +107,8 @@ module frc_coarse
   logic                                start_q;
   logic                                run_q;
   logic                                ready_q;
-  logic                                prev_valid_q;
-  frc_fslot_t                          prev_slot_q;
-  page_t                               prev_field_page_q;
   frc_cand_t                           median_q;
-  logic                                median_wait_q;
+  logic                                median_late_q;
   logic                                cur_valid_q;
   frc_fslot_t                          cur_slot_q;
   page_t                               cur_page_q;
@@ -127,35 +124,40 @@ module frc_coarse
   logic                                field_err;
   logic                                success;
   logic                                abandon;
+  logic                                commit;
+  logic                                median_take;
 
   assign estimated = next_desc_i.has_a && next_desc_i.has_b && !next_desc_i.copy
       && next_desc_i.k != '0;
-  assign quiet     = fill_idle && field_idle && !search_busy && !median_busy && !median_wait_q
+  assign quiet     = fill_idle && field_idle && !search_busy && !median_busy && !median_late_q
       && !setup_q && !start_q;
   // A schedule withdrawn without a frame start, as after an output reset,
   // abandons its field like a frame start does.
   assign abandon = frame_start_i || !cfg_i.enable || (desc_valid_q && !next_desc_valid_i);
   assign success = run_q && !abandon && search_done && field_done && !field_err;
+  assign commit = frame_start_i && ready_q;
+
+  // The median unit holds its result until the next field scans, and no
+  // field starts before the take. A field shown while its scan runs takes
+  // the median when the scan ends.
+  assign median_take = (commit || median_late_q) && !median_busy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      desc_valid_q      <= 1'b0;
-      pending_q         <= 1'b0;
-      desc_k_q          <= '0;
-      desc_a_q          <= '0;
-      desc_b_q          <= '0;
-      setup_q           <= 1'b0;
-      start_q           <= 1'b0;
-      run_q             <= 1'b0;
-      ready_q           <= 1'b0;
-      prev_valid_q      <= 1'b0;
-      prev_slot_q       <= '0;
-      prev_field_page_q <= '0;
-      median_q          <= '0;
-      median_wait_q     <= 1'b0;
-      cur_valid_q       <= 1'b0;
-      cur_slot_q        <= '0;
-      cur_page_q        <= '0;
+      desc_valid_q  <= 1'b0;
+      pending_q     <= 1'b0;
+      desc_k_q      <= '0;
+      desc_a_q      <= '0;
+      desc_b_q      <= '0;
+      setup_q       <= 1'b0;
+      start_q       <= 1'b0;
+      run_q         <= 1'b0;
+      ready_q       <= 1'b0;
+      median_q      <= '0;
+      median_late_q <= 1'b0;
+      cur_valid_q   <= 1'b0;
+      cur_slot_q    <= '0;
+      cur_page_q    <= '0;
     end else begin
       desc_valid_q <= next_desc_valid_i;
       setup_q      <= 1'b0;
@@ -180,29 +182,26 @@ module frc_coarse
         ready_q <= 1'b1;
       end
 
-      // previous final field and its median
-      // A field is read from the page it was written to, so a FIELD_BASE
-      // made active since then does not move it.
+      // current field and its median
+      // The current field is also the previous final field of the next
+      // estimate. A complete field whose schedule is withdrawn becomes
+      // neither, so the next field goes to its slot and not to the one the
+      // ports read. Fields are read from the page they were written to, so a
+      // newly active FIELD_BASE does not move them.
       if (!cfg_i.enable) begin
-        prev_valid_q  <= 1'b0;
-        median_wait_q <= 1'b0;
-      end else if (success) begin
-        prev_valid_q      <= 1'b1;
-        prev_slot_q       <= final_slot_q;
-        prev_field_page_q <= final_page_q;
-        median_wait_q     <= 1'b1;
-      end else if (median_wait_q && !median_busy) begin
-        median_wait_q <= 1'b0;
-        median_q      <= median;
+        cur_valid_q   <= 1'b0;
+        median_late_q <= 1'b0;
+      end else if (commit) begin
+        cur_valid_q   <= 1'b1;
+        cur_slot_q    <= final_slot_q;
+        cur_page_q    <= final_page_q;
+        median_late_q <= median_busy;
+      end else if (median_take) begin
+        median_late_q <= 1'b0;
       end
 
-      // current field of the coarse-vector ports
-      if (!cfg_i.enable) begin
-        cur_valid_q <= 1'b0;
-      end else if (frame_start_i && ready_q) begin
-        cur_valid_q <= 1'b1;
-        cur_slot_q  <= final_slot_q;
-        cur_page_q  <= final_page_q;
+      if (median_take) begin
+        median_q <= median;
       end
     end
   end
@@ -276,13 +275,13 @@ module frc_coarse
       page_b_q <= qtr_page_b_q;
       pass1_page_q <= page_t'(cfg_i.field_base);
       final_page_q <= page_t'(cfg_i.field_base)
-          + page_t'(prev_valid_q && prev_slot_q == 2'd1 ? 2 * FieldSlotPages : FieldSlotPages);
-      prev_page_q <= prev_field_page_q;
-      final_slot_q <= prev_valid_q && prev_slot_q == 2'd1 ? 2'd2 : 2'd1;
-      has_prev_q <= prev_valid_q;
+          + page_t'(cur_valid_q && cur_slot_q == 2'd1 ? 2 * FieldSlotPages : FieldSlotPages);
+      prev_page_q <= cur_page_q;
+      final_slot_q <= cur_valid_q && cur_slot_q == 2'd1 ? 2'd2 : 2'd1;
+      has_prev_q <= cur_valid_q;
       global_q <= '0;
       global_vec_o <= '0;
-      if (prev_valid_q) begin
+      if (cur_valid_q) begin
         global_q <= frc_clamp_cvec(
             '{reliable: 1'b0, y: median_q.y, x: median_q.x},
             '{x: 7'(search_x >> 1), y: 6'(search_y >> 1)}
@@ -732,7 +731,10 @@ module frc_coarse
   `FRC_ASSERT(ReadyOnlyWhenQuiet, ready_q |-> !run_q && !pending_q)
   `FRC_ASSERT(ReadyFallsAtStart, frame_start_i |=> !field_ready_o)
   `FRC_ASSERT(OneSchedulePending, pending_q |-> !run_q)
+  `FRC_ASSERT(FieldBesideCurrent, start_q && cur_valid_q |-> final_slot_q != cur_slot_q)
   `FRC_COVER(FieldAbandoned, run_q && frame_start_i)
   `FRC_COVER(FieldReady, success)
+  `FRC_COVER(ReadyWithdrawn, ready_q && abandon && !frame_start_i && cfg_i.enable)
+  `FRC_COVER(MedianLate, commit && median_busy)
 
 endmodule

@@ -18,6 +18,11 @@ QTR_LINE = 2048
 PAGE = 4096
 FULL_HEIGHT = {"tv": 2160, "gaming": 1440}
 
+# Frame modes that need the field ready
+WAIT_READY = 0
+WITHDRAW_READY = 4
+START_SOON = 7
+
 
 class Tally:
     def __init__(self, name):
@@ -102,6 +107,8 @@ def main():
     ready = {}
     resets = set()
     first = {}
+    withdrawn = {}
+    late = {}
     for parts in records:
         if parts[0] == "ready":
             ready[int(parts[1])] = dict(cycles=int(parts[2]), gx=int(parts[3]),
@@ -110,6 +117,10 @@ def main():
             first.setdefault(int(parts[1]), int(parts[2]))
         elif parts[0] in ("reset", "disable"):
             resets.add(int(parts[1]))
+        elif parts[0] == "withdraw":
+            withdrawn[int(parts[1])] = int(parts[2])
+        elif parts[0] == "late":
+            late[int(parts[1])] = int(parts[2])
     events = next(parts for parts in records if parts[0] == "events")
     tb = next((parts for parts in records if parts[0] == "tb"), None)
     tally.check(tb is not None, "testbench finished")
@@ -138,7 +149,8 @@ def main():
             exact_unreliable = False
             continue
         if index not in ready:
-            tally.check(frame["mode"] != 0, f"field {index} never became ready")
+            tally.check(frame["mode"] not in (WAIT_READY, WITHDRAW_READY, START_SOON),
+                        f"field {index} never became ready")
             exact_unreliable = False
             continue
 
@@ -178,7 +190,10 @@ def main():
         reliable = model["final"][..., 2]
         unreliable += int((reliable == 0).sum())
         fields += 1
-        prev_final, prev_slot = model["final"], final_slot
+        # A field whose schedule is withdrawn never becomes current, so the
+        # current field stays the previous final field of the next estimate.
+        if index not in withdrawn:
+            prev_final, prev_slot = model["final"], final_slot
 
     tally.check(int(events[3]) == fields, f"COARSE_FIELD {events[3]} for {fields} fields")
     tally.check(int(events[2]) == len(wrerr_fields & set(range(len(case["frames"])))),
@@ -187,6 +202,15 @@ def main():
         tally.check(int(events[4]) == unreliable,
                     f"COARSE_UNRELIABLE {events[4]} for {unreliable} unreliable blocks")
     tally.check(fields > 0 or case["name"] == "none", "some field was compared")
+    if "withdrawn_ready" in case:
+        count = sum(withdrawn.values())
+        tally.check(count >= case["withdrawn_ready"],
+                    f"{count} schedules withdrawn with field_ready high, "
+                    f"{case['withdrawn_ready']} wanted")
+    if "late_starts" in case:
+        tally.check(len(late) >= case["late_starts"],
+                    f"{len(late)} frame starts within 130 cycles of field_ready, "
+                    f"{case['late_starts']} wanted")
     if case.get("kinds_matter"):
         tally.check(kinds_shown, "COARSE_PENALTY at zero gives the same fields, so the case "
                                  "does not show the kind penalties")

@@ -13,6 +13,17 @@ module frc_coarse_tb;
   localparam int MaxRanges = 64;
   localparam int MaxFrames = 32;
   localparam int Timeout = 40000000;
+  localparam int ReadyTimeout = 4000000;
+
+  // Frame modes of the stimulus
+  localparam int WaitReady = 0;
+  localparam int WaitFixed = 1;
+  localparam int ResetAfter = 2;
+  localparam int DisableAfter = 3;
+  localparam int WithdrawReady = 4;
+  localparam int WithdrawFixed = 5;
+  localparam int WithdrawLastRow = 6;
+  localparam int StartSoon = 7;
 
   // ==========================================================================
   // Clock, reset and counting
@@ -532,23 +543,37 @@ module frc_coarse_tb;
   // ==========================================================================
   // Field bookkeeping
   // ==========================================================================
-  // The testbench follows the slot rule of the specification to know which
-  // slot the ports should answer from.
-  bit     prev_valid = 0;
-  int     prev_slot = 0;
-  int     final_slot = 1;
+  // The testbench follows the slot rule of the specification. The field
+  // made current at a frame start with field_ready high is the previous final
+  // field of the next estimate, and a new final field goes to the other one
+  // of slots 1 and 2. Every ready field is copied when it rises, so that the
+  // port answers are compared with what was written, not with the memory.
   bit     cur_valid = 0;
   int     cur_slot = 0;
+  int     cur_version = 0;
+  int     ready_slot = 1;
+  int     ready_version = 0;
+  int     versions = 0;
+  int     field_slot = 1;
+  bit     field_live = 0;
+  int     field_index = 0;
   bit     ready_q = 0;
+  longint ready_cycle = -1000;
   longint desc_cycle = 0;
   longint ev_total            [4];
   bit     abandoned = 0;
+  logic   withdrawing = 1'b0;
+  logic   withdrawn = 1'b0;
+  int     withdrawn_ready = 0;
+  longint withdraw_cycle = -100;
+  bit     last_row_taken = 0;
+  logic   [15:0] snapshots    [longint];
 
   // Field state in force in the two cycles before each answer
   bit     hist_cur_valid      [2];
-  int     hist_cur_slot       [2];
+  int     hist_cur_version    [2];
   bit     hist_ready          [2];
-  int     hist_final_slot     [2];
+  int     hist_ready_version  [2];
   bit     abandon_next = 0;
   logic   desc_valid_q = 1'b0;
   longint rise_cycle = -100;
@@ -602,50 +627,115 @@ module frc_coarse_tb;
   logic signed [VecXBits-1:0] gvec_x;
   logic signed [VecYBits-1:0] gvec_y;
 
+  function automatic longint snapshot_key(int version, int row, int col);
+    return (longint'(version) << 20) | (longint'(row) << 10) | longint'(col);
+  endfunction
+
   always @(posedge clk) begin
-    int slot;
-    slot = field_ready && !ready_q ? ((prev_valid && prev_slot == 1) ? 2 : 1) : prev_slot;
-    hist_cur_valid[1]  <= hist_cur_valid[0];
-    hist_cur_slot[1]   <= hist_cur_slot[0];
-    hist_ready[1]      <= hist_ready[0];
-    hist_final_slot[1] <= hist_final_slot[0];
-    hist_cur_valid[0]  <= cur_valid;
-    hist_cur_slot[0]   <= cur_slot;
-    hist_ready[0]      <= field_ready;
-    hist_final_slot[0] <= slot;
-    ready_q            <= field_ready;
+    int version;
+    version = field_ready && !ready_q ? versions + 1 : ready_version;
+    hist_cur_valid[1]     <= hist_cur_valid[0];
+    hist_cur_version[1]   <= hist_cur_version[0];
+    hist_ready[1]         <= hist_ready[0];
+    hist_ready_version[1] <= hist_ready_version[0];
+    hist_cur_valid[0]     <= cur_valid;
+    hist_cur_version[0]   <= cur_version;
+    hist_ready[0]         <= field_ready;
+    hist_ready_version[0] <= version;
+    ready_q               <= field_ready;
     if (rst_n && field_ready && !ready_q) begin
       check(last_bresp + 1 == cycle, $sformatf(
             "field_ready rises the cycle after the last write response (response %0d)", last_bresp
             ));
       check(gvec_early == global_vec, "GLOBAL_VEC set before the first read and held");
-      final_slot = slot;
-      prev_valid = 1;
-      prev_slot = slot;
+      versions      = version;
+      ready_version = version;
+      ready_slot    = field_slot;
+      ready_cycle   = cycle;
+      field_live    = 0;
+      for (int row = 0; row < height / 8; row++) begin
+        for (int col = 0; col < width / 8; col++) begin
+          snapshots[snapshot_key(version, row, col)] = field_word(field_slot, row, col);
+        end
+      end
       gvec_x = global_vec.x;
       gvec_y = global_vec.y;
-      $fwrite(out, "ready %0d %0d %0d %0d %0d\n", frame_index, cycle - desc_cycle, gvec_x, gvec_y,
-              final_slot);
-      dump_field(frame_index);
+      $fwrite(out, "ready %0d %0d %0d %0d %0d\n", field_index, cycle - desc_cycle, gvec_x, gvec_y,
+              field_slot);
+      dump_field(field_index);
     end
     if (rst_n && frame_start) begin
       if (field_ready) begin
-        cur_valid = 1;
-        cur_slot  = prev_slot;
+        cur_valid   = 1;
+        cur_slot    = ready_slot;
+        cur_version = ready_version;
+        if (cycle - ready_cycle < 130) begin
+          $fwrite(out, "late %0d %0d\n", field_index, cycle - ready_cycle);
+        end
       end
-      abandoned = abandon_next;
+      abandoned  = abandon_next;
+      field_live = 0;
+    end
+
+    // withdrawn schedule
+    if (rst_n && cycle == withdraw_cycle + 1) begin
+      check(!field_ready, $sformatf("field_ready falls with the withdrawal of frame %0d",
+                                    field_index));
+    end
+
+    // The estimator sees the fall in this cycle, so requests for the field
+    // are counted from the next one.
+    if (rst_n && withdrawing && desc_valid_q && !next_desc_valid) begin
+      withdrawing <= 1'b0;
+      withdrawn   <= 1'b1;
+      withdraw_cycle = cycle;
+      field_live = 0;
+      withdrawn_ready += int'(field_ready);
+      $fwrite(out, "withdraw %0d %0d\n", field_index, field_ready);
     end
     if (rst_n && next_desc_valid && !desc_valid_q) begin
       abandoned = 0;
+      withdrawn <= 1'b0;
       rise_cycle = cycle;
+      field_index = frame_index;
       first_request = 0;
+      field_slot = cur_valid && cur_slot == 1 ? 2 : 1;
+      field_live = 1;
+      last_row_taken = 0;
     end
     if (rst_n && !first_request && rd_req_valid && rd_req.tag < 12 && cycle > rise_cycle) begin
       first_request = 1;
       gvec_early = global_vec;
-      $fwrite(out, "first %0d %0d\n", frame_index, cycle - rise_cycle);
+      $fwrite(out, "first %0d %0d\n", field_index, cycle - rise_cycle);
+      check(!field_ready, $sformatf("field_ready low once the field of frame %0d has begun",
+                                    field_index));
     end
     desc_valid_q <= next_desc_valid;
+  end
+
+  // ==========================================================================
+  // Slots of the final rows
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (rst_n && wr_req_valid && wr_req_ready) begin
+      longint offset;
+      int     slot;
+      int     row;
+      offset = longint'(wr_req.addr) - field_base * 4096;
+      slot   = int'(offset / (68 * 4096));
+      row    = int'(offset % (68 * 4096) / 1024);
+      if (slot != 0) begin
+        check(!(cur_valid && slot == cur_slot), $sformatf(
+              "final row %0d written into slot %0d of the current field", row, slot));
+        if (field_live) begin
+          check(slot == field_slot, $sformatf(
+                "final row %0d of field %0d written into slot %0d, slot %0d expected", row,
+                field_index, slot, field_slot));
+          // Pass 2 runs from the bottom row up, so row 0 is written last.
+          last_row_taken |= row == 0;
+        end
+      end
+    end
   end
 
   // ==========================================================================
@@ -661,7 +751,7 @@ module frc_coarse_tb;
     wr_valid_q <= wr_req_valid;
     rd_take_q  <= rd_req_valid && rd_req_ready;
     wr_take_q  <= wr_req_valid && wr_req_ready;
-    if (rst_n && abandoned) begin
+    if (rst_n && (abandoned || withdrawn)) begin
       if (rd_req_valid && (!rd_valid_q || rd_take_q) && rd_req.tag < 14) begin
         new_requests++;
       end
@@ -703,7 +793,7 @@ module frc_coarse_tb;
   endfunction
 
   function automatic frc_cvec_t expected(vreq_t request);
-    int slot;
+    int version;
     if (left_over(request)) begin
       left_answers++;
       return '{reliable: 1'b1, y: '0, x: '0};
@@ -712,14 +802,14 @@ module frc_coarse_tb;
       if (!hist_ready[1]) begin
         return '{reliable: 1'b1, y: '0, x: '0};
       end
-      slot = hist_final_slot[1];
+      version = hist_ready_version[1];
     end else begin
       if (!hist_cur_valid[1]) begin
         return '{reliable: 1'b1, y: '0, x: '0};
       end
-      slot = hist_cur_slot[1];
+      version = hist_cur_version[1];
     end
-    return frc_cvec_t'(field_word(slot, request.row, request.col));
+    return frc_cvec_t'(snapshots[snapshot_key(version, request.row, request.col)]);
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -832,8 +922,8 @@ module frc_coarse_tb;
     next_desc_valid = 1'b0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
-    prev_valid = 0;
     cur_valid = 0;
+    field_live = 0;
     $fwrite(out, "reset %0d\n", frame_index);
   endtask
 
@@ -848,6 +938,7 @@ module frc_coarse_tb;
   initial begin
     int     seed_arg;
     bit     estimated;
+    bit     offer_again;
     longint start;
     if (!$value$plusargs("DIR=%s", dir)) begin
       $fatal(1, "+DIR missing");
@@ -867,12 +958,21 @@ module frc_coarse_tb;
     rst_n = 1'b1;
     repeat (4) @(posedge clk);
 
+    offer_again = 0;
     for (int f = 0; f < num_frames; f++) begin
       frame_index = f;
-      // frame start of frame f, then the schedule of frame f + 1
-      $fwrite(out, "start %0d %0d\n", f, field_ready);
-      pulse_frame_start();
-      repeat (10) @(posedge clk);
+      if (offer_again) begin
+        // The sequencer forms the schedule again some cycles after the
+        // restart that withdrew it.
+        $fwrite(out, "offer %0d %0d\n", f, field_ready);
+        repeat (11 + $urandom_range(13)) @(posedge clk);
+      end else begin
+        // frame start of frame f, then the schedule of frame f + 1
+        $fwrite(out, "start %0d %0d\n", f, field_ready);
+        pulse_frame_start();
+        repeat (10) @(posedge clk);
+      end
+      offer_again  = 0;
       abandon_next = 0;
       next_desc       <= '0;
       next_desc.has_a <= frame_has_a[f] != 0;
@@ -887,25 +987,25 @@ module frc_coarse_tb;
           && frame_k[f] != 0;
       start = cycle;
       case (frame_mode[f])
-        0: begin
+        WaitReady: begin
           while (!field_ready && cycle - start < frame_cycles[f]) begin
             @(posedge clk);
           end
           check(field_ready || !estimated, $sformatf("field of frame %0d became ready", f));
           repeat (20 + $urandom_range(200)) @(posedge clk);
         end
-        1: begin
+        WaitFixed: begin
           while (cycle - start < frame_cycles[f]) begin
             @(posedge clk);
           end
         end
-        2: begin
+        ResetAfter: begin
           while (cycle - start < frame_cycles[f]) begin
             @(posedge clk);
           end
           do_reset();
         end
-        default: begin
+        DisableAfter: begin
           while (cycle - start < frame_cycles[f]) begin
             @(posedge clk);
           end
@@ -913,13 +1013,41 @@ module frc_coarse_tb;
           repeat (50) @(posedge clk);
           check(!field_ready, "no field is ready while disabled");
           set_config(1'b1);
-          prev_valid = 0;
           cur_valid  = 0;
+          field_live = 0;
           $fwrite(out, "disable %0d\n", f);
         end
+        WithdrawReady, StartSoon: begin
+          while (!field_ready && cycle - start < ReadyTimeout) begin
+            @(posedge clk);
+          end
+          check(field_ready && estimated, $sformatf("field of frame %0d became ready", f));
+          repeat (frame_cycles[f]) @(posedge clk);
+        end
+        WithdrawFixed: begin
+          while (cycle - start < frame_cycles[f]) begin
+            @(posedge clk);
+          end
+        end
+        WithdrawLastRow: begin
+          while (!last_row_taken && cycle - start < ReadyTimeout) begin
+            @(posedge clk);
+          end
+          check(last_row_taken && !field_ready, $sformatf(
+                "last final row of frame %0d taken before the field is ready", f));
+          repeat (frame_cycles[f]) @(posedge clk);
+        end
+        default: $fatal(1, "unknown frame mode %0d", frame_mode[f]);
       endcase
-      abandon_next = estimated && !field_ready && frame_mode[f] == 1;
+      if (frame_mode[f] inside {WithdrawReady, WithdrawFixed, WithdrawLastRow}) begin
+        next_desc_valid <= 1'b0;
+        withdrawing     <= 1'b1;
+        offer_again = 1;
+        @(posedge clk);
+      end
+      abandon_next = estimated && !field_ready && frame_mode[f] == WaitFixed;
     end
+    check(!offer_again, "the last schedule is not withdrawn");
     frame_index = num_frames;
     $fwrite(out, "start %0d %0d\n", num_frames, field_ready);
     pulse_frame_start();
@@ -932,8 +1060,7 @@ module frc_coarse_tb;
     end
     repeat (20) @(posedge clk);
 
-    check(new_requests == 0, $sformatf("%0d requests after an abandoning frame start", new_requests
-          ));
+    check(new_requests == 0, $sformatf("%0d requests for an abandoned field", new_requests));
     check(pf_wrong == 0 && rf_wrong == 0, $sformatf(
           "coarse-vector answers, %0d of %0d prefetcher and %0d of %0d refinement wrong",
           pf_wrong,

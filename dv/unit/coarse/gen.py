@@ -21,6 +21,10 @@ WAIT_READY = 0
 WAIT_FIXED = 1
 RESET_AFTER = 2
 DISABLE_AFTER = 3
+WITHDRAW_READY = 4
+WITHDRAW_FIXED = 5
+WITHDRAW_LAST_ROW = 6
+START_SOON = 7
 
 
 # ============================================================================
@@ -51,6 +55,21 @@ def pan(rng, qw, qh, frames, vx, vy, noise=0):
         if noise:
             picture = np.clip(picture + rng.integers(-noise, noise + 1, picture.shape), 0, 255)
         pictures.append(picture)
+    return pictures
+
+
+def steps(rng, qw, qh, frames, vectors):
+    """A pan whose vector changes from one pair of frames to the next."""
+    moves = [vectors[t % len(vectors)] for t in range(frames - 1)]
+    margin_x = sum(abs(vx) for vx, _ in moves) + 8
+    margin_y = sum(abs(vy) for _, vy in moves) + 8
+    canvas = texture(rng, qh + 2 * margin_y, qw + 2 * margin_x)
+    top, left = margin_y, margin_x
+    pictures = [canvas[top:top + qh, left:left + qw].copy()]
+    for vx, vy in moves:
+        top -= vy
+        left -= vx
+        pictures.append(canvas[top:top + qh, left:left + qw].copy())
     return pictures
 
 
@@ -117,6 +136,7 @@ def chain(ks, mode=WAIT_READY, cycles=4000000):
 FAST = dict(rd_lat=(4, 40), wr_lat=(4, 40), rd_ready=70, wr_ready=70, data_ready=70)
 SLOW = dict(rd_lat=(200, 400), wr_lat=(200, 400), rd_ready=50, wr_ready=50, data_ready=50)
 QUICK = dict(rd_lat=(2, 6), wr_lat=(2, 6), rd_ready=100, wr_ready=100, data_ready=100)
+STEPS = [(6, 2), (-5, 3), (9, -2), (-3, -4), (4, 5), (-7, 1)]
 
 
 def draw_penalty(rng):
@@ -216,6 +236,41 @@ def cases():
                         frames=[frame(5, 0, 1), frame(9, 1, 2, DISABLE_AFTER, 5000),
                                 frame(11, 2, 3)],
                         mem=FAST)
+    # Withdrawn schedules, as the sequencer drops them after an output reset.
+    # The vector changes from pair to pair, so a field estimated from the
+    # wrong previous final field shows in its global candidate.
+    c["withdraw_ready"] = dict(width=256, height=128, scene=("steps", STEPS), seed=39,
+                               frames=[frame(8, 0, 1), frame(5, 1, 2, WITHDRAW_READY, 300),
+                                       frame(11, 1, 2), frame(6, 2, 3),
+                                       frame(9, 3, 4, WITHDRAW_READY, 900),
+                                       frame(4, 4, 5), frame(7, 5, 6)],
+                               mem=FAST, vport=(30, 30), withdrawn_ready=2)
+    c["withdraw_twice"] = dict(width=64, height=24, scene=("steps", STEPS), seed=40,
+                               frames=[frame(8, 0, 1), frame(5, 1, 2, WITHDRAW_READY, 200),
+                                       frame(11, 1, 2, WITHDRAW_READY, 0),
+                                       frame(3, 2, 3), frame(10, 3, 4)],
+                               mem=FAST, vport=(40, 40), withdrawn_ready=2)
+    c["withdraw_run"] = dict(width=192, height=96, scene=("steps", STEPS), seed=41,
+                             frames=[frame(7, 0, 1), frame(9, 1, 2, WITHDRAW_FIXED, 2500),
+                                     frame(9, 1, 2, WITHDRAW_LAST_ROW, 0),
+                                     frame(4, 1, 2), frame(12, 2, 3),
+                                     frame(6, 3, 3, WITHDRAW_FIXED, 400, copy=1),
+                                     frame(6, 3, 4, WITHDRAW_READY, 100), frame(6, 3, 4),
+                                     frame(2, 4, 5)],
+                             mem=FAST, vport=(30, 30), withdrawn_ready=1)
+    # Quick memory and a frame start right after field_ready, while the
+    # median of the new current field is still being formed.
+    c["median_late"] = dict(width=256, height=96, scene=("steps", STEPS), seed=42,
+                            frames=[frame(8, 0, 1, START_SOON, 0), frame(5, 1, 2, START_SOON, 3),
+                                    frame(11, 2, 3, START_SOON, 20), frame(6, 3, 4),
+                                    frame(9, 4, 5)],
+                            mem=QUICK, vport=(30, 30), late_starts=3)
+    c["withdraw_gaming"] = dict(width=64, height=32, scene=("steps", STEPS), seed=43,
+                                frames=[frame(8, 0, 1), frame(5, 1, 2, WITHDRAW_READY, 150),
+                                        frame(5, 1, 2), frame(12, 2, 3),
+                                        frame(3, 3, 4, WITHDRAW_READY, 40), frame(7, 4, 5),
+                                        frame(9, 5, 6)],
+                                mem=FAST, vport=(40, 40), withdrawn_ready=2)
     c["vports"] = dict(width=320, height=128, scene=("pan", 6, -2), seed=25,
                        frames=chain([7, 9, 3, 12], WAIT_FIXED, 60000), mem=FAST,
                        vport=(30, 30))
@@ -280,6 +335,8 @@ def pictures_for(case, rng):
         return noise_scene(rng, qw, qh, count)
     if kind == "flicker":
         return flicker(rng, qw, qh, count)
+    if kind == "steps":
+        return steps(rng, qw, qh, count, case["scene"][1])
     return scene_cut(rng, qw, qh, count, case["scene"][1])
 
 

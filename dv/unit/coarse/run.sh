@@ -12,7 +12,8 @@ build="${BUILD_ROOT:-$root/build}/unit_coarse"
 tests=("$@")
 if [ ${#tests[@]} -eq 0 ]; then
   tests=(pan_small pan_odd pan_even pan_full pan_range_y0 crossing noise scene_cut read_error
-         write_error abandon abandon_early abandon_write late reset disable vports vports_rows backpressure tiny
+         write_error abandon abandon_early abandon_write withdraw_ready withdraw_twice withdraw_run
+         median_late withdraw_gaming late reset disable vports vports_rows backpressure tiny
          random_0 random_1 random_2 random_3 random_4 kinds_off kinds_max kinds_zero saturate
          saturate_all perf4k perf4k_shared perf_gaming)
 fi
