@@ -360,6 +360,7 @@ module frc_cache_footprint
   // the rest. The frame scheduled next counts as another frame.
   logic          [           1:0]                  rect_q;
   recent_t       [           1:0][RecentDepth-1:0] recent_q;
+  recent_t       [           1:0][RecentDepth-1:0] recent_kept;
   rect_t                                           rect;
   frc_tile_col_t [   Corners-1:0]                  cand_col;
   frc_tile_row_t [   Corners-1:0]                  cand_row;
@@ -419,6 +420,19 @@ module frc_cache_footprint
   assign rect_done = f3_valid_q && fresh == '0;
   assign f3_ready  = !f3_valid_q || (rect_done && last_rect);
 
+  // A dropped walk of the next frame leaves no record behind, so that a walk
+  // formed again for a new schedule asks for every tile it needs.
+  always_comb begin
+    recent_kept = recent_q;
+    for (int side = 0; side < 2; side++) begin
+      for (int slot = 0; slot < RecentDepth; slot++) begin
+        if (flush_ahead_i && recent_q[side][slot].ahead) begin
+          recent_kept[side][slot].valid = 1'b0;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       f3_valid_q <= 1'b0;
@@ -430,6 +444,7 @@ module frc_cache_footprint
     end else if (flush_ahead_i && f3_ahead_q) begin
       f3_valid_q <= 1'b0;
       rect_q     <= '0;
+      recent_q   <= recent_kept;
     end else begin
       if (f3_ready) begin
         f3_valid_q <= f2_valid_q;
@@ -437,9 +452,10 @@ module frc_cache_footprint
       end else if (rect_done) begin
         rect_q <= next_rect;
       end
+      recent_q <= recent_kept;
       if (emit) begin
         recent_q[rect.source] <= {
-          recent_q[rect.source][RecentDepth-2:0],
+          recent_kept[rect.source][RecentDepth-2:0],
           recent_t'{valid: 1'b1, ahead: f3_ahead_q, col: cand_col[pick], row: cand_row[pick]}
         };
       end

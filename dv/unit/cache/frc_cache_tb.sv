@@ -311,6 +311,7 @@ module frc_cache_tb;
 
   cvec_job_t  cvec_jobs        [$];
   cvec_mode_e cvec_mode;
+  longint     next_asks;
   int         cvec_max_latency;
   int         cvec_hold_row;
   longint     cvec_last_due;
@@ -347,6 +348,7 @@ module frc_cache_tb;
     if (!rst_n) begin
       cvec_jobs.delete();
       cvec_last_due = 0;
+      next_asks     = 0;
       cvec_rsp_valid <= 1'b0;
     end else begin
       if (cvec_req_valid) begin
@@ -354,6 +356,7 @@ module frc_cache_tb;
         // A frame without A walks nothing of its own
         check(cvec_req_next || desc.has_a || frame_start,
               "coarse vector asked for a frame without A");
+        next_asks += longint'(cvec_req_next);
         job.row = int'(cvec_req_row);
         job.col = int'(cvec_req_col);
         job.due = cycle + (cvec_max_latency > 0 ? $urandom_range(cvec_max_latency) : 0);
@@ -1673,6 +1676,138 @@ module frc_cache_tb;
     track_row = 1'b0;
     wait_memory(100, 20000);
     check_counters(port_accepts[0] + port_accepts[1]);
+  endtask
+
+  // The walk of pair (2, 3) is withdrawn with its schedule, either with its
+  // fills landed or with its requests waiting for fill tags, and the next
+  // schedule follows. Its walk asks for rows 0 and 1 again, so they are
+  // present at its frame start as above. In pair (3, 4) buffer 3 becomes A
+  // and buffer 4 takes its place as B, at the same tile positions.
+  task automatic test_ahead_withdrawn(bit same_pair);
+    string  name;
+    int     buf_a;
+    int     buf_b;
+    int     blanking;
+    int     early_lines;
+    longint asks;
+    longint misses;
+    longint stalls;
+    longint fills_before;
+
+    set_layout(128, 64);
+    set_memory(250, 20, 20, 100, 1'b0);
+    cvec_mode        = CvecZero;
+    cvec_max_latency = 3;
+    port_valid_pct   = 64;
+    port_credit      = 64;
+    blanking         = 500;
+    early_lines      = 16;
+    name             = "ahead_withdrawn";
+    buf_a            = 3;
+    buf_b            = 4;
+    if (same_pair) begin
+      name  = "ahead_withdrawn_same";
+      buf_a = 2;
+      buf_b = 3;
+    end
+    apply_reset();
+    plan_frame(1'b1, 1'b1, 8, 0, 1);
+    plan_frame(1'b1, 1'b1, 8, 2, 3);
+
+    // frame 0 shown whole
+    hold_next = same_pair;
+    start_frame(1'b1, 1'b1, 8, 0, 1);
+    wait_cycles(blanking);
+    track_row = 1'b1;
+    push_raster(0, 1, 1'b1);
+    wait_ports(100000);
+    wait_memory(100, 20000);
+
+    // the walk either done or waiting, as reads of buffer 6 hold all but
+    // four fill tags
+    if (same_pair) begin
+      mem_stop = 1'b1;
+      for (int i = 0; i < 28; i++) begin
+        push_tile(0, 6, i % 4, i / 4);
+      end
+      wait_cycles(200);
+      hold_next = 1'b0;
+      wait_cycles(300);
+      check(next_asks > 0, "walk of pair (2, 3) began");
+    end else begin
+      check(next_asks == 2 * layout.width / 8, $sformatf(
+            "walk of pair (2, 3) asked for rows 0 and 1 (%0d coarse vectors)", next_asks));
+    end
+    for (int buf_idx = 2; buf_idx <= 3; buf_idx++) begin
+      for (int ty = 0; ty < AheadTileRows; ty++) begin
+        for (int tx = 0; tx < layout.width / 32; tx++) begin
+          check(fills_of(buf_idx, tx, ty) == (same_pair ? 0 : 1), $sformatf(
+                "buffer %0d tile (%0d, %0d) fetched %0d times before the withdrawal", buf_idx,
+                tx, ty, fills_of(buf_idx, tx, ty)));
+        end
+      end
+    end
+
+    // withdrawn, and the next schedule shown 20 cycles later
+    hold_next     = 1'b1;
+    withdraw_next = 1'b1;
+    wait_cycles(2);
+    withdraw_next = 1'b0;
+    plan.delete();
+    plan_frame(1'b1, 1'b1, 8, buf_a, buf_b);
+    wait_cycles(20);
+    asks      = next_asks;
+    mem_stop  = 1'b0;
+    hold_next = 1'b0;
+    wait_cycles(100);
+    wait_tiles(20000);
+    wait_memory(300, 50000);
+    check(next_asks - asks == 2 * layout.width / 8, $sformatf(
+          "new walk asked for rows 0 and 1 again (%0d coarse vectors)", next_asks - asks));
+
+    // every tile of rows 0 and 1 in memory at the frame start, the tiles
+    // below them at least requested
+    start_frame(1'b1, 1'b1, 8, buf_a, buf_b);
+    for (int buf_idx = buf_a; buf_idx <= buf_b; buf_idx++) begin
+      for (int ty = 0; ty < AheadTileRows; ty++) begin
+        for (int tx = 0; tx < layout.width / 32; tx++) begin
+          check(fills_of(buf_idx, tx, ty) == 1, $sformatf(
+                "buffer %0d tile (%0d, %0d) fetched once before its frame (%0d)", buf_idx, tx, ty,
+                fills_of(buf_idx, tx, ty)));
+          if (ty < 2) begin
+            check(tile_done.exists(tile_addr(layout, buf_idx, tx, ty)), $sformatf(
+                  "buffer %0d tile (%0d, %0d) landed before its frame", buf_idx, tx, ty));
+          end
+        end
+      end
+    end
+
+    fills_before = ev[FRC_EV_CACHE_FILL];
+    misses       = ev[FRC_EV_CACHE_MISS];
+    stalls       = ev[FRC_EV_CACHE_STALL];
+    wait_cycles(blanking);
+    push_raster(buf_a, buf_b, 1'b1, 0, 0, 0, early_lines);
+    wait_ports(100000);
+    $display("%s: pair (%0d, %0d), %0d vectors asked again, %0d misses and %0d fills in rows 0 and 1",
+             name, buf_a, buf_b, next_asks - asks, ev[FRC_EV_CACHE_MISS] - misses,
+             ev[FRC_EV_CACHE_FILL] - fills_before);
+    check(ev[FRC_EV_CACHE_MISS] == misses, "no miss in rows 0 and 1");
+    check(ev[FRC_EV_CACHE_STALL] == stalls, "no stall in rows 0 and 1");
+    for (int buf_idx = buf_a; buf_idx <= buf_b; buf_idx++) begin
+      for (int ty = 0; ty < AheadTileRows; ty++) begin
+        for (int tx = 0; tx < layout.width / 32; tx++) begin
+          check(fills_of(buf_idx, tx, ty) == 1, $sformatf(
+                "buffer %0d tile (%0d, %0d) not fetched again", buf_idx, tx, ty));
+        end
+      end
+    end
+
+    push_raster(buf_a, buf_b, 1'b1, 0, 0, early_lines);
+    wait_ports(100000);
+    track_row = 1'b0;
+    wait_memory(100, 20000);
+    check_counters(port_accepts[0] + port_accepts[1]);
+    check_tile_counters();
   endtask
 
   // ==========================================================================
@@ -3323,6 +3458,8 @@ module frc_cache_tb;
       "inval":        test_inval();
       "frames":       test_frames();
       "ahead":        test_ahead();
+      "ahead_withdrawn": test_ahead_withdrawn(1'b0);
+      "ahead_withdrawn_same": test_ahead_withdrawn(1'b1);
       "rresp":        test_rresp();
       "perf":         run_raster(1920, 64, 0, 0, 9000);
       "perf4k":       run_raster(3840, 64, 0, 0, 16000);

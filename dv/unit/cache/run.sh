@@ -20,7 +20,8 @@ tests=("$@")
 if [ ${#tests[@]} -eq 0 ]; then
   case "$group" in
     base)
-      tests=(ooo rresp frames ahead inval dr02_valid dr02_pending dr02_current reset random perf perf4k pan pan4k
+      tests=(ooo rresp frames ahead ahead_withdrawn ahead_withdrawn_same inval dr02_valid dr02_pending
+        dr02_current reset random perf perf4k pan pan4k
         tile_hits tile_miss tile_pressure tile_pressure_80 tile_rresp tile_frame tile_reset tile_clash tile_pending tile_inval tile_random tile_reach tile_reach_k15) ;;
     touch)
       tests=(touch_hit touch_miss touch_window touch_prefetch touch_unread touch_later touch_oldest
@@ -82,7 +83,7 @@ for test in "${tests[@]}"; do
     echo "FAIL $test (exit $status, ${summary:-no summary})"
     grep -E 'FAIL|Error|Assertion|%Warning' "$log" | head -n 10
   fi
-  grep -E "^(perf|random|frames|ahead|inval|tile_[a-z]+|touch_[a-z]+):" "$log" || true
+  grep -E "^(perf|random|frames|ahead(_[a-z]+)*|inval|tile_[a-z]+|touch_[a-z]+):" "$log" || true
 done
 
 echo "$pass passed, $fail failed"
