@@ -5,8 +5,9 @@
 import numpy as np
 
 from checklib import run_checker
-from estimation import (Estimation, FieldLayout, coarse_writes_by_period, field_geometry,
-                        interpolated, period_bounds, with_reset_value)
+from estimation import (FIELD_SLOT_PAGES, PAGE_BYTES, Estimation, FieldLayout,
+                        coarse_writes_by_period, estimate_bounds, field_geometry,
+                        interpolated, with_reset_value)
 from motion import field_from_words, field_words
 from runlog import Timeline, build_sessions
 from shadow import FOLLOWED_REGISTERS
@@ -48,7 +49,8 @@ def check(run, options, tally):
     for problem in timeline.problems:
         tally.fail(problem)
     geometry = FieldLayout(run.registers, run.width, run.height)
-    periods = coarse_writes_by_period(run, timeline, field_geometry(run))
+    geometry_of = field_geometry(run)
+    periods = coarse_writes_by_period(run, timeline, geometry_of)
     estimation = Estimation(run, sessions, timeline, with_motion=False)
     estimation.run_chain()
     for problem in estimation.problems:
@@ -70,7 +72,7 @@ def check(run, options, tally):
         writes = periods.get((epoch, seq - 1))
         if d.estimator_late:
             late += 1
-            span = period_bounds(run, timeline, epoch, seq - 1)
+            span = estimate_bounds(run, timeline, epoch, seq - 1)
             if writes is not None and span is not None and not writes.errors:
                 rows = [(slot, row) for slot in (0, frame.slot)
                         for row in range(geometry.blocks_h)]
@@ -93,7 +95,41 @@ def check(run, options, tally):
                      geometry)
         compared += 1
 
-    # periods before copies and black frames write nothing
+    # The frame shown reads the current field until it ends, also when it is
+    # replayed, so no field may be written over it. The slot is the one that
+    # field was written to, which the model's choice of slot need not be.
+    def written_slot(epoch, owner):
+        layout = geometry_of(epoch, owner - 1)
+        writes = periods.get((epoch, owner - 1))
+        slots = [] if writes is None else [layout.locate(address)
+                                           for _, address in sorted(writes.addresses)]
+        slots = [place[0] for place in slots if place is not None and place[0] != 0]
+        return slots[-1] if slots else estimation.frames[(epoch, owner)].slot
+
+    for epoch, seq in sorted(key for key in periods if key[1] is not None):
+        writes = periods[(epoch, seq)]
+        shown = [(seq, writes, "")]
+        if writes.withdrawn is not None:
+            shown.append((seq, writes.withdrawn, f" for the withdrawn schedule of seq "
+                                                 f"{seq + 1}"))
+        for frame_seq, frame_writes, note in shown:
+            frame = estimation.frames.get((epoch, frame_seq))
+            if frame is None or frame.field_owner is None:
+                continue
+            owner = frame.field_owner
+            slot = written_slot(epoch, owner)
+            begin = geometry_of(epoch, owner - 1).slot_base(slot)
+            end = begin + FIELD_SLOT_PAGES * PAGE_BYTES
+            hits = [cycle for cycle, address in frame_writes.addresses if begin <= address < end]
+            replayed = (" replayed" if frame_writes is writes
+                        and timeline.restart_of(epoch, frame_seq + 1) is not None else "")
+            tally.check(not hits, f"epoch {epoch} period {seq}: {len(hits)} field rows written"
+                                  f"{note} from cycle {hits[0] if hits else 0} into slot "
+                                  f"{slot}, which holds the field of seq {owner} that seq "
+                                  f"{frame_seq}{replayed} reads while it is shown")
+
+    # Periods before copies and black frames write nothing. The rows of a
+    # withdrawn schedule are kept apart, so only those after the restart count.
     for (epoch, seq), writes in periods.items():
         if seq is None:
             continue

@@ -65,10 +65,11 @@ def check(run, options, tally):
             # A frame scheduled again after an output reset replaces the
             # schedule formed at the frame start before the reset. Its field
             # may have been read from then on, and the dropped schedule's
-            # buffers are taken to be those of the new one.
+            # buffers are taken to be those of the new one. S(0) is not
+            # logged, so frame 1 is taken to be read from the enable on.
             first_read = descriptor.start + low
-            if timeline.restart_of(epoch, seq) is not None and before is not None:
-                first_read = before.descriptor.start + before.descriptor.length + low
+            if timeline.restart_of(epoch, seq) is not None:
+                first_read = (timeline.frame_start(epoch, seq - 1) if seq >= 2 else 0) + low
             # A frame held by a read, or started behind one, keeps its
             # references past the next frame start.
             retired = max(next_start + low - RETIRE_MARGIN,

@@ -74,6 +74,8 @@ class FieldWrites:
     bursts: int = 0
     problems: list = field(default_factory=list)
     last_cycle: int = 0
+    addresses: list = field(default_factory=list)
+    withdrawn: "FieldWrites" = None
 
 
 # ============================================================================
@@ -88,6 +90,30 @@ def period_bounds(run, timeline, epoch, seq):
     low, high = timeline.offset(epoch)
     middle = (low + high) // 2
     return start + middle, end + middle
+
+
+def withdrawn_bounds(run, timeline, epoch, seq):
+    """Testbench cycles of S(seq) and of the restart from which frame seq
+    + 1 was scheduled again, or None. An output reset in frame seq
+    withdraws the schedule of frame seq + 1 made at S(seq), and frame seq
+    is replayed from the restart."""
+    restart = timeline.restart_start(epoch, seq + 1)
+    span = period_bounds(run, timeline, epoch, seq)
+    if restart is None or span is None:
+        return None
+    low, high = timeline.offset(epoch)
+    cut = restart + (low + high) // 2
+    return (span[0], cut) if span[0] < cut < span[1] else None
+
+
+def estimate_bounds(run, timeline, epoch, seq):
+    """Testbench cycles in which the field of frame seq + 1 was estimated,
+    the period of frame seq from any restart on, or None."""
+    span = period_bounds(run, timeline, epoch, seq)
+    withdrawn = withdrawn_bounds(run, timeline, epoch, seq)
+    if span is None or withdrawn is None:
+        return span
+    return withdrawn[1], span[1]
 
 
 def field_geometry(run):
@@ -116,27 +142,41 @@ def field_bases(run):
 def coarse_writes_by_period(run, timeline, geometry):
     """{(epoch, seq): FieldWrites} for the writes whose B response came in
     the period of frame seq, which estimate the field of frame seq + 1.
-    geometry gives the slots of each period."""
+    Writes of a schedule withdrawn by an output reset are kept apart in
+    the withdrawn entry of the period. geometry gives the slots of each
+    period."""
     periods = {}
     bounds = []
     for epoch, records in run.epochs().items():
         last = max(records)
         for seq in range(0, last + 1):
             span = period_bounds(run, timeline, epoch, seq)
-            if span is not None:
-                # The period of the last logged frame runs to the end of the
-                # run, and its writes are for a frame that was not logged.
-                bounds.append((span[0], span[1] if seq < last else 1 << 62, epoch, seq))
+            if span is None:
+                continue
+            # The period of the last logged frame runs to the end of the
+            # run, and its writes are for a frame that was not logged.
+            end = span[1] if seq < last else 1 << 62
+            begin = span[0]
+            withdrawn = withdrawn_bounds(run, timeline, epoch, seq)
+            if withdrawn is not None:
+                bounds.append((begin, withdrawn[1], epoch, seq, True))
+                begin = withdrawn[1]
+            bounds.append((begin, end, epoch, seq, False))
     for burst in run.writes:
         if burst.ident >> 4 != COARSE_WRITE_CLIENT:
             continue
         epoch = run.epoch_of(burst.cycle)
-        owner = [(e, s) for start, end, e, s in bounds
+        owner = [(e, s, w) for start, end, e, s, w in bounds
                  if e == epoch and start <= burst.cycle < end]
-        key = owner[0] if owner else (epoch, None)
+        key = owner[0][:2] if owner else (epoch, None)
         writes = periods.setdefault(key, FieldWrites())
+        if owner and owner[0][2]:
+            if writes.withdrawn is None:
+                writes.withdrawn = FieldWrites()
+            writes = writes.withdrawn
         writes.bursts += 1
         writes.last_cycle = max(writes.last_cycle, burst.cycle)
+        writes.addresses.append((burst.cycle, burst.address))
         place = geometry(*key).locate(burst.address)
         if place is None:
             writes.problems.append(f"write at cycle {burst.cycle} to {burst.address:#x} is "
@@ -160,8 +200,8 @@ def coarse_writes_by_period(run, timeline, geometry):
 
 def coarse_read_errors(run, timeline, epoch, seq, buffers):
     """Quarter lines of each named buffer whose coarse read had an error
-    response in the period of frame seq."""
-    span = period_bounds(run, timeline, epoch, seq)
+    response while the field of frame seq + 1 was estimated."""
+    span = estimate_bounds(run, timeline, epoch, seq)
     bad = {buffer: set() for buffer in buffers}
     if span is None:
         return bad
@@ -190,6 +230,7 @@ class FrameEstimate:
     slot: int = None
     ready: bool = False
     field_used: np.ndarray = None
+    field_owner: int = None
     global_vec: tuple = (0, 0)
     motion: Motion = None
     counts: dict = None
@@ -199,7 +240,8 @@ class Estimation:
     """Follows the coarse fields, the kept field and the motion of every
     logged output frame. Interpolated frames without the estimator-late
     flag had their field ready at their frame start. A field abandoned by
-    a frame start is taken as no final field."""
+    a frame start is taken as no final field, and so is a field completed
+    for a schedule that an output reset withdrew, which no frame started."""
 
     def __init__(self, run, sessions, timeline, with_motion=True, registers=None):
         self.run = run
@@ -280,6 +322,7 @@ class Estimation:
             self.prev_final = None
             self.prev_slot = None
             current = None
+            owner = None
             for seq in range(0, max(records) + 1):
                 record = records.get(seq)
                 if record is None:
@@ -306,12 +349,15 @@ class Estimation:
                     self.prev_final = frame.estimated["final"]
                     self.prev_slot = frame.slot
                     current = frame.estimated["final"]
+                    owner = seq
                 if interpolated(d) and self.disabled_at(epoch, seq):
                     # The estimator forgets the current field once the
                     # active CTRL.ENABLE is low, so this frame is refined
                     # around the zero vector.
                     current = None
+                    owner = None
                 if interpolated(d):
+                    frame.field_owner = owner
                     if current is None:
                         current = np.zeros((self.run.height // BLOCK,
                                             self.run.width // BLOCK, 3), dtype=np.int64)

@@ -7,7 +7,7 @@ from dataclasses import dataclass, field
 
 from cadence import run_handovers
 from capture import LAYOUT_REGISTERS, RunLayout
-from schedule import Descriptor, wrap_time
+from schedule import Descriptor, frame_starts, wrap_time
 from shadow import CTRL_FILM, ShadowError, ShadowHistory, inert_registers
 from video import read_clip
 
@@ -643,6 +643,7 @@ class Timeline:
         self.frame_source = {}
         self.offsets = {}
         self.starts = {}
+        self.restarts = {}
         self._map_frames()
         self._align()
 
@@ -701,10 +702,8 @@ class Timeline:
         handovers = run_handovers(run, self.sessions) or {}
         for epoch, records in run.epochs().items():
             low, high = -(1 << 62), 1 << 62
-            starts = {}
-            for seq, record in records.items():
-                if seq >= 1:
-                    starts[seq - 1] = record.descriptor.start
+            stamped = {seq - 1: record.descriptor.start
+                       for seq, record in records.items() if seq >= 1}
             # DESC_SEQ reads 0 from reset, so a read of frame 0 may come before
             # S(0) and bounds the offset from one side only. After an output
             # reset the next frame is scheduled again from the restarted
@@ -717,10 +716,10 @@ class Timeline:
                 near_reset = any((before is None or before.cycle < end)
                                  and (after is None or begin < after.cycle)
                                  for begin, end in resets)
-                if seq in starts and seq >= 1 and not near_reset:
-                    high = min(high, record.cycle - starts[seq])
-                if seq + 1 in starts:
-                    low = max(low, record.cycle - starts[seq + 1] - DESC_SNAPSHOT_CYCLES)
+                if seq in stamped and seq >= 1 and not near_reset:
+                    high = min(high, record.cycle - stamped[seq])
+                if seq + 1 in stamped:
+                    low = max(low, record.cycle - stamped[seq + 1] - DESC_SNAPSHOT_CYCLES)
             for seq, record in records.items():
                 d = record.descriptor
                 for frame, stamp, present in ((d.frame_a, d.t_a, d.has_a),
@@ -739,14 +738,9 @@ class Timeline:
                                      f"give no common timebase offset ({low} > {high})")
                 high = low
             self.offsets[epoch] = (low, high)
-            # The last logged frame starts where its own descriptor predicts,
-            # S + E of the frame before, which holds under the servo and
-            # variable refresh as well.
-            last = max(records)
-            if last >= 1 and last not in starts:
-                d = records[last].descriptor
-                starts[last] = wrap_time(d.start + d.length)
-            self.starts[epoch] = starts
+            found = frame_starts(records, resets, (low + high) // 2)
+            self.starts[epoch] = found.starts
+            self.restarts[epoch] = found.restarts
 
     def offset(self, epoch):
         return self.offsets[epoch]
@@ -755,17 +749,14 @@ class Timeline:
         """The output reset (begin, end) after which frame seq was scheduled
         again, when S of its descriptor follows the reset and S of the
         descriptor before precedes it, otherwise None."""
-        records = self.run.epochs().get(epoch, {})
-        if seq not in records or seq - 1 not in records:
+        return self.restarts.get(epoch, {}).get(seq)
+
+    def restart_start(self, epoch, seq):
+        """The stamp of the restart from which frame seq was scheduled again,
+        or None. Frame seq - 1 was replayed from it."""
+        if self.restart_of(epoch, seq) is None:
             return None
-        low, high = self.offsets[epoch]
-        middle = (low + high) // 2
-        start = records[seq].descriptor.start + middle
-        start_before = records[seq - 1].descriptor.start + middle
-        for begin, end in self.run.output_resets():
-            if start_before < begin and end <= start:
-                return begin, end
-        return None
+        return self.run.epochs()[epoch][seq].descriptor.start
 
     def frame_start(self, epoch, seq):
         """S(seq) in the timebase, from the next descriptor or extrapolated

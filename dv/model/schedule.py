@@ -127,6 +127,60 @@ def descriptor_differences(expected, observed):
 
 
 # ============================================================================
+# Frame starts
+# ============================================================================
+@dataclass
+class FrameStarts:
+    """S(seq) of the logged frames of one epoch in the timebase. restarts
+    maps each frame scheduled again after an output reset to that reset.
+    The S of the frames in replayed and predicted is S + E of the frame
+    before, which can be a cycle off. A predicted S, that of the last
+    logged frame, may also not have come before the run ended."""
+    starts: dict = field(default_factory=dict)
+    restarts: dict = field(default_factory=dict)
+    replayed: set = field(default_factory=set)
+    predicted: set = field(default_factory=set)
+
+
+def frame_starts(records, resets=(), offset=0):
+    """S(seq) from the descriptor of frame seq + 1, which was scheduled at
+    S(seq). resets are the (begin, end) testbench cycles of the output
+    resets, and offset is the testbench cycle of timebase zero."""
+    found = FrameStarts()
+    for seq, record in records.items():
+        if seq >= 1:
+            found.starts[seq - 1] = record.descriptor.start
+
+    # A frame scheduled again after an output reset carries the stamp of
+    # the restart. The frame before it is replayed, and it began where its
+    # own descriptor predicts. E(0) is not known, so S(0) keeps the stamp.
+    for seq in sorted(records):
+        before = records.get(seq - 1)
+        if before is None:
+            continue
+        start = records[seq].descriptor.start + offset
+        start_before = before.descriptor.start + offset
+        reset = next(((begin, end) for begin, end in resets
+                      if start_before < begin and end <= start), None)
+        if reset is None:
+            continue
+        found.restarts[seq] = reset
+        if seq >= 2 and before.descriptor.length:
+            found.starts[seq - 1] = wrap_time(before.descriptor.start
+                                              + before.descriptor.length)
+            found.replayed.add(seq - 1)
+
+    # The last logged frame starts where its own descriptor predicts, which
+    # holds under the servo and variable refresh as well.
+    last = max(records, default=0)
+    if last >= 1 and last not in found.starts:
+        d = records[last].descriptor
+        found.starts[last] = wrap_time(d.start + d.length)
+        found.predicted.add(last)
+    return found
+
+
+# ============================================================================
 # Pair and phase of one output frame
 # ============================================================================
 def _position(listed, source):

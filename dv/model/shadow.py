@@ -4,7 +4,7 @@
 
 from dataclasses import dataclass
 
-from schedule import signed_time
+from schedule import frame_starts, signed_time
 
 CTRL_ENABLE = 0x1
 CTRL_HOLD = 0x4
@@ -91,7 +91,7 @@ class ShadowHistory:
     every write."""
 
     def __init__(self, enable_values, timebase_zero, writes, stamps, restarts=(),
-                 estimated=()):
+                 estimated=(), inexact=()):
         self.timebase_zero = timebase_zero
         self.writes = sorted((Write(cycle - 1 - timebase_zero, name, value)
                               for cycle, name, value in writes), key=lambda w: w.cycle)
@@ -99,6 +99,7 @@ class ShadowHistory:
                   for key, stamp in stamps.items()}
         self.copies = {}
         self.estimated = set(estimated)
+        self.inexact = set(inexact)
         self.shadow = dict(enable_values)
         self.active = dict(enable_values)
         self.pending = list(self.writes)
@@ -142,7 +143,8 @@ class ShadowHistory:
     def from_run(cls, run, followed=None):
         """History of a run without core resets, or None when no register
         was written after the enable and CTRL.HOLD was never set. The last
-        logged frame starts where its own descriptor predicts."""
+        logged frame, and a frame replayed after an output reset, start
+        where their own descriptors predict."""
         writes = [(int(cycle), name, int(value, 16)) for cycle, name, value in
                   run.register_writes]
         if not any(name != "CTRL" or value & CTRL_HOLD for _, name, value in writes):
@@ -155,19 +157,16 @@ class ShadowHistory:
         zero = int(run.info["timebase_zero"].split()[-1])
         stamps = {}
         estimated = []
+        inexact = []
         for epoch, records in run.epochs().items():
-            for seq, record in records.items():
-                if seq >= 1:
-                    stamps[(epoch, seq - 1)] = record.descriptor.start
-            last = max(records)
-            if last >= 1 and (epoch, last) not in stamps:
-                d = records[last].descriptor
-                stamps[(epoch, last)] = (d.start + d.length) & ((1 << 48) - 1)
-                estimated.append((epoch, last))
+            found = frame_starts(records, run.output_resets(), zero + 1)
+            stamps.update({(epoch, seq): start for seq, start in found.starts.items()})
+            estimated += [(epoch, seq) for seq in found.predicted]
+            inexact += [(epoch, seq) for seq in found.replayed]
         if not stamps:
             raise ShadowError("no descriptor reports a frame start")
         restarts = [cycle - 1 - zero for cycle in run.enable_restarts]
-        return cls(run.registers, zero, writes, stamps, restarts, estimated)
+        return cls(run.registers, zero, writes, stamps, restarts, estimated, inexact)
 
     def active_after(self, frame, epoch=0):
         """Active values from the copy at S(frame), or None when S(frame)
@@ -228,10 +227,12 @@ class ShadowHistory:
 
     def boundary_writes(self, offset):
         """Writes that completed offset cycles after a copy cycle, as
-        (frame, write) pairs. Copies at an estimated stamp are left out."""
+        (frame, write) pairs. Copies at an estimated stamp, or at the
+        rebuilt stamp of a frame replayed after an output reset, are left
+        out."""
         found = []
         for key, copy in sorted(self.copies.items()):
-            if key in self.estimated:
+            if key in self.estimated or key in self.inexact:
                 continue
             found += [(copy.frame, write) for write in self.writes
                       if write.cycle == copy.stamp + offset]

@@ -19,6 +19,8 @@ from make_clip import film_clip, flat_clip, noise_clip, pan_clip
 from pipeline import Pipeline, PipelineConfig, array_registers, run_pipeline
 from pipeline import write_run as write_model_run
 from check_pixels import find_frame
+from estimation import (FIELD_ROW_BYTES, FieldLayout, estimate_bounds, interpolated,
+                        period_bounds)
 from runlog import Run, Timeline, build_sessions
 from schedule import quantize, wrap_time
 from video import read_clip, write_clip
@@ -741,6 +743,28 @@ def test_fields(work):
     edit_lines(os.path.join(run_dir, "axi_wr.log"), lose)
     expect(run_dir, "check_fields", False, "a field row never written")
 
+    # a row written over the field that the frame being shown reads
+    layout = FieldLayout(Run(clean).registers, 128, 32)
+    run_dir = fresh(clean, os.path.join(work, "field_current"))
+    def overwrite(lines):
+        finals = [i for i in field_write_lines(lines)
+                  if layout.locate(int(lines[i].split()[3], 16))[0]]
+        target = finals[len(finals) // 2]
+        slot, row = layout.locate(int(lines[target].split()[3], 16))
+        ident = lines[target].split()[2]
+        answer = next(i for i in range(target, len(lines))
+                      if lines[i].startswith("B") and lines[i].split()[2] == ident)
+        address = layout.slot_base(3 - slot) + 1024 * row
+        beats = [i for i in range(target, answer)
+                 if lines[i].startswith("W") and lines[i].split()[2] == ident]
+        moved = [set_field(lines[i], 3, f"{address + 32 * beat:010x}")
+                 for beat, i in enumerate(beats)]
+        moved.append(set_field(lines[answer], 3, f"{address:010x}"))
+        return lines[:answer + 1] + moved + lines[answer + 1:]
+    edit_lines(os.path.join(run_dir, "axi_wr.log"), overwrite)
+    expect(run_dir, "check_fields", False, "a field row written over the current field",
+           reason="reads while it is shown")
+
     # the last interpolated frame shown late, its field never written
     run = Run(clean)
     expect(clean, "check_fields", True, "a run without a late field", "--none-late")
@@ -1343,6 +1367,168 @@ def test_enable_restart(work):
 
 
 # ============================================================================
+# Output restart
+# ============================================================================
+def restart_run(clean, directory, seq, restart):
+    """A copy of a model run with an output reset late in frame seq and
+    frame seq + 1 scheduled again from a restart at a testbench cycle, as
+    the descriptors and the reset record show it. The model raster does not
+    replay frame seq, so only the frame timing and the memory traffic are
+    checked on it."""
+    run = Run(clean)
+    timeline = Timeline(run, build_sessions(run)[0])
+    low, high = timeline.offset(0)
+    stamp = restart - (low + high) // 2
+    row = descriptor_lines(open(os.path.join(clean, "desc.log")).readlines())[
+        [r.descriptor.seq for r in run.descriptors].index(seq + 1)]
+    fresh(clean, directory)
+    edit_lines(os.path.join(directory, "desc.log"),
+               lambda lines: lines[:row] + [set_field(lines[row], 5, f"{stamp:016x}")]
+               + lines[row + 1:])
+    add_info(directory, f"reset_out {(restart - 90) * run.clk_core_ps:.0f} "
+                        f"{(restart - 60) * run.clk_core_ps:.0f}")
+    return Run(directory)
+
+
+def field_bursts(lines, begin, end):
+    """Lines (W beats and B) of each field row burst answered in a span of
+    core cycles."""
+    bursts = []
+    for i in field_write_lines(lines):
+        ident = lines[i].split()[2]
+        answer = next(j for j in range(i, len(lines))
+                      if lines[j].startswith("B") and lines[j].split()[2] == ident)
+        if begin <= int(lines[answer].split()[1]) < end:
+            bursts.append(lines[i:answer + 1])
+    return bursts
+
+
+def burst_address(burst):
+    return int(burst[-1].split()[3], 16)
+
+
+def insert_bursts(directory, bursts, cycle, address_of=lambda address: address):
+    """Copies of field row bursts, one every two cycles from a core cycle,
+    each moved to the address that address_of gives."""
+    extra = []
+    for number, burst in enumerate(bursts):
+        base = burst_address(burst)
+        for line in burst:
+            words = line.split()
+            words[1] = str(cycle + 2 * number)
+            words[3] = f"{address_of(base) + int(words[3], 16) - base:010x}"
+            extra.append(" ".join(words) + "\n")
+    def place(lines):
+        later = next(i for i, line in enumerate(lines) if int(line.split()[1]) > cycle)
+        return lines[:later] + extra + lines[later:]
+    edit_lines(os.path.join(directory, "axi_wr.log"), place)
+
+
+def test_output_restart(work):
+    """An output reset late in frame n: frame n is replayed and frame n + 1
+    is scheduled again from the restart, so its descriptor names the
+    restart instead of S(n). The checkers must still take S(n) for the
+    frame start of frame n."""
+    clean = os.path.join(work, "restart_clean")
+    baseline(clean, pan_clip(128, 32, 6, 4, 2, seed=23))
+    run = Run(clean)
+    records = run.epochs()[0]
+    timeline = Timeline(run, build_sessions(run)[0])
+    low, high = timeline.offset(0)
+    middle = (low + high) // 2
+    starts = {seq: timeline.frame_start(0, seq) + middle for seq in records}
+    layout = FieldLayout(run.registers, 128, 32)
+
+    # Frame n - 1 retires at S(n) and its buffer is captured again before
+    # the restart, while the field of frame n + 1 is written after it.
+    seq = None
+    for candidate in sorted(records)[2:-2]:
+        d = records[candidate].descriptor
+        before = records[candidate - 1].descriptor
+        following = records[candidate + 1].descriptor
+        named = {d.buffer_a, d.buffer_b, following.buffer_a, following.buffer_b}
+        if not (interpolated(following) and before.has_a and before.buffer_a not in named):
+            continue
+        fields = [b.cycle for b in run.writes if b.ident >> 4 == 1
+                  and starts[candidate] < b.cycle < starts[candidate + 1]]
+        captured = [b.cycle for b in run.writes if b.ident >> 4 == 0
+                    and run.layout.region_of(b.address) is not None
+                    and run.layout.region_of(b.address)[0] == before.buffer_a
+                    and starts[candidate] + 200 < b.cycle]
+        if fields and captured and captured[0] + 200 < min(fields):
+            seq, restart = candidate, min(fields) - 60
+            break
+    if not tally.check(seq is not None, "the restart run has no frame whose predecessor's "
+                                        "buffer is captured again before the next field"):
+        return
+    run_dir = os.path.join(work, "restart")
+    restarted = restart_run(clean, run_dir, seq, restart)
+    after = Timeline(restarted, build_sessions(restarted)[0])
+
+    # the timeline
+    tally.check(after.restart_of(0, seq + 1) is not None,
+                f"frame {seq + 1} is not seen as scheduled again after the output reset")
+    shown = after.frame_start(0, seq) + middle
+    tally.check(abs(shown - starts[seq]) <= 1,
+                f"S({seq}) of the frame replayed after an output reset is taken at cycle "
+                f"{shown}, the frame started at {starts[seq]}")
+    span = period_bounds(restarted, after, 0, seq - 1)
+    tally.check(span is not None and abs(span[1] - starts[seq]) <= 1,
+                f"the period of frame {seq - 1} ends at {span and span[1]}, not at S({seq}) "
+                f"{starts[seq]}")
+    span = estimate_bounds(restarted, after, 0, seq)
+    tally.check(span is not None and abs(span[0] - restart) <= 1,
+                f"the field of frame {seq + 1} is taken to be estimated from {span and span[0]}, "
+                f"not from the restart at {restart}")
+    position, cycle = shown_position(run, seq)
+    tally.check(find_frame(restarted, after, cycle) == (0, seq),
+                f"raster frame {position}, shown before the output reset, is taken for "
+                f"{find_frame(restarted, after, cycle)}, not frame {seq}")
+
+    # checkers that follow the frame periods
+    expect(run_dir, "check_ownership", True, "a buffer captured again after the frame before "
+                                             "the replayed one retired")
+    expect(run_dir, "check_fields", True, "a field written after the restart")
+
+    # the withdrawn schedule's rows, in its own slots or over the current field
+    lines = open(os.path.join(clean, "axi_wr.log")).readlines()
+    written = field_bursts(lines, restart, starts[seq + 1])
+    current = estimate_bounds(run, timeline, 0, seq - 1)
+    current = {layout.locate(burst_address(burst))[0]
+               for burst in field_bursts(lines, *current)} - {0}
+    run_dir = fresh(os.path.join(work, "restart"), os.path.join(work, "restart_withdrawn"))
+    insert_bursts(run_dir, written, starts[seq] + 300)
+    expect(run_dir, "check_fields", True, "rows of the withdrawn schedule in its own slots")
+    run_dir = fresh(os.path.join(work, "restart"), os.path.join(work, "restart_over"))
+    def over(address):
+        slot, row = layout.locate(address)
+        return layout.slot_base(min(current) if slot else 0) + FIELD_ROW_BYTES * row
+    insert_bursts(run_dir, written, starts[seq] + 300, over)
+    expect(run_dir, "check_fields", False, "rows of the withdrawn schedule over the current "
+                                           "field", reason=f"withdrawn schedule of seq {seq + 1}")
+
+    # a copy scheduled again: rows of the withdrawn field only before the restart
+    copy = next((c for c in sorted(records)[2:-1] if records[c + 1].descriptor.copy
+                 and interpolated(records[c].descriptor)), None)
+    if not tally.check(copy is not None, "the restart run has no copy after an interpolated "
+                                         "frame"):
+        return
+    restart = (starts[copy] + starts[copy + 1]) // 2
+    base = os.path.join(work, "restart_copy")
+    restart_run(clean, base, copy, restart)
+    pass_one = [burst for burst in field_bursts(lines, *period_bounds(run, timeline, 0, copy - 1))
+                if layout.locate(burst_address(burst))[0] == 0]
+    expect(base, "check_fields", True, "a copy scheduled again after an output reset")
+    run_dir = fresh(base, os.path.join(work, "restart_copy_before"))
+    insert_bursts(run_dir, pass_one, restart - 400)
+    expect(run_dir, "check_fields", True, "field rows before the restart of a copy")
+    run_dir = fresh(base, os.path.join(work, "restart_copy_after"))
+    insert_bursts(run_dir, pass_one, restart + 200)
+    expect(run_dir, "check_fields", False, "field rows after the restart of a copy",
+           reason=f"for seq {copy + 1}, which is not interpolated")
+
+
+# ============================================================================
 # Variable refresh
 # ============================================================================
 def vrr_run(directory, v_max, seed):
@@ -1586,7 +1772,7 @@ def main():
     tests = (test_faults, test_fields, test_film, test_scene_cuts, test_rough_timing,
              test_core_reset, test_shadow, test_shadow_motion, test_shadow_raster,
              test_shadow_buffers, test_shadow_fields, test_shadow_layout, test_enable_restart,
-             test_vrr,
+             test_output_restart, test_vrr,
              test_start_window, test_held_frames, test_held_checks)
     if options.only:
         tests = [test for test in tests if test.__name__[5:] in options.only]
