@@ -203,10 +203,12 @@ The following table covers the units of the picture path in build order.
        proofs, every top-level motion case
      - every ``frc_cache*`` point of section 7, ``frc_tb_cover.CacheRefetch``
    * - Touch walker ahead of the window fill, next-frame walk across the frame
-       start, several tiles in assembly per tile port
+       start and formed again after a withdrawn schedule, several tiles in
+       assembly per tile port
      - Reference Cache, Prefetch
-     - ``unit_cache_touch`` (touch_claimed for
-       ``frc_cache_tport.SlotDropped``, read_claimed for
+     - ``unit_cache`` (ahead_withdrawn and ahead_withdrawn_same for
+       ``frc_cache_prefetch.WalkWithdrawn``), ``unit_cache_touch``
+       (touch_claimed for ``frc_cache_tport.SlotDropped``, read_claimed for
        ``frc_cache_tport.ReadClaimed``), ``unit_cache_rate``, ``unit_refine``
        (miss_*), ``top_walk_after_copy``, ``top_throughput``,
        ``top_throughput_long``
@@ -259,7 +261,14 @@ The following table covers the units of the picture path in build order.
        ``top_reset_out_at_start`` (output resets 0.8 to 3.3 clk_out cycles
        after a frame start, which count no group),
        ``top_reset_out_after_start`` (the same resets on to 6.3 cycles, where
-       the frame has begun and is replayed whole), ``top_retire_unstarted``
+       the frame has begun and is replayed whole),
+       ``top_reset_out_ready_field`` (an output reset late in an interpolated
+       frame whose successor's field is complete, so the replay and the
+       successor must each be interpolated with their own field),
+       ``top_reset_out_ready_field_gaming`` (gaming build, an output reset
+       after the field of the next frame is complete, so that the dropped
+       schedule's field must not become the previous final field),
+       ``top_retire_unstarted``
        and ``top_retire_stop`` (read data held by the memory or by
        ``CTRL.STOP``, so that frames retire without starting and their black
        groups are counted)
@@ -302,12 +311,22 @@ The following table covers the units of the picture path in build order.
        ``frc_coarse_vport.Miss``, ``frc_coarse_vport.StaleFetch``,
        ``frc_tb_cover.UnreliableBlock``
    * - Vector fields in memory, read only after their write responses, field
-       abandoned at a frame start
-     - Vector fields, Estimation schedule
+       abandoned at a frame start or with a schedule withdrawn by an output
+       reset, no field written over the current field
+     - Vector fields, Estimation schedule, Restart after an output reset
      - ``unit_coarse`` (abandon, late, and abandon_write for
-       ``frc_coarse_field.WriteAbandoned``), ``unit_memport``,
-       ``top_motion_backpressure``, ``top_motion_field_wresp``
-     - ``frc_coarse.FieldAbandoned``, ``frc_coarse_field.WriteAbandoned``,
+       ``frc_coarse_field.WriteAbandoned``, withdraw_ready, withdraw_twice,
+       withdraw_run and withdraw_gaming for ``frc_coarse.ReadyWithdrawn``,
+       median_late for ``frc_coarse.MedianLate``), ``unit_memport``,
+       ``top_motion_backpressure``, ``top_motion_field_wresp``,
+       ``top_reset_out_ready_field``, ``top_reset_out_ready_field_gaming``,
+       ``model_checkers`` (output_restart, the frame start of a replayed
+       frame and the withdrawn rows of its successor), and ``check_fields``,
+       which keeps the writes of a withdrawn schedule apart and fails on any
+       row written into the slot of the field that the frame being shown
+       reads
+     - ``frc_coarse.FieldAbandoned``, ``frc_coarse.ReadyWithdrawn``,
+       ``frc_coarse.MedianLate``, ``frc_coarse_field.WriteAbandoned``,
        ``frc_memport_rd.CoarseWaitsForWrite``,
        ``frc_tb_cover.CoarseWriteError``
    * - Per-pixel refinement: nine neighbours of the left result, coarse and
@@ -1015,6 +1034,10 @@ own, and its behaviour is shown by the top-level points of section 7.5.
      - A frame start meets a field in progress
    * - ``frc_coarse.FieldReady``
      - A field is complete with its write responses
+   * - ``frc_coarse.ReadyWithdrawn``
+     - The schedule of a complete field is withdrawn without a frame start
+   * - ``frc_coarse.MedianLate``
+     - A field becomes current while its median is still being formed
    * - ``frc_coarse_field.WriteAbandoned``
      - A field write is abandoned
    * - ``frc_coarse_fill.TurnAround``

@@ -67,6 +67,33 @@ def pan_clip(width, height, count, step_x, step_y, seed):
     return frames
 
 
+def walk_clip(width, height, count, reach, seed):
+    """A pan whose vector changes from each frame to the next. Every vector
+    has even components of at most reach pixels and differs from the one
+    before it, so no two consecutive pairs of frames share a vector field."""
+    generator = np.random.default_rng(seed)
+    choices = np.arange(-(reach // 2), reach // 2 + 1) * 2
+    steps = [(0, 0)]
+    while len(steps) < count:
+        step = (int(generator.choice(choices)), int(generator.choice(choices)))
+        if step not in ((0, 0), steps[-1]):
+            steps.append(step)
+    places = np.cumsum(steps, axis=0)
+    low, high = places.min(axis=0), places.max(axis=0)
+    span_x, span_y = int(high[0] - low[0]), int(high[1] - low[1])
+    luma, cb, cr = random_texture(generator, height + span_y, width + span_x)
+    frames = []
+    for place_x, place_y in places:
+        left = int(high[0] - place_x)
+        top = int(high[1] - place_y)
+        window = np.s_[top:top + height, left:left + width]
+        chroma = np.empty((height, width), dtype=np.int64)
+        chroma[:, 0::2] = cb[window][:, 0::2]
+        chroma[:, 1::2] = cr[window][:, 0::2]
+        frames.append(Frame(luma[window], chroma))
+    return frames
+
+
 def ramp_clip(width, height, count, step_x, step_y, seed, ramp):
     """A pan that speeds up evenly over ramp frames to (step_x, step_y) per
     frame and then holds that speed. The texture is smoothed over 9 pixels so
@@ -230,6 +257,7 @@ GENERATORS = {
     "film": (film_clip, 4, 4),
     "paper": (paper_clip, 0, 0),
     "ramp": (ramp_clip, 4, 4),
+    "walk": (walk_clip, 2, 2),
 }
 
 
