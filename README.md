@@ -82,8 +82,8 @@ known issues).
 | 3:2 and 2:2 lock from frame differences, film times, repeats freed at once, release within one frame (television build) | cadence detector | `unit_cadence`, `top_film_*` |
 | Source list, exact rational phase by sequential divider, step 1/2 to 1/16, special cases, estimator-late rule, buffer ownership that numbers started and retired frames, so that any number of frames can wait to retire behind one whose reads are held, and bank bits | sequencer | `unit_seq_*`, `seq_ownership` proof, `check_phase`, `check_ownership`, `top_stop_held`, `top_read_held` |
 | Programmable raster, frame-start stamps, per-frame release of the vertical total, PI lock servo measured at every input frame with a gain schedule and fractional line accumulator and restarted by a new N or M (television build), variable refresh between panel limits (gaming build), the last frame before a disable drained as any other, no word from before a stop shown after the next enable | output timing | `unit_output`, `unit_lock`, `model_lock`, `top_lock_*`, `top_servo_ratio_change`, `top_disable_*`, `top_vrr_*`, `check_vrr` in every `top_vrr_*` run but `top_vrr_rule` |
-| 2,048-tile cache with two window ports and two tile ports, out-of-order fills by tag, a demand miss of the current row that may take a way reserved for a later row and never the reverse, a touch victim order that takes lines of rows after the touch's rank before unread lines and the oldest unread line last, touches that pin a line until its take (at most three pinned lines per set), six tiles in assembly per tile port, invalidation that waits for every fill and open tile read of its buffer, prefetch along coarse vectors and the refinement's reach, a next-frame walk that survives the frame start | reference cache | `unit_cache`, `unit_cache_touch`, `unit_cache_rate`, `cache_alloc` and `cache_set` proofs, `top_walk_after_copy` (`check_start_window`) |
-| Two-pass 3D recursive search on 4x4 quarter-resolution blocks, eight candidates with a programmed penalty per kind, symmetric about the phase, fields in memory, global median | coarse estimator | `unit_coarse`, `check_fields` in every `top_motion_*` run |
+| 2,048-tile cache with two window ports and two tile ports, out-of-order fills by tag, a demand miss of the current row that may take a way reserved for a later row and never the reverse, a touch victim order that takes lines of rows after the touch's rank before unread lines and the oldest unread line last, touches that pin a line until its take (at most three pinned lines per set), six tiles in assembly per tile port, invalidation that waits for every fill and open tile read of its buffer, prefetch along coarse vectors and the refinement's reach, a next-frame walk that survives the frame start and leaves no record of its tiles when its schedule is withdrawn | reference cache | `unit_cache`, `unit_cache_touch`, `unit_cache_rate`, `cache_alloc` and `cache_set` proofs, `top_walk_after_copy` (`check_start_window`) |
+| Two-pass 3D recursive search on 4x4 quarter-resolution blocks, eight candidates with a programmed penalty per kind, symmetric about the phase, fields in memory, global median, the current field as the previous final field of the next estimate, so that after an output reset the field of the dropped schedule is written over and the field being shown is not | coarse estimator | `unit_coarse`, `check_fields` in every `top_motion_*` run, `top_reset_out_ready_field`, `top_reset_out_ready_field_gaming` |
 | Per-pixel search of the reference paper, four lanes of four segments, 32x32 register windows filled a tile at a time with reuse, touches sixteen steps ahead of the fill with 128 pins per port and takes by way, patch reads around the clamped left result, C, H and V scored from bands, flat all-pairs compare | refinement | `unit_refine`, `unit_refine_fill` |
 | 3x3 componentwise vector median, divergence and residual occlusion decision, fade | median, occlusion | `unit_median` |
 | Bilinear 1/8-pixel interpolation with chroma on the chroma grid, six-slot output line buffer, drain, rescue reader whose first band of a frame ends at its half tile row, replay after an output reset, given up and counted when it misses the first active beat of the restarted raster, every group of a frame with A that retires without starting counted as a hard underflow, however many frame starts wait behind a frame whose reads are held | interpolator | `unit_interp`, `check_pixels`, `top_reset_out_late_replay`, `top_retire_unstarted`, `top_retire_stop`, `top_stop_held`, `top_stop_held_long`, `top_read_held`, `top_read_held_long` |
@@ -323,6 +323,9 @@ target and every weakness found so far.
 | Level synchronizer | `frc_sync_2ff` takes its destination reset only and is used for static configuration levels. |
 | One-sided resets | A reset of one domain enters the halves of the crossings in the other domains on the third edge of their own clocks (the specification's section "Reset of one domain"), so that every signal that reaches their logic changes on their own edge. After a core reset `TREADY` therefore stays high until the third `clk_in_i` edge, and beats accepted before it are lost with the frame. The requirement that no port accepts a transfer while the logic behind it is in reset is met from that edge on, not from the instant the core reset asserts. The raster shows up to about three words already in the word FIFO before it goes black. Both clocks of a crossing must run for a reset to flush and release it, so a core reset while `clk_in_i` is stopped between frames holds capture's core half of the setup crossing in reset until `clk_in_i` runs again. A start of frame accepted at the last clk_in edge before an input reset has not reached the capture FIFO, so it is lost with the input domain's state and its frame is neither opened nor counted (the specification's section "Capture resets"). |
 | Counts of frames that end unstarted | A frame with A that retires without starting counts every group in `HARD_UNDERFLOW` when it retires, which can be after its raster frame has been shown, so `top_retire_unstarted` and `top_retire_stop` read the counter after the following frame. An output reset is seen by the interpolator four core cycles after the word FIFO's live level falls, so a frame start that the raster sent before the reset reaches it first, and `top_reset_out_at_start`, `top_reset_out_after_start`, `top_reset_out_start` and `top_reset_out_start_late` reset the output domain 0.8 to 6.3 clk_out cycles after a frame start with no group counted and every raster frame of a restart showing its frame whole. Frames that wait behind a frame whose reads are held are kept in counts of 64 bits, and the top-level cases hold reads for at most 20.6 output frames and `CTRL.STOP` for at most 12. The frames with A among those that retire without starting are counted first, so a frame without A can retire a count later than its own turn. The retire pulse is internal, and the checkers judge it only through what it causes at the ports: the counts of `HARD_UNDERFLOW`, writes into buffers that a frame not yet retired names, and drops and stale pictures after a hold. A frame held without showing a black group is judged with the usual window of one output frame. The stop branch of the scenario `read_hold` checks that no start of frame is sent while `CTRL.STOP` is set, and with `+HOLD_STOP=70`, `+HOLD_DELAY=200` and seed 11 it fails when the write that sets the bit comes 49 core cycles before a start of frame, which the specification lets capture ignore. No case runs that setting. |
-| Coarse field slot after a withdrawn schedule | A reading of `frc_coarse` suggests that a schedule withdrawn after its field is done clears the field's ready flag but keeps the previous slot, so that the next field can be written into the slot that the coarse vector ports still read. This would follow an output reset. It was not simulated and is not mended |
 | Hold at unit boundaries | Each unit is laid out and timed alone with port delays measured from the clock at one of its own flops (`syn/frc.sdc`), with inputs that change no earlier than 5% of the cycle after that edge and outputs held for as long. The budgets of two units therefore compose only in a chip whose clock tree brings the flops of every unit to one insertion delay, within the 10 ps hold uncertainty. The reference flop is the first of the unit's flops by name, and its insertion can differ from the tree's typical one by its skew (about 15 ps in `frc_output`), which moves every port budget of the unit by as much. Hold repair aims 20 ps above the requirement and sees early data delays derated to 90% (`syn/repair.tcl`), because extraction made hold-buffer chains 3 to 12% and clock trees 12 to 17% faster than the repair's estimate. `frc_regs` was laid out before the derate. The stitched chip was timed before placement with ideal clocks, where the paths between units have a row of their own in the report of `make synth`, and not with the units' layouts, because this machine's flow cannot hold the chip's 3.4 million cells In the previous release the chip was also timed before placement with the final netlists and extracted parasitics of the four units then laid out to the end in place of their synthesized netlists (`syn/layout_sta.py`, with the clock ports of the laid-out units at the chip's clock edge and the other units on ideal clocks), so that the laid-out units' own clock insertion meets units without a clock tree. Hold into the laid-out units then fails by -51.7 ps on 1,706 endpoints of `frc_output`, -40.8 ps on 39 of `frc_sequencer`, -33.5 ps on 32 of `frc_regs` and -16.6 ps on 101 of `frc_cadence`, and holds out of them (+26.7 ps at the least), and clk_core setup falls to -280.8 ps on 718 endpoints, because the output unit's insertion of 215 to 248 ps at the slow corner delays its outputs into the cache. These figures measure the unbalanced trees of that mix rather than a chip, and a chip tree balanced to one insertion was not built. That timing used the sequencer's earlier layout and netlists from before this release's mend, and it was not run again, because the layouts of output timing, the registers and the cadence detector were not kept on this machine. OpenSTA's `write_timing_model` was not used, because its models carry only the latest arrival of each output arc, and the fast corner's model takes the slow corner's arrivals when both corners are defined |
+| Walk request in the cycle of a drop | The cache allocator takes a parked walk request of the next frame into its decision stage in the cycle in which the walk is dropped (a withdrawn schedule, or a frame start without a walk of the next frame), because the drop does not mask that take. The request then allocates or parks again a cycle later, so it can fill one tile of the dropped walk, and an invalidation of that tile's buffer waits for it, which is not answered while the memory holds its reads. A scratch cache test found this at two of four offsets of the withdrawal. Data stays correct, because cache lines are tagged by buffer. It is not mended and has no test of the project |
+| Prefetch after an output reset | After a withdrawn schedule the prefetcher marks the walk of the frame being shown complete, so the replay of that frame gets no prefetch walk. The rescue reader's early window restarts its count when `active_soon` falls at the output reset, so the frame after the reset is timed from the restart. The prefetcher tells a withdrawn walk's leftover coarse-vector answers from a new walk's by one generation bit, so a second withdrawal while answers of the first are still queued (for example with the memory held by `CTRL.STOP`) would let a stale answer pass as a prefetch. Each costs prefetches only. They were found by reading the RTL, and none was simulated |
+| Field base and the fields in use | The specification does not forbid a new `FIELD_BASE` whose slots overlap the slots of the field still being shown or read as the previous final field. A move of 68 pages puts the new slot 1 on the old slot 2, and the next field would then be written over the current field. Software must keep the field regions of the old and the new base apart. This was found by reading. The testbench moves the base only by 256 or 512 pages, so no test makes the slots overlap |
+| Variable refresh after an output reset | `check_vrr` takes each S(n) from the descriptors itself rather than from the checkers' common timeline, so in a variable-refresh run with an output reset it would take the restart's stamp for the start of the replayed frame. No case combines the two |
 | Idle under stop | A start of frame that reaches the input domain before `CTRL.STOP` does, within 16 clk_in plus 24 core cycles of the write, is still taken and holds `STATUS.IDLE` low until its frame is written. Software reads IDLE after that time. `top_quiesce` sets `CTRL.STOP` with a coarse burst held in the memory port, waits for IDLE within the specified bound and resets the core in mid-run. |
