@@ -178,7 +178,7 @@ the make target that ran it.
 | Refinement, median and occlusion on a pair of each short quality clip | 32,768 vectors and 8,192 median and motion groups per clip match the model, refinement at 3.510 (pan) and 3.645 (crossing) pixels per clock | bit-exact | `make test`, `unit_refine` and `unit_median` (clip_pan, clip_cross) |
 | Tile port of the cache | a hit is answered 5 cycles after acceptance, one tile per cycle; 0.966 tiles per cycle with the interpolator's windows on the same side in 80% of cycles, 0.870 with windows in every cycle | 0.8 | `make test`, `unit_cache` (tile_hits, tile_pressure_80, tile_pressure) |
 | Tile port touches | a touch of a valid line that raises no reservation is answered 4 cycles after acceptance, and its take within 5 cycles | | `make test`, `unit_cache_touch` (touch_hit) |
-| Coverage over the instrumented `make test`, each build over its own file list | television 99.2% of 7,986 lines and 98.6% of 2,428 branches, gaming 99.1% of 7,819 lines and 98.6% of 2,378 branches, 184 of the 184 cover points of `doc/test_plan.rst` hit, every exclusion of `dv/coverage/exclusions.txt` with its reason | 90%, 90%, every planned point | `make coverage` (in `.ci/run`) |
+| Coverage over the instrumented `make test`, each build over its own file list | television 99.2% of 7,986 lines and 98.6% of 2,430 branches, gaming 99.1% of 7,819 lines and 98.6% of 2,380 branches, 186 of the 186 cover points of `doc/test_plan.rst` hit, every exclusion of `dv/coverage/exclusions.txt` with its reason | 90%, 90%, every planned point | `make coverage` (in `.ci/run`) |
 | Top level, cases that match the model in every vector field and output pixel | every top-level case of `make test` except `top_throughput_short`, the one listed in `dv/known_failures.txt`, among them the estimator-late cases `top_motion_late` and `top_late_reset_out`, the two-object example of the reference paper, 50 to 75 at half step, the 3:2 break, the thin line, ends leaving the picture, every `top_film_*` case, the variable-refresh cases with interpolated inserted frames, eight random motion cases, the last frame before a disable (`top_disable_late_fills`, `top_disable_fill_errors`), frames that retire without starting (`top_retire_unstarted`, `top_retire_stop`) and a new servo ratio (`top_servo_ratio_change`). | bit-exact | `make test` |
 | Median and occlusion rate | 4.000 pixels per clock each | 4 | `make test`, `unit_median` |
 | Interpolator rate, uniform vectors, 6-cycle cache hit | 3.908 pixels per clock | 3.2 | `make test`, `unit_interp` (throughput) |
@@ -201,20 +201,19 @@ the make target that ran it.
 | Proofs of the allocator and the tag store together (`cache_set`): a tile in at most one way of a set, every fill into the set of its tile and the only fill of that tile in flight, no pinned way claimed, at most three pinned lines per set, no fill or line of a buffer after its invalidation until it is requested again | bounded, depth 8 (yices, 369 s), passed, and its cover of a shared set, a waiting walk request and one that finds its tile passed at depth 8; the twin passes 200,000 cycles with 17,783 full sets probed, 2,474 invalidations and 47 waiting walk requests that found their tile on their own compare. A sweep takes 68 cycles, so the last property is reached only by the twin | | `make formal` |
 
 Full-size synthesis (`make synth`) of the television build (`syn/synth.sh
-tv`) ran to the end in this release, on its final RTL but for a later
-rewrite of the interpolator's waiting counts with the same logic (see the
-known issues). The gaming build was
-not run again as a whole, and its figures are of the RTL before the touch change of the refinement and
-the cache. The following table gives the chip figures of each build from the
-report of `make synth`, before placement.
+tv`) ran to the end in this release, with every module synthesized on its
+final RTL. The gaming build was not run again as a whole, and its figures
+are of the RTL before the touch change of the refinement and the cache. The
+following table gives the chip figures of each build from the report of
+`make synth`, before placement.
 
 | Figure | Television build | Gaming build, earlier RTL |
 |---|---|---|
-| Cells | 3,398,267 | 2,652,968 |
-| Flops | 389,729 | 312,330 |
-| Area, standard cells and macros (um2) | 435,331 and 826,270 | 343,764 and 784,499 |
+| Cells | 3,398,065 | 2,652,968 |
+| Flops | 389,698 | 312,330 |
+| Area, standard cells and macros (um2) | 434,912 and 826,270 | 343,764 and 784,499 |
 | Macros | 767 | 682 |
-| Worst setup slack at the slow corner, clk_core | +44.3 ps, the frame timer's start register to the read enable of the cache's tag macros | +194.9 ps |
+| Worst setup slack at the slow corner, clk_core | +61.4 ps, the frame timer's start register to the read address of the cache's tag macros | +194.9 ps |
 | Worst setup slack, clk_in and clk_out | +2,334.9 ps and +1,757.5 ps | +1,703.2 ps (297 MHz) and +1,852.1 ps |
 | Worst hold slack at the fast corner between units, clk_core | -12.0 ps on 640 endpoints, cache response flops to the interpolator's macro write data | -12.0 ps on 2,521 endpoints |
 | Worst hold slack at the fast corner at the chip's outputs | -86.0 ps (clk_core, `irq_o`), -240.8 ps (clk_in, `s_axis_tready_o`), -129.4 ps (clk_out, `vid_data_o`) | not timed then |
@@ -254,14 +253,17 @@ tighter than at the top level. The following table gives each unit of the
 television build with everything below it, and its worst clk_core setup
 slack at the slow corner when timed alone, from the report of `make synth`
 on this release (`syn/synth.sh tv`). In the gaming build, on earlier RTL,
-every unit had positive slack alone, the least +76.6 ps in `frc_output`.
+every unit had positive slack alone, the least +76.6 ps in `frc_output`. On
+this release's RTL the gaming cache and coarse estimator were synthesized
+alone and flat (`FRC_UNIT`), with -337.6 ps on 845 endpoints (the same port
+path as in the television cache) and +176.6 ps.
 
 | Unit | Cells | Flops | Area with macros (um2) | Macros | Worst clk_core setup slack alone | Worst path |
 |---|---|---|---|---|---|---|
 | `frc_refine` | 1,899,047 | 263,423 | 260,109 | 2 | +28.0 ps | `frame_start_i` to `events_o`, port to port |
-| `frc_cache` | 1,007,706 | 67,349 | 572,935 | 270 | -321.4 ps on 832 endpoints | `motion_start_i` to the read enable of the tag macros, port to macro |
-| `frc_interp` | 169,406 | 17,946 | 50,967 | 110 | +210.4 ps | `frame_start_i` to `replay_o`, port to port |
-| `frc_coarse` | 118,190 | 8,649 | 87,752 | 272 | +158.5 ps | the field writer's `qh_q` to `wr_req_o` |
+| `frc_cache` | 1,008,790 | 67,349 | 572,645 | 270 | -346.7 ps on 747 endpoints | `motion_start_i` to the read address of the tag macros, port to macro |
+| `frc_interp` | 168,150 | 17,946 | 50,872 | 110 | +264.9 ps | `frame_start_i` to `replay_o`, port to port |
+| `frc_coarse` | 118,160 | 8,618 | 87,718 | 272 | +172.4 ps | the field writer's `qh_q` to `wr_req_o` |
 | `frc_capture` | 50,782 | 9,153 | 112,135 | 35 | +180.8 ps (clk_in +2,334.9 ps) | `free_valid_i` to `free_take_o`, port to port |
 | `frc_output` | 44,144 | 5,467 | 5,909 | 0 | -15.5 ps on 1 endpoint (clk_out +1,757.5 ps) | `in_frame_stamp_i` to the servo's `push_target_q`, port to register |
 | `frc_median` | 26,505 | 3,343 | 150,948 | 44 | +771.2 ps | `rd_line_q` to `in_ready_o` |
@@ -315,10 +317,10 @@ target and every weakness found so far.
 | Lock jitter | Missed after two gain schedules. With one input line of uniform jitter at 24 to 120 the worst output frame start is 1.422 (+100 ppm) and 1.098 (-100 ppm) lines from its ideal instant in `make lock`, and the loop model meets the target in only 11 to 13 of 200 seeds (`model_lock`, listed). By input frame 16 only about 14 measurements exist, and their least-squares phase error at 24 to 120 is about 0.7 lines RMS before the half-line quantization of frame starts. Uniform jitter at the other conversions also misses in 4% to 38% of the loop model's seeds, although every `make lock` run of them passes. |
 | Lock after a rate change | `make lock` (loss) settles to 1.123 lines after a +500 ppm rate change under one input line of jitter, against 1 line. The schedule returns to a high gain only when an error passes the lock threshold, and its integral steps then overshoot the new rate. This rate change is outside the requirement's 100 ppm. |
 | Variable refresh alignment | `make lock` (vrr) has 2 of 9,801 aligned frames at 0.87 and 0.79 lines from their source against 0.75. The line period P64 has a resolution of one core cycle, and the commanded length and its prediction can round it in the same direction. A finer line period is the fix, not made. |
-| Timing before placement | In the report of `make synth` on this release, `frc_cache` timed alone misses setup at the slow corner by -321.4 ps on 832 endpoints, on the path from the port `motion_start_i` to the read enable of the tag macros, which the unit SDC gives 60% of the cycle. In the stitched chip the same endpoint meets with +44.3 ps. `frc_output` timed alone misses by -15.5 ps on one endpoint, from the port `in_frame_stamp_i` to the servo's `push_target_q`, and its layout on the same RTL meets setup with +22.0 ps. Both misses are unit-boundary budgets and were not fixed. Before placement, hold at the fast corner fails on the outputs of every unit by about -85 ps (-240.8 ps on clk_in and -129.4 ps on clk_out), which the SDC asks to hold for 5% of the cycle and which layout repairs, and by -12.0 ps on 640 endpoints from the cache's response flops to the interpolator's macro write data |
+| Timing before placement | In the report of `make synth` on this release, `frc_cache` timed alone misses setup at the slow corner by -346.7 ps on 747 endpoints, on the path from the port `motion_start_i` to the read address of the tag macros, which the unit SDC gives 60% of the cycle. In the stitched chip the same endpoint meets with +61.4 ps. The gaming cache synthesized alone misses by -337.6 ps on 845 endpoints on the same port path. `frc_output` timed alone misses by -15.5 ps on one endpoint, from the port `in_frame_stamp_i` to the servo's `push_target_q`, and its layout on the same RTL meets setup with +22.0 ps. Both misses are unit-boundary budgets and were not fixed. Before placement, hold at the fast corner fails on the outputs of every unit by about -85 ps (-240.8 ps on clk_in and -129.4 ps on clk_out), which the SDC asks to hold for 5% of the cycle and which layout repairs, and by -12.0 ps on 640 endpoints from the cache's response flops to the interpolator's macro write data |
 | Layout | `frc_capture` (`PNR_UNITS=frc_capture`, second attempt) has a floorplan of its own, with its 35 macros in two hand-placed rows whose pin sides face channels (`syn/capture_macros.tcl`, `syn/capture_pins.tcl`). It reached global route with no overflow, 5,003 hold buffers against 16,927 in the first attempt, a clock insertion of 884 ps at the slow corner, +62.7 and +260.4 ps setup and +58.4 and +19.3 ps hold at the slow and fast corners on global-route parasitics, 85,453 cells, 114,783 um2 and utilization 0.655 with macros, in 40 minutes at 2.8 GB. Its detailed router needs about 16 GB for about three hours. Two router runs were killed for lack of memory at 12.4 and 15.5 GB while other runs shared the machine, the second with 6,650 violations left in its second iteration, and a third was stopped in its first iteration for lack of time. Capture therefore has no final figures, and it is listed after these two attempts. The attempt ran on the RTL before this release's mend of the input reset in capture (`frc_cap_frame`, `frc_cap_stream`, `frc_capture` and the FIFO's `rd_live_o`). `frc_memport`, `frc_occlusion`, `frc_median` and `frc_refine_patch` were not laid out in this release. In earlier releases, on earlier RTL and SDC, memport and occlusion reached global route, median reached it with -445.2 ps setup, and the patch cut stopped at pin placement. `frc_refine`, `frc_cache`, `frc_interp`, `frc_coarse` and the chip are beyond this machine's flow capacity and have synthesis figures only. A gate-level test of the whole chip in Icarus is not feasible at 3.4 million cells and was not run |
-| Full-size synthesis | The report of `make synth` on this release comes from the television build, in runs that reused the netlists of unchanged modules and shared the machine with layout runs and the test suite, so its run times are not those of a run alone. `frc_cache` took 174 minutes at 3.6 GB and `frc_refine` 65 minutes at 2.1 GB. The gaming build was not synthesized again as a whole. Its sequencer and interpolator were synthesized alone and flat (`FRC_UNIT`) on this release's RTL, with +763.6 ps and +239.5 ps setup slack at the slow corner. After the full run, the interpolator's compares of its waiting counts were taken from one function with the same logic, and the television interpolator synthesized alone and flat on that RTL gives 168,150 cells, 17,946 flops and +264.9 ps, against 169,406 cells and +210.4 ps in the table. The refinement sets `Tags` of its window fill to 32 against the fill's default of 16, so the fill is synthesized inside the refinement (`syn/modules.txt`). The chip's timing took about 7 minutes |
-| CI time | `.ci/run` on a clean clone with an empty HOME took 2,541 s with coverage, with the 8-core machine to itself. Its targets took: lint 93 and 90 s, elab 233 and 241 s, formal 234 s, the instrumented `make test` of `make coverage` 2,535 s (113 passed, 3 listed) and `make mutants` 1,145 s beside it (29 passed). Its longest test was `top_throughput_short` (1,476 s), so the run cannot end before it does. The half hour is missed after these attempts and is listed |
+| Full-size synthesis | The report of `make synth` on this release comes from the television build, with every module synthesized on this release's RTL in runs that shared the machine with each other, a synthesis of the gaming cache and the test suite, so its run times are not those of a run alone. `frc_cache` took 203 minutes at 3.7 GB and `frc_refine` 79 minutes at 2.1 GB. The gaming build was not synthesized again as a whole. Its coarse estimator and cache were synthesized alone and flat (`FRC_UNIT`) on this release's RTL, with +176.6 and -337.6 ps setup slack at the slow corner, and earlier its sequencer and interpolator, with +763.6 and +239.5 ps, the interpolator before its compares of the waiting counts were taken from one function with the same logic. The refinement sets `Tags` of its window fill to 32 against the fill's default of 16, so the fill is synthesized inside the refinement (`syn/modules.txt`). The chip's timing took about 9 minutes |
+| CI time | `.ci/run` on a clean clone with an empty HOME took 3,667 s with coverage, while two synthesis runs of the cache and then the chip's timing shared the 8-core machine. Its targets took: lint 95 and 101 s, elab 315 and 298 s, formal 295 s, the instrumented `make test` of `make coverage` 3,656 s (115 passed, 3 listed) and `make mutants` 1,605 s beside it (29 passed). Its longest test was `top_throughput_short` (2,076 s), so the run cannot end before it does. An earlier run with the machine to itself took 2,541 s. The half hour is missed after these attempts and is listed |
 | Register shadowing at the top level | The `top_shadow_*` cases and `top_enable_restart` run at the start-time blanking with no underflow allowed and compare every field and pixel with the registers active in each frame. `top_shadow_random_all` (seed 73) also writes `NUM_BUF`, `FIELD_BASE`, `H_TOTAL`, `V_TOTAL` and `SERVO_CTRL` at random instants. It found that the coarse estimator read the previous and current fields from the active `FIELD_BASE` rather than from the base each field was written at, which the specification's section "Vector fields" requires. The estimator now keeps the page of each field. The model also follows writes of `FB_BASE`, `FB_STRIDE`, `QTR_BASE` and `QTR_STRIDE`. `top_shadow_layout` (seed 83) moves each of them in the active lines, under `CTRL.HOLD`, in the copy cycle, one cycle before and after it and in the blanking, and `top_enable_restart_layout` (seed 59) moves all four while the block is stopped. Both pass, with every frame written and read at the layout it was captured with. Capture writes the tile page and quarter page of each buffer it takes into a page table (`frc_buf_pages`), and the cache, the coarse estimator and the rescue reader address a buffer through that table. A new picture size is allowed only while the block is stopped (the specification's section "Layout and size changes"), and the testbench's logs hold one picture size, so the checkers refuse a run that writes another `PIC_SIZE` and no case changes it. Of the lock servo the checkers follow only the bound of `TRIM` lines on each frame's total, and no checker compares the panel's measured vertical total with the model. A write between an enable and the first frame start, which the core ignores and which makes no shadow copy, cannot be placed by the testbench, so that rule is not tested. |
 | Level synchronizer | `frc_sync_2ff` takes its destination reset only and is used for static configuration levels. |
 | One-sided resets | A reset of one domain enters the halves of the crossings in the other domains on the third edge of their own clocks (the specification's section "Reset of one domain"), so that every signal that reaches their logic changes on their own edge. After a core reset `TREADY` therefore stays high until the third `clk_in_i` edge, and beats accepted before it are lost with the frame. The requirement that no port accepts a transfer while the logic behind it is in reset is met from that edge on, not from the instant the core reset asserts. The raster shows up to about three words already in the word FIFO before it goes black. Both clocks of a crossing must run for a reset to flush and release it, so a core reset while `clk_in_i` is stopped between frames holds capture's core half of the setup crossing in reset until `clk_in_i` runs again. A start of frame accepted at the last clk_in edge before an input reset has not reached the capture FIFO, so it is lost with the input domain's state and its frame is neither opened nor counted (the specification's section "Capture resets"). |
