@@ -11,7 +11,7 @@ import sys
 
 import numpy as np
 
-from video import Frame, frame_bytes, write_clip
+from video import Frame, chroma_from_planes, frame_bytes, write_clip
 
 LUMA_RANGE = (64, 940)
 CHROMA_RANGE = (64, 960)
@@ -46,6 +46,13 @@ def random_texture(generator, height, width):
     return luma, cb, cr
 
 
+def texture_window(luma, cb, cr, left, top, width, height):
+    """The frame seen through a window of a full-width texture, with chroma
+    taken on the chroma grid."""
+    window = np.s_[top:top + height, left:left + width]
+    return Frame(luma[window], chroma_from_planes(cb[window][:, 0::2], cr[window][:, 0::2]))
+
+
 def pan_clip(width, height, count, step_x, step_y, seed):
     """Frame n shows the texture moved by n * (step_x, step_y). Chroma is
     rendered at full width and then taken on the chroma grid, so odd steps
@@ -55,16 +62,8 @@ def pan_clip(width, height, count, step_x, step_y, seed):
     luma, cb, cr = random_texture(generator, height + span_y, width + span_x)
     origin_x = span_x if step_x > 0 else 0
     origin_y = span_y if step_y > 0 else 0
-    frames = []
-    for index in range(count):
-        left = origin_x - index * step_x
-        top = origin_y - index * step_y
-        window = np.s_[top:top + height, left:left + width]
-        chroma = np.empty((height, width), dtype=np.int64)
-        chroma[:, 0::2] = cb[window][:, 0::2]
-        chroma[:, 1::2] = cr[window][:, 0::2]
-        frames.append(Frame(luma[window], chroma))
-    return frames
+    return [texture_window(luma, cb, cr, origin_x - index * step_x, origin_y - index * step_y,
+                           width, height) for index in range(count)]
 
 
 def walk_clip(width, height, count, reach, seed):
@@ -82,16 +81,8 @@ def walk_clip(width, height, count, reach, seed):
     low, high = places.min(axis=0), places.max(axis=0)
     span_x, span_y = int(high[0] - low[0]), int(high[1] - low[1])
     luma, cb, cr = random_texture(generator, height + span_y, width + span_x)
-    frames = []
-    for place_x, place_y in places:
-        left = int(high[0] - place_x)
-        top = int(high[1] - place_y)
-        window = np.s_[top:top + height, left:left + width]
-        chroma = np.empty((height, width), dtype=np.int64)
-        chroma[:, 0::2] = cb[window][:, 0::2]
-        chroma[:, 1::2] = cr[window][:, 0::2]
-        frames.append(Frame(luma[window], chroma))
-    return frames
+    return [texture_window(luma, cb, cr, int(high[0] - place_x), int(high[1] - place_y), width,
+                           height) for place_x, place_y in places]
 
 
 def ramp_clip(width, height, count, step_x, step_y, seed, ramp):
@@ -109,11 +100,7 @@ def ramp_clip(width, height, count, step_x, step_y, seed, ramp):
     for place_x, place_y in places:
         left = span_x - place_x if step_x > 0 else -place_x
         top = span_y - place_y if step_y > 0 else -place_y
-        window = np.s_[top:top + height, left:left + width]
-        chroma = np.empty((height, width), dtype=np.int64)
-        chroma[:, 0::2] = cb[window][:, 0::2]
-        chroma[:, 1::2] = cr[window][:, 0::2]
-        frames.append(Frame(luma[window], chroma))
+        frames.append(texture_window(luma, cb, cr, left, top, width, height))
     return frames
 
 
